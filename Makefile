@@ -1,0 +1,66 @@
+# Wainfleet-HN: lint, elaboration, tests, models and implementation
+SHELL     := /bin/bash
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VARIANTS  := sf md
+VL        ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+VARIANT_sf := 0
+VARIANT_md := 1
+ENUM_sf    := wf_pkg::VAR_SF
+ENUM_md    := wf_pkg::VAR_MD
+
+# Units with a testbench of their own
+UNIT_TESTS := secded
+
+VL_SIM := $(VL) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique
+
+.PHONY: all ci lint elab test unit-tests top-tests model mutants synth pnr clean
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint: $(VARIANTS:%=lint-%)
+
+lint-%:
+	$(VL) --lint-only -Wall rtl/lint.vlt -f rtl/wf_$*.f --top-module wf_home -GVARIANT=$(VARIANT_$*)
+	$(SLANG) -q -f rtl/wf_$*.f --top wf_home -G VARIANT=$(ENUM_$*)
+
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+elab: $(VARIANTS:%=elab-%)
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	VARIANT=$(ENUM_$*) FLIST=rtl/wf_$*.f \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# Tests: unit testbenches, then the top-level suite
+test: unit-tests top-tests
+
+unit-tests: $(UNIT_TESTS:%=unit-%)
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VL_SIM) --Mdir $(BUILD)/unit/$*/obj -f dv/unit/$*/$*.f \
+	  --top-module tb_wf_$* -o tb > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/obj/tb | tee $(BUILD)/unit/$*/run.log | tail -3
+	@grep -q "^$*: [0-9]* passed, 0 failed" $(BUILD)/unit/$*/run.log
+
+top-tests:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh
+
+# Protocol and pipeline models, run outside CI
+model:
+	$(MAKE) -C model
+
+mutants:
+	BUILD=$(BUILD) dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,338 @@
+// Shared testbench definitions
+package wf_tb_pkg;
+  import wf_pkg::*;
+
+  typedef logic [8*LINE_BYTES-1:0] line_data_t;
+
+  // Pass and fail bookkeeping
+  int tb_error_count = 0;
+  int tb_check_count = 0;
+  string tb_first_error = "";
+
+  function automatic void tb_error(string msg);
+    tb_error_count++;
+    if (tb_first_error == "") tb_first_error = msg;
+    $display("[%0t] TB_ERROR %s", $time, msg);
+  endfunction
+
+  function automatic void tb_note_check();
+    tb_check_count++;
+  endfunction
+
+  function automatic void tb_check(bit cond, string msg);
+    tb_check_count++;
+    if (!cond) tb_error(msg);
+  endfunction
+
+  // Knobs, read from plusargs by tb_top
+  int knob_seed = 1;
+  int knob_watchdog = 20000;
+  int knob_max_cycles = 2000000;
+  int knob_verbose = 0;
+  int knob_slice = 3;
+
+  // request types the slice builds today
+  int knob_en_upgrade = 0;
+  int knob_en_victim = 0;
+  int knob_en_atomic = 0;
+  int knob_en_io = 0;
+
+  // fabric
+  int knob_fab_delay_min = 1;
+  int knob_fab_delay_max = 6;
+  int knob_fab_reorder = 1;
+  int knob_fab_idle_pct = 0;
+  int knob_fab_snp_depth = 16;
+  int knob_fab_rsp_depth = 16;
+  int knob_fab_dat_depth = 16;
+  int knob_fab_crd_start = 0;
+  int knob_fab_crd_ret_max = 0;
+  int knob_fab_retry_ready_pct = 100;
+  int knob_fab_hold_chan = -1;
+  int knob_fab_hold_start = 0;
+  int knob_fab_hold_len = 0;
+
+  // AXI memory
+  int knob_axi_lat_min = 4;
+  int knob_axi_lat_max = 40;
+  int knob_axi_fixed_lat = 0;
+  int knob_axi_arready_pct = 100;
+  int knob_axi_awready_pct = 100;
+  int knob_axi_wready_pct = 100;
+  int knob_axi_rvalid_pct = 100;
+  int knob_axi_bvalid_pct = 100;
+  int knob_axi_rerr_pct = 0;
+  int knob_axi_berr_pct = 0;
+  int knob_axi_interleave = 0;
+  int knob_mem_init = 0;
+
+  // random traffic
+  int knob_rnd_reqs = 0;
+  int knob_rnd_lines = 16;
+  int knob_rnd_ru_pct = 40;
+  int knob_rnd_store_pct = 5;
+  int knob_rnd_max_out = 4;
+  int knob_rnd_gap_max = 8;
+  int knob_rnd_evict_pct = 0;
+  int knob_rnd_agents = NUM_CACHE_AGENTS;
+
+  // Cycle count: at a posedge, sampled DUT outputs belong to cycle tb_cycle
+  // and values driven with a nonblocking assignment appear in tb_cycle + 1.
+  longint tb_cycle = 0;
+  longint tb_last_progress = 0;
+  int tb_completions = 0;
+
+  // Golden memory and agent mirrors
+  line_data_t golden_mem[line_addr_t];
+  grant_state_e agent_state[NUM_CACHE_AGENTS][line_addr_t];
+  line_data_t agent_data[NUM_CACHE_AGENTS][line_addr_t];
+
+  // AXI memory contents, shared so reset can resynchronize golden_mem
+  line_data_t mem_store[line_addr_t];
+  logic [META_W-1:0] meta_store[line_addr_t];
+
+  function automatic line_data_t init_line_value(line_addr_t line_addr);
+    line_data_t value;
+    logic [63:0] word;
+    for (int w = 0; w < 8; w++) begin
+      word = {line_addr[31:0], 8'(w), 24'h5a5a00};
+      if (knob_mem_init != 0) begin
+        word = word ^ (64'h9e37_79b9_7f4a_7c15 * (64'(knob_seed) + 64'(line_addr) * 8 + w + 1));
+        word = word ^ (word >> 29);
+      end
+      value[w*64+:64] = word;
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t golden_read(line_addr_t line_addr);
+    if (golden_mem.exists(line_addr)) return golden_mem[line_addr];
+    return init_line_value(line_addr);
+  endfunction
+
+  function automatic line_data_t mem_read(line_addr_t line_addr);
+    if (mem_store.exists(line_addr)) return mem_store[line_addr];
+    return init_line_value(line_addr);
+  endfunction
+
+  function automatic grant_state_e state_of(int agent, line_addr_t line_addr);
+    if (agent_state[agent].exists(line_addr)) return agent_state[agent][line_addr];
+    return GS_I;
+  endfunction
+
+  // One writer or many readers
+  function automatic void check_swmr(line_addr_t line_addr);
+    int owners;
+    int sharers;
+    owners  = 0;
+    sharers = 0;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
+      case (state_of(a, line_addr))
+        GS_E, GS_M: owners++;
+        GS_S: sharers++;
+        default: ;
+      endcase
+    end
+    tb_check(owners <= 1 && !(owners == 1 && sharers > 0), $sformatf(
+             "swmr: line %h has %0d owners and %0d sharers", line_addr, owners, sharers));
+  endfunction
+
+  function automatic void set_agent_state(int agent, line_addr_t line_addr, grant_state_e state,
+                                          line_data_t data);
+    if (state == GS_I) begin
+      agent_state[agent].delete(line_addr);
+      agent_data[agent].delete(line_addr);
+    end else begin
+      agent_state[agent][line_addr] = state;
+      agent_data[agent][line_addr]  = data;
+    end
+    check_swmr(line_addr);
+  endfunction
+
+  // Addresses
+  function automatic line_addr_t make_line(int set, int tag, int slice = -1);
+    addr_t pa;
+    logic [10:0] tag_low;
+    if (slice < 0) slice = knob_slice;
+    pa = '0;
+    tag_low = 11'(tag);
+    pa[9:6] = 4'(slice);
+    pa[31:21] = tag_low;
+    pa[20:10] = 11'(set) ^ tag_low;
+    pa[47:32] = 16'(tag >> 11);
+    return pa[ADDR_W-1:LINE_OFS_W];
+  endfunction
+
+  function automatic req_class_e class_of(req_opcode_e opcode);
+    case (opcode)
+      REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY: return CLS_VICTIM;
+      REQ_IO_READ, REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL: return CLS_IO;
+      default: return CLS_COH;
+    endcase
+  endfunction
+
+  // Fabric messages
+  typedef enum int {
+    CH_REQ = 0,
+    CH_RSP = 1,
+    CH_DAT = 2,
+    CH_SNP = 3,
+    CH_RETRY = 4
+  } tb_chan_e;
+  localparam int NUM_CH = 5;
+
+  typedef struct {
+    tb_chan_e   ch;
+    req_msg_t   req;
+    snp_msg_t   snp;
+    rsp_msg_t   rsp;
+    dat_msg_t   dat;
+    retry_msg_t retry;
+  } tb_msg_t;
+
+  tb_msg_t agent_to_fab_q[NUM_AGENTS][$];
+  tb_msg_t fab_to_agent_q[NUM_AGENTS][$];
+  int fab_inflight = 0;
+
+  // One-shot extra delay for an agent's next message on a channel
+  int fab_hold_next[NUM_AGENTS][NUM_CH];
+
+  function automatic void agent_send(int agent, tb_msg_t msg);
+    agent_to_fab_q[agent].push_back(msg);
+  endfunction
+
+  function automatic tb_msg_t msg_req(req_msg_t req);
+    tb_msg_t m;
+    m.ch  = CH_REQ;
+    m.req = req;
+    return m;
+  endfunction
+
+  function automatic tb_msg_t msg_rsp(rsp_msg_t rsp);
+    tb_msg_t m;
+    m.ch  = CH_RSP;
+    m.rsp = rsp;
+    return m;
+  endfunction
+
+  function automatic tb_msg_t msg_dat(dat_msg_t dat);
+    tb_msg_t m;
+    m.ch  = CH_DAT;
+    m.dat = dat;
+    return m;
+  endfunction
+
+  // Identifiers carried on responses to the home. A grant does not carry the
+  // home transaction, so the requester names its own transaction on COMP_ACK.
+  int knob_compack_home_txn = 0;
+
+  // Test commands to agents
+  typedef enum int {
+    CMD_REQ,
+    CMD_EVICT,
+    CMD_STORE,
+    CMD_DROP
+  } tb_cmd_e;
+
+  typedef struct {
+    tb_cmd_e      kind;
+    longint       cycle;
+    req_opcode_e  opcode;
+    line_addr_t   line_addr;
+    atomic_op_e   atomic_op;
+    logic [63:0]  value;
+    logic [511:0] io_data;
+    line_be_t     io_be;
+  } tb_cmd_t;
+
+  tb_cmd_t agent_cmd_q[NUM_AGENTS][$];
+  int agent_outstanding[NUM_AGENTS];
+
+  function automatic void push_req(int agent, req_opcode_e opcode, line_addr_t line_addr,
+                                   longint cycle = 0, atomic_op_e atomic_op = ATM_ADD);
+    tb_cmd_t c;
+    c = '{default: '0};
+    c.kind = CMD_REQ;
+    c.cycle = cycle;
+    c.opcode = opcode;
+    c.line_addr = line_addr;
+    c.atomic_op = atomic_op;
+    agent_cmd_q[agent].push_back(c);
+  endfunction
+
+  function automatic void push_cmd(int agent, tb_cmd_e kind, line_addr_t line_addr,
+                                   longint cycle = 0, logic [63:0] value = '0);
+    tb_cmd_t c;
+    c = '{default: '0};
+    c.kind = kind;
+    c.cycle = cycle;
+    c.line_addr = line_addr;
+    c.value = value;
+    agent_cmd_q[agent].push_back(c);
+  endfunction
+
+  // Request records, one per issued request
+  typedef struct {
+    int           agent;
+    agent_txn_t   txn;
+    req_opcode_e  opcode;
+    line_addr_t   line_addr;
+    longint       issue_cycle;
+    longint       first_send_cycle;
+    longint       send_cycle;
+    int           sends;
+    int           retries;
+    longint       complete_cycle;
+    bit           done;
+    grant_state_e grant;
+    int           ack_cnt;
+    int           data_src;
+    bit           poison;
+    int           services_at_send;
+    int           service_index;
+  } tb_rec_t;
+
+  tb_rec_t req_log[$];
+  int req_open[int];
+
+  function automatic int rec_key(int agent, agent_txn_t txn);
+    return agent * 256 + int'(txn);
+  endfunction
+
+  // Home-side services per line, in the order the home sent its grant or forward
+  int line_services[line_addr_t];
+  int line_arrivals[line_addr_t][$];
+
+  function automatic int outstanding_total();
+    int n;
+    n = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) n += agent_outstanding[a] + agent_cmd_q[a].size();
+    return n;
+  endfunction
+
+  function automatic bit tb_idle();
+    return outstanding_total() == 0 && fab_inflight == 0;
+  endfunction
+
+  function automatic void reset_shared_state();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      agent_to_fab_q[a].delete();
+      fab_to_agent_q[a].delete();
+      agent_cmd_q[a].delete();
+      agent_outstanding[a] = 0;
+      for (int c = 0; c < NUM_CH; c++) fab_hold_next[a][c] = 0;
+    end
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
+      agent_state[a].delete();
+      agent_data[a].delete();
+    end
+    fab_inflight = 0;
+    req_open.delete();
+    line_services.delete();
+    line_arrivals.delete();
+    // dirty lines in the agents are lost with the reset, memory is what remains
+    golden_mem.delete();
+    foreach (mem_store[l]) golden_mem[l] = mem_store[l];
+  endfunction
+
+endpackage

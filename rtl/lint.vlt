@@ -1,0 +1,6 @@
+`verilator_config
+// The package carries every shared width and code of both variants, so each unit uses only part of it
+lint_off -rule UNUSEDPARAM -file "*rtl/wf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/wf_secded_pkg.sv"
+// Address helpers take a whole line address and use only the bits of their own field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv"

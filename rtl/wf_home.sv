@@ -1,0 +1,501 @@
+// Wainfleet-HN home node slice.
+// Requests enter through the ingress, are chained per line in the tracker and looked up
+// once in the directory pipeline, whose D3 result drives snoops, memory and responses.
+module wf_home
+  import wf_pkg::*;
+#(
+    parameter variant_e VARIANT = VAR_SF
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input slice_id_t slice_id,
+
+    // Fabric inbound
+    input  logic               fab_home_req_valid,
+    input  req_msg_t           fab_home_req,
+    output logic [NUM_CLS-1:0] home_fab_req_crd,
+    input  logic               fab_home_rsp_valid,
+    input  rsp_msg_t           fab_home_rsp,
+    output logic               home_fab_rsp_crd,
+    input  logic               fab_home_dat_valid,
+    input  dat_msg_t           fab_home_dat,
+    output logic               home_fab_dat_crd,
+
+    // Fabric outbound
+    output logic       home_fab_snp_valid,
+    output snp_msg_t   home_fab_snp,
+    input  logic       fab_home_snp_crd,
+    output logic       home_fab_rsp_valid,
+    output rsp_msg_t   home_fab_rsp,
+    input  logic       fab_home_rsp_crd,
+    output logic       home_fab_dat_valid,
+    output dat_msg_t   home_fab_dat,
+    input  logic       fab_home_dat_crd,
+    output logic       home_fab_retry_valid,
+    output retry_msg_t home_fab_retry,
+    input  logic       fab_home_retry_ready,
+
+    // AXI4 master
+    output logic                    home_axi_arvalid,
+    input  logic                    axi_home_arready,
+    output logic [    AXI_ID_W-1:0] home_axi_arid,
+    output logic [  AXI_ADDR_W-1:0] home_axi_araddr,
+    output logic [             7:0] home_axi_arlen,
+    output logic [             2:0] home_axi_arsize,
+    output logic [             1:0] home_axi_arburst,
+    output logic [             3:0] home_axi_arcache,
+    output logic [             2:0] home_axi_arprot,
+    input  logic                    axi_home_rvalid,
+    output logic                    home_axi_rready,
+    input  logic [    AXI_ID_W-1:0] axi_home_rid,
+    input  logic [  AXI_DATA_W-1:0] axi_home_rdata,
+    input  logic [             1:0] axi_home_rresp,
+    input  logic                    axi_home_rlast,
+    input  logic [ AXI_RUSER_W-1:0] axi_home_ruser,
+    output logic                    home_axi_awvalid,
+    input  logic                    axi_home_awready,
+    output logic [    AXI_ID_W-1:0] home_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] home_axi_awaddr,
+    output logic [             7:0] home_axi_awlen,
+    output logic [             2:0] home_axi_awsize,
+    output logic [             1:0] home_axi_awburst,
+    output logic [             3:0] home_axi_awcache,
+    output logic [             2:0] home_axi_awprot,
+    output logic [AXI_AWUSER_W-1:0] home_axi_awuser,
+    output logic                    home_axi_wvalid,
+    input  logic                    axi_home_wready,
+    output logic [  AXI_DATA_W-1:0] home_axi_wdata,
+    output logic [  AXI_STRB_W-1:0] home_axi_wstrb,
+    output logic                    home_axi_wlast,
+    output logic [ AXI_WUSER_W-1:0] home_axi_wuser,
+    input  logic                    axi_home_bvalid,
+    output logic                    home_axi_bready,
+    input  logic [    AXI_ID_W-1:0] axi_home_bid,
+    input  logic [             1:0] axi_home_bresp,
+
+    // APB registers
+    input  logic                  apb_home_psel,
+    input  logic                  apb_home_penable,
+    input  logic                  apb_home_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_home_paddr,
+    input  logic [APB_DATA_W-1:0] apb_home_pwdata,
+    output logic [APB_DATA_W-1:0] home_apb_prdata,
+    output logic                  home_apb_pready,
+    output logic                  home_apb_pslverr,
+    output logic                  home_irq
+);
+
+  localparam int unsigned NUM_ERR_SRC = 6;
+
+  logic rst_sync_n;
+
+  // Ingress to tracker, snoop engine and data buffer
+  logic                  ing_trk_req_valid;
+  ing_req_t              ing_trk_req;
+  logic [NUM_RPOOLS-1:0] trk_ing_room;
+  logic                  ing_trk_grant_valid;
+  req_pool_e             ing_trk_grant_rpool;
+  logic                  ing_trk_rsp_valid;
+  rsp_msg_t              ing_trk_rsp;
+  trk_id_t               ing_datchk_id;
+  agent_id_t             ing_datchk_src;
+  logic                  trk_ing_datchk_ok;
+  logic                  snp_ing_datchk_ok;
+  logic                  ing_snp_rsp_valid;
+  rsp_msg_t              ing_snp_rsp;
+  logic                  ing_buf_wr_valid;
+  buf_wr_t               ing_buf_wr;
+  logic                  buf_ing_wr_ready;
+  logic                  ing_dat_done_valid;
+  dat_done_t             ing_dat_done;
+  logic                  ing_egr_rsp_valid;
+  rsp_msg_t              ing_egr_rsp;
+  logic                  egr_ing_rsp_ready;
+
+  // Tracker and directory pipeline
+  logic                  trk_dir_req_valid;
+  dir_lookup_t           trk_dir_req;
+  logic                  dir_trk_req_ready;
+  logic                  dir_res_valid;
+  dir_result_t           dir_res;
+  logic                  trk_dir_cmpl_valid;
+  trk_id_t               trk_dir_cmpl_id;
+  logic                  dir_ing_init_done;
+
+  // Snoop engine
+  logic                  snp_trk_done_valid;
+  snp_done_t             snp_trk_done;
+  logic                  snp_egr_valid;
+  snp_msg_t              snp_egr;
+  logic                  egr_snp_ready;
+
+  // Memory interface
+  logic                  trk_mem_rd_valid;
+  mem_rd_req_t           trk_mem_rd;
+  logic                  mem_trk_rd_ready;
+  logic                  trk_mem_drop_valid;
+  trk_id_t               trk_mem_drop_id;
+  logic                  trk_mem_wr_valid;
+  mem_wr_req_t           trk_mem_wr;
+  logic                  mem_trk_wr_ready;
+  logic                  mem_trk_rdata_valid;
+  mem_trk_evt_t          mem_trk_rdata;
+  logic                  mem_trk_rd_done_valid;
+  trk_id_t               mem_trk_rd_done_id;
+  logic                  mem_trk_wr_held_valid;
+  trk_id_t               mem_trk_wr_held_id;
+  logic                  mem_trk_wr_free_valid;
+  trk_id_t               mem_trk_wr_free_id;
+  logic                  mem_dir_meta_valid;
+  mem_meta_t             mem_dir_meta;
+  logic                  mem_buf_wr_valid;
+  buf_wr_t               mem_buf_wr;
+  logic                  buf_mem_wr_ready;
+  logic                  mem_buf_rd_valid;
+  buf_rd_t               mem_buf_rd;
+  logic                  buf_mem_rd_ready;
+  buf_rdata_t            buf_mem_rdata;
+
+  // Egress
+  logic                  trk_egr_dat_valid;
+  dat_rsp_req_t          trk_egr_dat;
+  logic                  egr_trk_dat_ready;
+  logic                  egr_trk_dat_sent_valid;
+  trk_id_t               egr_trk_dat_sent_id;
+  logic                  trk_egr_rsp_valid;
+  rsp_msg_t              trk_egr_rsp;
+  logic                  egr_trk_rsp_ready;
+  logic                  egr_buf_rd_valid;
+  buf_rd_t               egr_buf_rd;
+  logic                  buf_egr_rd_ready;
+  buf_rdata_t            buf_egr_rdata;
+
+  // Evictions (SF), not yet present
+  logic                  evc_trk_kill_valid;
+  line_addr_t            evc_trk_kill_line;
+  logic                  evc_mem_hold_valid;
+  line_addr_t            evc_mem_hold_line;
+  logic                  evc_mem_cancel_valid;
+  line_addr_t            evc_mem_cancel_line;
+
+  // Registers and RAS
+  cfg_t                  cfg;
+  logic [ TRK_CNT_W-1:0] trk_ras_active;
+  err_evt_t              ing_ras_err;
+  err_evt_t              trk_ras_err;
+  err_evt_t              dir_ras_err;
+  err_evt_t              snp_ras_err;
+  err_evt_t              mem_ras_err;
+  err_evt_t              buf_ras_err;
+  perf_vec_t             ing_perf;
+  perf_vec_t             trk_perf;
+  perf_vec_t             dir_perf;
+  perf_vec_t             snp_perf;
+  perf_vec_t             mem_perf;
+  logic                  cfg_ing_enable;
+
+  assign evc_trk_kill_valid   = 1'b0;
+  assign evc_trk_kill_line    = '0;
+  assign evc_mem_hold_valid   = 1'b0;
+  assign evc_mem_hold_line    = '0;
+  assign evc_mem_cancel_valid = 1'b0;
+  assign evc_mem_cancel_line  = '0;
+
+  // MD grants request credits only once software has zeroed memory and set the enable bit
+  assign cfg_ing_enable = (VARIANT == VAR_SF) || cfg.md_enable;
+
+  wf_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  wf_fab_ingress u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .slice_id            (slice_id),
+      .dir_ing_init_done   (dir_ing_init_done),
+      .cfg_ing_enable      (cfg_ing_enable),
+      .fab_home_req_valid  (fab_home_req_valid),
+      .fab_home_req        (fab_home_req),
+      .home_fab_req_crd    (home_fab_req_crd),
+      .fab_home_rsp_valid  (fab_home_rsp_valid),
+      .fab_home_rsp        (fab_home_rsp),
+      .home_fab_rsp_crd    (home_fab_rsp_crd),
+      .fab_home_dat_valid  (fab_home_dat_valid),
+      .fab_home_dat        (fab_home_dat),
+      .home_fab_dat_crd    (home_fab_dat_crd),
+      .home_fab_retry_valid(home_fab_retry_valid),
+      .home_fab_retry      (home_fab_retry),
+      .fab_home_retry_ready(fab_home_retry_ready),
+      .ing_trk_req_valid   (ing_trk_req_valid),
+      .ing_trk_req         (ing_trk_req),
+      .trk_ing_room        (trk_ing_room),
+      .ing_trk_grant_valid (ing_trk_grant_valid),
+      .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_rsp_valid   (ing_trk_rsp_valid),
+      .ing_trk_rsp         (ing_trk_rsp),
+      .ing_datchk_id       (ing_datchk_id),
+      .ing_datchk_src      (ing_datchk_src),
+      .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .snp_ing_datchk_ok   (snp_ing_datchk_ok),
+      .ing_snp_rsp_valid   (ing_snp_rsp_valid),
+      .ing_snp_rsp         (ing_snp_rsp),
+      .ing_buf_wr_valid    (ing_buf_wr_valid),
+      .ing_buf_wr          (ing_buf_wr),
+      .buf_ing_wr_ready    (buf_ing_wr_ready),
+      .ing_dat_done_valid  (ing_dat_done_valid),
+      .ing_dat_done        (ing_dat_done),
+      .ing_egr_rsp_valid   (ing_egr_rsp_valid),
+      .ing_egr_rsp         (ing_egr_rsp),
+      .egr_ing_rsp_ready   (egr_ing_rsp_ready),
+      .ing_ras_err         (ing_ras_err),
+      .ing_perf            (ing_perf)
+  );
+
+  wf_tracker u_tracker (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ing_trk_req_valid     (ing_trk_req_valid),
+      .ing_trk_req           (ing_trk_req),
+      .trk_ing_room          (trk_ing_room),
+      .ing_trk_grant_valid   (ing_trk_grant_valid),
+      .ing_trk_grant_rpool   (ing_trk_grant_rpool),
+      .ing_trk_rsp_valid     (ing_trk_rsp_valid),
+      .ing_trk_rsp           (ing_trk_rsp),
+      .ing_datchk_id         (ing_datchk_id),
+      .ing_datchk_src        (ing_datchk_src),
+      .trk_ing_datchk_ok     (trk_ing_datchk_ok),
+      .ing_dat_done_valid    (ing_dat_done_valid),
+      .ing_dat_done          (ing_dat_done),
+      .trk_dir_req_valid     (trk_dir_req_valid),
+      .trk_dir_req           (trk_dir_req),
+      .dir_trk_req_ready     (dir_trk_req_ready),
+      .dir_res_valid         (dir_res_valid),
+      .dir_res               (dir_res),
+      .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
+      .trk_dir_cmpl_id       (trk_dir_cmpl_id),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .trk_mem_rd_valid      (trk_mem_rd_valid),
+      .trk_mem_rd            (trk_mem_rd),
+      .mem_trk_rd_ready      (mem_trk_rd_ready),
+      .trk_mem_drop_valid    (trk_mem_drop_valid),
+      .trk_mem_drop_id       (trk_mem_drop_id),
+      .trk_mem_wr_valid      (trk_mem_wr_valid),
+      .trk_mem_wr            (trk_mem_wr),
+      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .mem_trk_rdata_valid   (mem_trk_rdata_valid),
+      .mem_trk_rdata         (mem_trk_rdata),
+      .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id    (mem_trk_rd_done_id),
+      .mem_trk_wr_held_valid (mem_trk_wr_held_valid),
+      .mem_trk_wr_held_id    (mem_trk_wr_held_id),
+      .mem_trk_wr_free_valid (mem_trk_wr_free_valid),
+      .mem_trk_wr_free_id    (mem_trk_wr_free_id),
+      .evc_trk_kill_valid    (evc_trk_kill_valid),
+      .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_egr_dat_valid     (trk_egr_dat_valid),
+      .trk_egr_dat           (trk_egr_dat),
+      .egr_trk_dat_ready     (egr_trk_dat_ready),
+      .egr_trk_dat_sent_valid(egr_trk_dat_sent_valid),
+      .egr_trk_dat_sent_id   (egr_trk_dat_sent_id),
+      .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+      .trk_egr_rsp           (trk_egr_rsp),
+      .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .trk_ras_active        (trk_ras_active),
+      .trk_ras_err           (trk_ras_err),
+      .trk_perf              (trk_perf)
+  );
+
+  wf_dir_pipe #(
+      .VARIANT(VARIANT)
+  ) u_dir_pipe (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .trk_dir_req_valid (trk_dir_req_valid),
+      .trk_dir_req       (trk_dir_req),
+      .dir_trk_req_ready (dir_trk_req_ready),
+      .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
+      .trk_dir_cmpl_id   (trk_dir_cmpl_id),
+      .dir_res_valid     (dir_res_valid),
+      .dir_res           (dir_res),
+      .dir_ing_init_done (dir_ing_init_done),
+      .mem_dir_meta_valid(mem_dir_meta_valid),
+      .mem_dir_meta      (mem_dir_meta),
+      .cfg               (cfg),
+      .dir_ras_err       (dir_ras_err),
+      .dir_perf          (dir_perf)
+  );
+
+  wf_snoop u_snoop (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .dir_res_valid     (dir_res_valid),
+      .dir_res           (dir_res),
+      .snp_egr_valid     (snp_egr_valid),
+      .snp_egr           (snp_egr),
+      .egr_snp_ready     (egr_snp_ready),
+      .ing_snp_rsp_valid (ing_snp_rsp_valid),
+      .ing_snp_rsp       (ing_snp_rsp),
+      .ing_datchk_id     (ing_datchk_id),
+      .ing_datchk_src    (ing_datchk_src),
+      .snp_ing_datchk_ok (snp_ing_datchk_ok),
+      .ing_dat_done_valid(ing_dat_done_valid),
+      .ing_dat_done      (ing_dat_done),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done      (snp_trk_done),
+      .snp_ras_err       (snp_ras_err),
+      .snp_perf          (snp_perf)
+  );
+
+  wf_mem_if #(
+      .VARIANT(VARIANT)
+  ) u_mem_if (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .trk_mem_rd_valid     (trk_mem_rd_valid),
+      .trk_mem_rd           (trk_mem_rd),
+      .mem_trk_rd_ready     (mem_trk_rd_ready),
+      .trk_mem_drop_valid   (trk_mem_drop_valid),
+      .trk_mem_drop_id      (trk_mem_drop_id),
+      .trk_mem_wr_valid     (trk_mem_wr_valid),
+      .trk_mem_wr           (trk_mem_wr),
+      .mem_trk_wr_ready     (mem_trk_wr_ready),
+      .mem_trk_rdata_valid  (mem_trk_rdata_valid),
+      .mem_trk_rdata        (mem_trk_rdata),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+      .mem_trk_wr_held_valid(mem_trk_wr_held_valid),
+      .mem_trk_wr_held_id   (mem_trk_wr_held_id),
+      .mem_trk_wr_free_valid(mem_trk_wr_free_valid),
+      .mem_trk_wr_free_id   (mem_trk_wr_free_id),
+      .mem_dir_meta_valid   (mem_dir_meta_valid),
+      .mem_dir_meta         (mem_dir_meta),
+      .evc_mem_hold_valid   (evc_mem_hold_valid),
+      .evc_mem_hold_line    (evc_mem_hold_line),
+      .evc_mem_cancel_valid (evc_mem_cancel_valid),
+      .evc_mem_cancel_line  (evc_mem_cancel_line),
+      .mem_buf_wr_valid     (mem_buf_wr_valid),
+      .mem_buf_wr           (mem_buf_wr),
+      .buf_mem_wr_ready     (buf_mem_wr_ready),
+      .mem_buf_rd_valid     (mem_buf_rd_valid),
+      .mem_buf_rd           (mem_buf_rd),
+      .buf_mem_rd_ready     (buf_mem_rd_ready),
+      .buf_mem_rdata        (buf_mem_rdata),
+      .home_axi_arvalid     (home_axi_arvalid),
+      .axi_home_arready     (axi_home_arready),
+      .home_axi_arid        (home_axi_arid),
+      .home_axi_araddr      (home_axi_araddr),
+      .home_axi_arlen       (home_axi_arlen),
+      .home_axi_arsize      (home_axi_arsize),
+      .home_axi_arburst     (home_axi_arburst),
+      .home_axi_arcache     (home_axi_arcache),
+      .home_axi_arprot      (home_axi_arprot),
+      .axi_home_rvalid      (axi_home_rvalid),
+      .home_axi_rready      (home_axi_rready),
+      .axi_home_rid         (axi_home_rid),
+      .axi_home_rdata       (axi_home_rdata),
+      .axi_home_rresp       (axi_home_rresp),
+      .axi_home_rlast       (axi_home_rlast),
+      .axi_home_ruser       (axi_home_ruser),
+      .home_axi_awvalid     (home_axi_awvalid),
+      .axi_home_awready     (axi_home_awready),
+      .home_axi_awid        (home_axi_awid),
+      .home_axi_awaddr      (home_axi_awaddr),
+      .home_axi_awlen       (home_axi_awlen),
+      .home_axi_awsize      (home_axi_awsize),
+      .home_axi_awburst     (home_axi_awburst),
+      .home_axi_awcache     (home_axi_awcache),
+      .home_axi_awprot      (home_axi_awprot),
+      .home_axi_awuser      (home_axi_awuser),
+      .home_axi_wvalid      (home_axi_wvalid),
+      .axi_home_wready      (axi_home_wready),
+      .home_axi_wdata       (home_axi_wdata),
+      .home_axi_wstrb       (home_axi_wstrb),
+      .home_axi_wlast       (home_axi_wlast),
+      .home_axi_wuser       (home_axi_wuser),
+      .axi_home_bvalid      (axi_home_bvalid),
+      .home_axi_bready      (home_axi_bready),
+      .axi_home_bid         (axi_home_bid),
+      .axi_home_bresp       (axi_home_bresp),
+      .mem_ras_err          (mem_ras_err),
+      .mem_perf             (mem_perf)
+  );
+
+  wf_data_buf u_data_buf (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .mem_buf_wr_valid(mem_buf_wr_valid),
+      .mem_buf_wr      (mem_buf_wr),
+      .buf_mem_wr_ready(buf_mem_wr_ready),
+      .ing_buf_wr_valid(ing_buf_wr_valid),
+      .ing_buf_wr      (ing_buf_wr),
+      .buf_ing_wr_ready(buf_ing_wr_ready),
+      .egr_buf_rd_valid(egr_buf_rd_valid),
+      .egr_buf_rd      (egr_buf_rd),
+      .buf_egr_rd_ready(buf_egr_rd_ready),
+      .buf_egr_rdata   (buf_egr_rdata),
+      .mem_buf_rd_valid(mem_buf_rd_valid),
+      .mem_buf_rd      (mem_buf_rd),
+      .buf_mem_rd_ready(buf_mem_rd_ready),
+      .buf_mem_rdata   (buf_mem_rdata),
+      .buf_ras_err     (buf_ras_err)
+  );
+
+  wf_fab_egress u_egress (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .snp_egr_valid         (snp_egr_valid),
+      .snp_egr               (snp_egr),
+      .egr_snp_ready         (egr_snp_ready),
+      .home_fab_snp_valid    (home_fab_snp_valid),
+      .home_fab_snp          (home_fab_snp),
+      .fab_home_snp_crd      (fab_home_snp_crd),
+      .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+      .trk_egr_rsp           (trk_egr_rsp),
+      .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .ing_egr_rsp_valid     (ing_egr_rsp_valid),
+      .ing_egr_rsp           (ing_egr_rsp),
+      .egr_ing_rsp_ready     (egr_ing_rsp_ready),
+      .home_fab_rsp_valid    (home_fab_rsp_valid),
+      .home_fab_rsp          (home_fab_rsp),
+      .fab_home_rsp_crd      (fab_home_rsp_crd),
+      .trk_egr_dat_valid     (trk_egr_dat_valid),
+      .trk_egr_dat           (trk_egr_dat),
+      .egr_trk_dat_ready     (egr_trk_dat_ready),
+      .egr_trk_dat_sent_valid(egr_trk_dat_sent_valid),
+      .egr_trk_dat_sent_id   (egr_trk_dat_sent_id),
+      .egr_buf_rd_valid      (egr_buf_rd_valid),
+      .egr_buf_rd            (egr_buf_rd),
+      .buf_egr_rd_ready      (buf_egr_rd_ready),
+      .buf_egr_rdata         (buf_egr_rdata),
+      .home_fab_dat_valid    (home_fab_dat_valid),
+      .home_fab_dat          (home_fab_dat),
+      .fab_home_dat_crd      (fab_home_dat_crd)
+  );
+
+  wf_regs #(
+      .VARIANT    (VARIANT),
+      .NUM_ERR_SRC(NUM_ERR_SRC)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .slice_id         (slice_id),
+      .apb_home_psel    (apb_home_psel),
+      .apb_home_penable (apb_home_penable),
+      .apb_home_pwrite  (apb_home_pwrite),
+      .apb_home_paddr   (apb_home_paddr),
+      .apb_home_pwdata  (apb_home_pwdata),
+      .home_apb_prdata  (home_apb_prdata),
+      .home_apb_pready  (home_apb_pready),
+      .home_apb_pslverr (home_apb_pslverr),
+      .cfg              (cfg),
+      .dir_ing_init_done(dir_ing_init_done),
+      .trk_ras_active   (trk_ras_active),
+      .ras_err          ({buf_ras_err, mem_ras_err, snp_ras_err, dir_ras_err, trk_ras_err, ing_ras_err}),
+      .perf             (ing_perf | trk_perf | dir_perf | snp_perf | mem_perf),
+      .home_irq         (home_irq)
+  );
+
+endmodule
