@@ -1,32 +1,35 @@
+// Fabric ingress: REQ class queues with admission and retry, and the inbound RSP and DAT sinks.
+// Request credits go out only once the directory sweep is done and the slice is enabled, while
+// RSP and DAT credits go out right after reset because those channels must always drain.
 module wf_fab_ingress
   import wf_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic      clk,
+    input logic      rst_n,
     input slice_id_t slice_id,
-    input logic dir_ing_init_done,
-    input logic cfg_ing_enable,
+    input logic      dir_ing_init_done,
+    input logic      cfg_ing_enable,
 
-    input  logic                 fab_home_req_valid,
-    input  req_msg_t             fab_home_req,
-    output logic [NUM_CLS-1:0]   home_fab_req_crd,
-    input  logic                 fab_home_rsp_valid,
-    input  rsp_msg_t             fab_home_rsp,
-    output logic                 home_fab_rsp_crd,
-    input  logic                 fab_home_dat_valid,
-    input  dat_msg_t             fab_home_dat,
-    output logic                 home_fab_dat_crd,
-    output logic                 home_fab_retry_valid,
-    output retry_msg_t           home_fab_retry,
-    input  logic                 fab_home_retry_ready,
+    input  logic                     fab_home_req_valid,
+    input  req_msg_t                 fab_home_req,
+    output logic       [NUM_CLS-1:0] home_fab_req_crd,
+    input  logic                     fab_home_rsp_valid,
+    input  rsp_msg_t                 fab_home_rsp,
+    output logic                     home_fab_rsp_crd,
+    input  logic                     fab_home_dat_valid,
+    input  dat_msg_t                 fab_home_dat,
+    output logic                     home_fab_dat_crd,
+    output logic                     home_fab_retry_valid,
+    output retry_msg_t               home_fab_retry,
+    input  logic                     fab_home_retry_ready,
 
-    output logic                  ing_trk_req_valid,
-    output ing_req_t              ing_trk_req,
-    input  logic [NUM_RPOOLS-1:0] trk_ing_room,
-    output logic                  ing_trk_grant_valid,
-    output req_pool_e             ing_trk_grant_rpool,
-    output logic                  ing_trk_rsp_valid,
-    output rsp_msg_t              ing_trk_rsp,
+    output logic                       ing_trk_req_valid,
+    output ing_req_t                   ing_trk_req,
+    input  logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    output logic                       ing_trk_grant_valid,
+    output req_pool_e                  ing_trk_grant_rpool,
+    output logic                       ing_trk_rsp_valid,
+    output rsp_msg_t                   ing_trk_rsp,
 
     output trk_id_t   ing_datchk_id,
     output agent_id_t ing_datchk_src,
@@ -49,4 +52,99 @@ module wf_fab_ingress
     output err_evt_t  ing_ras_err,
     output perf_vec_t ing_perf
 );
+
+  err_evt_t req_err;
+  err_evt_t sink_err;
+  logic     req_accept;
+  logic     req_retry;
+  logic     req_grant;
+
+  wf_ing_req u_req (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slice_id            (slice_id),
+      .crd_enable          (dir_ing_init_done && cfg_ing_enable),
+      .fab_home_req_valid  (fab_home_req_valid),
+      .fab_home_req        (fab_home_req),
+      .home_fab_req_crd    (home_fab_req_crd),
+      .home_fab_retry_valid(home_fab_retry_valid),
+      .home_fab_retry      (home_fab_retry),
+      .fab_home_retry_ready(fab_home_retry_ready),
+      .ing_trk_req_valid   (ing_trk_req_valid),
+      .ing_trk_req         (ing_trk_req),
+      .trk_ing_room        (trk_ing_room),
+      .ing_trk_grant_valid (ing_trk_grant_valid),
+      .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_egr_rsp_valid   (ing_egr_rsp_valid),
+      .ing_egr_rsp         (ing_egr_rsp),
+      .egr_ing_rsp_ready   (egr_ing_rsp_ready),
+      .req_err             (req_err),
+      .req_accept          (req_accept),
+      .req_retry           (req_retry),
+      .req_grant           (req_grant)
+  );
+
+  wf_ing_sink u_sink (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fab_home_rsp_valid(fab_home_rsp_valid),
+      .fab_home_rsp      (fab_home_rsp),
+      .home_fab_rsp_crd  (home_fab_rsp_crd),
+      .fab_home_dat_valid(fab_home_dat_valid),
+      .fab_home_dat      (fab_home_dat),
+      .home_fab_dat_crd  (home_fab_dat_crd),
+      .ing_trk_rsp_valid (ing_trk_rsp_valid),
+      .ing_trk_rsp       (ing_trk_rsp),
+      .ing_snp_rsp_valid (ing_snp_rsp_valid),
+      .ing_snp_rsp       (ing_snp_rsp),
+      .ing_datchk_id     (ing_datchk_id),
+      .ing_datchk_src    (ing_datchk_src),
+      .trk_ing_datchk_ok (trk_ing_datchk_ok),
+      .snp_ing_datchk_ok (snp_ing_datchk_ok),
+      .ing_buf_wr_valid  (ing_buf_wr_valid),
+      .ing_buf_wr        (ing_buf_wr),
+      .buf_ing_wr_ready  (buf_ing_wr_ready),
+      .ing_dat_done_valid(ing_dat_done_valid),
+      .ing_dat_done      (ing_dat_done),
+      .sink_err          (sink_err)
+  );
+
+  // Error and event outputs
+  // Hits of one cycle are merged, and the address and agent come from the request side first.
+  err_evt_t  err_d;
+  err_evt_t  err_q;
+  perf_vec_t perf_d;
+  perf_vec_t perf_q;
+
+  always_comb begin
+    err_d.hit = req_err.hit | sink_err.hit;
+    if (req_err.hit != '0) begin
+      err_d.line_addr = req_err.line_addr;
+      err_d.agent     = req_err.agent;
+    end else begin
+      err_d.line_addr = sink_err.line_addr;
+      err_d.agent     = sink_err.agent;
+    end
+  end
+
+  always_comb begin
+    perf_d                    = '0;
+    perf_d[PERF_REQ_ACCEPT]   = req_accept;
+    perf_d[PERF_REQ_RETRY]    = req_retry;
+    perf_d[PERF_CREDIT_GRANT] = req_grant;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q  <= '0;
+      perf_q <= '0;
+    end else begin
+      err_q  <= err_d;
+      perf_q <= perf_d;
+    end
+  end
+
+  assign ing_ras_err = err_q;
+  assign ing_perf    = perf_q;
+
 endmodule

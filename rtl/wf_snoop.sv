@@ -1,3 +1,6 @@
+// Snoop engine: sends the forwards and invalidations of every D3 result and collects the
+// snoop responses owed to the home. It never stalls the directory pipeline, and a forward is
+// registered once so it is at the egress the cycle after its result.
 module wf_snoop
   import wf_pkg::*;
 (
@@ -25,4 +28,68 @@ module wf_snoop
     output err_evt_t  snp_ras_err,
     output perf_vec_t snp_perf
 );
+
+  localparam int unsigned FWD_Q_DEPTH = 16;
+  localparam int unsigned EXP_Q_DEPTH = 32;
+
+  logic     fwd_sent;
+  logic     inv_sent;
+  err_evt_t track_err;
+
+  wf_snp_issue #(
+      .FWD_Q_DEPTH(FWD_Q_DEPTH),
+      .EXP_Q_DEPTH(EXP_Q_DEPTH)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dir_res_valid(dir_res_valid),
+      .dir_res      (dir_res),
+      .snp_egr_valid(snp_egr_valid),
+      .snp_egr      (snp_egr),
+      .egr_snp_ready(egr_snp_ready),
+      .fwd_sent     (fwd_sent),
+      .inv_sent     (inv_sent)
+  );
+
+  wf_snp_track u_track (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dir_res_valid     (dir_res_valid),
+      .dir_res           (dir_res),
+      .ing_snp_rsp_valid (ing_snp_rsp_valid),
+      .ing_snp_rsp       (ing_snp_rsp),
+      .ing_datchk_id     (ing_datchk_id),
+      .ing_datchk_src    (ing_datchk_src),
+      .snp_ing_datchk_ok (snp_ing_datchk_ok),
+      .ing_dat_done_valid(ing_dat_done_valid),
+      .ing_dat_done      (ing_dat_done),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done      (snp_trk_done),
+      .track_err         (track_err)
+  );
+
+  // Error and event outputs
+  perf_vec_t perf_d;
+  perf_vec_t perf_q;
+  err_evt_t  err_q;
+
+  always_comb begin
+    perf_d               = '0;
+    perf_d[PERF_SNP_FWD] = fwd_sent;
+    perf_d[PERF_SNP_INV] = inv_sent;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q  <= '0;
+      perf_q <= '0;
+    end else begin
+      err_q  <= track_err;
+      perf_q <= perf_d;
+    end
+  end
+
+  assign snp_ras_err = err_q;
+  assign snp_perf    = perf_q;
+
 endmodule

@@ -1,0 +1,1147 @@
+// Tests of tb_wf_fabric, included into the testbench module
+
+// Outbound fabric credits for the next reset
+task automatic set_out(int ch, int unsigned pool, int unsigned delay_max);
+  out_pool[ch] = pool;
+  out_delay_max[ch] = delay_max;
+  out_hold[ch] = 1'b0;
+endtask
+
+task automatic set_out_defaults();
+  set_out(CH_SNP, 8, 0);
+  set_out(CH_RSP, 8, 0);
+  set_out(CH_DAT, 16, 0);
+endtask
+
+// Results on consecutive cycles
+task automatic drive_res_seq(dir_result_t res[$]);
+  foreach (res[i]) begin
+    @(negedge clk);
+    dir_res_valid = 1'b1;
+    dir_res = res[i];
+  end
+  @(negedge clk);
+  dir_res_valid = 1'b0;
+endtask
+
+task automatic wait_retry_count(int target);
+  int guard;
+  guard = 0;
+  while (retry_log.size() < target && guard < 500) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(retry_log.size() >= target, $sformatf(
+        "retry path: %0d of %0d messages", retry_log.size(), target));
+endtask
+
+task automatic wait_trk_count(int target);
+  int guard;
+  guard = 0;
+  while (trk_req_log.size() < target && guard < 2000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(trk_req_log.size() >= target, $sformatf(
+        "tracker got %0d of %0d requests", trk_req_log.size(), target));
+endtask
+
+function automatic int count_retry(retry_opcode_e opcode);
+  int n;
+  n = 0;
+  foreach (retry_log[i]) if (retry_log[i].msg.opcode == opcode) n++;
+  return n;
+endfunction
+
+function automatic int find_trk_req(agent_id_t src, agent_txn_t txn);
+  foreach (trk_req_log[i]) begin
+    if (trk_req_log[i].req.msg.src == src && trk_req_log[i].req.msg.txn == txn) return i;
+  end
+  return -1;
+endfunction
+
+function automatic bit was_retried(agent_id_t src, agent_txn_t txn);
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_RETRY_ACK && retry_log[i].msg.tgt == src &&
+        retry_log[i].msg.txn == txn) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+//------------------------------------------------------------------------------------------------
+task automatic test_credits_after_init();
+  begin_test("credits_after_init");
+  set_out_defaults();
+  reset_dut(1'b0, 1'b0);
+  wait_cycles(30);
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] == 0, $sformatf("class %0d got request credits before init", c));
+  end
+  check(rsp_crd_total == RSP_IN_DEPTH, $sformatf("RSP credits %0d", rsp_crd_total));
+  check(dat_crd_total == DAT_IN_DEPTH, $sformatf("DAT credits %0d", dat_crd_total));
+
+  // Init done but slice not enabled
+  dir_ing_init_done = 1'b1;
+  wait_cycles(20);
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] == 0, $sformatf("class %0d got request credits while disabled", c));
+  end
+
+  cfg_ing_enable = 1'b1;
+  wait_cycles(3);
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] > 0 && req_crd_total[c] <= 2, $sformatf(
+          "class %0d credits start (%0d)", c, req_crd_total[c]));
+  end
+  wait_cycles(30);
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] == REQ_Q_DEPTH, $sformatf(
+          "class %0d got %0d credits", c, req_crd_total[c]));
+  end
+  check(rsp_crd_total == RSP_IN_DEPTH && dat_crd_total == DAT_IN_DEPTH, "inbound credits changed");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+typedef struct {
+  agent_id_t   src;
+  req_opcode_e opcode;
+} stim_t;
+
+task automatic test_accept_timing();
+  stim_t stim[$];
+  int n;
+  int sent_per_cls[NUM_CLS];
+
+  begin_test("accept_timing");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '1;
+  wait_req_credits();
+
+  stim = '{
+      '{5'd3, REQ_READ_SHARED},
+      '{5'd5, REQ_VICTIM_DIRTY},
+      '{5'd17, REQ_IO_WRITE},
+      '{5'd16, REQ_IO_READ},
+      '{5'd9, REQ_ATOMIC},
+      '{5'd2, REQ_UPGRADE},
+      '{5'd16, REQ_IO_WRITE_PARTIAL},
+      '{5'd4, REQ_READ_UNIQUE},
+      '{5'd11, REQ_VICTIM_CLEAN},
+      '{5'd0, REQ_READ_SHARED},
+      '{5'd1, REQ_READ_SHARED},
+      '{5'd7, REQ_VICTIM_CLEAN}
+  };
+  n = stim.size();
+  foreach (sent_per_cls[c]) sent_per_cls[c] = 0;
+
+  // Spaced out, then back to back
+  for (int i = 0; i < 6; i++) begin
+    req_tx_q.push_back(mk_req(stim[i].src, stim[i].opcode, 8'(i), line_addr_of(i, SLICE), 1'b0));
+    sent_per_cls[ref_class(stim[i].opcode)]++;
+    wait_cycles(4);
+  end
+  for (int i = 6; i < n; i++) begin
+    req_tx_q.push_back(mk_req(stim[i].src, stim[i].opcode, 8'(i), line_addr_of(i, SLICE), 1'b0));
+    sent_per_cls[ref_class(stim[i].opcode)]++;
+  end
+  wait_trk_count(n);
+  wait_cycles(10);
+
+  check(trk_req_log.size() == n, $sformatf("%0d requests at the tracker", trk_req_log.size()));
+  check(port_req_log.size() == n, "port log");
+  for (int i = 0; i < n && i < trk_req_log.size(); i++) begin
+    check(trk_req_log[i].cyc == port_req_log[i].cyc + 1, $sformatf(
+          "request %0d at the tracker in cycle %0d, at the port in %0d",
+          i,
+          trk_req_log[i].cyc,
+          port_req_log[i].cyc
+          ));
+    check(trk_req_log[i].req.msg == port_req_log[i].msg, $sformatf("request %0d payload", i));
+    check(trk_req_log[i].req.cls == ref_class(port_req_log[i].msg.opcode), $sformatf(
+          "request %0d class", i));
+    check(trk_req_log[i].req.rpool == ref_rpool(port_req_log[i].msg.opcode, port_req_log[i].msg.src
+          ), $sformatf("request %0d pool", i));
+  end
+  check(perf_count[PERF_REQ_ACCEPT] == n, "accept count");
+  check(retry_log.size() == 0, "unexpected retry path traffic");
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] == REQ_Q_DEPTH + sent_per_cls[c], $sformatf(
+          "class %0d credit returns %0d", c, req_crd_total[c]));
+  end
+  check(ing_err_log.size() == 0, "unexpected error event");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Eight COH requests from six agents are retried while there is no room, agent 7 joins, then the
+// room signal toggles and the grants must follow round-robin order over agents, one grant per
+// retried request.
+task automatic test_retry_grant();
+  agent_id_t agents[$];
+  agent_id_t grant_order[$];
+  agent_id_t expect_order[$];
+  int room_low_accepts;
+  int guard;
+
+  begin_test("retry_grant");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '0;
+  retry_ready_random = 1'b1;
+  wait_req_credits();
+
+  agents = '{5'd0, 5'd1, 5'd2, 5'd2, 5'd2, 5'd3, 5'd4, 5'd5};
+  foreach (agents[i]) begin
+    req_tx_q.push_back(
+        mk_req(agents[i], REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(100 + i, SLICE), 1'b0));
+  end
+  wait_retry_count(8);
+  req_tx_q.push_back(mk_req(5'd7, REQ_READ_SHARED, 8'h20, line_addr_of(200, SLICE), 1'b0));
+  wait_retry_count(9);
+  wait_cycles(5);
+
+  check(trk_req_log.size() == 0, "request admitted without room");
+  check(count_retry(RTY_CREDIT_GRANT) == 0, "grant without room");
+  foreach (retry_log[i]) begin
+    check(retry_log[i].msg.opcode == RTY_RETRY_ACK && retry_log[i].msg.cls == CLS_COH, $sformatf(
+          "retry message %0d", i));
+  end
+  check(retries_of[2][CLS_COH] == 3, "agent 2 retries");
+
+  // Grants under a toggling room signal
+  auto_grant = 1'b1;
+  grant_delay_max = 8;
+  guard = 0;
+  while (count_retry(
+      RTY_CREDIT_GRANT
+  ) < 9 && guard < 400) begin
+    room = $urandom_range(0, 1) ? 4'b0010 : 4'b0000;
+    wait_cycles(1);
+    guard++;
+  end
+  room = '0;
+  wait_trk_count(9);
+  wait_cycles(20);
+
+  expect_order = '{5'd0, 5'd1, 5'd2, 5'd3, 5'd4, 5'd5, 5'd7, 5'd2, 5'd2};
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) grant_order.push_back(retry_log[i].msg.tgt);
+  end
+  check(grant_order == expect_order, $sformatf("grant order %p", grant_order));
+  check(grant_log.size() == 9, $sformatf("%0d tracker grant pulses", grant_log.size()));
+  foreach (grant_log[i]) begin
+    check(grant_log[i].rpool == RPOOL_COH && grant_log[i].room[RPOOL_COH], $sformatf(
+          "grant pulse %0d", i));
+  end
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) begin
+      check(retry_log[i].msg.cls == CLS_COH && retry_log[i].msg.txn == '0, "grant fields");
+    end
+  end
+
+  // Every granted request is accepted, with or without room
+  check(trk_req_log.size() == 9, $sformatf("%0d requests at the tracker", trk_req_log.size()));
+  room_low_accepts = 0;
+  foreach (trk_req_log[i]) begin
+    check(trk_req_log[i].req.msg.granted, "ungranted request admitted");
+    if (!trk_req_log[i].room[RPOOL_COH]) room_low_accepts++;
+  end
+  check(room_low_accepts > 0, "no granted request arrived while the room signal was low");
+  check(count_retry(RTY_RETRY_ACK) == 9, "granted request retried");
+  for (int i = 0; i < 8; i++) begin
+    check(find_trk_req(agents[i], 8'h10 + 8'(i)) >= 0, $sformatf("request %0d never accepted", i));
+  end
+  check(find_trk_req(5'd7, 8'h20) >= 0, "agent 7 never accepted");
+  check(
+      perf_count[PERF_REQ_RETRY] == 9 && perf_count[PERF_CREDIT_GRANT] == 9 &&
+        perf_count[PERF_REQ_ACCEPT] == 9,
+      "event counts");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Sixteen requests wait while new ungranted requests keep arriving with the room signal high.
+// Newcomers must be retried while others wait, grants must keep flowing, and in the end every
+// request is accepted once and every agent got one grant per retry.
+task automatic test_retry_grant_join();
+  int total;
+  int guard;
+
+  begin_test("retry_grant_join");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '0;
+  wait_req_credits();
+
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < 8; i++) begin
+      req_tx_q.push_back(mk_req(
+                         5'(i % 4),
+                         REQ_READ_UNIQUE,
+                         8'(round * 8 + i),
+                         line_addr_of(
+                             300 + round * 8 + i, SLICE
+                         ),
+                         1'b0
+                         ));
+    end
+    wait_retry_count((round + 1) * 8);
+  end
+  check(trk_req_log.size() == 0, "request admitted without room");
+
+  auto_grant = 1'b1;
+  grant_delay_max = 3;
+  room = 4'b0010;
+  for (int i = 0; i < 12; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(8 + i % 3), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(400 + i, SLICE), 1'b0));
+  end
+  total = 16 + 12;
+  guard = 0;
+  while (trk_req_log.size() < total && guard < 2000) begin
+    wait_cycles(1);
+    guard++;
+  end
+  wait_cycles(10);
+
+  check(trk_req_log.size() == total, $sformatf("%0d of %0d accepted", trk_req_log.size(), total));
+  for (int i = 0; i < 16; i++) begin
+    check(find_trk_req(5'(i % 4), 8'(i)) >= 0, $sformatf("waiting request %0d lost", i));
+  end
+  for (int i = 0; i < 3; i++) begin
+    check(was_retried(5'(8 + i), 8'h40 + 8'(i)), $sformatf(
+          "newcomer %0d admitted past waiting agents", 8 + i));
+  end
+  for (int i = 0; i < 12; i++) begin
+    check(find_trk_req(5'(8 + i % 3), 8'h40 + 8'(i)) >= 0, $sformatf("newcomer %0d lost", i));
+  end
+  for (int a = 0; a < 32; a++) begin
+    check(grants_of[a][CLS_COH] == retries_of[a][CLS_COH], $sformatf(
+          "agent %0d: %0d retries, %0d grants", a, retries_of[a][CLS_COH], grants_of[a][CLS_COH]));
+  end
+  foreach (trk_req_log[i]) begin
+    check(trk_req_log[i].req.msg.granted == was_retried(
+          trk_req_log[i].req.msg.src, trk_req_log[i].req.msg.txn), $sformatf(
+          "request %0d granted flag against its retry", i));
+  end
+  check(count_retry(RTY_RETRY_ACK) == count_retry(RTY_CREDIT_GRANT), "retries and grants differ");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_io_victim_pools();
+  int i16;
+  int i17;
+  int ivic;
+
+  begin_test("io_victim_pools");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = 4'b1011;  // no room for agent 16
+  wait_req_credits();
+  auto_grant = 1'b1;
+  grant_delay_max = 2;
+
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h01, line_addr_of(500, SLICE), 1'b0));
+  req_tx_q.push_back(mk_req(5'd17, REQ_IO_WRITE, 8'h02, line_addr_of(501, SLICE), 1'b0));
+  req_tx_q.push_back(mk_req(5'd3, REQ_VICTIM_CLEAN, 8'h03, line_addr_of(502, SLICE), 1'b0));
+  wait_retry_count(1);
+  wait_cycles(10);
+  check(count_retry(RTY_RETRY_ACK
+        ) == 1 && retry_log[0].msg.tgt == 5'd16 && retry_log[0].msg.cls == CLS_IO,
+        "agent 16 not retried");
+  i17  = find_trk_req(5'd17, 8'h02);
+  ivic = find_trk_req(5'd3, 8'h03);
+  check(i17 >= 0 && trk_req_log[i17].req.rpool == RPOOL_IO1 && trk_req_log[i17].req.cls == CLS_IO,
+        "agent 17 write");
+  check(ivic >= 0 && trk_req_log[ivic].req.rpool == RPOOL_VICTIM, "victim");
+
+  // A second read from 16 while it waits is retried even with room
+  room = 4'b1111;
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h04, line_addr_of(503, SLICE), 1'b0));
+  wait_trk_count(4);
+  wait_cycles(20);
+  i16 = find_trk_req(5'd16, 8'h01);
+  check(i16 >= 0 && trk_req_log[i16].req.msg.granted && trk_req_log[i16].req.rpool == RPOOL_IO0,
+        "agent 16 granted read");
+  check(count_retry(RTY_CREDIT_GRANT) >= 1, "no grant to agent 16");
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) begin
+      check(retry_log[i].msg.tgt == 5'd16 && retry_log[i].msg.cls == CLS_IO, "grant target");
+    end
+  end
+  foreach (grant_log[i]) check(grant_log[i].rpool == RPOOL_IO0, "grant pool");
+  check(find_trk_req(5'd16, 8'h04) >= 0, "second read from 16 lost");
+  check(count_retry(RTY_RETRY_ACK) == count_retry(RTY_CREDIT_GRANT), "retries and grants differ");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_request_errors();
+  req_msg_t bad[$];
+  req_msg_t good;
+  int sent_per_cls[NUM_CLS];
+
+  begin_test("request_errors");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '1;
+  wait_req_credits();
+
+  bad.push_back(mk_req(5'd3, REQ_READ_SHARED, 8'h31, line_addr_of(600, 4'd6), 1'b0));
+  bad.push_back(mk_req(5'd3, REQ_IO_READ, 8'h32, line_addr_of(601, SLICE), 1'b0));
+  bad.push_back(mk_req(5'd16, REQ_READ_SHARED, 8'h33, line_addr_of(602, SLICE), 1'b0));
+  bad.push_back(mk_req(5'd17, REQ_VICTIM_CLEAN, 8'h34, line_addr_of(603, SLICE), 1'b0));
+  bad.push_back(mk_req(5'd4, REQ_READ_SHARED, 8'h35, line_addr_of(604, SLICE), 1'b1));
+  bad.push_back(mk_req(5'd2, req_opcode_e'(4'd12), 8'h36, line_addr_of(605, SLICE), 1'b0));
+  bad.push_back(mk_req(5'd6, REQ_ATOMIC, 8'h37, line_addr_of(606, SLICE), 1'b0));
+  bad[6].atomic_op = atomic_op_e'(3'd7);
+  bad.push_back(mk_req(5'd20, REQ_READ_SHARED, 8'h38, line_addr_of(607, SLICE), 1'b0));
+  good = mk_req(5'd5, REQ_READ_SHARED, 8'h39, line_addr_of(608, SLICE), 1'b0);
+  foreach (sent_per_cls[c]) sent_per_cls[c] = 0;
+  foreach (bad[i]) begin
+    req_tx_q.push_back(bad[i]);
+    sent_per_cls[ref_class(bad[i].opcode)]++;
+  end
+  req_tx_q.push_back(good);
+  sent_per_cls[CLS_COH]++;
+  wait_cycles(60);
+
+  check(trk_req_log.size() == 1 && trk_req_log[0].req.msg == good,
+        "only the good request reaches the tracker");
+  check(out_rsp_log.size() == bad.size(), $sformatf("%0d error responses", out_rsp_log.size()));
+  foreach (bad[i]) begin
+    bit found;
+    found = 1'b0;
+    foreach (out_rsp_log[j]) begin
+      if (out_rsp_log[j].msg.tgt == bad[i].src && out_rsp_log[j].msg.txn == bad[i].txn &&
+          out_rsp_log[j].msg.opcode == RSP_ERR && out_rsp_log[j].msg.src == HOME_ID) begin
+        found = 1'b1;
+      end
+    end
+    check(found, $sformatf("no RSP_ERR for bad request %0d", i));
+  end
+  check(count_err(ing_err_log, ERR_SLICE) == 1, "wrong-slice error count");
+  check(count_err(ing_err_log, ERR_PROTO) == bad.size() - 1, "protocol error count");
+  foreach (ing_err_log[i]) begin
+    if (ing_err_log[i].err.hit[ERR_SLICE]) begin
+      check(ing_err_log[i].err.agent == 5'd3 && ing_err_log[i].err.line_addr == bad[0].addr[47:6],
+            "wrong-slice error fields");
+    end
+  end
+  for (int c = 0; c < NUM_CLS; c++) begin
+    check(req_crd_total[c] == REQ_Q_DEPTH + sent_per_cls[c], $sformatf("class %0d credit returns", c
+          ));
+  end
+  check(retry_log.size() == 0, "retry traffic for errored requests");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_inbound_rsp();
+  rsp_msg_t msg;
+  rsp_msg_t acks[$];
+  int n_sent;
+
+  begin_test("inbound_rsp");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(12);
+
+  msg = '0;
+  msg.src = 5'd3;
+  msg.tgt = HOME_ID;
+  msg.opcode = RSP_COMP_ACK;
+  msg.txn = 8'd7;
+  rsp_tx_q.push_back(msg);
+  msg.src = 5'd4;
+  msg.opcode = RSP_SNP_RESP;
+  msg.txn = 8'd9;
+  msg.state = GS_I;
+  rsp_tx_q.push_back(msg);
+  msg.src = 5'd5;
+  msg.opcode = RSP_INV_ACK;
+  rsp_tx_q.push_back(msg);
+  msg.opcode = RSP_COMP_ACK;
+  msg.txn = 8'h85;
+  rsp_tx_q.push_back(msg);
+  msg.opcode = RSP_UPG_ACK;
+  msg.txn = 8'h05;
+  rsp_tx_q.push_back(msg);
+  n_sent = 5;
+  wait_cycles(15);
+
+  check(trk_rsp_log.size() == 1 && trk_rsp_log[0].msg.src == 5'd3 && trk_rsp_log[0].msg.txn == 8'd7,
+        "COMP_ACK to the tracker");
+  check(snp_rsp_log.size() == 1 && snp_rsp_log[0].msg.src == 5'd4 && snp_rsp_log[0].msg.txn == 8'd9,
+        "SNP_RESP to the snoop engine");
+  check(count_err(ing_err_log, ERR_PROTO) == 3, $sformatf(
+        "%0d ingress protocol errors", count_err(ing_err_log, ERR_PROTO)));
+  check(count_err(snp_err_log, ERR_PROTO) == 1, "snoop response for an entry owing nothing");
+
+  // A burst past the queue depth drains through returned credits
+  for (int i = 0; i < 20; i++) begin
+    msg = '0;
+    msg.src = 5'(i % 16);
+    msg.tgt = HOME_ID;
+    msg.opcode = RSP_COMP_ACK;
+    msg.txn = 8'(i);
+    acks.push_back(msg);
+    rsp_tx_q.push_back(msg);
+  end
+  n_sent += 20;
+  wait_cycles(60);
+  check(trk_rsp_log.size() == 21, $sformatf("%0d COMP_ACKs delivered", trk_rsp_log.size()));
+  for (int i = 0; i < 20 && i + 1 < trk_rsp_log.size(); i++) begin
+    check(trk_rsp_log[i+1].msg == acks[i], $sformatf("COMP_ACK %0d", i));
+  end
+  check(rsp_crd_total == RSP_IN_DEPTH + n_sent, $sformatf("RSP credits %0d", rsp_crd_total));
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_inbound_dat();
+  dat_msg_t msg;
+  dat_msg_t stream[$];
+  int n_sent;
+
+  begin_test("inbound_dat");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  trk_ok_tab[9][4]  = 1'b1;
+  trk_ok_tab[10][6] = 1'b1;
+  wait_cycles(12);
+
+  msg = '0;
+  msg.src = 5'd4;
+  msg.tgt = HOME_ID;
+  msg.opcode = DAT_WR_DATA;
+  msg.txn = 8'd9;
+  msg.beat = 1'b0;
+  msg.be = 32'h0000_FFFF;
+  msg.data = {8{32'hDEAD_0000}};
+  dat_tx_q.push_back(msg);
+  msg.beat = 1'b1;
+  msg.be = 32'hFFFF_0000;
+  msg.poison = 1'b1;
+  msg.data = {8{32'hBEEF_0001}};
+  dat_tx_q.push_back(msg);
+  msg.src = 5'd5;
+  dat_tx_q.push_back(msg);
+  msg.src = 5'd4;
+  msg.opcode = DAT_COMP_DATA;
+  dat_tx_q.push_back(msg);
+  msg.opcode = DAT_FWD_DATA;
+  dat_tx_q.push_back(msg);
+  msg.opcode = DAT_WR_DATA;
+  msg.txn = 8'h89;
+  dat_tx_q.push_back(msg);
+  n_sent = 6;
+  wait_cycles(20);
+
+  check(buf_wr_log.size() == 2, $sformatf("%0d buffer writes", buf_wr_log.size()));
+  if (buf_wr_log.size() >= 2) begin
+    check(
+        buf_wr_log[0].wr.slot == 9 && buf_wr_log[0].wr.beat == 0 && buf_wr_log[0].wr.be == 32'h0000_FFFF &&
+          buf_wr_log[0].wr.data == {8{32'hDEAD_0000}} && !buf_wr_log[0].wr.poison,
+        "beat 0 write");
+    check(
+        buf_wr_log[1].wr.slot == 9 && buf_wr_log[1].wr.beat == 1 && buf_wr_log[1].wr.be == 32'hFFFF_0000 &&
+          buf_wr_log[1].wr.data == {8{32'hBEEF_0001}} && buf_wr_log[1].wr.poison,
+        "beat 1 write");
+  end
+  check(dat_done_log.size() == 2, "data done pulses");
+  foreach (dat_done_log[i]) begin
+    check(
+        dat_done_log[i].cyc == buf_wr_log[i].cyc && dat_done_log[i].done.trk_id == 9 &&
+          dat_done_log[i].done.opcode == DAT_WR_DATA && dat_done_log[i].done.src == 4 &&
+          dat_done_log[i].done.beat == 1'(i),
+        $sformatf("data done %0d", i));
+  end
+  check(count_err(ing_err_log, ERR_PROTO) == 4, $sformatf(
+        "%0d protocol errors", count_err(ing_err_log, ERR_PROTO)));
+
+  // A stream against a slow buffer is written once per beat, in order
+  clear_logs();
+  buf_random = 1'b1;
+  for (int i = 0; i < 24; i++) begin
+    msg = '0;
+    msg.src = 5'd6;
+    msg.tgt = HOME_ID;
+    msg.opcode = DAT_WR_DATA;
+    msg.txn = 8'd10;
+    msg.beat = 1'(i);
+    msg.be = 32'(i * 32'h0101_0101);
+    msg.data = {8{32'(i)}};
+    stream.push_back(msg);
+    dat_tx_q.push_back(msg);
+  end
+  n_sent += 24;
+  wait_cycles(150);
+  check(buf_wr_log.size() == 24, $sformatf("%0d stream writes", buf_wr_log.size()));
+  for (int i = 0; i < 24 && i < buf_wr_log.size(); i++) begin
+    check(
+        buf_wr_log[i].wr.data == stream[i].data && buf_wr_log[i].wr.be == stream[i].be &&
+          buf_wr_log[i].wr.beat == stream[i].beat && buf_wr_log[i].wr.slot == 10,
+        $sformatf("stream beat %0d", i));
+  end
+  check(dat_done_log.size() == 24, "stream done pulses");
+  check(dat_crd_total == DAT_IN_DEPTH + n_sent, $sformatf("DAT credits %0d", dat_crd_total));
+  check(ing_err_log.size() == 0, "stream errors");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+function automatic dat_rsp_req_t mk_dat_req(int i);
+  dat_rsp_req_t req;
+  req.slot = trk_id_t'(3 * i + 1);
+  req.tgt = 5'(i % 16);
+  req.txn = 8'(8'h80 + i);
+  req.opcode = DAT_COMP_DATA;
+  req.state = grant_state_e'(i % 4);
+  req.ack_cnt = 5'(i % 7);
+  return req;
+endfunction
+
+function automatic void check_dat_flits(dat_rsp_req_t reqs[$]);
+  check(out_dat_log.size() == 2 * reqs.size(), $sformatf(
+        "%0d flits for %0d requests", out_dat_log.size(), reqs.size()));
+  check(dat_sent_log.size() == reqs.size(), $sformatf("%0d sent pulses", dat_sent_log.size()));
+  foreach (reqs[i]) begin
+    for (int b = 0; b < 2; b++) begin
+      if (2 * i + b < out_dat_log.size()) begin
+        dat_msg_t f;
+        f = out_dat_log[2*i+b].msg;
+        check(
+            f.src == HOME_ID && f.tgt == reqs[i].tgt && f.txn == reqs[i].txn && f.opcode == DAT_COMP_DATA &&
+              f.state == reqs[i].state && f.ack_cnt == reqs[i].ack_cnt && f.beat == 1'(b) && f.be == '1,
+            $sformatf("flit %0d beat %0d header", i, b));
+        check(f.data == buf_pattern(reqs[i].slot, 1'(b)) && f.poison == buf_poison(
+              reqs[i].slot, 1'(b)), $sformatf("flit %0d beat %0d data", i, b));
+      end
+    end
+    if (i < dat_sent_log.size() && 2 * i + 1 < out_dat_log.size()) begin
+      check(dat_sent_log[i].id == reqs[i].slot && dat_sent_log[i].cyc == out_dat_log[2*i+1].cyc,
+            $sformatf("sent pulse %0d", i));
+    end
+  end
+endfunction
+
+task automatic test_egress_dat_back_to_back();
+  dat_rsp_req_t reqs[$];
+  int n;
+
+  begin_test("egress_dat_back_to_back");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(20);
+  n = 16;
+  for (int i = 0; i < n; i++) begin
+    reqs.push_back(mk_dat_req(i));
+    trk_dat_q.push_back(mk_dat_req(i));
+  end
+  wait_cycles(80);
+  check_dat_flits(reqs);
+  if (out_dat_log.size() == 2 * n) begin
+    check(out_dat_log[2*n-1].cyc - out_dat_log[0].cyc == 2 * n - 1, $sformatf(
+          "%0d flits took %0d cycles", 2 * n, out_dat_log[2*n-1].cyc - out_dat_log[0].cyc + 1));
+  end
+  end_test();
+endtask
+
+task automatic test_egress_dat_throttled();
+  dat_rsp_req_t reqs[$];
+  int n;
+  int unsigned hold_start;
+  int unsigned hold_end;
+  int in_hold;
+
+  begin_test("egress_dat_throttled");
+  set_out_defaults();
+  set_out(CH_DAT, 3, 6);
+  reset_dut(1'b1, 1'b1);
+  buf_random = 1'b1;
+  wait_cycles(5);
+  n = 24;
+  for (int i = 0; i < n; i++) begin
+    reqs.push_back(mk_dat_req(i + 20));
+    trk_dat_q.push_back(mk_dat_req(i + 20));
+  end
+  wait_cycles(30);
+  out_hold[CH_DAT] = 1'b1;
+  hold_start = cyc;
+  wait_cycles(40);
+  hold_end = cyc;
+  out_hold[CH_DAT] = 1'b0;
+  wait_cycles(300);
+  check_dat_flits(reqs);
+
+  // Once the credits in hand are spent nothing moves until the fabric returns one
+  in_hold = 0;
+  foreach (out_dat_log[i]) begin
+    if (out_dat_log[i].cyc > hold_start + 4 && out_dat_log[i].cyc < hold_end) in_hold++;
+  end
+  check(in_hold <= 3, $sformatf("%0d flits while credits were held back", in_hold));
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_egress_rsp_arbitration();
+  rsp_msg_t trk_msgs[$];
+  rsp_msg_t msg;
+  int trk_seen;
+  int ing_seen;
+  int run;
+  int last_src;
+
+  begin_test("egress_rsp_arbitration");
+  set_out_defaults();
+  set_out(CH_RSP, 2, 3);
+  reset_dut(1'b1, 1'b1);
+  room = '1;
+  wait_req_credits();
+
+  for (int i = 0; i < 8; i++) begin
+    msg = '0;
+    msg.src = 5'd9;
+    msg.tgt = 5'(i);
+    msg.opcode = RSP_COMP;
+    msg.txn = 8'h50 + 8'(i);
+    msg.ack_cnt = 5'(i);
+    trk_msgs.push_back(msg);
+    trk_rsp_q.push_back(msg);
+    req_tx_q.push_back(
+        mk_req(5'(i + 1), REQ_READ_SHARED, 8'h60 + 8'(i), line_addr_of(700 + i, 4'd1), 1'b0));
+  end
+  wait_cycles(150);
+
+  check(out_rsp_log.size() == 16, $sformatf("%0d responses", out_rsp_log.size()));
+  trk_seen = 0;
+  ing_seen = 0;
+  run = 0;
+  last_src = -1;
+  foreach (out_rsp_log[i]) begin
+    int src;
+    check(out_rsp_log[i].msg.src == HOME_ID, "response source");
+    src = (out_rsp_log[i].msg.opcode == RSP_ERR) ? 1 : 0;
+    if (src == 0) begin
+      msg = trk_msgs[trk_seen];
+      msg.src = HOME_ID;
+      check(out_rsp_log[i].msg == msg, $sformatf("tracker response %0d", trk_seen));
+      trk_seen++;
+    end else begin
+      check(
+          out_rsp_log[i].msg.tgt == 5'(ing_seen + 1) && out_rsp_log[i].msg.txn == 8'h60 + 8'(ing_seen),
+          $sformatf("ingress response %0d", ing_seen));
+      ing_seen++;
+    end
+    run = (src == last_src) ? run + 1 : 1;
+    last_src = src;
+    if (trk_seen < 8 && ing_seen < 8) begin
+      check(run <= 2, $sformatf("source %0d sent %0d in a row while the other waited", src, run));
+    end
+  end
+  check(trk_seen == 8 && ing_seen == 8, "responses per source");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_snoop_forward_timing();
+  dir_result_t res[$];
+  dir_result_t r;
+
+  begin_test("snoop_forward_timing");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(12, 5'd9);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_SHARED;
+  r.fwd_tgt = 5'd6;
+  r.grant_state = GS_S;
+  res.push_back(r);
+  r = mk_res(13, 5'd1);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_UNIQUE;
+  r.fwd_tgt = 5'd2;
+  r.grant_state = GS_E;
+  r.ack_cnt = 5'd3;
+  res.push_back(r);
+  r = mk_res(14, 5'd16);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_ONCE;
+  r.fwd_tgt = 5'd15;
+  r.grant_state = GS_I;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+
+  check(out_snp_log.size() == 3, $sformatf("%0d snoops", out_snp_log.size()));
+  for (int i = 0; i < 3 && i < out_snp_log.size(); i++) begin
+    snp_msg_t m;
+    m = out_snp_log[i].msg;
+    check(out_snp_log[i].cyc == res_cyc_log[i] + 1, $sformatf(
+          "forward %0d at +%0d", i, out_snp_log[i].cyc - res_cyc_log[i]));
+    check(
+        m.tgt == res[i].fwd_tgt && m.opcode == res[i].fwd_opcode && m.line_addr == res[i].line_addr &&
+          m.home_txn == res[i].trk_id && m.req_agent == res[i].req_agent && m.req_txn == res[i].req_txn &&
+          m.state == res[i].grant_state && m.ack_cnt == res[i].ack_cnt,
+        $sformatf("forward %0d fields", i));
+  end
+  check(perf_count[PERF_SNP_FWD] == 3, "forward count");
+
+  // Without a credit the forward waits, and goes the cycle a credit arrives
+  clear_logs();
+  set_out(CH_SNP, 0, 0);
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(5);
+  drive_res_seq(res[0:0]);
+  wait_cycles(10);
+  check(out_snp_log.size() == 0, "forward sent without credit");
+  out_due[CH_SNP].push_back(0);
+  wait_cycles(5);
+  check(out_snp_log.size() == 1, "forward after the credit");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+task automatic test_snoop_forwards_first();
+  dir_result_t res[$];
+  dir_result_t r;
+  int fwd_index;
+  agent_vec_t inv_seen;
+  agent_vec_t invwb_seen;
+  int n_other;
+
+  begin_test("snoop_forwards_first");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  // A fifteen-target invalidation, then a forward on the next cycle
+  r = mk_res(20, 5'd0);
+  r.inv_vec = 16'hFFFE;
+  r.ack_cnt = 5'd15;
+  res.push_back(r);
+  r = mk_res(21, 5'd3);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_UNIQUE;
+  r.fwd_tgt = 5'd0;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(40);
+
+  check(out_snp_log.size() == 16, $sformatf("%0d snoops", out_snp_log.size()));
+  fwd_index = -1;
+  inv_seen  = '0;
+  foreach (out_snp_log[i]) begin
+    snp_msg_t m;
+    m = out_snp_log[i].msg;
+    if (m.opcode == SNP_FWD_UNIQUE) begin
+      fwd_index = i;
+      check(out_snp_log[i].cyc == res_cyc_log[1] + 1, "forward not the cycle after its result");
+    end else begin
+      check(
+          m.opcode == SNP_INV && m.home_txn == 20 && m.req_agent == 0 && m.req_txn == res[0].req_txn &&
+            m.line_addr == res[0].line_addr,
+          $sformatf("invalidation %0d fields", i));
+      check(!inv_seen[m.tgt[3:0]], "duplicate invalidation");
+      inv_seen[m.tgt[3:0]] = 1'b1;
+    end
+  end
+  check(fwd_index == 0, $sformatf("forward went out as snoop %0d", fwd_index));
+  check(inv_seen == 16'hFFFE, $sformatf("invalidated %h", inv_seen));
+
+  // Credits held back while an expansion and then a forward queue up
+  clear_logs();
+  set_out(CH_SNP, 0, 0);
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(5);
+  res.delete();
+  r = mk_res(22, 5'd5);
+  r.inv_vec = 16'h0002;
+  r.invwb_vec = 16'h0090;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(3);
+  res.delete();
+  r = mk_res(23, 5'd6);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_SHARED;
+  r.fwd_tgt = 5'd4;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(5);
+  for (int i = 0; i < 4; i++) out_due[CH_SNP].push_back(0);
+  wait_cycles(20);
+  check(out_snp_log.size() == 4, $sformatf("%0d snoops", out_snp_log.size()));
+  if (out_snp_log.size() == 4) begin
+    check(out_snp_log[0].msg.opcode == SNP_FWD_SHARED && out_snp_log[0].msg.home_txn == 23,
+          "queued forward not first");
+    inv_seen = '0;
+    invwb_seen = '0;
+    n_other = 0;
+    for (int i = 1; i < 4; i++) begin
+      if (out_snp_log[i].msg.opcode == SNP_INV) inv_seen[out_snp_log[i].msg.tgt[3:0]] = 1'b1;
+      else if (out_snp_log[i].msg.opcode == SNP_INV_WB)
+        invwb_seen[out_snp_log[i].msg.tgt[3:0]] = 1'b1;
+      else n_other++;
+    end
+    check(inv_seen == 16'h0002 && invwb_seen == 16'h0090 && n_other == 0, "Inv and InvWb targets");
+  end
+  check(perf_count[PERF_SNP_FWD] == 1 && perf_count[PERF_SNP_INV] == 3, "snoop event counts");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+function automatic rsp_msg_t mk_snp_resp(agent_id_t src, trk_id_t entry);
+  rsp_msg_t msg;
+  msg = '0;
+  msg.src = src;
+  msg.tgt = HOME_ID;
+  msg.opcode = RSP_SNP_RESP;
+  msg.txn = 8'(entry);
+  msg.state = GS_I;
+  return msg;
+endfunction
+
+function automatic dat_msg_t mk_snp_data(agent_id_t src, trk_id_t entry, logic beat);
+  dat_msg_t msg;
+  msg = '0;
+  msg.src = src;
+  msg.tgt = HOME_ID;
+  msg.opcode = DAT_SNP_RESP_DATA;
+  msg.txn = 8'(entry);
+  msg.beat = beat;
+  msg.be = '1;
+  msg.data = {8{32'(entry) ^ 32'(beat)}};
+  return msg;
+endfunction
+
+task automatic test_snoop_invwb_responses();
+  dir_result_t r;
+  dir_result_t res  [$];
+  agent_vec_t  seen;
+
+  begin_test("snoop_invwb_responses");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(30, 5'd1);
+  r.invwb_vec = 16'h0224;  // agents 2, 5 and 9
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+  seen = '0;
+  foreach (out_snp_log[i]) begin
+    check(out_snp_log[i].msg.opcode == SNP_INV_WB && out_snp_log[i].msg.home_txn == 30,
+          "InvWb fields");
+    seen[out_snp_log[i].msg.tgt[3:0]] = 1'b1;
+  end
+  check(seen == 16'h0224 && out_snp_log.size() == 3, "InvWb targets");
+
+  rsp_tx_q.push_back(mk_snp_resp(5'd2, 30));
+  wait_cycles(6);
+  check(snp_err_log.size() == 0 && done_log.size() == 0, "first response");
+
+  // Duplicate from 2 cannot stand in for 9
+  rsp_tx_q.push_back(mk_snp_resp(5'd2, 30));
+  wait_cycles(6);
+  check(count_err(snp_err_log, ERR_PROTO) == 1 && snp_err_log[0].err.agent == 5'd2,
+        "duplicate response");
+
+  dat_tx_q.push_back(mk_snp_data(5'd5, 30, 1'b0));
+  dat_tx_q.push_back(mk_snp_data(5'd5, 30, 1'b1));
+  wait_cycles(8);
+  check(
+      buf_wr_log.size() == 2 && buf_wr_log[0].wr.slot == 30 && buf_wr_log[1].wr.slot == 30 &&
+        buf_wr_log[0].wr.be == '1,
+      "snoop data written");
+  check(ing_err_log.size() == 0, "snoop data refused");
+
+  // Clean response after data
+  rsp_tx_q.push_back(mk_snp_resp(5'd5, 30));
+  wait_cycles(6);
+  check(count_err(snp_err_log, ERR_PROTO) == 2, "clean response after data");
+
+  wait_cycles(20);
+  check(done_log.size() == 0, "done while agent 9 still owes a response");
+
+  rsp_tx_q.push_back(mk_snp_resp(5'd9, 30));
+  wait_cycles(8);
+  check(done_log.size() == 1 && done_log[0].done.trk_id == 30 && done_log[0].done.dirty,
+        "done with dirty data");
+
+  rsp_tx_q.push_back(mk_snp_resp(5'd9, 30));
+  wait_cycles(8);
+  check(done_log.size() == 1, "second done");
+  check(count_err(snp_err_log, ERR_PROTO) == 3, "response after done");
+  end_test();
+endtask
+
+task automatic test_snoop_forward_responses();
+  dir_result_t r;
+  dir_result_t res[$];
+
+  begin_test("snoop_forward_responses");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(31, 5'd2);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_UNIQUE;
+  r.fwd_tgt = 5'd4;
+  res.push_back(r);
+  r = mk_res(35, 5'd17);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_ONCE;
+  r.fwd_tgt = 5'd6;
+  res.push_back(r);
+  r = mk_res(36, 5'd3);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_SHARED;
+  r.fwd_tgt = 5'd8;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+  check(out_snp_log.size() == 3, "forwards");
+
+  rsp_tx_q.push_back(mk_snp_resp(5'd7, 31));
+  rsp_tx_q.push_back(mk_snp_resp(5'd4, 32));
+  rsp_tx_q.push_back(mk_snp_resp(5'd16, 31));
+  wait_cycles(10);
+  check(count_err(snp_err_log, ERR_PROTO) == 3,
+        "responses from the wrong agent or for the wrong entry");
+
+  // FwdUnique owner may not send data to the home
+  dat_tx_q.push_back(mk_snp_data(5'd4, 31, 1'b0));
+  wait_cycles(8);
+  check(buf_wr_log.size() == 0 && count_err(ing_err_log, ERR_PROTO) == 1,
+        "data on FwdUnique refused");
+
+  rsp_tx_q.push_back(mk_snp_resp(5'd4, 31));
+  rsp_tx_q.push_back(mk_snp_resp(5'd6, 35));
+  wait_cycles(10);
+  check(done_log.size() == 2, $sformatf("%0d dones", done_log.size()));
+  if (done_log.size() == 2) begin
+    check(done_log[0].done.trk_id == 31 && !done_log[0].done.dirty, "FwdUnique done");
+    check(done_log[1].done.trk_id == 35 && !done_log[1].done.dirty, "FwdOnce done");
+  end
+
+  // Entry 36 never hears from agent 8
+  wait_cycles(40);
+  check(done_log.size() == 2, "done for a missing response");
+  end_test();
+endtask
+
+task automatic test_snoop_data_beats();
+  dir_result_t r;
+  dir_result_t res[$];
+
+  begin_test("snoop_data_beats");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(33, 5'd0);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_SHARED;
+  r.fwd_tgt = 5'd3;
+  res.push_back(r);
+  r = mk_res(34, 5'd1);
+  r.fwd = 1'b1;
+  r.fwd_opcode = SNP_FWD_SHARED;
+  r.fwd_tgt = 5'd8;
+  res.push_back(r);
+  r = mk_res(37, 5'd2);
+  r.invwb_vec = 16'h0006;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+
+  // Beats out of order
+  dat_tx_q.push_back(mk_snp_data(5'd3, 33, 1'b1));
+  wait_cycles(6);
+  check(done_log.size() == 0, "done after one beat");
+  dat_tx_q.push_back(mk_snp_data(5'd3, 33, 1'b0));
+  wait_cycles(6);
+  check(done_log.size() == 1 && done_log[0].done.trk_id == 33 && done_log[0].done.dirty,
+        "reordered beats");
+
+  // A repeated beat 0 does not count as beat 1
+  dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b0));
+  dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b0));
+  wait_cycles(20);
+  check(done_log.size() == 1, "done on a repeated beat");
+  check(count_err(snp_err_log, ERR_PROTO) == 1, "repeated beat not flagged");
+  dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b1));
+  wait_cycles(6);
+  check(done_log.size() == 2 && done_log[1].done.trk_id == 34 && done_log[1].done.dirty,
+        "beat 1 completes");
+
+  // Only one target of an entry may send data
+  clear_logs();
+  dat_tx_q.push_back(mk_snp_data(5'd1, 37, 1'b0));
+  wait_cycles(4);
+  dat_tx_q.push_back(mk_snp_data(5'd2, 37, 1'b0));
+  wait_cycles(6);
+  check(buf_wr_log.size() == 1 && count_err(ing_err_log, ERR_PROTO) == 1,
+        "second data source refused");
+  dat_tx_q.push_back(mk_snp_data(5'd1, 37, 1'b1));
+  rsp_tx_q.push_back(mk_snp_resp(5'd2, 37));
+  wait_cycles(10);
+  check(done_log.size() == 1 && done_log[0].done.trk_id == 37 && done_log[0].done.dirty,
+        "InvWb with data");
+  end_test();
+endtask
+
+task automatic test_snoop_same_cycle_dones();
+  dir_result_t r;
+  dir_result_t res[$];
+  bit seen40;
+  bit seen41;
+
+  begin_test("snoop_same_cycle_dones");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(40, 5'd0);
+  r.invwb_vec = 16'h0008;
+  res.push_back(r);
+  r = mk_res(41, 5'd0);
+  r.invwb_vec = 16'h0010;
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+
+  dat_tx_q.push_back(mk_snp_data(5'd4, 41, 1'b0));
+  wait_cycles(6);
+  rsp_tx_q.push_back(mk_snp_resp(5'd3, 40));
+  dat_tx_q.push_back(mk_snp_data(5'd4, 41, 1'b1));
+  wait_cycles(10);
+
+  check(
+      snp_rsp_log.size() == 1 && dat_done_log.size() == 2 && snp_rsp_log[0].cyc == dat_done_log[1].cyc,
+      "response and last beat did not meet in one cycle");
+  check(done_log.size() == 2, $sformatf("%0d dones", done_log.size()));
+  if (done_log.size() == 2) begin
+    check(done_log[0].cyc != done_log[1].cyc, "two dones in one cycle");
+    seen40 = 1'b0;
+    seen41 = 1'b0;
+    foreach (done_log[i]) begin
+      if (done_log[i].done.trk_id == 40) seen40 = !done_log[i].done.dirty;
+      if (done_log[i].done.trk_id == 41) seen41 = done_log[i].done.dirty;
+    end
+    check(seen40 && seen41, "done entries and dirty flags");
+  end
+  check(snp_err_log.size() == 0 && ing_err_log.size() == 0, "errors");
+  end_test();
+endtask

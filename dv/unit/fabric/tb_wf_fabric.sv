@@ -1,0 +1,733 @@
+// Fabric unit testbench: ingress, snoop engine and egress wired as in the slice, with
+// behavioral fabric, tracker, data buffer and directory models. Drivers act on the falling
+// edge, monitors sample on the rising edge, and expected values come from the models.
+module tb_wf_fabric;
+  import wf_pkg::*;
+
+  localparam slice_id_t SLICE = 4'd5;
+  localparam int unsigned CH_SNP = 0;
+  localparam int unsigned CH_RSP = 1;
+  localparam int unsigned CH_DAT = 2;
+  localparam int unsigned TIMEOUT = 200000;
+
+  // Clock, reset and cycle count
+  logic clk;
+  logic rst_n;
+  int unsigned cyc;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Design signals
+  logic                          dir_ing_init_done;
+  logic                          cfg_ing_enable;
+  logic                          fab_home_req_valid;
+  req_msg_t                      fab_home_req;
+  logic         [   NUM_CLS-1:0] home_fab_req_crd;
+  logic                          fab_home_rsp_valid;
+  rsp_msg_t                      fab_home_rsp;
+  logic                          home_fab_rsp_crd;
+  logic                          fab_home_dat_valid;
+  dat_msg_t                      fab_home_dat;
+  logic                          home_fab_dat_crd;
+  logic                          home_fab_retry_valid;
+  retry_msg_t                    home_fab_retry;
+  logic                          fab_home_retry_ready;
+  logic                          ing_trk_req_valid;
+  ing_req_t                      ing_trk_req;
+  logic         [NUM_RPOOLS-1:0] trk_ing_room;
+  logic                          ing_trk_grant_valid;
+  req_pool_e                     ing_trk_grant_rpool;
+  logic                          ing_trk_rsp_valid;
+  rsp_msg_t                      ing_trk_rsp;
+  trk_id_t                       ing_datchk_id;
+  agent_id_t                     ing_datchk_src;
+  logic                          trk_ing_datchk_ok;
+  logic                          snp_ing_datchk_ok;
+  logic                          ing_snp_rsp_valid;
+  rsp_msg_t                      ing_snp_rsp;
+  logic                          ing_buf_wr_valid;
+  buf_wr_t                       ing_buf_wr;
+  logic                          buf_ing_wr_ready;
+  logic                          ing_dat_done_valid;
+  dat_done_t                     ing_dat_done;
+  logic                          ing_egr_rsp_valid;
+  rsp_msg_t                      ing_egr_rsp;
+  logic                          egr_ing_rsp_ready;
+  err_evt_t                      ing_ras_err;
+  perf_vec_t                     ing_perf;
+  logic                          dir_res_valid;
+  dir_result_t                   dir_res;
+  logic                          snp_egr_valid;
+  snp_msg_t                      snp_egr;
+  logic                          egr_snp_ready;
+  logic                          snp_trk_done_valid;
+  snp_done_t                     snp_trk_done;
+  err_evt_t                      snp_ras_err;
+  perf_vec_t                     snp_perf;
+  logic                          home_fab_snp_valid;
+  snp_msg_t                      home_fab_snp;
+  logic                          fab_home_snp_crd;
+  logic                          trk_egr_rsp_valid;
+  rsp_msg_t                      trk_egr_rsp;
+  logic                          egr_trk_rsp_ready;
+  logic                          home_fab_rsp_valid;
+  rsp_msg_t                      home_fab_rsp;
+  logic                          fab_home_rsp_crd;
+  logic                          trk_egr_dat_valid;
+  dat_rsp_req_t                  trk_egr_dat;
+  logic                          egr_trk_dat_ready;
+  logic                          egr_trk_dat_sent_valid;
+  trk_id_t                       egr_trk_dat_sent_id;
+  logic                          egr_buf_rd_valid;
+  buf_rd_t                       egr_buf_rd;
+  logic                          buf_egr_rd_ready;
+  buf_rdata_t                    buf_egr_rdata;
+  logic                          home_fab_dat_valid;
+  dat_msg_t                      home_fab_dat;
+  logic                          fab_home_dat_crd;
+
+  wf_fab_ingress u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slice_id            (SLICE),
+      .dir_ing_init_done   (dir_ing_init_done),
+      .cfg_ing_enable      (cfg_ing_enable),
+      .fab_home_req_valid  (fab_home_req_valid),
+      .fab_home_req        (fab_home_req),
+      .home_fab_req_crd    (home_fab_req_crd),
+      .fab_home_rsp_valid  (fab_home_rsp_valid),
+      .fab_home_rsp        (fab_home_rsp),
+      .home_fab_rsp_crd    (home_fab_rsp_crd),
+      .fab_home_dat_valid  (fab_home_dat_valid),
+      .fab_home_dat        (fab_home_dat),
+      .home_fab_dat_crd    (home_fab_dat_crd),
+      .home_fab_retry_valid(home_fab_retry_valid),
+      .home_fab_retry      (home_fab_retry),
+      .fab_home_retry_ready(fab_home_retry_ready),
+      .ing_trk_req_valid   (ing_trk_req_valid),
+      .ing_trk_req         (ing_trk_req),
+      .trk_ing_room        (trk_ing_room),
+      .ing_trk_grant_valid (ing_trk_grant_valid),
+      .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_rsp_valid   (ing_trk_rsp_valid),
+      .ing_trk_rsp         (ing_trk_rsp),
+      .ing_datchk_id       (ing_datchk_id),
+      .ing_datchk_src      (ing_datchk_src),
+      .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .snp_ing_datchk_ok   (snp_ing_datchk_ok),
+      .ing_snp_rsp_valid   (ing_snp_rsp_valid),
+      .ing_snp_rsp         (ing_snp_rsp),
+      .ing_buf_wr_valid    (ing_buf_wr_valid),
+      .ing_buf_wr          (ing_buf_wr),
+      .buf_ing_wr_ready    (buf_ing_wr_ready),
+      .ing_dat_done_valid  (ing_dat_done_valid),
+      .ing_dat_done        (ing_dat_done),
+      .ing_egr_rsp_valid   (ing_egr_rsp_valid),
+      .ing_egr_rsp         (ing_egr_rsp),
+      .egr_ing_rsp_ready   (egr_ing_rsp_ready),
+      .ing_ras_err         (ing_ras_err),
+      .ing_perf            (ing_perf)
+  );
+
+  wf_snoop u_snoop (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dir_res_valid     (dir_res_valid),
+      .dir_res           (dir_res),
+      .snp_egr_valid     (snp_egr_valid),
+      .snp_egr           (snp_egr),
+      .egr_snp_ready     (egr_snp_ready),
+      .ing_snp_rsp_valid (ing_snp_rsp_valid),
+      .ing_snp_rsp       (ing_snp_rsp),
+      .ing_datchk_id     (ing_datchk_id),
+      .ing_datchk_src    (ing_datchk_src),
+      .snp_ing_datchk_ok (snp_ing_datchk_ok),
+      .ing_dat_done_valid(ing_dat_done_valid),
+      .ing_dat_done      (ing_dat_done),
+      .snp_trk_done_valid(snp_trk_done_valid),
+      .snp_trk_done      (snp_trk_done),
+      .snp_ras_err       (snp_ras_err),
+      .snp_perf          (snp_perf)
+  );
+
+  wf_fab_egress u_egress (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .snp_egr_valid         (snp_egr_valid),
+      .snp_egr               (snp_egr),
+      .egr_snp_ready         (egr_snp_ready),
+      .home_fab_snp_valid    (home_fab_snp_valid),
+      .home_fab_snp          (home_fab_snp),
+      .fab_home_snp_crd      (fab_home_snp_crd),
+      .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+      .trk_egr_rsp           (trk_egr_rsp),
+      .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .ing_egr_rsp_valid     (ing_egr_rsp_valid),
+      .ing_egr_rsp           (ing_egr_rsp),
+      .egr_ing_rsp_ready     (egr_ing_rsp_ready),
+      .home_fab_rsp_valid    (home_fab_rsp_valid),
+      .home_fab_rsp          (home_fab_rsp),
+      .fab_home_rsp_crd      (fab_home_rsp_crd),
+      .trk_egr_dat_valid     (trk_egr_dat_valid),
+      .trk_egr_dat           (trk_egr_dat),
+      .egr_trk_dat_ready     (egr_trk_dat_ready),
+      .egr_trk_dat_sent_valid(egr_trk_dat_sent_valid),
+      .egr_trk_dat_sent_id   (egr_trk_dat_sent_id),
+      .egr_buf_rd_valid      (egr_buf_rd_valid),
+      .egr_buf_rd            (egr_buf_rd),
+      .buf_egr_rd_ready      (buf_egr_rd_ready),
+      .buf_egr_rdata         (buf_egr_rdata),
+      .home_fab_dat_valid    (home_fab_dat_valid),
+      .home_fab_dat          (home_fab_dat),
+      .fab_home_dat_crd      (fab_home_dat_crd)
+  );
+
+  // Check bookkeeping
+  int n_pass;
+  int n_fail;
+  int test_errors;
+  string test_name;
+
+  function automatic void check(bit cond, string msg);
+    if (!cond) begin
+      test_errors++;
+      $display("[%0d] FAIL %s: %s", cyc, test_name, msg);
+    end
+  endfunction
+
+  task automatic begin_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    $display("[%0d] test %s", cyc, name);
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      n_pass++;
+      $display("[%0d] pass %s", cyc, test_name);
+    end else begin
+      n_fail++;
+      $display("[%0d] fail %s (%0d errors)", cyc, test_name, test_errors);
+    end
+  endtask
+
+  // Reference decode, written from the message rules
+  function automatic req_class_e ref_class(req_opcode_e opcode);
+    if (opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY}) return CLS_VICTIM;
+    if (opcode inside {REQ_IO_READ, REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL}) return CLS_IO;
+    return CLS_COH;
+  endfunction
+
+  function automatic req_pool_e ref_rpool(req_opcode_e opcode, agent_id_t src);
+    case (ref_class(
+        opcode
+    ))
+      CLS_VICTIM: return RPOOL_VICTIM;
+      CLS_COH: return RPOOL_COH;
+      default: return (src == 5'd16) ? RPOOL_IO0 : RPOOL_IO1;
+    endcase
+  endfunction
+
+  function automatic addr_t line_addr_of(int unsigned index, slice_id_t slice);
+    return {22'(index), 16'h0, slice, 6'h0};
+  endfunction
+
+  function automatic req_msg_t mk_req(agent_id_t src, req_opcode_e opcode, agent_txn_t txn,
+                                      addr_t addr, bit granted);
+    req_msg_t msg;
+    msg = '0;
+    msg.opcode = opcode;
+    msg.src = src;
+    msg.txn = txn;
+    msg.addr = addr;
+    msg.atomic_op = ATM_ADD;
+    msg.granted = granted;
+    return msg;
+  endfunction
+
+  // Data buffer contents as seen by the egress
+  function automatic beat_data_t buf_pattern(trk_id_t slot, logic beat);
+    beat_data_t data;
+    for (int i = 0; i < 8; i++) begin
+      data[i*32+:32] = {8'(slot), 7'(i), beat, 16'hA5C3 ^ 16'(slot * 37 + i)};
+    end
+    return data;
+  endfunction
+
+  function automatic logic buf_poison(trk_id_t slot, logic beat);
+    return (slot % 5 == 3) && beat;
+  endfunction
+
+  // Event logs filled at the clock edge
+  typedef struct {
+    int unsigned cyc;
+    req_msg_t msg;
+  } port_req_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    ing_req_t req;
+    logic [NUM_RPOOLS-1:0] room;
+  } trk_req_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    req_pool_e rpool;
+    logic [NUM_RPOOLS-1:0] room;
+  } grant_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    retry_msg_t  msg;
+  } retry_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    rsp_msg_t msg;
+  } rsp_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    snp_msg_t msg;
+  } snp_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    dat_msg_t msg;
+  } dat_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    buf_wr_t wr;
+  } buf_wr_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    dat_done_t   done;
+  } dat_done_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    err_evt_t err;
+  } err_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    snp_done_t   done;
+  } snp_done_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    trk_id_t id;
+  } sent_ev_t;
+
+  port_req_ev_t port_req_log  [       $];
+  trk_req_ev_t  trk_req_log   [       $];
+  grant_ev_t    grant_log     [       $];
+  retry_ev_t    retry_log     [       $];
+  rsp_ev_t      trk_rsp_log   [       $];
+  rsp_ev_t      snp_rsp_log   [       $];
+  buf_wr_ev_t   buf_wr_log    [       $];
+  dat_done_ev_t dat_done_log  [       $];
+  err_ev_t      ing_err_log   [       $];
+  err_ev_t      snp_err_log   [       $];
+  snp_done_ev_t done_log      [       $];
+  snp_ev_t      out_snp_log   [       $];
+  rsp_ev_t      out_rsp_log   [       $];
+  dat_ev_t      out_dat_log   [       $];
+  sent_ev_t     dat_sent_log  [       $];
+  int unsigned  res_cyc_log   [       $];
+  int unsigned  req_crd_total [ NUM_CLS];
+  int unsigned  rsp_crd_total;
+  int unsigned  dat_crd_total;
+  int unsigned  perf_count    [NUM_PERF];
+  int           req_crd       [ NUM_CLS];
+  int           rsp_crd;
+  int           dat_crd;
+
+  // Outbound credit model: a fabric pool per channel, returned after a random delay
+  int unsigned  out_pool      [       3];
+  int unsigned  out_delay_max [       3];
+  bit           out_hold      [       3];
+  int unsigned  out_due       [       3] [$];
+  int           out_have      [       3];
+  logic         out_crd       [       3];
+
+  assign fab_home_snp_crd = out_crd[CH_SNP];
+  assign fab_home_rsp_crd = out_crd[CH_RSP];
+  assign fab_home_dat_crd = out_crd[CH_DAT];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fab_home_req_valid) port_req_log.push_back('{cyc, fab_home_req});
+      if (ing_trk_req_valid) trk_req_log.push_back('{cyc, ing_trk_req, trk_ing_room});
+      if (ing_trk_grant_valid) grant_log.push_back('{cyc, ing_trk_grant_rpool, trk_ing_room});
+      if (home_fab_retry_valid && fab_home_retry_ready) retry_log.push_back('{cyc, home_fab_retry});
+      if (ing_trk_rsp_valid) trk_rsp_log.push_back('{cyc, ing_trk_rsp});
+      if (ing_snp_rsp_valid) snp_rsp_log.push_back('{cyc, ing_snp_rsp});
+      if (ing_buf_wr_valid && buf_ing_wr_ready) buf_wr_log.push_back('{cyc, ing_buf_wr});
+      if (ing_dat_done_valid) dat_done_log.push_back('{cyc, ing_dat_done});
+      if (ing_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_ras_err});
+      if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err});
+      if (snp_trk_done_valid) done_log.push_back('{cyc, snp_trk_done});
+      if (dir_res_valid) res_cyc_log.push_back(cyc);
+      if (egr_trk_dat_sent_valid) dat_sent_log.push_back('{cyc, egr_trk_dat_sent_id});
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (home_fab_req_crd[c]) begin
+          req_crd_total[c]++;
+          req_crd[c]++;
+        end
+      end
+      if (home_fab_rsp_crd) begin
+        rsp_crd_total++;
+        rsp_crd++;
+      end
+      if (home_fab_dat_crd) begin
+        dat_crd_total++;
+        dat_crd++;
+      end
+      for (int p = 0; p < NUM_PERF; p++) begin
+        if (ing_perf[p] || snp_perf[p]) perf_count[p]++;
+      end
+
+      // Outbound channels, checked against the credits this model handed out before this cycle
+      if (home_fab_snp_valid) begin
+        out_snp_log.push_back('{cyc, home_fab_snp});
+        check(out_have[CH_SNP] > 0, "SNP sent without a credit");
+        out_have[CH_SNP]--;
+        out_due[CH_SNP].push_back(cyc + 1 + $urandom_range(0, out_delay_max[CH_SNP]));
+      end
+      if (home_fab_rsp_valid) begin
+        out_rsp_log.push_back('{cyc, home_fab_rsp});
+        check(out_have[CH_RSP] > 0, "RSP sent without a credit");
+        out_have[CH_RSP]--;
+        out_due[CH_RSP].push_back(cyc + 1 + $urandom_range(0, out_delay_max[CH_RSP]));
+      end
+      if (home_fab_dat_valid) begin
+        out_dat_log.push_back('{cyc, home_fab_dat});
+        check(out_have[CH_DAT] > 0, "DAT sent without a credit");
+        out_have[CH_DAT]--;
+        out_due[CH_DAT].push_back(cyc + 1 + $urandom_range(0, out_delay_max[CH_DAT]));
+      end
+      for (int ch = 0; ch < 3; ch++) begin
+        if (out_crd[ch]) out_have[ch]++;
+      end
+    end else begin
+      check(home_fab_req_crd == '0 && !home_fab_rsp_crd && !home_fab_dat_crd,
+            "credit during reset");
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int ch = 0; ch < 3; ch++) begin
+      out_crd[ch] = 1'b0;
+      if (rst_n && !out_hold[ch]) begin
+        foreach (out_due[ch][i]) begin
+          if (out_due[ch][i] <= cyc) begin
+            out_due[ch].delete(i);
+            out_crd[ch] = 1'b1;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Inbound fabric drivers, one message a cycle per channel while a credit is held
+  req_msg_t req_tx_q           [$];
+  rsp_msg_t rsp_tx_q           [$];
+  dat_msg_t dat_tx_q           [$];
+  bit       retry_ready_random;
+
+  always @(negedge clk) begin
+    fab_home_req_valid = 1'b0;
+    fab_home_rsp_valid = 1'b0;
+    fab_home_dat_valid = 1'b0;
+    if (rst_n) begin
+      if (req_tx_q.size() != 0 && req_crd[ref_class(req_tx_q[0].opcode)] > 0) begin
+        fab_home_req = req_tx_q.pop_front();
+        fab_home_req_valid = 1'b1;
+        req_crd[ref_class(fab_home_req.opcode)]--;
+      end
+      if (rsp_tx_q.size() != 0 && rsp_crd > 0) begin
+        fab_home_rsp = rsp_tx_q.pop_front();
+        fab_home_rsp_valid = 1'b1;
+        rsp_crd--;
+      end
+      if (dat_tx_q.size() != 0 && dat_crd > 0) begin
+        fab_home_dat = dat_tx_q.pop_front();
+        fab_home_dat_valid = 1'b1;
+        dat_crd--;
+      end
+    end
+    fab_home_retry_ready = retry_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+  end
+
+  // Agent model of the retry path: a RetryAck parks the request, a CreditGrant resends the
+  // agent's oldest parked request of that class with granted set
+  typedef struct {
+    int unsigned due;
+    req_msg_t msg;
+  } regrant_t;
+
+  bit          auto_grant;
+  int unsigned grant_delay_max;
+  req_msg_t    req_by_key      [bit  [12:0]];
+  req_msg_t    retried_q       [32]          [NUM_CLS] [$];
+  regrant_t    regrant_q       [ $];
+  int unsigned retries_of      [32]          [NUM_CLS];
+  int unsigned grants_of       [32]          [NUM_CLS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fab_home_req_valid) req_by_key[{fab_home_req.src, fab_home_req.txn}] = fab_home_req;
+      if (home_fab_retry_valid && fab_home_retry_ready) begin
+        if (home_fab_retry.opcode == RTY_RETRY_ACK) begin
+          retries_of[home_fab_retry.tgt][home_fab_retry.cls]++;
+          if (req_by_key.exists({home_fab_retry.tgt, home_fab_retry.txn})) begin
+            retried_q[home_fab_retry.tgt][home_fab_retry.cls].push_back(
+                req_by_key[{home_fab_retry.tgt, home_fab_retry.txn}]);
+          end else begin
+            check(0, "RetryAck for a request never sent");
+          end
+        end else begin
+          grants_of[home_fab_retry.tgt][home_fab_retry.cls]++;
+          if (retried_q[home_fab_retry.tgt][home_fab_retry.cls].size() == 0) begin
+            check(0, $sformatf(
+                  "CreditGrant to agent %0d class %0d with nothing retried",
+                  home_fab_retry.tgt,
+                  home_fab_retry.cls
+                  ));
+          end else if (auto_grant) begin
+            req_msg_t msg;
+            msg = retried_q[home_fab_retry.tgt][home_fab_retry.cls].pop_front();
+            msg.granted = 1'b1;
+            regrant_q.push_back('{cyc + $urandom_range(0, grant_delay_max), msg});
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int i = 0; i < regrant_q.size(); i++) begin
+      if (regrant_q[i].due <= cyc) begin
+        req_tx_q.push_back(regrant_q[i].msg);
+        regrant_q.delete(i);
+        break;
+      end
+    end
+  end
+
+  // Tracker model
+  logic [NUM_RPOOLS-1:0] room;
+  bit trk_ok_tab[TRK_ENTRIES][32];
+  rsp_msg_t trk_rsp_q[$];
+  dat_rsp_req_t trk_dat_q[$];
+
+  assign trk_ing_room = room;
+  assign trk_ing_datchk_ok = trk_ok_tab[ing_datchk_id][ing_datchk_src];
+
+  bit trk_rsp_taken;
+  bit trk_dat_taken;
+
+  always @(posedge clk) begin
+    trk_rsp_taken = trk_egr_rsp_valid && egr_trk_rsp_ready;
+    trk_dat_taken = trk_egr_dat_valid && egr_trk_dat_ready;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      trk_egr_rsp_valid = 1'b0;
+      trk_egr_dat_valid = 1'b0;
+    end else begin
+      if (trk_rsp_taken) trk_egr_rsp_valid = 1'b0;
+      if (trk_dat_taken) trk_egr_dat_valid = 1'b0;
+      trk_rsp_taken = 1'b0;
+      trk_dat_taken = 1'b0;
+      if (!trk_egr_rsp_valid && trk_rsp_q.size() != 0) begin
+        trk_egr_rsp = trk_rsp_q.pop_front();
+        trk_egr_rsp_valid = 1'b1;
+      end
+      if (!trk_egr_dat_valid && trk_dat_q.size() != 0) begin
+        trk_egr_dat = trk_dat_q.pop_front();
+        trk_egr_dat_valid = 1'b1;
+      end
+    end
+  end
+
+  // Data buffer model
+  bit buf_random;
+
+  always @(negedge clk) begin
+    buf_ing_wr_ready = buf_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    buf_egr_rd_ready = buf_random ? 1'($urandom_range(0, 1)) : 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (egr_buf_rd_valid && buf_egr_rd_ready) begin
+      buf_egr_rdata.data   <= buf_pattern(egr_buf_rd.slot, egr_buf_rd.beat);
+      buf_egr_rdata.poison <= buf_poison(egr_buf_rd.slot, egr_buf_rd.beat);
+    end else begin
+      buf_egr_rdata <= 'x;
+    end
+  end
+
+  // Directory results
+  task automatic drive_res(dir_result_t res);
+    @(negedge clk);
+    dir_res_valid = 1'b1;
+    dir_res = res;
+    @(negedge clk);
+    dir_res_valid = 1'b0;
+  endtask
+
+  function automatic dir_result_t mk_res(trk_id_t trk_id, agent_id_t req_agent);
+    dir_result_t res;
+    res = '0;
+    res.trk_id = trk_id;
+    res.opcode = REQ_READ_UNIQUE;
+    res.req_agent = req_agent;
+    res.req_txn = 8'(trk_id) ^ 8'h5A;
+    res.line_addr = line_addr_t'(32'h1234_0000 + 32'(trk_id));
+    res.grant_state = GS_E;
+    return res;
+  endfunction
+
+  // Reset and bring-up
+  task automatic clear_logs();
+    port_req_log.delete();
+    trk_req_log.delete();
+    grant_log.delete();
+    retry_log.delete();
+    trk_rsp_log.delete();
+    snp_rsp_log.delete();
+    buf_wr_log.delete();
+    dat_done_log.delete();
+    ing_err_log.delete();
+    snp_err_log.delete();
+    done_log.delete();
+    out_snp_log.delete();
+    out_rsp_log.delete();
+    out_dat_log.delete();
+    dat_sent_log.delete();
+    res_cyc_log.delete();
+  endtask
+
+  task automatic reset_dut(bit init_done, bit enable);
+    @(negedge clk);
+    rst_n = 1'b0;
+    dir_ing_init_done = 1'b0;
+    cfg_ing_enable = enable;
+    dir_res_valid = 1'b0;
+    dir_res = '0;
+    room = '0;
+    req_tx_q.delete();
+    rsp_tx_q.delete();
+    dat_tx_q.delete();
+    trk_rsp_q.delete();
+    trk_dat_q.delete();
+    foreach (trk_ok_tab[i, j]) trk_ok_tab[i][j] = 1'b0;
+    retry_ready_random = 1'b0;
+    buf_random = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      req_crd_total[c] = 0;
+      req_crd[c] = 0;
+    end
+    rsp_crd_total = 0;
+    dat_crd_total = 0;
+    rsp_crd = 0;
+    dat_crd = 0;
+    foreach (perf_count[p]) perf_count[p] = 0;
+    for (int ch = 0; ch < 3; ch++) begin
+      out_due[ch].delete();
+      out_have[ch] = 0;
+      for (int i = 0; i < int'(out_pool[ch]); i++) out_due[ch].push_back(0);
+    end
+    clear_logs();
+    auto_grant = 1'b0;
+    grant_delay_max = 0;
+    req_by_key.delete();
+    regrant_q.delete();
+    foreach (retried_q[a, c]) retried_q[a][c].delete();
+    foreach (retries_of[a, c]) retries_of[a][c] = 0;
+    foreach (grants_of[a, c]) grants_of[a][c] = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    dir_ing_init_done = init_done;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_req_credits();
+    int guard;
+    guard = 0;
+    while ((req_crd_total[0] < REQ_Q_DEPTH || req_crd_total[1] < REQ_Q_DEPTH ||
+            req_crd_total[2] < REQ_Q_DEPTH) && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 100, "request credits not handed out");
+  endtask
+
+  // Count of error events of one class in a log
+  function automatic int count_err(err_ev_t log[$], err_class_e cls);
+    int n;
+    n = 0;
+    foreach (log[i]) if (log[i].err.hit[cls]) n++;
+    return n;
+  endfunction
+
+  `include "tb_fabric_tests.svh"
+
+  initial begin
+    int seed;
+    n_pass = 0;
+    n_fail = 0;
+    cyc = 0;
+    rst_n = 1'b0;
+    dir_ing_init_done = 1'b0;
+    cfg_ing_enable = 1'b0;
+    dir_res_valid = 1'b0;
+    dir_res = '0;
+    room = '0;
+    trk_egr_rsp_valid = 1'b0;
+    trk_egr_dat_valid = 1'b0;
+    for (int ch = 0; ch < 3; ch++) begin
+      out_hold[ch] = 1'b0;
+      out_delay_max[ch] = 0;
+    end
+    out_pool[CH_SNP] = 8;
+    out_pool[CH_RSP] = 8;
+    out_pool[CH_DAT] = 16;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    test_credits_after_init();
+    test_accept_timing();
+    test_retry_grant();
+    test_retry_grant_join();
+    test_io_victim_pools();
+    test_request_errors();
+    test_inbound_rsp();
+    test_inbound_dat();
+    test_egress_dat_back_to_back();
+    test_egress_dat_throttled();
+    test_egress_rsp_arbitration();
+    test_snoop_forward_timing();
+    test_snoop_forwards_first();
+    test_snoop_invwb_responses();
+    test_snoop_forward_responses();
+    test_snoop_data_beats();
+    test_snoop_same_cycle_dones();
+
+    $display("fabric: %0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) begin
+      $fatal(1, "fabric unit tests failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("fabric: %0d passed, %0d failed (timeout)", n_pass, n_fail + 1);
+    $fatal(1, "fabric unit tests timed out");
+  end
+
+endmodule

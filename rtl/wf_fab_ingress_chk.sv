@@ -1,0 +1,269 @@
+// Assertions for the fabric ingress
+// The checker reads only the fields it checks, and its disable iff samples the asynchronous
+// reset on the clock
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module wf_fab_ingress_chk
+  import wf_pkg::*;
+#(
+    localparam int unsigned Q_CNT_W = $clog2(REQ_Q_DEPTH + 1),
+    localparam int unsigned RSP_CNT_W = $clog2(RSP_IN_DEPTH + 1),
+    localparam int unsigned DAT_CNT_W = $clog2(DAT_IN_DEPTH + 1),
+    localparam int unsigned WAIT_CNT_W = AGENT_TXN_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic dir_ing_init_done,
+    input logic cfg_ing_enable,
+
+    input logic                   fab_home_req_valid,
+    input req_msg_t               fab_home_req,
+    input logic     [NUM_CLS-1:0] home_fab_req_crd,
+    input logic     [NUM_CLS-1:0] queue_in_ready,
+    input logic     [Q_CNT_W-1:0] queue_count       [NUM_CLS],
+    input logic     [Q_CNT_W-1:0] queue_crd_owed    [NUM_CLS],
+
+    input logic       home_fab_retry_valid,
+    input retry_msg_t home_fab_retry,
+    input logic       fab_home_retry_ready,
+
+    input logic                       ing_trk_req_valid,
+    input ing_req_t                   ing_trk_req,
+    input logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    input logic      [NUM_RPOOLS-1:0] wait_any,
+    input logic                       ing_trk_grant_valid,
+    input req_pool_e                  ing_trk_grant_rpool,
+
+    input logic     head_valid,
+    input ing_req_t head_req,
+    input logic     head_fault,
+    input logic     head_retry_go,
+
+    input logic [WAIT_CNT_W-1:0] wait_vic_cnt[NUM_CACHE_AGENTS],
+    input logic [WAIT_CNT_W-1:0] wait_coh_cnt[NUM_CACHE_AGENTS],
+    input logic [WAIT_CNT_W-1:0] wait_io0_cnt[1],
+    input logic [WAIT_CNT_W-1:0] wait_io1_cnt[1],
+    input logic [WAIT_CNT_W-1:0] grant_vic_cnt[NUM_CACHE_AGENTS],
+    input logic [WAIT_CNT_W-1:0] grant_coh_cnt[NUM_CACHE_AGENTS],
+    input logic [WAIT_CNT_W-1:0] grant_io0_cnt[1],
+    input logic [WAIT_CNT_W-1:0] grant_io1_cnt[1],
+
+    input logic     ing_egr_rsp_valid,
+    input rsp_msg_t ing_egr_rsp,
+    input logic     egr_ing_rsp_ready,
+
+    input logic                 fab_home_rsp_valid,
+    input logic                 rsp_in_ready,
+    input logic [RSP_CNT_W-1:0] rsp_count,
+    input logic [RSP_CNT_W-1:0] rsp_crd_owed,
+    input logic                 fab_home_dat_valid,
+    input logic                 dat_in_ready,
+    input logic [DAT_CNT_W-1:0] dat_count,
+    input logic [DAT_CNT_W-1:0] dat_crd_owed,
+
+    input logic    ing_buf_wr_valid,
+    input buf_wr_t ing_buf_wr,
+    input logic    buf_ing_wr_ready,
+    input logic    ing_dat_done_valid
+);
+
+  function automatic req_class_e class_of(req_opcode_e opcode);
+    if (opcode == REQ_VICTIM_CLEAN || opcode == REQ_VICTIM_DIRTY) begin
+      return CLS_VICTIM;
+    end
+    if (opcode == REQ_IO_READ || opcode == REQ_IO_WRITE || opcode == REQ_IO_WRITE_PARTIAL) begin
+      return CLS_IO;
+    end
+    return CLS_COH;
+  endfunction
+
+  // Request queues and credits
+  a_req_q_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fab_home_req_valid |-> queue_in_ready[class_of(
+      fab_home_req.opcode
+  )]);
+
+  a_req_crd_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) (home_fab_req_crd != '0) |-> $past(
+      dir_ing_init_done && cfg_ing_enable
+  ));
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+    a_req_crd_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ({1'b0, queue_count[cls]} + {1'b0, queue_crd_owed[cls]}) <= (Q_CNT_W + 1)'(REQ_Q_DEPTH));
+  end
+
+  // Retry path handshake
+  a_retry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_fab_retry_valid && !fab_home_retry_ready |=>
+      home_fab_retry_valid && $stable(
+      home_fab_retry
+  ));
+
+  // Admission
+  a_granted_never_retried :
+  assert property (@(posedge clk) disable iff (!rst_n) head_retry_go |-> !head_req.msg.granted);
+
+  a_granted_always_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && head_req.msg.granted && !head_fault |-> ing_trk_req_valid);
+
+  a_admit_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_req_valid && !ing_trk_req.msg.granted |->
+      trk_ing_room[ing_trk_req.rpool] && !wait_any[ing_trk_req.rpool]);
+
+  a_grant_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_grant_valid |-> trk_ing_room[ing_trk_grant_rpool] && wait_any[ing_trk_grant_rpool]);
+
+  a_one_room_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ing_trk_req_valid && !ing_trk_req.msg.granted && ing_trk_grant_valid));
+
+  a_retry_msg_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_retry_go |-> !ing_trk_grant_valid && !ing_trk_req_valid);
+
+  // Waiting and granted counts never wrap
+  typedef logic [WAIT_CNT_W-1:0] wait_cnt_t;
+
+  function automatic logic wrapped(wait_cnt_t now, wait_cnt_t prev);
+    return (now == '0 && prev == '1) || (now == '1 && prev == '0);
+  endfunction
+
+  wait_cnt_t wait_vic_prev_q [NUM_CACHE_AGENTS];
+  wait_cnt_t wait_coh_prev_q [NUM_CACHE_AGENTS];
+  wait_cnt_t grant_vic_prev_q[NUM_CACHE_AGENTS];
+  wait_cnt_t grant_coh_prev_q[NUM_CACHE_AGENTS];
+  wait_cnt_t io_prev_q       [               4];
+  logic      prev_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      prev_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_vic_prev_q  <= wait_vic_cnt;
+    wait_coh_prev_q  <= wait_coh_cnt;
+    grant_vic_prev_q <= grant_vic_cnt;
+    grant_coh_prev_q <= grant_coh_cnt;
+    io_prev_q[0]     <= wait_io0_cnt[0];
+    io_prev_q[1]     <= wait_io1_cnt[0];
+    io_prev_q[2]     <= grant_io0_cnt[0];
+    io_prev_q[3]     <= grant_io1_cnt[0];
+  end
+
+  for (genvar lane = 0; lane < NUM_CACHE_AGENTS; lane++) begin : g_lane
+    a_cnt_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) prev_valid_q |-> !wrapped(
+        wait_vic_cnt[lane], wait_vic_prev_q[lane]
+    ) && !wrapped(
+        wait_coh_cnt[lane], wait_coh_prev_q[lane]
+    ) && !wrapped(
+        grant_vic_cnt[lane], grant_vic_prev_q[lane]
+    ) && !wrapped(
+        grant_coh_cnt[lane], grant_coh_prev_q[lane]
+    ));
+  end
+
+  a_io_cnt_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_valid_q |-> !wrapped(
+      wait_io0_cnt[0], io_prev_q[0]
+  ) && !wrapped(
+      wait_io1_cnt[0], io_prev_q[1]
+  ) && !wrapped(
+      grant_io0_cnt[0], io_prev_q[2]
+  ) && !wrapped(
+      grant_io1_cnt[0], io_prev_q[3]
+  ));
+
+  // Error responses to the egress
+  a_egr_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_egr_rsp_valid && !egr_ing_rsp_ready |=> ing_egr_rsp_valid && $stable(
+      ing_egr_rsp
+  ));
+
+  // Inbound RSP and DAT
+  a_rsp_q_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_home_rsp_valid |-> rsp_in_ready);
+
+  a_dat_q_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_home_dat_valid |-> dat_in_ready);
+
+  a_rsp_crd_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, rsp_count} + {1'b0, rsp_crd_owed}) <= (RSP_CNT_W + 1)'(RSP_IN_DEPTH));
+
+  a_dat_crd_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, dat_count} + {1'b0, dat_crd_owed}) <= (DAT_CNT_W + 1)'(DAT_IN_DEPTH));
+
+  a_buf_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_buf_wr_valid && !buf_ing_wr_ready |=> ing_buf_wr_valid && $stable(
+      ing_buf_wr
+  ));
+
+  a_dat_done_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dat_done_valid |-> ing_buf_wr_valid && buf_ing_wr_ready);
+
+endmodule
+
+bind wf_fab_ingress wf_fab_ingress_chk u_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .dir_ing_init_done   (dir_ing_init_done),
+    .cfg_ing_enable      (cfg_ing_enable),
+    .fab_home_req_valid  (fab_home_req_valid),
+    .fab_home_req        (fab_home_req),
+    .home_fab_req_crd    (home_fab_req_crd),
+    .queue_in_ready      (u_req.queue_in_ready),
+    .queue_count         (u_req.queue_count),
+    .queue_crd_owed      (u_req.queue_crd_owed),
+    .home_fab_retry_valid(home_fab_retry_valid),
+    .home_fab_retry      (home_fab_retry),
+    .fab_home_retry_ready(fab_home_retry_ready),
+    .ing_trk_req_valid   (ing_trk_req_valid),
+    .ing_trk_req         (ing_trk_req),
+    .trk_ing_room        (trk_ing_room),
+    .wait_any            (u_req.wait_any),
+    .ing_trk_grant_valid (ing_trk_grant_valid),
+    .ing_trk_grant_rpool (ing_trk_grant_rpool),
+    .head_valid          (u_req.head_valid),
+    .head_req            (u_req.head.req),
+    .head_fault          (u_req.head_fault),
+    .head_retry_go       (u_req.head_retry_go),
+    .wait_vic_cnt        (u_req.g_pool[0].u_wait.count_q),
+    .wait_coh_cnt        (u_req.g_pool[1].u_wait.count_q),
+    .wait_io0_cnt        (u_req.g_pool[2].u_wait.count_q),
+    .wait_io1_cnt        (u_req.g_pool[3].u_wait.count_q),
+    .grant_vic_cnt       (u_req.g_pool[0].u_grant.count_q),
+    .grant_coh_cnt       (u_req.g_pool[1].u_grant.count_q),
+    .grant_io0_cnt       (u_req.g_pool[2].u_grant.count_q),
+    .grant_io1_cnt       (u_req.g_pool[3].u_grant.count_q),
+    .ing_egr_rsp_valid   (ing_egr_rsp_valid),
+    .ing_egr_rsp         (ing_egr_rsp),
+    .egr_ing_rsp_ready   (egr_ing_rsp_ready),
+    .fab_home_rsp_valid  (fab_home_rsp_valid),
+    .rsp_in_ready        (u_sink.rsp_in_ready),
+    .rsp_count           (u_sink.rsp_count),
+    .rsp_crd_owed        (u_sink.rsp_crd_owed),
+    .fab_home_dat_valid  (fab_home_dat_valid),
+    .dat_in_ready        (u_sink.dat_in_ready),
+    .dat_count           (u_sink.dat_count),
+    .dat_crd_owed        (u_sink.dat_crd_owed),
+    .ing_buf_wr_valid    (ing_buf_wr_valid),
+    .ing_buf_wr          (ing_buf_wr),
+    .buf_ing_wr_ready    (buf_ing_wr_ready),
+    .ing_dat_done_valid  (ing_dat_done_valid)
+);

@@ -1,0 +1,40 @@
+// Credit return toward the fabric, one pulse per cycle
+module wf_ing_crd_ret #(
+    parameter  int unsigned DEPTH = 8,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             enable,
+    input  logic             entry_free,
+    output logic             credit,
+    output logic [CNT_W-1:0] owed
+);
+
+  logic [CNT_W-1:0] owed_q;
+  logic             credit_q;
+  logic             credit_d;
+
+  // The queue starts empty, so every entry is owed to the fabric after reset
+  assign credit_d = enable && (owed_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= CNT_W'(DEPTH);
+    end else if (entry_free != credit_d) begin
+      owed_q <= entry_free ? owed_q + 1'b1 : owed_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  assign credit = credit_q;
+  assign owed   = owed_q;
+
+endmodule

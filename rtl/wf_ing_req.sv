@@ -1,0 +1,406 @@
+// Request side of the fabric ingress.
+// Requests are captured into one queue per class and one class head a cycle is offered to the
+// tracker. A head that finds no room is answered with RetryAck and counted against its agent;
+// when room returns, CreditGrants go to the waiting agents of that pool in round-robin order.
+module wf_ing_req
+  import wf_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input slice_id_t slice_id,
+    input logic      crd_enable,
+
+    input  logic                   fab_home_req_valid,
+    input  req_msg_t               fab_home_req,
+    output logic     [NUM_CLS-1:0] home_fab_req_crd,
+
+    output logic       home_fab_retry_valid,
+    output retry_msg_t home_fab_retry,
+    input  logic       fab_home_retry_ready,
+
+    output logic                       ing_trk_req_valid,
+    output ing_req_t                   ing_trk_req,
+    input  logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    output logic                       ing_trk_grant_valid,
+    output req_pool_e                  ing_trk_grant_rpool,
+
+    output logic     ing_egr_rsp_valid,
+    output rsp_msg_t ing_egr_rsp,
+    input  logic     egr_ing_rsp_ready,
+
+    output err_evt_t req_err,
+    output logic     req_accept,
+    output logic     req_retry,
+    output logic     req_grant
+);
+
+  localparam int unsigned WAIT_CNT_W = AGENT_TXN_W + 1;
+  localparam int unsigned Q_CNT_W = $clog2(REQ_Q_DEPTH + 1);
+  localparam int unsigned LANE_W = $clog2(NUM_CACHE_AGENTS);
+  localparam int unsigned NUM_CACHE_RPOOLS = 2;
+  localparam int unsigned OUT_Q_DEPTH = 2;
+
+  typedef struct packed {
+    ing_req_t req;
+    logic     err_slice;
+    logic     err_proto;
+  } req_entry_t;
+
+  typedef logic [NUM_CACHE_AGENTS-1:0] lane_vec_t;
+  typedef logic [LANE_W-1:0] lane_t;
+
+  function automatic req_class_e class_of(req_opcode_e opcode);
+    case (opcode)
+      REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY: return CLS_VICTIM;
+      REQ_IO_READ, REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL: return CLS_IO;
+      default: return CLS_COH;
+    endcase
+  endfunction
+
+  function automatic lane_t lane_index(lane_vec_t onehot);
+    lane_t index;
+    index = '0;
+    for (int unsigned i = 0; i < NUM_CACHE_AGENTS; i++) begin
+      if (onehot[i]) begin
+        index = index | lane_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic req_pool_e rpool_index(logic [NUM_RPOOLS-1:0] onehot);
+    logic [1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < NUM_RPOOLS; i++) begin
+      if (onehot[i]) begin
+        index = index | 2'(i);
+      end
+    end
+    return req_pool_e'(index);
+  endfunction
+
+  // Port decode
+  req_entry_t port_entry;
+  req_class_e port_cls;
+  logic       port_src_cache;
+  logic       port_src_io;
+  logic       port_opcode_bad;
+
+  always_comb begin
+    port_cls = class_of(fab_home_req.opcode);
+    port_src_cache = (fab_home_req.src < AGENT_W'(NUM_CACHE_AGENTS));
+    port_src_io = (fab_home_req.src == AGENT_W'(IO_AGENT_BASE)) ||
+        (fab_home_req.src == AGENT_W'(IO_AGENT_BASE + 1));
+    port_opcode_bad = (fab_home_req.opcode > REQ_IO_WRITE_PARTIAL) ||
+        ((fab_home_req.opcode == REQ_ATOMIC) && (fab_home_req.atomic_op > ATM_UMAX));
+
+    port_entry.req.msg = fab_home_req;
+    port_entry.req.cls = port_cls;
+    case (port_cls)
+      CLS_VICTIM: port_entry.req.rpool = RPOOL_VICTIM;
+      CLS_IO: port_entry.req.rpool = fab_home_req.src[0] ? RPOOL_IO1 : RPOOL_IO0;
+      default: port_entry.req.rpool = RPOOL_COH;
+    endcase
+    port_entry.err_slice = (slice_of(fab_home_req.addr[ADDR_W-1:LINE_OFS_W]) != slice_id);
+    port_entry.err_proto = port_opcode_bad || ((port_cls == CLS_IO) ? !port_src_io : !port_src_cache);
+  end
+
+  // Bound checker reads the queue levels and owed credits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [              NUM_CLS-1:0] queue_in_ready;
+  logic       [              Q_CNT_W-1:0] queue_count      [NUM_CLS];
+  logic       [              Q_CNT_W-1:0] queue_crd_owed   [NUM_CLS];
+  logic       [$clog2(OUT_Q_DEPTH+1)-1:0] retry_count;
+  logic       [$clog2(OUT_Q_DEPTH+1)-1:0] err_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Class queues and their credits
+  logic       [              NUM_CLS-1:0] queue_push;
+  logic       [              NUM_CLS-1:0] queue_head_valid;
+  logic       [              NUM_CLS-1:0] queue_pop;
+  req_entry_t                             queue_head       [NUM_CLS];
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+    assign queue_push[cls] = fab_home_req_valid && (port_cls == req_class_e'(cls));
+
+    wf_fifo #(
+        .T    (req_entry_t),
+        .DEPTH(REQ_Q_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_push[cls]),
+        .in_data  (port_entry),
+        .in_ready (queue_in_ready[cls]),
+        .out_valid(queue_head_valid[cls]),
+        .out_data (queue_head[cls]),
+        .out_ready(queue_pop[cls]),
+        .count    (queue_count[cls])
+    );
+
+    wf_ing_crd_ret #(
+        .DEPTH(REQ_Q_DEPTH)
+    ) u_crd (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .enable    (crd_enable),
+        .entry_free(queue_pop[cls]),
+        .credit    (home_fab_req_crd[cls]),
+        .owed      (queue_crd_owed[cls])
+    );
+  end
+
+  // Class head selection
+  logic       [NUM_CLS-1:0] cls_grant;
+  logic                     head_valid;
+  logic                     head_done;
+  req_entry_t               head;
+
+  wf_rr_arb #(
+      .N(NUM_CLS)
+  ) u_cls_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (queue_head_valid),
+      .grant      (cls_grant),
+      .grant_valid(head_valid),
+      .advance    (head_done)
+  );
+
+  always_comb begin
+    head = '0;
+    for (int unsigned cls = 0; cls < NUM_CLS; cls++) begin
+      if (cls_grant[cls]) begin
+        head = head | queue_head[cls];
+      end
+    end
+  end
+
+  assign queue_pop = cls_grant & {NUM_CLS{head_done}};
+
+  // Waiting and granted counts per agent and pool
+  req_pool_e                  head_rpool;
+  lane_t                      head_lane;
+  logic                       head_retry_go;
+  logic                       head_send;
+  req_pool_e                  grant_rpool;
+  lane_t                      grant_lane;
+  logic                       grant_go;
+  lane_vec_t                  grant_nonzero [NUM_RPOOLS];
+  lane_vec_t                  lane_grant    [NUM_RPOOLS];
+  logic      [NUM_RPOOLS-1:0] wait_any;
+
+  assign head_rpool = head.req.rpool;
+  assign head_lane  = (head_rpool == RPOOL_IO0 || head_rpool == RPOOL_IO1) ? '0 : head.req.msg.src[LANE_W-1:0];
+
+  for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_pool
+    localparam int unsigned LANES = (pool < NUM_CACHE_RPOOLS) ? NUM_CACHE_AGENTS : 1;
+    localparam int unsigned POOL_LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+
+    logic [LANES-1:0] wait_nz;
+    logic [LANES-1:0] grant_nz;
+
+    wf_ing_agent_cnt #(
+        .LANES(LANES),
+        .CNT_W(WAIT_CNT_W)
+    ) u_wait (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc_valid(head_retry_go && (head_rpool == req_pool_e'(pool))),
+        .inc_lane (POOL_LANE_W'(head_lane)),
+        .dec_valid(grant_go && (grant_rpool == req_pool_e'(pool))),
+        .dec_lane (POOL_LANE_W'(grant_lane)),
+        .nonzero  (wait_nz)
+    );
+
+    wf_ing_agent_cnt #(
+        .LANES(LANES),
+        .CNT_W(WAIT_CNT_W)
+    ) u_grant (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .inc_valid(grant_go && (grant_rpool == req_pool_e'(pool))),
+        .inc_lane (POOL_LANE_W'(grant_lane)),
+        .dec_valid(head_send && head.req.msg.granted && (head_rpool == req_pool_e'(pool))),
+        .dec_lane (POOL_LANE_W'(head_lane)),
+        .nonzero  (grant_nz)
+    );
+
+    assign grant_nonzero[pool] = lane_vec_t'(grant_nz);
+
+    if (LANES > 1) begin : g_lane_arb
+      wf_rr_arb #(
+          .N(LANES)
+      ) u_lane_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (wait_nz),
+          .grant      (lane_grant[pool]),
+          .grant_valid(wait_any[pool]),
+          .advance    (grant_go && (grant_rpool == req_pool_e'(pool)))
+      );
+    end else begin : g_single
+      assign lane_grant[pool] = lane_vec_t'(wait_nz);
+      assign wait_any[pool]   = wait_nz[0];
+    end
+  end
+
+  // Grant candidate: a pool with room and waiting agents
+  logic       [NUM_RPOOLS-1:0] pool_grant;
+  logic                        pool_grant_valid;
+  agent_id_t                   grant_agent;
+  req_class_e                  grant_cls;
+
+  wf_rr_arb #(
+      .N(NUM_RPOOLS)
+  ) u_pool_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (trk_ing_room & wait_any),
+      .grant      (pool_grant),
+      .grant_valid(pool_grant_valid),
+      .advance    (grant_go)
+  );
+
+  assign grant_rpool = rpool_index(pool_grant);
+  assign grant_lane  = lane_index(lane_grant[grant_rpool]);
+
+  always_comb begin
+    case (grant_rpool)
+      RPOOL_VICTIM: begin
+        grant_cls   = CLS_VICTIM;
+        grant_agent = AGENT_W'(grant_lane);
+      end
+      RPOOL_COH: begin
+        grant_cls   = CLS_COH;
+        grant_agent = AGENT_W'(grant_lane);
+      end
+      RPOOL_IO0: begin
+        grant_cls   = CLS_IO;
+        grant_agent = AGENT_W'(IO_AGENT_BASE);
+      end
+      default: begin
+        grant_cls   = CLS_IO;
+        grant_agent = AGENT_W'(IO_AGENT_BASE + 1);
+      end
+    endcase
+  end
+
+  // Admission
+  // A head that goes to the tracker on room and a grant both draw on the room signal, which the
+  // tracker updates only for the next cycle, so at most one of them is allowed per cycle.
+  logic retry_in_ready;
+  logic err_in_ready;
+  logic head_fault;
+  logic head_admit;
+  logic head_room;
+  logic head_retry;
+  logic head_wants_slot;
+  logic grant_wants;
+  logic head_slot_go;
+  logic head_err_go;
+  logic grant_first_q;
+
+  assign head_fault = head.err_slice || head.err_proto ||
+      (head.req.msg.granted && !grant_nonzero[head_rpool][head_lane]);
+  assign head_admit = trk_ing_room[head_rpool] && !wait_any[head_rpool];
+  assign head_room = !head_fault && !head.req.msg.granted && head_admit;
+  assign head_retry = !head_fault && !head.req.msg.granted && !head_admit;
+
+  assign head_wants_slot = head_valid && (head_room || (head_retry && retry_in_ready));
+  assign grant_wants = pool_grant_valid && retry_in_ready;
+  assign grant_go = grant_wants && (!head_wants_slot || grant_first_q);
+  assign head_slot_go = head_wants_slot && (!grant_wants || !grant_first_q);
+
+  assign head_send = head_valid && !head_fault && (head.req.msg.granted || (head_room && head_slot_go));
+  assign head_retry_go = head_valid && head_retry && head_slot_go;
+  assign head_err_go = head_valid && head_fault && err_in_ready;
+  assign head_done = head_send || head_retry_go || head_err_go;
+
+  // Head and grants take turns when both want the slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_first_q <= 1'b0;
+    end else if (head_wants_slot && grant_wants) begin
+      grant_first_q <= !grant_first_q;
+    end
+  end
+
+  assign ing_trk_req_valid   = head_send;
+  assign ing_trk_req         = head.req;
+  assign ing_trk_grant_valid = grant_go;
+  assign ing_trk_grant_rpool = grant_rpool;
+
+  // Retry path
+  retry_msg_t retry_msg;
+
+  always_comb begin
+    if (grant_go) begin
+      retry_msg.opcode = RTY_CREDIT_GRANT;
+      retry_msg.tgt    = grant_agent;
+      retry_msg.txn    = '0;
+      retry_msg.cls    = grant_cls;
+    end else begin
+      retry_msg.opcode = RTY_RETRY_ACK;
+      retry_msg.tgt    = head.req.msg.src;
+      retry_msg.txn    = head.req.msg.txn;
+      retry_msg.cls    = head.req.cls;
+    end
+  end
+
+  wf_fifo #(
+      .T    (retry_msg_t),
+      .DEPTH(OUT_Q_DEPTH)
+  ) u_retry_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_retry_go || grant_go),
+      .in_data  (retry_msg),
+      .in_ready (retry_in_ready),
+      .out_valid(home_fab_retry_valid),
+      .out_data (home_fab_retry),
+      .out_ready(fab_home_retry_ready),
+      .count    (retry_count)
+  );
+
+  // Error responses for wrong-slice and malformed requests
+  rsp_msg_t err_rsp;
+
+  always_comb begin
+    err_rsp.src     = HOME_ID;
+    err_rsp.tgt     = head.req.msg.src;
+    err_rsp.opcode  = RSP_ERR;
+    err_rsp.txn     = head.req.msg.txn;
+    err_rsp.state   = GS_I;
+    err_rsp.ack_cnt = '0;
+  end
+
+  wf_fifo #(
+      .T    (rsp_msg_t),
+      .DEPTH(OUT_Q_DEPTH)
+  ) u_err_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_err_go),
+      .in_data  (err_rsp),
+      .in_ready (err_in_ready),
+      .out_valid(ing_egr_rsp_valid),
+      .out_data (ing_egr_rsp),
+      .out_ready(egr_ing_rsp_ready),
+      .count    (err_count)
+  );
+
+  // Events
+  always_comb begin
+    req_err                = '0;
+    req_err.hit[ERR_SLICE] = head_err_go && head.err_slice;
+    req_err.hit[ERR_PROTO] = head_err_go && !head.err_slice;
+    req_err.line_addr      = head.req.msg.addr[ADDR_W-1:LINE_OFS_W];
+    req_err.agent          = head.req.msg.src;
+  end
+
+  assign req_accept = head_send;
+  assign req_retry  = head_retry_go;
+  assign req_grant  = grant_go;
+
+endmodule
