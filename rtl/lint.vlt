@@ -4,3 +4,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/wf_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/wf_secded_pkg.sv"
 // Address helpers take a whole line address and use only the bits of their own field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv"
+// The synchronizer's last flop is the asynchronous reset of every other flop, which is its purpose
+lint_off -rule SYNCASYNCNET -file "*rtl/wf_rst_sync.sv"

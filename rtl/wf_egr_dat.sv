@@ -126,16 +126,17 @@ module wf_egr_dat
   assign dat_send = flit_valid && dat_crd_avail;
 
   always_comb begin
-    home_fab_dat.src     = HOME_ID;
-    home_fab_dat.tgt     = flit_head.tag.req.tgt;
-    home_fab_dat.opcode  = flit_head.tag.req.opcode;
-    home_fab_dat.txn     = flit_head.tag.req.txn;
-    home_fab_dat.beat    = flit_head.tag.beat;
-    home_fab_dat.state   = flit_head.tag.req.state;
-    home_fab_dat.ack_cnt = flit_head.tag.req.ack_cnt;
-    home_fab_dat.poison  = flit_head.rdata.poison;
-    home_fab_dat.be      = '1;
-    home_fab_dat.data    = flit_head.rdata.data;
+    home_fab_dat.src      = HOME_ID;
+    home_fab_dat.tgt      = flit_head.tag.req.tgt;
+    home_fab_dat.opcode   = flit_head.tag.req.opcode;
+    home_fab_dat.txn      = flit_head.tag.req.txn;
+    home_fab_dat.home_txn = flit_head.tag.req.slot;
+    home_fab_dat.beat     = flit_head.tag.beat;
+    home_fab_dat.state    = flit_head.tag.req.state;
+    home_fab_dat.ack_cnt  = flit_head.tag.req.ack_cnt;
+    home_fab_dat.poison   = flit_head.rdata.poison;
+    home_fab_dat.be       = '1;
+    home_fab_dat.data     = flit_head.rdata.data;
   end
 
   assign egr_trk_dat_sent_valid = dat_send && flit_head.tag.beat;

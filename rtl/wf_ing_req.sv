@@ -367,12 +367,13 @@ module wf_ing_req
   rsp_msg_t err_rsp;
 
   always_comb begin
-    err_rsp.src     = HOME_ID;
-    err_rsp.tgt     = head.req.msg.src;
-    err_rsp.opcode  = RSP_ERR;
-    err_rsp.txn     = head.req.msg.txn;
-    err_rsp.state   = GS_I;
-    err_rsp.ack_cnt = '0;
+    err_rsp.src      = HOME_ID;
+    err_rsp.tgt      = head.req.msg.src;
+    err_rsp.opcode   = RSP_ERR;
+    err_rsp.txn      = head.req.msg.txn;
+    err_rsp.home_txn = '0;
+    err_rsp.state    = GS_I;
+    err_rsp.ack_cnt  = '0;
   end
 
   wf_fifo #(

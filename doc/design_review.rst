@@ -1,0 +1,220 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who saw only the requirements and the
+plan. Each row gives a failing case they worked through, its severity, the fix that is now in
+the design (or why there is none) and the test or run that covers it. Severity S is data
+corruption, lost ownership, a hang or an unmet requirement, and M is minor. Unit tests are named
+by unit (``make unit-<name>``), top-level tests by the name ``make test`` runs them under, and
+``make model`` runs the Murphi models of the protocol and of the directory pipeline. A test
+marked planned is not written yet, and the entry says what it must show. Most planned tests
+come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, eviction or MD).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 4 32 30
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 1
+     - Lookup L reads a bank while T's row for the same set waits in the write queue, the row
+       drains during L's D1, and L's whole-row write then erases T's update.
+     - S
+     - A drained row stays visible to the D2 merge for two more cycles.
+     - ``make model`` (pipeline model, DRAIN_VISIBLE_CYCLES), ``dir_pipe`` (a row draining
+       while the next lookup of its set is in D1)
+   * - 2
+     - The requester's CompAck overtakes a dirty owner's writeback after FwdShared, and the next
+       ReadUnique reads stale memory. FwdOnce and a winning Upgrade had no completion event.
+     - S
+     - Every forward is answered by a snoop response to the home. FwdShared to a dirty owner
+       completes only when the memory interface holds the writeback. Upgrade ends with CompAck.
+     - ``make model`` (FWD_SHARED_WAITS_OWNER), ``rs_dir_e_dirty`` (a third reader after the
+       forward gets the written-back line from memory), planned with Upgrade: a winning Upgrade
+       must be acknowledged before a later forward reaches the new owner
+   * - 3
+     - A new head's speculative read of line V passes the memory interface before V's eviction
+       or directory-cache writeback is entered, and returns data or metadata older than the
+       write.
+     - S
+     - The write enters the pending-write table as a placeholder at creation, and a second
+       tracker search port marks speculative data for V unusable. MD's D2 also takes state from
+       the writeback queue.
+     - ``make model`` (MARK_SPECULATIVE_ON_EVICT), ``mem_if`` (placeholders hold reads),
+       ``tracker`` (kills of speculative data), planned with eviction: a read racing the
+       eviction of its line
+   * - 4
+     - An MD directory-cache miss parks before its read returns, drops the read on replay and
+       reads again, so it can loop and every miss costs two reads.
+     - S
+     - Waiting for its own metadata is not a park. The lookup keeps its read, re-enters D0 when
+       it returns and installs the entry on that pass.
+     - Planned with MD: streaming misses issue exactly one read per line
+   * - 5
+     - After an uncorrectable directory error the transaction grants E from memory while the
+       real owner still holds M, and the owner's data is lost.
+     - S
+     - The transaction drops its speculative read, sends InvWb to all 16 agents, grants nothing
+       until all have answered and takes dirty data from an answer. Later misses in the
+       degraded set do the same.
+     - ``make model`` (INJECT_DIRECTORY_ERROR), ``dir_pipe``, ``regs`` (INJECT.UE pulse),
+       ``dir_double_bit_error``
+   * - 6
+     - MD: a read error with zero RUSER looks like valid state I, and a failed metadata
+       writeback leaves stale state in memory.
+     - S
+     - RRESP errors and uncorrectable metadata on a state-supplying read take the broadcast
+       flow. A failed metadata write is retried once and then its line is held as
+       holders-unknown. BRESP is logged.
+     - Planned with MD: read and write error responses on metadata accesses
+   * - 7
+     - Reset in mid-traffic: MD metadata names owners that are gone and a forward hangs, and
+       AXI or fabric responses from before the reset match entries allocated after it.
+     - S
+     - The slice's reset is shared with its AXI slave, fabric port and the agents' coherence
+       state. MD requires memory zeroed after reset and grants REQ credits only once software
+       sets CONTROL.MD_ENABLE.
+     - ``reset_mid``, ``first_cycle``, ``regs`` (reset in traffic, APB in the first cycle
+       after reset, MD_ENABLE), ``mem_if`` and ``dir_pipe`` (reset in traffic), planned with
+       MD: credits held back until MD_ENABLE
+   * - 8
+     - An I/O agent writes payload then flag, the fabric reorders or retries them, and a core
+       sees the new flag with the old payload.
+     - S
+     - I/O writes carry a sequence number and complete in its order. At most 8 are outstanding
+       per I/O agent, with 8 tracker entries reserved for each.
+     - Planned with I/O: payload and flag writes reordered by the fabric, flag read by a core
+   * - 9
+     - A forwarded read completes but is released only when its dropped read returns. A request
+       that links behind it in between is never woken.
+     - S
+     - The chain search matches only entries that have not completed, with a bypass for a
+       completion in the same cycle.
+     - ``tracker`` (a request in the cycle its predecessor completes), ``chain_order``
+   * - 10
+     - X evicts line b in D3 while head Y for b is in D1. Y misses the eviction and busy
+       compares a cycle later and grants b from memory while its owner holds M.
+     - S
+     - The busy mask and eviction compare cover every transaction and eviction that passed D3
+       before the lookup's D2.
+     - ``make model`` (pipeline model, D3_FORWARD_TO_COMPARES), ``dir_pipe`` (the last free
+       way taken in D3 while a miss is in D1 or D2), planned with eviction
+   * - 11
+     - With two beat banks in the data buffer every port is fully loaded at the full memory
+       rate, and atomic results and write-combining merges have no write port.
+     - S
+     - Four banks by beat and slot parity, with every reader and writer assigned a port, each
+       about half loaded.
+     - ``target_dat_busy``, planned: the same with dirty writebacks streaming at once
+   * - 12
+     - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
+       metadata, about 107 cycles against the 6-cycle target.
+     - S
+     - None inside MD, because the owner is known only from memory. MD meets the target on
+       directory-cache hits, and the miss case is a known issue, measured per variant.
+     - ``target_fwd_latency`` (SF), planned with MD: the same on a hit and on a miss
+   * - 13
+     - A stream at an 8 KB stride hits one directory bank and runs at half rate.
+     - M
+     - The set index folds in upper address bits, so power-of-two strides spread over the
+       banks.
+     - ``dir_pipe`` (one-bank lookup rate), planned: an 8 KB-stride read stream at one
+       request per cycle
+   * - 14
+     - D2 as written is about 2.85 ns against a 2.5 ns clock.
+     - M
+     - The bypass source select moves to D1 and every source is tag-compared in parallel.
+     - ``make synth`` timing at the slow corner
+   * - 15
+     - Evictions reserve 4 entries but 16 may be in flight, so a fifth eviction could take a
+       way with no tracker entry for its data.
+     - M
+     - D2 reserves the eviction slot and its tracker entry before committing, or parks.
+     - Planned with eviction: 17 evictions in flight at once
+   * - 16
+     - An eviction's line search on the allocation port delays a read captured in the same
+       cycle to ARVALID in cycle 4.
+     - M
+     - The eviction search has its own tracker port.
+     - ``tracker`` (kills on their own port), ``target_ar_latency``, planned with eviction:
+       the same latency while evictions run
+   * - 17
+     - A forward queued behind a 15-target invalidation goes out 20 cycles after acceptance.
+     - M
+     - Forwards go ahead of invalidation expansion in the snoop engine.
+     - ``fabric`` (forwards first), ``multicast_inv``
+   * - 18
+     - A parked lookup starves while new misses take each freed way, and a wake-up that fires
+       while a lookup is in D2 or D3 is lost.
+     - M
+     - Parked lookups replay oldest first, new misses in a set with parked lookups park behind
+       them, and no wake-up is lost in D2 or D3.
+     - ``make model`` (pipeline model, WAKE_IN_FLIGHT), ``dir_pipe`` (parking, replay
+       order and the wake-up window)
+   * - 19
+     - A duplicate ack from one agent closes a count while another agent still holds the line,
+       and a stale CompAck completes a reused entry.
+     - M
+     - The snoop engine tracks pending responses by target, and CompAck must come from the
+       entry's requester. Anything else is logged as ERR_PROTO and dropped.
+     - ``fabric`` (a duplicate cannot stand in for a missing response), ``tracker`` (stray
+       CompAcks), ``regs`` (logs)
+   * - 20
+     - One waiting flag per agent and class gives one grant to an agent with three retried
+       requests, and an eviction could take a granted entry.
+     - M
+     - Retries are counted per agent and class, and granted entries are reserved against
+       evictions and other classes.
+     - ``fabric`` (retry and grant), ``retry_grant``, ``target_contention``
+   * - 21
+     - MD streaming with Victims adds metadata reads and writes, so a line every two cycles in
+       both directions cannot also carry metadata.
+     - M
+     - Metadata-only accesses are single beats, metadata rides on every data write, and rates
+       are reported per variant.
+     - Planned with MD: streaming rates measured and reported per variant
+
+A second review of the plan added four rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 4 32 30
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 22
+     - Agent 16 writes A then B and agent 17 writes B then A, and both arrive reordered. Each
+       later write heads its line's chain and waits for its own predecessor, which is linked
+       behind the other agent's later write, so all four wait forever.
+     - S
+     - An I/O write is linked into its line's chain only after the same agent's preceding
+       write has been linked.
+     - Planned with I/O: the crossed writes of two agents to two lines under fabric reordering
+   * - 23
+     - A sequence number counted per agent across all slices has gaps at each slice, so a slice
+       waits forever for a number that went elsewhere.
+     - S
+     - The sequence number is counted per agent and per slice, from zero after reset. An agent
+       that needs order between slices waits for COMP.
+     - Planned with I/O: one agent writing to two slices with interleaved addresses
+   * - 24
+     - With 8 MD writeback entries held until B and 100-cycle memory, at most 8 writebacks per
+       about 110 cycles go out, which caps a writeback-bound stream near 16% of the data
+       channel.
+     - S
+     - The writeback queue holds 64 entries (``MD_WB_ENTRIES``).
+     - Planned with MD: a miss stream that evicts dirty directory-cache entries keeps DAT at
+       least 95% busy
+   * - 25
+     - A metadata write that fails twice must be remembered as holders-unknown, and an
+       unbounded list of such lines cannot be built.
+     - S
+     - An 8-entry holders-unknown table with a sticky overflow flag. Once it overflows, every
+       directory-cache miss broadcasts until reset, and the overflow is logged as ERR_META.
+     - Planned with MD: nine failed metadata writes, then a miss that must broadcast

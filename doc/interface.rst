@@ -1,0 +1,1225 @@
+Wainfleet-HN interface
+======================
+
+Wainfleet-HN is the home for one sixteenth of physical memory. Caching agents and I/O agents
+reach it over four credited fabric channels (REQ, SNP, RSP and DAT) and a retry path, memory
+sits behind an AXI4 master, and software sees the block through APB registers. This document
+describes what is seen at the ports of ``wf_home``, fully enough to build a testbench and a
+reference model from it. Internal timing is given only where a target depends on it.
+
+The message structs, opcodes and widths live in ``wf_pkg``. Both variants (SF with an on-chip
+snoop filter, MD with the directory in memory) have the same ports. The ``VARIANT`` parameter
+selects between them.
+
+Ports
+-----
+
+Every port runs on ``clk``. Struct-typed ports are packed, first field in the most significant
+bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 400 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. It is synchronized inside the block.
+   * - ``slice_id``
+     - in
+     - 4
+     - Strap naming the interleave this slice serves. Compared with PA[9:6] of every request.
+       Must be stable while the block is out of reset.
+   * - ``fab_home_req_valid``
+     - in
+     - 1
+     - One request on REQ in this cycle.
+   * - ``fab_home_req``
+     - in
+     - 77
+     - ``req_msg_t``.
+   * - ``home_fab_req_crd``
+     - out
+     - 3
+     - REQ credit returns, one bit per request class (bit 0 VICTIM, bit 1 COH, bit 2 IO). A
+       high bit returns one credit of that class.
+   * - ``fab_home_rsp_valid``
+     - in
+     - 1
+     - One response on RSP in this cycle.
+   * - ``fab_home_rsp``
+     - in
+     - 36
+     - ``rsp_msg_t``.
+   * - ``home_fab_rsp_crd``
+     - out
+     - 1
+     - Returns one inbound RSP credit.
+   * - ``fab_home_dat_valid``
+     - in
+     - 1
+     - One data beat on DAT in this cycle.
+   * - ``fab_home_dat``
+     - in
+     - 324
+     - ``dat_msg_t``.
+   * - ``home_fab_dat_crd``
+     - out
+     - 1
+     - Returns one inbound DAT credit.
+   * - ``home_fab_snp_valid``
+     - out
+     - 1
+     - One snoop on SNP in this cycle.
+   * - ``home_fab_snp``
+     - out
+     - 77
+     - ``snp_msg_t``.
+   * - ``fab_home_snp_crd``
+     - in
+     - 1
+     - Gives the home one SNP credit.
+   * - ``home_fab_rsp_valid``
+     - out
+     - 1
+     - One response on RSP in this cycle.
+   * - ``home_fab_rsp``
+     - out
+     - 36
+     - ``rsp_msg_t``.
+   * - ``fab_home_rsp_crd``
+     - in
+     - 1
+     - Gives the home one outbound RSP credit.
+   * - ``home_fab_dat_valid``
+     - out
+     - 1
+     - One data beat on DAT in this cycle.
+   * - ``home_fab_dat``
+     - out
+     - 324
+     - ``dat_msg_t``.
+   * - ``fab_home_dat_crd``
+     - in
+     - 1
+     - Gives the home one outbound DAT credit.
+   * - ``home_fab_retry_valid``
+     - out
+     - 1
+     - A retry-path message is offered. It stays offered, unchanged, until taken.
+   * - ``home_fab_retry``
+     - out
+     - 16
+     - ``retry_msg_t``.
+   * - ``fab_home_retry_ready``
+     - in
+     - 1
+     - The fabric takes the retry-path message in a cycle with valid and ready both high.
+   * - ``home_axi_ar*``
+     - out
+     - see AXI
+     - Read address channel: ``arvalid``, ``arid`` (7), ``araddr`` (48), ``arlen`` (8),
+       ``arsize`` (3), ``arburst`` (2), ``arcache`` (4), ``arprot`` (3).
+   * - ``axi_home_arready``
+     - in
+     - 1
+     - Read address ready.
+   * - ``axi_home_r*``
+     - in
+     - see AXI
+     - Read data channel: ``rvalid``, ``rid`` (7), ``rdata`` (256), ``rresp`` (2), ``rlast``,
+       ``ruser`` (25).
+   * - ``home_axi_rready``
+     - out
+     - 1
+     - Read data ready.
+   * - ``home_axi_aw*``
+     - out
+     - see AXI
+     - Write address channel: ``awvalid``, ``awid`` (7), ``awaddr`` (48), ``awlen`` (8),
+       ``awsize`` (3), ``awburst`` (2), ``awcache`` (4), ``awprot`` (3), ``awuser`` (24).
+   * - ``axi_home_awready``
+     - in
+     - 1
+     - Write address ready.
+   * - ``home_axi_w*``
+     - out
+     - see AXI
+     - Write data channel: ``wvalid``, ``wdata`` (256), ``wstrb`` (32), ``wlast``, ``wuser`` (1).
+   * - ``axi_home_wready``
+     - in
+     - 1
+     - Write data ready.
+   * - ``axi_home_bvalid``, ``axi_home_bid``, ``axi_home_bresp``
+     - in
+     - 1, 7, 2
+     - Write response channel.
+   * - ``home_axi_bready``
+     - out
+     - 1
+     - Write response ready.
+   * - ``apb_home_psel``, ``apb_home_penable``, ``apb_home_pwrite``
+     - in
+     - 1 each
+     - APB select, enable and direction.
+   * - ``apb_home_paddr``
+     - in
+     - 12
+     - Byte address in the 4 KB register window.
+   * - ``apb_home_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``home_apb_prdata``
+     - out
+     - 32
+     - Read data, zero outside the access phase of a read.
+   * - ``home_apb_pready``
+     - out
+     - 1
+     - High whenever the block is out of reset, except in its first cycle out of reset.
+   * - ``home_apb_pslverr``
+     - out
+     - 1
+     - Error for an access outside the register map.
+   * - ``home_irq``
+     - out
+     - 1
+     - Level interrupt, high while any error log with its interrupt enable set is valid.
+
+Fabric messages
+---------------
+
+Caching agents are 0 to 15, I/O agents 16 and 17, and the home itself is 31 (``HOME_ID``) when it
+is the source or target of a message. An agent numbers its own requests with an 8-bit
+transaction id, unique among its requests in flight. The home numbers each transaction by its
+tracker entry, a 7-bit home transaction id. Line addresses are PA[47:6].
+
+On the four credited channels a message is present for exactly one cycle with its valid bit, and
+there is no ready. At most one message per channel and direction is sent per cycle. A sender
+needs one credit of the channel (and, on REQ, of the request's class) for every message, and a
+DAT message is one 256-bit beat, so a line takes two DAT credits.
+
+REQ (agent to home)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``req_msg_t``, 77 bits
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 4
+     - ``req_opcode_e``, see below.
+   * - ``src``
+     - 5
+     - Requesting agent.
+   * - ``txn``
+     - 8
+     - The requester's transaction id.
+   * - ``addr``
+     - 48
+     - Physical address. PA[47:6] names the line, PA[9:6] must equal ``slice_id``, PA[5:3] names
+       the 64-bit word of an atomic. The home ignores PA[5:0] for every other opcode.
+   * - ``atomic_op``
+     - 3
+     - ``atomic_op_e`` of an ATOMIC, zero otherwise.
+   * - ``io_seq``
+     - 8
+     - Sequence number of an I/O write, zero otherwise.
+   * - ``granted``
+     - 1
+     - The request spends a credit given by CREDIT_GRANT.
+
+.. list-table:: REQ opcodes
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Opcode
+     - Code
+     - Class
+     - Use
+   * - ``REQ_READ_SHARED``
+     - 0
+     - COH
+     - Read a line to share it.
+   * - ``REQ_READ_UNIQUE``
+     - 1
+     - COH
+     - Read a line to own it.
+   * - ``REQ_UPGRADE``
+     - 2
+     - COH
+     - Own a line already held S, without data.
+   * - ``REQ_VICTIM_CLEAN``
+     - 3
+     - VICTIM
+     - Give up a line held S or E.
+   * - ``REQ_VICTIM_DIRTY``
+     - 4
+     - VICTIM
+     - Give up and write back a line held M.
+   * - ``REQ_ATOMIC``
+     - 5
+     - COH
+     - Far atomic on the 64-bit word at PA[5:3].
+   * - ``REQ_IO_READ``
+     - 6
+     - IO
+     - Read the current line without caching it.
+   * - ``REQ_IO_WRITE``
+     - 7
+     - IO
+     - Write a full line.
+   * - ``REQ_IO_WRITE_PARTIAL``
+     - 8
+     - IO
+     - Write the bytes named by the byte enables of the pulled data.
+
+Caching agents (0 to 15) may send the VICTIM and COH opcodes, and I/O agents (16 and 17) the
+IO opcodes. The class decides which REQ credits and queue a request uses (``req_class_e``:
+VICTIM 0, COH 1, IO 2).
+
+Atomic operations (``atomic_op_e``) work on the signed or unsigned 64-bit word. The operand is
+``x`` and the compare value ``c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 78
+
+   * - Operation
+     - Code
+     - New word
+   * - ``ATM_ADD``
+     - 0
+     - old + x, modulo 2\ :sup:`64`
+   * - ``ATM_SWAP``
+     - 1
+     - x
+   * - ``ATM_CAS``
+     - 2
+     - x if old equals c, else old
+   * - ``ATM_SMIN``, ``ATM_SMAX``
+     - 3, 4
+     - Signed minimum or maximum of old and x
+   * - ``ATM_UMIN``, ``ATM_UMAX``
+     - 5, 6
+     - Unsigned minimum or maximum of old and x
+
+Every atomic returns the old word.
+
+SNP (home to agent)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``snp_msg_t``, 77 bits
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tgt``
+     - 5
+     - Snooped agent.
+   * - ``opcode``
+     - 3
+     - ``snp_opcode_e``, see below.
+   * - ``line_addr``
+     - 42
+     - Line address.
+   * - ``home_txn``
+     - 7
+     - Home transaction the answers belong to.
+   * - ``req_agent``
+     - 5
+     - Requester that receives forwarded data or InvAcks.
+   * - ``req_txn``
+     - 8
+     - Requester's transaction id.
+   * - ``state``
+     - 2
+     - Grant state the owner passes on with forwarded data (``grant_state_e``: I 0, S 1, E 2,
+       M 3).
+   * - ``ack_cnt``
+     - 5
+     - InvAck count the owner passes on with forwarded data.
+
+.. list-table:: SNP opcodes
+   :header-rows: 1
+   :widths: 18 6 76
+
+   * - Opcode
+     - Code
+     - The snooped agent must
+   * - ``SNP_FWD_SHARED``
+     - 0
+     - Send FWD_DATA with ``state`` S to the requester and keep S. Answer the home with
+       SNP_RESP_DATA (state S) if its line was dirty, else SNP_RESP (state S).
+   * - ``SNP_FWD_UNIQUE``
+     - 1
+     - Send FWD_DATA to the requester, with state M if its line was dirty and E otherwise,
+       invalidate, and answer the home with SNP_RESP (state I).
+   * - ``SNP_FWD_ONCE``
+     - 2
+     - Send FWD_DATA with state I to the requester, keep its own state, and answer the home with
+       SNP_RESP carrying that state.
+   * - ``SNP_INV``
+     - 3
+     - Invalidate and send INV_ACK to the requester.
+   * - ``SNP_INV_WB``
+     - 4
+     - Invalidate and answer the home with SNP_RESP_DATA (state I) if its line was dirty, else
+       SNP_RESP (state I).
+
+An agent answers every snoop, including one for a line it no longer holds (state I, no data).
+A forward is only sent to an agent that holds the line or keeps it in its victim buffer, and the
+agent serves it from there.
+
+RSP (both ways)
+~~~~~~~~~~~~~~~
+
+.. list-table:: ``rsp_msg_t``, 36 bits
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``src``
+     - 5
+     - Sender.
+   * - ``tgt``
+     - 5
+     - Receiver.
+   * - ``opcode``
+     - 4
+     - ``rsp_opcode_e``, see below.
+   * - ``txn``
+     - 8
+     - Transaction id in the receiver's numbering: the home transaction id (zero-extended)
+       toward the home, the requester's own id toward an agent.
+   * - ``home_txn``
+     - 7
+     - Home transaction id. The home fills it on everything it sends, an owner or sharer copies
+       it from the snoop, and the home ignores it on what it receives.
+   * - ``state``
+     - 2
+     - SNP_RESP: the holder's state after the snoop. UPG_ACK: E. Otherwise I.
+   * - ``ack_cnt``
+     - 5
+     - UPG_ACK: the number of INV_ACKs the requester must collect. Otherwise zero.
+
+.. list-table:: RSP opcodes
+   :header-rows: 1
+   :widths: 18 6 12 64
+
+   * - Opcode
+     - Code
+     - Direction
+     - Meaning
+   * - ``RSP_COMP_ACK``
+     - 0
+     - agent to home
+     - The requester has its grant (data or UPG_ACK) and every INV_ACK.
+   * - ``RSP_SNP_RESP``
+     - 1
+     - agent to home
+     - Answer to a forward or INV_WB without data.
+   * - ``RSP_INV_ACK``
+     - 2
+     - agent to agent
+     - Answer to INV, sent to the requester.
+   * - ``RSP_UPG_ACK``
+     - 3
+     - home to agent
+     - The Upgrade won. ``ack_cnt`` InvAcks follow from the other sharers.
+   * - ``RSP_UPG_FAIL``
+     - 4
+     - home to agent
+     - The Upgrade lost. The agent no longer holds the line and reissues it as ReadUnique.
+   * - ``RSP_VIC_ACK``
+     - 5
+     - home to agent
+     - The Victim is done. The agent frees its victim buffer entry.
+   * - ``RSP_COMP``
+     - 6
+     - home to agent
+     - The I/O write is done and visible.
+   * - ``RSP_DATA_PULL``
+     - 7
+     - home to agent
+     - Send the data of the request named by ``txn`` as WR_DATA, with ``txn`` set to this
+       message's ``home_txn``.
+   * - ``RSP_ERR``
+     - 8
+     - home to agent
+     - The request was consumed without service (wrong slice, or an opcode its source may not
+       send). ``home_txn`` is zero.
+
+DAT (both ways)
+~~~~~~~~~~~~~~~
+
+.. list-table:: ``dat_msg_t``, 324 bits
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``src``, ``tgt``
+     - 5, 5
+     - Sender and receiver.
+   * - ``opcode``
+     - 2
+     - ``dat_opcode_e``, see below.
+   * - ``txn``
+     - 8
+     - As on RSP.
+   * - ``home_txn``
+     - 7
+     - As on RSP.
+   * - ``beat``
+     - 1
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63.
+   * - ``state``
+     - 2
+     - COMP_DATA and FWD_DATA: the granted state. SNP_RESP_DATA: the holder's state after the
+       snoop. WR_DATA: I.
+   * - ``ack_cnt``
+     - 5
+     - COMP_DATA and FWD_DATA: the number of INV_ACKs the requester must collect.
+   * - ``poison``
+     - 1
+     - The beat's data is known bad.
+   * - ``be``
+     - 32
+     - Byte enables. Only WR_DATA of IO_WRITE_PARTIAL uses them. Everything else carries all
+       ones and the home ignores them.
+   * - ``data``
+     - 256
+     - Byte 0 of the beat in bits 7:0.
+
+.. list-table:: DAT opcodes
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Opcode
+     - Code
+     - Direction
+     - Meaning
+   * - ``DAT_COMP_DATA``
+     - 0
+     - home to agent
+     - Granted data. State I for IO_READ and atomic results.
+   * - ``DAT_FWD_DATA``
+     - 1
+     - owner to requester
+     - Forwarded data, with the state and ack count taken from the snoop.
+   * - ``DAT_SNP_RESP_DATA``
+     - 2
+     - agent to home
+     - Dirty line answering FWD_SHARED or INV_WB. It replaces SNP_RESP.
+   * - ``DAT_WR_DATA``
+     - 3
+     - agent to home
+     - Data pulled by DATA_PULL: a Victim line, I/O write data, or an atomic's operand
+       (beat 0 bits 63:0) and compare value (beat 0 bits 127:64).
+
+Every DAT transfer is two beats, one message each. Beat 1 of an atomic's WR_DATA is ignored.
+The two beats of one line may arrive in either order and may interleave with other messages.
+The home sends beat 0 before beat 1. An atomic's COMP_DATA carries the old word at its position
+in the line (beat PA[5], bits 64 x PA[4:3] upward), and the other words are undefined.
+
+Retry path (home to agent)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``retry_msg_t``, 16 bits
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 1
+     - ``RTY_RETRY_ACK`` (0) or ``RTY_CREDIT_GRANT`` (1).
+   * - ``tgt``
+     - 5
+     - Agent.
+   * - ``txn``
+     - 8
+     - RETRY_ACK: the retried request's transaction id. CREDIT_GRANT: zero.
+   * - ``cls``
+     - 2
+     - Request class.
+
+Credits
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Credits
+     - Number
+     - Rule
+   * - REQ, per class
+     - 8 (``REQ_Q_DEPTH``)
+     - Handed to the fabric as pulses on ``home_fab_req_crd[cls]``, at most one per class per
+       cycle, only after the directory sweep after reset has finished (STATUS.INIT_DONE), and in
+       MD only after software has set CONTROL.MD_ENABLE as well. After that one credit returns
+       each time a request leaves its class queue, whether it was accepted, retried or refused.
+   * - Inbound RSP
+     - 8 (``RSP_IN_DEPTH``)
+     - Handed out after reset without waiting for the sweep, one pulse per cycle. One returns for
+       each message taken from the queue.
+   * - Inbound DAT
+     - 8 (``DAT_IN_DEPTH``)
+     - As RSP, one per beat.
+   * - Outbound SNP, RSP, DAT
+     - counted by the home
+     - Each counter starts at zero after reset and counts ``fab_home_*_crd`` pulses. The home
+       sends a message only when its counter is not zero and spends one credit on it. The fabric
+       may hand out at most 63 credits per channel.
+
+Inbound RSP and DAT are always sunk: what they answer already has its entry and data slot, so
+nothing waits on them. The fabric must not send a message without a credit. Outbound traffic
+waits only for fabric credits.
+
+Requests and their messages
+---------------------------
+
+Every request is served once at the home, at its commit point, against the directory state of
+its line. The table gives the directory state before (I, S with a sharer vector v, or E with
+owner X), what the home sends, what it collects, and the state after. ``req`` is the requester.
+COMP_DATA always carries two beats, and a grant of S, E or M, like UPG_ACK, is answered by
+COMP_ACK from the requester once it has both beats and every InvAck it was told to expect.
+Grants of state I (IO_READ, atomics) are not acknowledged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 42 18 12
+
+   * - Request
+     - Before
+     - The home sends
+     - It collects
+     - After
+   * - ReadShared
+     - I
+     - COMP_DATA E, ack 0, from memory
+     - COMP_ACK
+     - E(req)
+   * - ReadShared
+     - S(v)
+     - COMP_DATA S, ack 0, from memory
+     - COMP_ACK
+     - S(v + req)
+   * - ReadShared
+     - E(X)
+     - FWD_SHARED to X (S, ack 0). X sends FWD_DATA S to req
+     - SNP_RESP or SNP_RESP_DATA from X, COMP_ACK
+     - S{X, req}
+   * - ReadUnique
+     - I
+     - COMP_DATA E, ack 0, from memory
+     - COMP_ACK
+     - E(req)
+   * - ReadUnique
+     - S(v)
+     - COMP_DATA E from memory with ack = the number of agents in v - req, and INV to each of
+       them (they send INV_ACK to req)
+     - COMP_ACK
+     - E(req)
+   * - ReadUnique
+     - E(X)
+     - FWD_UNIQUE to X (E, ack 0). X sends FWD_DATA E or M to req
+     - SNP_RESP from X, COMP_ACK
+     - E(req)
+   * - Upgrade
+     - S(v), req in v
+     - UPG_ACK with ack = the number of agents in v - req, and INV to each of them
+     - COMP_ACK
+     - E(req)
+   * - Upgrade
+     - anything else
+     - UPG_FAIL
+     - nothing
+     - unchanged
+   * - VictimDirty
+     - E(req)
+     - DATA_PULL, then VIC_ACK once the line is written to memory (held by the memory
+       interface)
+     - WR_DATA
+     - I
+   * - VictimClean
+     - E(req)
+     - VIC_ACK
+     - nothing
+     - I
+   * - Victim
+     - S(v), req in v
+     - VIC_ACK
+     - nothing
+     - S(v - req), I if empty
+   * - Victim
+     - anything else
+     - VIC_ACK (a stale Victim, its data is not pulled)
+     - nothing
+     - unchanged
+   * - Atomic
+     - any
+     - INV_WB to every holder, DATA_PULL to req, then COMP_DATA I with the old word
+     - SNP_RESP or SNP_RESP_DATA from each holder, WR_DATA
+     - I
+   * - IoRead
+     - I or S(v)
+     - COMP_DATA I from memory
+     - nothing
+     - unchanged
+   * - IoRead
+     - E(X)
+     - FWD_ONCE to X (I, ack 0). X sends FWD_DATA I to the I/O agent
+     - SNP_RESP from X
+     - unchanged
+   * - IoWrite, IoWritePartial
+     - any
+     - INV_WB to every holder, DATA_PULL, then COMP in sequence order
+     - SNP_RESP or SNP_RESP_DATA from each holder, WR_DATA
+     - I
+
+A few rules complete the table:
+
+* A dirty line returned by SNP_RESP_DATA is written to memory. A FWD_SHARED to a dirty owner
+  completes only when that write is held by the memory interface, so a later request sees it.
+* The atomic takes the old line from a holder's SNP_RESP_DATA if one was dirty, and from
+  memory otherwise. Memory then holds the line with the new word merged.
+* A full I/O write replaces the line. A partial write to a line that a holder returned dirty is
+  merged over the holder's data and the whole line is written. Otherwise memory is written with
+  the write's byte enables as WSTRB.
+* A read from the line's recorded owner (E(req)) is a protocol error. It is logged as
+  ERR_PROTO, served as from I with a grant of E, and the line stays E(req). An Upgrade from the
+  recorded owner gets UPG_FAIL and is logged the same way.
+* A request from a caching agent with an IO opcode, or from an I/O agent with a VICTIM or COH
+  opcode, is consumed, answered with RSP_ERR and logged as ERR_PROTO.
+* A request whose PA[9:6] differs from ``slice_id`` is consumed, answered with RSP_ERR and
+  logged as ERR_SLICE, with no directory lookup.
+
+In SF a miss in a set whose 12 ways are all in use evicts another line of the set. Its holders
+get INV_WB exactly as for an atomic, answer the home, and a dirty answer is written to memory.
+An agent sees this as an INV_WB it did not ask for. In MD a directory-cache eviction writes the
+entry's state to memory metadata and sends no snoops.
+
+The agents keep these rules, which the home relies on:
+
+* An agent has at most one request in flight per line, counting its own Victim until VIC_ACK.
+  It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from there.
+* An I/O agent has at most 8 I/O writes in flight to one slice.
+* COMP_ACK is sent for every grant of S, E or M and every UPG_ACK, after both data beats and all
+  ``ack_cnt`` InvAcks have arrived. It carries the home transaction id from the grant's
+  ``home_txn``.
+* SNP_RESP, SNP_RESP_DATA and INV_ACK carry ``home_txn`` and ``req_txn`` from the snoop as
+  described above. WR_DATA carries the ``home_txn`` of its DATA_PULL in ``txn``.
+
+Retry and credit grants
+-----------------------
+
+A request reaching the head of its class queue is offered to the tracker. It gets an entry if
+``granted`` is set, or if the entries of its pool have room and no agent of its pool is waiting
+for a grant. The pools are VICTIM (4 reserved entries), COH, IO for agent 16 and IO for agent 17
+(8 reserved entries each). The 104 shared entries serve every pool after its own reserve, and 4
+more are reserved for evictions.
+
+A request without an entry is answered with RETRY_ACK (agent, txn, class) on the retry path and
+the home adds one to that agent's retry count for the class. When an entry of the pool frees and
+an agent of the pool is waiting, the home reserves the entry and sends CREDIT_GRANT (agent,
+class) to the next waiting agent in round-robin order, and takes one from its count. An agent
+gets exactly one CREDIT_GRANT for each RETRY_ACK, though not tied to a transaction id: it may
+spend the grant on any of its retried requests of that class. It resends that request with
+``granted`` set, using an ordinary REQ credit of the class, and the home accepts it at the head
+of its queue. A request is never sent with ``granted`` set without an unspent grant, and a
+request sent with ``granted`` set is never retried.
+
+While ``fab_home_retry_ready`` is low, a request that needs a RETRY_ACK waits at the head of its
+queue, so the fabric must take retry messages without waiting for anything the home sends.
+
+Memory (AXI4)
+-------------
+
+The home is an AXI4 master with 256-bit data. A line read or write is one burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Signal
+     - Line access
+     - MD metadata-only access
+   * - ``araddr``, ``awaddr``
+     - Line address << 6
+     - Line address << 6
+   * - ``arlen``, ``awlen``
+     - 1 (two beats)
+     - 0 (one beat)
+   * - ``arsize``, ``awsize``
+     - 5 (32 bytes)
+     - 5
+   * - ``arburst``, ``awburst``
+     - INCR (1)
+     - INCR
+   * - ``arcache``, ``awcache``
+     - 4'b0011
+     - 4'b0011
+   * - ``arprot``, ``awprot``
+     - 3'b000
+     - 3'b000
+   * - ``wstrb``
+     - All ones, or the byte enables of a partial write (a beat with no enabled byte is still
+       sent, with zero strobes)
+     - Zero
+   * - ``wuser``
+     - Poison of the beat
+     - Zero
+   * - ``awuser``
+     - MD: the line's directory metadata after this write. SF: zero
+     - The metadata word
+   * - ``ruser``
+     - {poison, metadata}: bit 24 the beat's poison, bits 23:0 the metadata (MD only)
+     - Metadata in bits 23:0
+
+IDs are unique among the reads in flight and among the writes in flight, so the slave may
+return them in any order. Their values carry no other meaning. The home always accepts R and B
+(``rready`` and ``bready`` high out of reset), up to 64 reads are in flight, and a read may be
+issued speculatively and its data discarded when an owner supplies the line.
+
+The MD metadata word is the 18-bit directory state {``state`` (2), ``vec`` (16)} in bits 17:0,
+with its six SECDED check bits in 23:18. Memory cleared to zero therefore reads as state I with
+a valid code. The slave stores 24 bits of metadata per line, writes it from ``awuser`` on every
+write (including one with zero strobes), and returns it on ``ruser`` of every read beat. The
+home takes it from the beat with ``rlast``.
+
+Ordering on AXI:
+
+* At most one write per line is on AXI at a time. A write to a line whose write has not yet been
+  issued on AW is combined with it, newer bytes over older, and one to a line whose write is
+  already issued waits for its B.
+* A read of a line with a write pending (queued or awaiting B) is held until that B.
+* Reads and writes to different lines are unordered.
+
+Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged
+once per read as ERR_AXI_RD. A B with an error is logged as ERR_AXI_WR and the write counts as
+done. In MD, a read error on a read that supplies the directory state, or metadata with an
+uncorrectable error, takes the broadcast flow described under errors. A metadata write that gets
+an error is retried once and, if it fails again, logged as ERR_META and its line is entered in
+the holders-unknown table.
+
+Timing
+------
+
+Cycle 0 is the cycle ``fab_home_req_valid`` is high. These figures assume an empty class queue,
+room in the pool with no agent waiting, no earlier request to the same line in flight, an idle
+directory pipeline, a free read slot, no pending write to the line and no earlier AR still
+waiting for ARREADY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 10 38
+
+   * - Event
+     - Cycle
+     - Condition
+   * - ARVALID of the read for a ReadShared or ReadUnique to an uncached line
+     - 3
+     -
+   * - ``home_fab_snp_valid`` with the forward for a read of a line held E or M elsewhere
+     - 6
+     - An SNP credit is held and no snoop is ahead. MD: only on a directory-cache hit
+   * - Next request accepted
+     - 1 later
+     - One request per cycle
+
+With 64 independent reads in flight and a memory latency of 100 cycles the outbound DAT
+channel is at least 95% busy. With all 16 caching agents asking for ownership of one line
+continuously, no request is retried more than once and each completes within 16 services of the
+line.
+
+Registers
+---------
+
+The APB completer has no wait states: PREADY is high in every access phase once the block has
+been out of reset for a cycle. PSLVERR is raised for an offset outside the map and for an
+offset that is not a multiple of 4, and such an access has no effect. A write to a read-only
+register is ignored without an error. A write takes effect at the clock edge that ends its
+access phase, and read data is taken in the cycle before the access phase that completes (the
+setup phase, when there is no wait state). There is no PSTRB, so every write writes all 32
+bits. The C header ``sw/wf_home_regs.h`` carries the same offsets and fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 64
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - Identification, variant and slice
+   * - 0x004
+     - CONTROL
+     - RW
+     - MD enable
+   * - 0x008
+     - STATUS
+     - RO
+     - Sweep done, credits on, active transactions
+   * - 0x00C
+     - INJECT
+     - WO
+     - Directory error injection, reads 0
+   * - 0x010
+     - IRQ_STATUS
+     - RW1C
+     - Valid bit of each error log
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - Interrupt enable of each error class
+   * - 0x100 + 16c
+     - ERR_ADDR_LO(c)
+     - RO
+     - PA[31:0] of the logged line of class c (bits 5:0 read 0)
+   * - 0x104 + 16c
+     - ERR_ADDR_HI(c)
+     - RO
+     - PA[47:32] of the logged line in bits 15:0
+   * - 0x108 + 16c
+     - ERR_INFO(c)
+     - RO
+     - Log valid, overflow and agent
+   * - 0x10C + 16c
+     - ERR_COUNT(c)
+     - RW
+     - Event count of class c. Any write clears it
+   * - 0x200 + 4e
+     - EVT_COUNT(e)
+     - RW
+     - Event counter e. Any write clears it
+
+Fields (every bit not listed reads 0):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Register
+     - Bits
+     - Field
+   * - ID
+     - 31:16
+     - IDENT, always 0x5746
+   * - ID
+     - 8
+     - VARIANT, 0 for SF and 1 for MD
+   * - ID
+     - 3:0
+     - SLICE_ID, the ``slice_id`` strap
+   * - CONTROL
+     - 0
+     - MD_ENABLE. Writing 1 sets it, writing 0 has no effect, and only reset clears it. In SF it
+       reads 0 and cannot be set
+   * - STATUS
+     - 0
+     - INIT_DONE, the directory sweep after reset is complete
+   * - STATUS
+     - 1
+     - REQ_CREDITS, INIT_DONE and (SF or MD_ENABLE): REQ credits are being or have been handed
+       out
+   * - STATUS
+     - 15:8
+     - ACTIVE, tracker entries in use (0 to 128)
+   * - INJECT
+     - 0
+     - CE. Writing 1 corrupts one bit of the next directory entry written
+   * - INJECT
+     - 1
+     - UE. Writing 1 corrupts two bits of the next directory entry written
+   * - IRQ_STATUS
+     - 7:0
+     - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
+   * - IRQ_ENABLE
+     - 7:0
+     - Bit c enables the interrupt of class c
+   * - ERR_INFO(c)
+     - 31
+     - VALID, an error of class c was logged since the last clear
+   * - ERR_INFO(c)
+     - 30
+     - OVERFLOW, a further error of class c arrived while VALID was set
+   * - ERR_INFO(c)
+     - 4:0
+     - AGENT of the logged error
+   * - ERR_COUNT(c)
+     - 15:0
+     - Errors of class c since reset or the last clear, saturating at 0xFFFF
+   * - EVT_COUNT(e)
+     - 31:0
+     - Events since reset or the last clear, wrapping at 2\ :sup:`32`
+
+Error classes (``err_class_e``) and what a log holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 50 30
+
+   * - c
+     - Class
+     - Logged when
+     - Address and agent
+   * - 0
+     - ERR_SLICE
+     - A request's PA[9:6] differs from ``slice_id``
+     - Request line, requester
+   * - 1
+     - ERR_PROTO
+     - A message the home does not expect: COMP_ACK, SNP_RESP or DAT for an entry not waiting for
+       it or from the wrong agent, a duplicate snoop answer, an opcode its source may not send,
+       a read or Upgrade from the recorded owner
+     - Line of the entry (0 if none), sender
+   * - 2
+     - ERR_DIR_CE
+     - A single-bit error in a directory entry or row, or in MD metadata, was corrected
+     - Line looked up, requester
+   * - 3
+     - ERR_DIR_UE
+     - A double-bit error in the directory. The set is marked degraded
+     - Line looked up, requester
+   * - 4
+     - ERR_AXI_RD
+     - A read had an R beat with an error response
+     - Line, requester (31 for a read of the home's own)
+   * - 5
+     - ERR_AXI_WR
+     - A write had an error response
+     - Line, 31
+   * - 6
+     - ERR_BUF_PAR
+     - A data buffer read found a parity error
+     - Slot number in the line address field, 31
+   * - 7
+     - ERR_META
+     - MD only: an uncorrectable metadata word or a read error on a state-supplying read, a
+       metadata write failing twice, or an overflow of the holders-unknown table
+     - Line, requester or 31
+
+Logs. The first error of a class after a clear sets VALID and stores its line address and
+agent. Any later error of that class sets OVERFLOW and leaves the stored fields alone. When
+several errors of one class arrive in the same cycle, the one from the lowest-numbered source
+is stored and OVERFLOW is set as well. The sources are numbered 0 ingress, 1 tracker, 2
+directory pipeline, 3 snoop engine, 4 memory interface, 5 data buffer. One event may name
+several classes, and each logs it. ERR_COUNT adds every error, so two in one cycle add two. A
+write that clears a log or a count and an error that reaches the registers on the same clock
+edge leave the error logged (a new log with VALID set and OVERFLOW clear) or counted (a count of
+one), so no error is lost to a clear. Event counters behave the same way toward a clearing
+write.
+
+``home_irq`` is high in the cycle after some class has both VALID and its IRQ_ENABLE bit set,
+and low in the cycle after none has. A unit's error event is in the log at most 2 cycles after
+the unit reports it, and the logging adds no delay that depends on traffic.
+
+Event counters (``perf_event_e``). Each counts cycles in which any unit reports the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 74
+
+   * - e
+     - Event
+     - Counted when
+   * - 0
+     - REQ_ACCEPT
+     - A request gets a tracker entry
+   * - 1
+     - REQ_RETRY
+     - A RETRY_ACK is sent
+   * - 2
+     - CREDIT_GRANT
+     - A CREDIT_GRANT is sent
+   * - 3
+     - DIR_HIT
+     - A lookup commits on a directory hit
+   * - 4
+     - DIR_MISS
+     - A lookup commits on a miss
+   * - 5
+     - SNP_FWD
+     - A forward is sent
+   * - 6
+     - SNP_INV
+     - An INV or INV_WB is sent
+   * - 7
+     - MEM_READ
+     - An AXI read is issued
+   * - 8
+     - MEM_WRITE
+     - An AXI write is issued
+   * - 9
+     - SPEC_DROP
+     - A speculative read is dropped
+   * - 10
+     - DIR_PARK
+     - A lookup parks
+   * - 11
+     - EVICT
+     - An eviction or directory-cache writeback starts
+
+Error injection. A write of 1 to INJECT.CE or INJECT.UE arms one error for the next directory
+entry written after it (an SF way entry, or an MD directory-cache entry): one bit flipped for CE,
+two for UE. The next lookup of that set then reports ERR_DIR_CE (and rewrites the row
+corrected) or ERR_DIR_UE (and takes the broadcast flow). With both bits written at once the
+entry gets the double-bit error. Injection stays armed until a directory write takes it.
+
+Errors and poison
+-----------------
+
+Poison travels per beat: from an RRESP error or a data buffer parity error, through the data
+buffer, on DAT ``poison`` and on WUSER, and back from memory on RUSER. Poisoned data is
+delivered, never dropped, and the agent decides what to do with it. Poison from memory (RUSER)
+is not logged again.
+
+A double-bit directory error makes the holders of a line unknown. The transaction that found it
+drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all
+16 have answered. Dirty data from an answer becomes the line's data and is written back,
+otherwise memory is read after the last answer. The set stays degraded until reset, and every
+later miss in it takes the same broadcast flow, because the lost entry's line may still be
+cached. In MD the same flow serves a state-supplying read with a read error or uncorrectable
+metadata, and a lookup of a line in the holders-unknown table. That table holds 8 lines whose
+metadata write failed twice. A line leaves it at its next lookup. If a ninth line must be
+entered, the table's sticky overflow flag is set (logged as ERR_META) and from then on, until
+reset, every directory-cache miss broadcasts.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Requests to one line
+     - Served one at a time in the order the home accepts them (tracker allocation). Requests
+       in one class queue keep their REQ order. The order between classes, and of a retried
+       request against others, is the order of acceptance and is otherwise free
+   * - Requests to different lines
+     - Free, and they overlap
+   * - A request and a Victim from the same agent for one line
+     - Not allowed: the agent waits for VIC_ACK before asking for the line again
+   * - A forward or INV_WB meeting a Victim (the agent's Victim is in flight)
+     - The agent answers from its victim buffer. FWD_SHARED: it sends FWD_DATA S and answers the
+       home with data if dirty, and the home then finds it a sharer and answers the Victim with
+       VIC_ACK only. FWD_UNIQUE or INV_WB: it answers state I, and the Victim finds itself stale
+       and gets VIC_ACK without a pull
+   * - A request to a line being evicted (SF)
+     - The request waits until the eviction has collected every answer and written any dirty
+       data, and is then served from I
+   * - An eviction's INV_WB meeting the holder's Victim
+     - Answered from the victim buffer (state I, data if dirty). The Victim is stale and gets
+       VIC_ACK without a pull
+   * - An INV meeting a Victim
+     - The agent sends INV_ACK. The Victim is stale and gets VIC_ACK
+   * - An Upgrade losing to another agent's ReadUnique or Upgrade
+     - The agent gets INV first and acknowledges it, then UPG_FAIL. It reissues as ReadUnique
+   * - A snoop meeting the agent's own read for that line
+     - Cannot happen for a read that has been granted: the home sends no snoop for a line to an
+       agent until that agent's COMP_ACK. A sharer with a ReadUnique in flight may get an INV
+       first, acknowledges it and is later served from I
+   * - I/O writes of one agent to one slice
+     - Complete in ``io_seq`` order whatever order they arrive in. Each write hands its data to
+       memory, lets its line's later requests go and sends COMP only after its predecessor has.
+       A write takes its place in its line's order only once the agent's preceding write has
+       taken its own, so writes of two agents to two lines cannot wait on each other
+   * - ``io_seq``
+     - Counted per I/O agent and per slice, from 0 after reset, one per IO_WRITE or
+       IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.
+       IO_READ does not use it
+   * - I/O writes to different slices
+     - Unordered. An agent that needs them in order waits for COMP of the first before issuing
+       the second
+   * - I/O reads
+     - Unordered against the agent's own writes to other lines. A read of a line with an
+       earlier write of the same agent is served after that write
+   * - Full tracker pool
+     - RETRY_ACK, then CREDIT_GRANT in round-robin order. Victims, each I/O agent and evictions
+       have entries no other pool can take
+   * - Class queue full
+     - Cannot happen: the fabric holds no credit for it
+   * - Two errors of one class in one cycle
+     - The lower source is logged, OVERFLOW is set and the count adds two
+   * - An error and a clearing write on one edge
+     - The error is logged and counted after the clear
+   * - APB writes during traffic
+     - Take effect at the end of their access phase and disturb nothing in flight.
+       IRQ_ENABLE changes ``home_irq`` in the next cycle. MD_ENABLE set during traffic only
+       starts the REQ credits, which it can do at any time
+   * - Data channel, AXI channels, data buffer ports
+     - Shared by all transactions. Order between transactions is free, and no transaction waits
+       for an unrelated one except through credits and the memory slave's backpressure
+
+Reset
+-----
+
+There is one clock and one reset domain. ``rst_n`` is asynchronous and active low. The block
+enters reset as soon as ``rst_n`` falls and leaves it on the second rising edge of ``clk`` after
+``rst_n`` rises (a two-flop synchronizer). The first cycle after reset is the cycle that follows
+that edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Ports
+     - In reset
+   * - REQ, RSP, DAT credit returns
+     - Low. No credit is handed out
+   * - SNP, RSP, DAT, retry valid
+     - Low
+   * - Inbound valids and credit pulses
+     - Ignored. Credits the fabric gives during reset are lost
+   * - ``arvalid``, ``awvalid``, ``wvalid``
+     - Low
+   * - ``rready``, ``bready``
+     - Low
+   * - ``home_apb_pready``, ``home_apb_pslverr``, ``home_apb_prdata``
+     - Low (zero)
+   * - ``home_irq``
+     - Low
+
+No port accepts a transfer during reset. Reset clears every tracker entry, credit counter,
+queue, log, counter and register, and CONTROL.MD_ENABLE. After reset:
+
+* An APB transfer may be set up in the first cycle after reset and completes without a wait
+  state. A transfer in its access phase when reset came waits, and completes as a fresh one
+  after it.
+* RSP and DAT credits are handed out at once.
+* The directory pipeline sweeps every row to invalid, 256 cycles in SF and 64 in MD, and then
+  sets STATUS.INIT_DONE. REQ credits follow in SF. In MD software must first zero memory (data
+  and metadata), because the slice cannot tell old metadata from new, and then set
+  CONTROL.MD_ENABLE.
+
+Outstanding transactions and cached ownership cannot survive a reset of one side alone. A reset
+of the slice must therefore also reset its AXI slave (so no R or B from before the reset
+arrives), its fabric port (credits in both directions and messages in flight) and the coherence
+state of every agent. A slice reset without them is not supported: a response from before it
+could match an entry allocated after it.
