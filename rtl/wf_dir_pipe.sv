@@ -1,3 +1,9 @@
+// Directory pipeline: one lookup per cycle through four stages over the banked SF array.
+// D0 picks a replay or a new chain head and reads its row, D1 corrects the row and takes the
+// newest queued copy of the set, D2 merges the row written by the lookup just ahead, decides
+// and picks a way, and D3 encodes the new row into the write queue and reports the result.
+// A miss with no free way parks until its set changes. After reset every row is swept to
+// invalid before the first lookup is taken.
 module wf_dir_pipe
   import wf_pkg::*;
 #(
@@ -23,4 +29,546 @@ module wf_dir_pipe
     output err_evt_t  dir_ras_err,
     output perf_vec_t dir_perf
 );
+
+  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned NUM_WAKE = 2;
+  localparam int unsigned ROW_PAD_W = SF_ROW_W - SF_ROW_USED_W;
+
+  // Init sweep
+  logic                            init_done_q;
+  logic        [SF_ROW_ADDR_W-1:0] sweep_row_q;
+
+  // D0
+  logic                            replay_valid;
+  dir_lookup_t                     replay_lookup;
+  logic                            replay_take;
+  logic                            req_take_d0;
+  logic                            valid_d0;
+  dir_lookup_t                     lookup_d0;
+  sf_set_t                         set_d0;
+
+  // RAM and write queue
+  logic        [    DIR_BANKS-1:0] ram_wr_bank_en;
+  logic        [SF_ROW_ADDR_W-1:0] ram_wr_row;
+  logic        [     SF_ROW_W-1:0] ram_wr_data;
+  logic        [     SF_ROW_W-1:0] ram_rd_data;
+  logic                            wq_push;
+  logic        [SF_ROW_USED_W-1:0] wq_push_code;
+  logic                            wq_drain_valid;
+  logic        [   DIR_BANK_W-1:0] wq_drain_bank;
+  logic        [SF_ROW_ADDR_W-1:0] wq_drain_row;
+  logic        [SF_ROW_USED_W-1:0] wq_drain_code;
+  logic                            wq_look_hit;
+  logic        [SF_ROW_USED_W-1:0] wq_look_code;
+  logic                            wq_full;
+  logic        [     WQ_CNT_W-1:0] wq_count;
+
+  // D1
+  logic                            valid_d1;
+  dir_lookup_t                     lookup_d1;
+  sf_set_t                         set_d1;
+  logic                            replay_d1;
+  sf_entry_t   [      SF_WAYS-1:0] ram_entry_d1;
+  sf_rowmeta_t                     ram_meta_d1;
+  logic                            ram_single_err_d1;
+  sf_way_vec_t                     ram_entry_double_err_d1;
+  logic                            ram_meta_double_err_d1;
+  sf_entry_t   [      SF_WAYS-1:0] queued_entry_d1;
+  sf_rowmeta_t                     queued_meta_d1;
+  sf_way_vec_t                     table_busy_d1;
+  logic                            table_parked_d1;
+  sf_entry_t   [      SF_WAYS-1:0] entry_d1;
+  sf_rowmeta_t                     meta_d1;
+  sf_way_vec_t                     busy_d1;
+  logic                            parked_d1;
+  logic                            ahead_same_set_d1;
+  logic                            woken_d1;
+
+  // D2
+  logic                            valid_d2;
+  dir_lookup_t                     lookup_d2;
+  sf_set_t                         set_d2;
+  logic                            replay_d2;
+  sf_entry_t   [      SF_WAYS-1:0] entry_d2;
+  sf_rowmeta_t                     meta_d2;
+  logic                            single_err_d2;
+  sf_way_vec_t                     entry_double_err_d2;
+  logic                            meta_double_err_d2;
+  sf_way_vec_t                     busy_d2;
+  logic                            parked_d2;
+  logic                            ahead_same_set_d2;
+  logic                            woken_d2;
+
+  sf_tag_t                         tag_d2;
+  logic                            use_ahead_d2;
+  sf_way_vec_t                     valid_ahead_d2;
+  sf_way_vec_t                     match_ahead_d2;
+  sf_way_vec_t                     valid_own_d2;
+  sf_way_vec_t                     match_own_d2;
+  sf_entry_t   [      SF_WAYS-1:0] row_entry_d2;
+  sf_rowmeta_t                     row_meta_d2;
+  sf_way_vec_t                     way_valid_d2;
+  sf_way_vec_t                     match_d2;
+  sf_way_vec_t                     ue_way_d2;
+  logic                            ue_meta_d2;
+  logic                            ce_d2;
+  logic                            ue_d2;
+  logic                            hit_d2;
+  sf_way_t                         hit_way_d2;
+  sf_entry_t                       prev_entry_d2;
+  sf_way_vec_t                     busy_all_d2;
+  logic        [    SF_PLRU_W-1:0] plru_base_d2;
+  logic        [    SF_PLRU_W-1:0] plru_touched_d2;
+  logic                            victim_valid_d2;
+  sf_way_t                         victim_way_d2;
+  logic                            victim_free_d2;
+  logic                            degraded_d2;
+  logic                            holders_unknown_d2;
+  logic                            take_way_d2;
+  logic                            proto_err_d2;
+  logic                            parked_ahead_d2;
+  logic                            no_room_d2;
+  logic                            park_d2;
+  logic                            took_way_d2;
+  sf_way_t                         way_d2;
+  logic                            write_d2;
+  logic                            frees_way_d2;
+  sf_entry_t   [      SF_WAYS-1:0] new_entry_d2;
+  sf_rowmeta_t                     new_meta_d2;
+  dir_result_t                     res_d2;
+
+  // D3
+  logic                            valid_d3;
+  dir_result_t                     res_d3;
+  sf_entry_t   [      SF_WAYS-1:0] entry_d3;
+  sf_rowmeta_t                     meta_d3;
+  logic                            park_d3;
+  logic                            write_d3;
+  logic                            took_way_d3;
+  logic                            frees_way_d3;
+  logic                            replay_d3;
+  logic                            woken_d3;
+  logic                            no_room_d3;
+  logic                            ce_d3;
+  logic                            ue_d3;
+  logic                            proto_err_d3;
+  dir_lookup_t                     park_lookup_d3;
+
+  // Busy table and park table
+  logic                            cmpl_hit;
+  sf_set_t                         cmpl_set;
+  logic        [     NUM_WAKE-1:0] wake_valid;
+  sf_set_t     [     NUM_WAKE-1:0] wake_set;
+
+  // Init sweep: one row of every bank per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      sweep_row_q <= '0;
+    end else if (!init_done_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == '1) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign dir_ing_init_done = init_done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // D0
+  // ---------------------------------------------------------------------------------------------
+
+  // Replays first, the tracker waits while the write queue is full
+  assign dir_trk_req_ready = init_done_q && !wq_full && !replay_valid;
+  assign replay_take       = init_done_q && !wq_full && replay_valid;
+  assign req_take_d0       = trk_dir_req_valid && dir_trk_req_ready;
+  assign valid_d0          = replay_take || req_take_d0;
+  assign lookup_d0         = replay_valid ? replay_lookup : trk_dir_req;
+  assign set_d0            = sf_set_of(lookup_d0.line_addr);
+
+  // RAM ports: the sweep writes all banks, else the queue drains around the D0 read
+  always_comb begin
+    ram_wr_bank_en = '0;
+    ram_wr_row     = wq_drain_row;
+    ram_wr_data    = {{ROW_PAD_W{1'b0}}, wq_drain_code};
+    if (!init_done_q) begin
+      ram_wr_bank_en = '1;
+      ram_wr_row     = sweep_row_q;
+      ram_wr_data    = '0;
+    end else if (wq_drain_valid) begin
+      ram_wr_bank_en[wq_drain_bank] = 1'b1;
+    end
+  end
+
+  wf_dir_ram u_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (valid_d0),
+      .rd_bank   (set_d0[DIR_BANK_W-1:0]),
+      .rd_row    (set_d0[SF_SET_W-1:DIR_BANK_W]),
+      .wr_bank_en(ram_wr_bank_en),
+      .wr_row    (ram_wr_row),
+      .wr_data   (ram_wr_data),
+      .rd_data   (ram_rd_data)
+  );
+
+  wf_dir_wq #(
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (wq_push),
+      .push_set   (res_d3.set),
+      .push_code  (wq_push_code),
+      .inject_ce  (cfg.inject_ce),
+      .inject_ue  (cfg.inject_ue),
+      .rd_valid   (valid_d0),
+      .rd_bank    (set_d0[DIR_BANK_W-1:0]),
+      .drain_valid(wq_drain_valid),
+      .drain_bank (wq_drain_bank),
+      .drain_row  (wq_drain_row),
+      .drain_code (wq_drain_code),
+      .look_set   (set_d1),
+      .look_hit   (wq_look_hit),
+      .look_code  (wq_look_code),
+      .full       (wq_full),
+      .count      (wq_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+    end else begin
+      valid_d1 <= valid_d0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d0) begin
+      lookup_d1 <= lookup_d0;
+      set_d1    <= set_d0;
+      replay_d1 <= replay_take;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // D1
+  // ---------------------------------------------------------------------------------------------
+
+  wf_dir_row_dec u_ram_dec (
+      .code            (ram_rd_data[SF_ROW_USED_W-1:0]),
+      .entry           (ram_entry_d1),
+      .meta            (ram_meta_d1),
+      .single_err      (ram_single_err_d1),
+      .entry_double_err(ram_entry_double_err_d1),
+      .meta_double_err (ram_meta_double_err_d1)
+  );
+
+  // Queued rows were encoded from clean data, so their data bits are taken without a check
+  for (genvar way = 0; way < SF_WAYS; way++) begin : g_queued_way
+    assign queued_entry_d1[way] = wq_look_code[way*SF_ENTRY_W+:SF_ENTRY_DATA_W];
+  end
+  assign queued_meta_d1 = wq_look_code[SF_WAYS*SF_ENTRY_W+:SF_ROWMETA_DATA_W];
+
+  wf_dir_busy u_busy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take_valid(valid_d3 && took_way_d3),
+      .take_id   (res_d3.trk_id),
+      .take_set  (res_d3.set),
+      .take_way  (res_d3.way),
+      .cmpl_valid(trk_dir_cmpl_valid),
+      .cmpl_id   (trk_dir_cmpl_id),
+      .cmpl_hit  (cmpl_hit),
+      .cmpl_set  (cmpl_set),
+      .look_set  (set_d1),
+      .look_busy (table_busy_d1)
+  );
+
+  // The write queue copy is taken here, while a row draining in this cycle is still queued,
+  // so a drain between this lookup's read and its D2 is never missed and drained rows need no
+  // hold. The D3 row of the lookup two ahead is in the queue lookup as its push, and the row
+  // of the lookup just ahead is merged in D2.
+  assign entry_d1 = wq_look_hit ? queued_entry_d1 : ram_entry_d1;
+  assign meta_d1 = wq_look_hit ? queued_meta_d1 : ram_meta_d1;
+
+  // Busy ways and parked lookups include what D3 records in this cycle
+  assign busy_d1 = table_busy_d1
+      | ((valid_d3 && took_way_d3 && (res_d3.set == set_d1)) ? sf_way_vec_t'(1) << res_d3.way : '0);
+  assign parked_d1 = table_parked_d1 || (valid_d3 && park_d3 && (res_d3.set == set_d1));
+  assign ahead_same_set_d1 = valid_d2 && (set_d2 == set_d1);
+  assign woken_d1 = cmpl_hit && (cmpl_set == set_d1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2 <= 1'b0;
+    end else begin
+      valid_d2 <= valid_d1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      lookup_d2           <= lookup_d1;
+      set_d2              <= set_d1;
+      replay_d2           <= replay_d1;
+      entry_d2            <= entry_d1;
+      meta_d2             <= meta_d1;
+      single_err_d2       <= !wq_look_hit && ram_single_err_d1;
+      entry_double_err_d2 <= wq_look_hit ? '0 : ram_entry_double_err_d1;
+      meta_double_err_d2  <= !wq_look_hit && ram_meta_double_err_d1;
+      busy_d2             <= busy_d1;
+      parked_d2           <= parked_d1;
+      ahead_same_set_d2   <= ahead_same_set_d1;
+      woken_d2            <= woken_d1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // D2
+  // ---------------------------------------------------------------------------------------------
+
+  assign tag_d2 = sf_tag_of(lookup_d2.line_addr);
+
+  // Each source is compared on its own and chosen late
+  assign use_ahead_d2 = ahead_same_set_d2 && write_d3;
+
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      valid_ahead_d2[way] = (entry_d3[way].state != DIR_I);
+      match_ahead_d2[way] = valid_ahead_d2[way] && (entry_d3[way].tag == tag_d2);
+      valid_own_d2[way]   = (entry_d2[way].state != DIR_I) && !entry_double_err_d2[way];
+      match_own_d2[way]   = valid_own_d2[way] && (entry_d2[way].tag == tag_d2);
+    end
+  end
+
+  assign row_entry_d2 = use_ahead_d2 ? entry_d3 : entry_d2;
+  assign row_meta_d2  = use_ahead_d2 ? meta_d3 : meta_d2;
+  assign way_valid_d2 = use_ahead_d2 ? valid_ahead_d2 : valid_own_d2;
+  assign match_d2     = use_ahead_d2 ? match_ahead_d2 : match_own_d2;
+
+  // RAM errors count only when the RAM copy is the one used
+  assign ue_way_d2    = use_ahead_d2 ? '0 : entry_double_err_d2;
+  assign ue_meta_d2   = !use_ahead_d2 && meta_double_err_d2;
+  assign ce_d2        = !use_ahead_d2 && single_err_d2;
+  assign ue_d2        = (ue_way_d2 != '0) || ue_meta_d2;
+
+  // Hit
+  assign hit_d2       = (match_d2 != '0);
+  always_comb begin
+    hit_way_d2    = '0;
+    prev_entry_d2 = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (match_d2[way]) begin
+        hit_way_d2    = hit_way_d2 | sf_way_t'(way);
+        prev_entry_d2 = prev_entry_d2 | row_entry_d2[way];
+      end
+    end
+  end
+
+  // Busy ways include the way the lookup just ahead takes in D3 now
+  assign busy_all_d2 = busy_d2
+      | ((ahead_same_set_d2 && took_way_d3) ? sf_way_vec_t'(1) << res_d3.way : '0);
+
+  // A lost row metadata restarts the replacement order
+  assign plru_base_d2 = ue_meta_d2 ? '0 : row_meta_d2.plru;
+
+  wf_dir_plru u_plru (
+      .plru        (plru_base_d2),
+      .valid       (way_valid_d2),
+      .busy        (busy_all_d2),
+      .victim_valid(victim_valid_d2),
+      .victim_way  (victim_way_d2),
+      .victim_free (victim_free_d2),
+      .touch_way   (way_d2),
+      .plru_touched(plru_touched_d2)
+  );
+
+  // An uncorrectable row marks the set degraded, and later misses in it lose their holders
+  assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
+  assign holders_unknown_d2 = ue_d2 || (!hit_d2 && row_meta_d2.degraded);
+
+  wf_dir_decide u_decide (
+      .req_opcode     (lookup_d2.opcode),
+      .req_agent      (lookup_d2.req_agent),
+      .prev_state     (prev_entry_d2.state),
+      .prev_vec       (prev_entry_d2.vec),
+      .holders_unknown(holders_unknown_d2),
+      .take_way       (take_way_d2),
+      .proto_err      (proto_err_d2),
+      .next_state     (res_d2.next_state),
+      .next_vec       (res_d2.next_vec),
+      .mem_data       (res_d2.mem_data),
+      .grant_state    (res_d2.grant_state),
+      .ack_cnt        (res_d2.ack_cnt),
+      .fwd            (res_d2.fwd),
+      .fwd_opcode     (res_d2.fwd_opcode),
+      .fwd_tgt        (res_d2.fwd_tgt),
+      .inv_vec        (res_d2.inv_vec),
+      .invwb_vec      (res_d2.invwb_vec),
+      .rsp            (res_d2.rsp),
+      .rsp_opcode     (res_d2.rsp_opcode),
+      .data_rsp       (res_d2.data_rsp),
+      .pull           (res_d2.pull),
+      .compack        (res_d2.compack),
+      .mem_write      (res_d2.mem_write),
+      .unknown        (res_d2.holders_unknown)
+  );
+
+  // Park when a miss has no free way, or when older lookups of the set are parked.
+  // A replay is the oldest of its set, so only the free way matters to it.
+  assign parked_ahead_d2 = !replay_d2 && (parked_d2 || (ahead_same_set_d2 && park_d3));
+  assign no_room_d2 = !victim_free_d2;
+  assign park_d2 = take_way_d2 && !hit_d2 && (no_room_d2 || parked_ahead_d2);
+  assign took_way_d2 = take_way_d2 && !park_d2;
+  assign way_d2 = hit_d2 ? hit_way_d2 : victim_way_d2;
+
+  // New row, written whole. A corrected or degraded row is written even by a parking lookup.
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (took_way_d2 && (way_d2 == sf_way_t'(way))) begin
+        new_entry_d2[way] = '{tag: tag_d2, state: res_d2.next_state, vec: res_d2.next_vec};
+      end else if (ue_way_d2[way]) begin
+        new_entry_d2[way] = '0;
+      end else begin
+        new_entry_d2[way] = row_entry_d2[way];
+      end
+    end
+  end
+
+  assign new_meta_d2 = '{
+          degraded: degraded_d2,
+          plru: took_way_d2 ? plru_touched_d2 : plru_base_d2
+      };
+  assign write_d2 = !park_d2 || ce_d2 || ue_d2;
+  assign frees_way_d2 = (ue_way_d2 != '0) || (took_way_d2 && hit_d2 && (res_d2.next_state == DIR_I));
+
+  assign res_d2.trk_id = lookup_d2.trk_id;
+  assign res_d2.opcode = lookup_d2.opcode;
+  assign res_d2.req_agent = lookup_d2.req_agent;
+  assign res_d2.req_txn = lookup_d2.req_txn;
+  assign res_d2.line_addr = lookup_d2.line_addr;
+  assign res_d2.hit = hit_d2;
+  assign res_d2.set = set_d2;
+  assign res_d2.way = way_d2;
+  assign res_d2.prev_state = prev_entry_d2.state;
+  assign res_d2.prev_vec = prev_entry_d2.vec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d3 <= 1'b0;
+    end else begin
+      valid_d3 <= valid_d2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      res_d3       <= res_d2;
+      entry_d3     <= new_entry_d2;
+      meta_d3      <= new_meta_d2;
+      park_d3      <= park_d2;
+      write_d3     <= write_d2;
+      took_way_d3  <= took_way_d2;
+      frees_way_d3 <= frees_way_d2;
+      replay_d3    <= replay_d2;
+      woken_d3     <= woken_d2 || (cmpl_hit && (cmpl_set == set_d2));
+      no_room_d3   <= no_room_d2;
+      ce_d3        <= ce_d2;
+      ue_d3        <= ue_d2;
+      proto_err_d3 <= proto_err_d2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // D3
+  // ---------------------------------------------------------------------------------------------
+
+  wf_dir_row_enc u_enc (
+      .entry(entry_d3),
+      .meta (meta_d3),
+      .code (wq_push_code)
+  );
+
+  assign wq_push = valid_d3 && write_d3;
+
+  assign park_lookup_d3 = '{
+          trk_id: res_d3.trk_id,
+          opcode: res_d3.opcode,
+          req_agent: res_d3.req_agent,
+          req_txn: res_d3.req_txn,
+          line_addr: res_d3.line_addr
+      };
+
+  // Wake-ups: a completion in the set, or a D3 write that frees a way of it
+  assign wake_valid[0] = cmpl_hit;
+  assign wake_set[0] = cmpl_set;
+  assign wake_valid[1] = valid_d3 && write_d3 && frees_way_d3;
+  assign wake_set[1] = res_d3.set;
+
+  wf_dir_park #(
+      .NUM_WAKE(NUM_WAKE)
+  ) u_park (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .park_valid   (valid_d3 && park_d3),
+      .park_lookup  (park_lookup_d3),
+      .park_set     (res_d3.set),
+      .park_replay  (replay_d3),
+      .park_woken   (woken_d3 || (cmpl_hit && (cmpl_set == res_d3.set))),
+      .park_no_room (no_room_d3),
+      .done_valid   (valid_d3 && !park_d3 && replay_d3),
+      .done_id      (res_d3.trk_id),
+      .wake_valid   (wake_valid),
+      .wake_set     (wake_set),
+      .look_set     (set_d1),
+      .look_parked  (table_parked_d1),
+      .replay_valid (replay_valid),
+      .replay_lookup(replay_lookup),
+      .replay_take  (replay_take)
+  );
+
+  // Result, errors and events
+  assign dir_res_valid = valid_d3 && !park_d3;
+  assign dir_res = res_d3;
+
+  always_comb begin
+    dir_ras_err                 = '0;
+    dir_ras_err.hit[ERR_DIR_CE] = valid_d3 && ce_d3;
+    dir_ras_err.hit[ERR_DIR_UE] = valid_d3 && ue_d3;
+    dir_ras_err.hit[ERR_PROTO]  = valid_d3 && !park_d3 && proto_err_d3;
+    dir_ras_err.line_addr       = res_d3.line_addr;
+    dir_ras_err.agent           = res_d3.req_agent;
+  end
+
+  always_comb begin
+    dir_perf                = '0;
+    dir_perf[PERF_DIR_HIT]  = valid_d3 && !park_d3 && res_d3.hit;
+    dir_perf[PERF_DIR_MISS] = valid_d3 && !park_d3 && !res_d3.hit;
+    dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Variant
+  // ---------------------------------------------------------------------------------------------
+
+  // MD keeps its state in memory metadata behind a 512 x 8 directory cache. That cache, the
+  // metadata pass and the writeback queue are not built yet, so the SF array stands in and
+  // the metadata returned with reads is ignored.
+`ifndef SYNTHESIS
+  if (VARIANT == VAR_MD) begin : g_md_not_built
+    $info("wf_dir_pipe: MD directory cache not built, the SF array stands in");
+  end
+`endif
+
+  // Row padding and check bits of queued copies are not read, and the queue count and
+  // victim flag are for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.irq_enable,
+      ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], wq_look_code, wq_count, victim_valid_d2};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

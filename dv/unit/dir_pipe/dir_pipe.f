@@ -1,0 +1,18 @@
+rtl/wf_pkg.sv
+rtl/wf_secded_pkg.sv
+rtl/wf_rr_arb.sv
+rtl/wf_secded_enc.sv
+rtl/wf_secded_dec.sv
+rtl/wf_sram_256x256.sv
+rtl/wf_dir_ram.sv
+rtl/wf_dir_row_dec.sv
+rtl/wf_dir_row_enc.sv
+rtl/wf_dir_popcount.sv
+rtl/wf_dir_decide.sv
+rtl/wf_dir_plru.sv
+rtl/wf_dir_wq.sv
+rtl/wf_dir_busy.sv
+rtl/wf_dir_park.sv
+rtl/wf_dir_pipe.sv
+rtl/wf_dir_pipe_chk.sv
+dv/unit/dir_pipe/tb_wf_dir_pipe.sv

@@ -1,0 +1,249 @@
+// Park table: lookups that missed in a set with no way to give, one entry per tracker entry.
+// Parked lookups of one set form a list in arrival order, and only the list head is woken: by
+// a completion in its set, by a D3 write that frees a way of its set, or by its predecessor
+// committing. Woken heads move one at a time into the replay register, round robin over sets.
+// A replaying head keeps its entry, so a lookup that parks again returns to its place.
+module wf_dir_park
+  import wf_pkg::*;
+#(
+    parameter int unsigned NUM_WAKE = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        park_valid,
+    input dir_lookup_t park_lookup,
+    input sf_set_t     park_set,
+    input logic        park_replay,
+    input logic        park_woken,
+    input logic        park_no_room,
+
+    input logic    done_valid,
+    input trk_id_t done_id,
+
+    input logic    [NUM_WAKE-1:0] wake_valid,
+    input sf_set_t [NUM_WAKE-1:0] wake_set,
+
+    input  sf_set_t look_set,
+    output logic    look_parked,
+
+    output logic        replay_valid,
+    output dir_lookup_t replay_lookup,
+    input  logic        replay_take
+);
+
+  localparam int unsigned GROUP_SIZE = 8;
+  localparam int unsigned GROUPS = TRK_ENTRIES / GROUP_SIZE;
+
+  typedef enum logic [1:0] {
+    PARK_FREE   = 2'd0,
+    PARK_WAIT   = 2'd1,
+    PARK_REPLAY = 2'd2
+  } park_state_e;
+
+  typedef struct packed {
+    req_opcode_e opcode;
+    agent_id_t   req_agent;
+    agent_txn_t  req_txn;
+    line_addr_t  line_addr;
+  } park_payload_t;
+
+  park_state_e   [TRK_ENTRIES-1:0] state_q;
+  logic          [TRK_ENTRIES-1:0] woken_q;
+  logic          [TRK_ENTRIES-1:0] has_older_q;
+  trk_id_t       [TRK_ENTRIES-1:0] older_id_q;
+  logic          [TRK_ENTRIES-1:0] tail_q;
+  sf_set_t       [TRK_ENTRIES-1:0] set_q;
+  park_payload_t [TRK_ENTRIES-1:0] payload_q;
+  logic                            replay_valid_q;
+  dir_lookup_t                     replay_lookup_q;
+
+  logic          [TRK_ENTRIES-1:0] occupied;
+  logic          [TRK_ENTRIES-1:0] tail_hit;
+  logic                            tail_any;
+  trk_id_t                         tail_id;
+  logic          [TRK_ENTRIES-1:0] ready;
+  logic          [TRK_ENTRIES-1:0] winner;
+  logic                            load;
+  trk_id_t                         winner_id;
+  park_payload_t                   winner_payload;
+  logic          [     GROUPS-1:0] group_req;
+  logic          [     GROUPS-1:0] group_grant;
+  logic                            group_any;
+  park_payload_t                   park_payload;
+
+  assign park_payload = '{
+          opcode: park_lookup.opcode,
+          req_agent: park_lookup.req_agent,
+          req_txn: park_lookup.req_txn,
+          line_addr: park_lookup.line_addr
+      };
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      occupied[entry] = (state_q[entry] != PARK_FREE);
+      tail_hit[entry] = occupied[entry] && tail_q[entry] && (set_q[entry] == park_set);
+      ready[entry]    = (state_q[entry] == PARK_WAIT) && woken_q[entry] && !has_older_q[entry];
+    end
+  end
+
+  // Tail of the set a new lookup joins
+  always_comb begin
+    tail_any = (tail_hit != '0);
+    tail_id  = '0;
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      if (tail_hit[entry]) begin
+        tail_id = tail_id | trk_id_t'(entry);
+      end
+    end
+  end
+
+  // Lookup in D1: any lookup of this set parked or replaying
+  always_comb begin
+    look_parked = 1'b0;
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      look_parked = look_parked | (occupied[entry] && (set_q[entry] == look_set));
+    end
+  end
+
+  // Replay choice, round robin in two levels to keep the arbiters short
+  assign load = group_any && (!replay_valid_q || replay_take);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic [GROUP_SIZE-1:0] member_grant;
+
+
+    wf_rr_arb #(
+        .N(GROUP_SIZE)
+    ) u_member_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (ready[group*GROUP_SIZE+:GROUP_SIZE]),
+        .grant      (member_grant),
+        .grant_valid(group_req[group]),
+        .advance    (load && group_grant[group])
+    );
+
+    assign winner[group*GROUP_SIZE+:GROUP_SIZE] = group_grant[group] ? member_grant : '0;
+  end
+
+  wf_rr_arb #(
+      .N(GROUPS)
+  ) u_group_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (group_req),
+      .grant      (group_grant),
+      .grant_valid(group_any),
+      .advance    (load)
+  );
+
+  always_comb begin
+    winner_id      = '0;
+    winner_payload = '0;
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      if (winner[entry]) begin
+        winner_id      = winner_id | trk_id_t'(entry);
+        winner_payload = winner_payload | payload_q[entry];
+      end
+    end
+  end
+
+  // Entries
+  for (genvar entry = 0; entry < TRK_ENTRIES; entry++) begin : g_entry
+    logic park_here;
+    logic park_new;
+    logic done_here;
+    logic next_here;
+    logic wake_here;
+
+    assign park_here = park_valid && (park_lookup.trk_id == TRK_ID_W'(entry));
+    assign park_new  = park_here && !park_replay;
+    assign done_here = done_valid && (done_id == TRK_ID_W'(entry));
+    assign next_here = has_older_q[entry] && done_valid && (older_id_q[entry] == done_id);
+
+    always_comb begin
+      wake_here = 1'b0;
+      for (int unsigned port = 0; port < NUM_WAKE; port++) begin
+        wake_here = wake_here | (wake_valid[port] && (wake_set[port] == set_q[entry]));
+      end
+      wake_here = wake_here && (state_q[entry] == PARK_WAIT) && !has_older_q[entry];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[entry]     <= PARK_FREE;
+        woken_q[entry]     <= 1'b0;
+        has_older_q[entry] <= 1'b0;
+        older_id_q[entry]  <= '0;
+        tail_q[entry]      <= 1'b0;
+      end else begin
+        // State
+        if (park_here) begin
+          state_q[entry] <= PARK_WAIT;
+        end else if (done_here) begin
+          state_q[entry] <= PARK_FREE;
+        end else if (load && winner[entry]) begin
+          state_q[entry] <= PARK_REPLAY;
+        end
+
+        // Wake. A new head that parked only behind others, which have left since, wakes at once.
+        if (park_here) begin
+          woken_q[entry] <= park_woken || (park_new && !tail_any && !park_no_room);
+        end else if (load && winner[entry]) begin
+          woken_q[entry] <= 1'b0;
+        end else if (next_here || wake_here) begin
+          woken_q[entry] <= 1'b1;
+        end
+
+        // Place in the set's list
+        if (park_new) begin
+          has_older_q[entry] <= tail_any;
+          older_id_q[entry]  <= tail_id;
+        end else if (next_here) begin
+          has_older_q[entry] <= 1'b0;
+        end
+
+        if (park_new) begin
+          tail_q[entry] <= 1'b1;
+        end else if ((park_valid && !park_replay && tail_hit[entry]) || done_here) begin
+          tail_q[entry] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (park_new) begin
+        set_q[entry]     <= park_set;
+        payload_q[entry] <= park_payload;
+      end
+    end
+  end
+
+  // Replay register toward D0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+    end else if (load) begin
+      replay_valid_q <= 1'b1;
+    end else if (replay_take) begin
+      replay_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      replay_lookup_q <= '{
+          trk_id: winner_id,
+          opcode: winner_payload.opcode,
+          req_agent: winner_payload.req_agent,
+          req_txn: winner_payload.req_txn,
+          line_addr: winner_payload.line_addr
+      };
+    end
+  end
+
+  assign replay_valid  = replay_valid_q;
+  assign replay_lookup = replay_lookup_q;
+
+endmodule
