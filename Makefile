@@ -28,8 +28,8 @@ ci: lint elab test mutants
 lint: $(VARIANTS:%=lint-%)
 
 lint-%:
-	$(VL) --lint-only -Wall rtl/lint.vlt -f rtl/wf_$*.f --top-module wf_home -GVARIANT=$(VARIANT_$*)
-	$(SLANG) -q -f rtl/wf_$*.f --top wf_home -G VARIANT=$(ENUM_$*)
+	$(VL) --lint-only -Wall rtl/lint.vlt -f rtl/wf_$*.f -f rtl/wf_chk.f --top-module wf_home -GVARIANT=$(VARIANT_$*)
+	$(SLANG) -q -f rtl/wf_$*.f -f rtl/wf_chk.f --top wf_home -G VARIANT=$(ENUM_$*)
 
 # Elaboration: no latch, combinational loop, undriven or multiply driven net
 elab: $(VARIANTS:%=elab-%)

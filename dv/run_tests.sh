@@ -20,7 +20,7 @@ while read -r name variant args; do
     [[ "$variant" == md ]] && param=1
     if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique --coverage-user \
-        -GVARIANT=$param --Mdir "$build/$variant" -f "rtl/wf_$variant.f" -f dv/tb/tb.f \
+        -GVARIANT=$param --Mdir "$build/$variant" -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f \
         --top-module tb_top -o tb > "$build/$variant.build.log" 2>&1; then
       tail -30 "$build/$variant.build.log"
       echo "top-level testbench for $variant does not build"

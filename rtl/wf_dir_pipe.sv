@@ -17,6 +17,7 @@ module wf_dir_pipe
     output logic        dir_trk_req_ready,
     input  logic        trk_dir_cmpl_valid,
     input  trk_id_t     trk_dir_cmpl_id,
+    input  logic        snp_dir_stall,
 
     output logic        dir_res_valid,
     output dir_result_t dir_res,
@@ -181,8 +182,8 @@ module wf_dir_pipe
   // ---------------------------------------------------------------------------------------------
 
   // Replays first, the tracker waits while the write queue is full
-  assign dir_trk_req_ready = init_done_q && !wq_full && !replay_valid;
-  assign replay_take       = init_done_q && !wq_full && replay_valid;
+  assign dir_trk_req_ready = init_done_q && !wq_full && !snp_dir_stall && !replay_valid;
+  assign replay_take       = init_done_q && !wq_full && !snp_dir_stall && replay_valid;
   assign req_take_d0       = trk_dir_req_valid && dir_trk_req_ready;
   assign valid_d0          = replay_take || req_take_d0;
   assign lookup_d0         = replay_valid ? replay_lookup : trk_dir_req;

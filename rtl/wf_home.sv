@@ -125,6 +125,7 @@ module wf_home
   // Snoop engine
   logic                  snp_trk_done_valid;
   snp_done_t             snp_trk_done;
+  logic                  snp_dir_stall;
   logic                  snp_egr_valid;
   snp_msg_t              snp_egr;
   logic                  egr_snp_ready;
@@ -318,6 +319,7 @@ module wf_home
       .dir_trk_req_ready (dir_trk_req_ready),
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
+      .snp_dir_stall     (snp_dir_stall),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
       .dir_ing_init_done (dir_ing_init_done),
@@ -345,6 +347,7 @@ module wf_home
       .ing_dat_done      (ing_dat_done),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done      (snp_trk_done),
+      .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
       .snp_perf          (snp_perf)
   );

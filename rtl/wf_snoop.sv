@@ -24,6 +24,7 @@ module wf_snoop
 
     output logic      snp_trk_done_valid,
     output snp_done_t snp_trk_done,
+    output logic      snp_dir_stall,
 
     output err_evt_t  snp_ras_err,
     output perf_vec_t snp_perf
@@ -48,7 +49,8 @@ module wf_snoop
       .snp_egr      (snp_egr),
       .egr_snp_ready(egr_snp_ready),
       .fwd_sent     (fwd_sent),
-      .inv_sent     (inv_sent)
+      .inv_sent     (inv_sent),
+      .issue_stall  (snp_dir_stall)
   );
 
   wf_snp_track u_track (

@@ -22,7 +22,8 @@ module wf_snp_issue
     input  logic     egr_snp_ready,
 
     output logic fwd_sent,
-    output logic inv_sent
+    output logic inv_sent,
+    output logic issue_stall
 );
 
   localparam int unsigned EXP_W = 2 * NUM_CACHE_AGENTS;
@@ -94,6 +95,13 @@ module wf_snp_issue
       .out_ready(fwd_pop),
       .count    (fwd_count)
   );
+
+  // Hold the directory pipeline while either queue could not take the results of the three
+  // lookups already past D0, so a fabric withholding SNP credits never overflows a queue
+  localparam int unsigned STALL_ROOM = 3;
+
+  assign issue_stall = (fwd_count > ($bits(fwd_count))'(FWD_Q_DEPTH - STALL_ROOM - 1)) ||
+                       (exp_count > ($bits(exp_count))'(EXP_Q_DEPTH - STALL_ROOM - 1));
 
   // Invalidation queue
   exp_entry_t exp_in;

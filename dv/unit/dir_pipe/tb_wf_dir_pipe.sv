@@ -23,6 +23,17 @@ module tb_wf_dir_pipe;
   cfg_t        cfg;
   err_evt_t    dir_ras_err;
   perf_vec_t   dir_perf;
+  logic        snp_dir_stall;
+  bit          stall_random = 1'b0;
+
+  // Snoop engine backpressure at random in the random tests, which must only delay lookups
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_dir_stall <= 1'b0;
+    end else begin
+      snp_dir_stall <= stall_random && ($urandom_range(15) == 0);
+    end
+  end
 
   wf_dir_pipe #(
       .VARIANT(VAR_SF)
@@ -34,6 +45,7 @@ module tb_wf_dir_pipe;
       .dir_trk_req_ready (dir_trk_req_ready),
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
+      .snp_dir_stall     (snp_dir_stall),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
       .dir_ing_init_done (dir_ing_init_done),
@@ -1064,6 +1076,7 @@ module tb_wf_dir_pipe;
     int unsigned issued;
     int unsigned parks_before;
     $display("test_random %0d lookups over %0d sets", lookups, num_sets);
+    stall_random = 1'b1;
     sets.delete();
     do begin
       last_set = sf_set_t'($urandom);
@@ -1126,6 +1139,7 @@ module tb_wf_dir_pipe;
       end
       tick();
     end
+    stall_random = 1'b0;
     settle();
     check(park_count == parks_before, "no lookup parked in sets that never overflow");
     scan_ram();

@@ -67,6 +67,7 @@ module tb_wf_fabric;
   logic                          egr_snp_ready;
   logic                          snp_trk_done_valid;
   snp_done_t                     snp_trk_done;
+  logic                          snp_dir_stall;
   err_evt_t                      snp_ras_err;
   perf_vec_t                     snp_perf;
   logic                          home_fab_snp_valid;
@@ -151,6 +152,7 @@ module tb_wf_fabric;
       .ing_dat_done      (ing_dat_done),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done      (snp_trk_done),
+      .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
       .snp_perf          (snp_perf)
   );
