@@ -1,3 +1,8 @@
+// Line data buffer: 128 slots of two beats in four banks selected by beat and slot parity.
+// Every bank takes one write and one read per cycle, and clients that meet in a bank are
+// served by a per-bank round-robin bit, so neither can starve. Read data follows acceptance
+// by one cycle and carries poison when the beat was stored poisoned or fails its byte parity.
+// After reset we sweep every row to zero with good parity, so unwritten bytes never look bad.
 module wf_data_buf
   import wf_pkg::*;
 (
@@ -22,4 +27,241 @@ module wf_data_buf
 
     output err_evt_t buf_ras_err
 );
+
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned ROW_W = TRK_ID_W - 1;
+  localparam int unsigned ROWS = TRK_ENTRIES / 2;
+  localparam int unsigned SLOT_BEATS = TRK_ENTRIES * BEATS;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  // Poison changes only on a poisoned write with some byte or a clean write of every byte
+  function automatic logic poison_update(logic poison, beat_be_t be);
+    return poison ? (be != '0) : (be == '1);
+  endfunction
+
+  logic                        init_done_q;
+  row_t                        init_row_q;
+
+  bank_t                       mem_wr_bank;
+  bank_t                       ing_wr_bank;
+  logic                        wr_conflict;
+  logic                        mem_wr_fire;
+  logic                        ing_wr_fire;
+  logic       [     BANKS-1:0] wr_ing_first_q;
+
+  bank_t                       egr_rd_bank;
+  bank_t                       mem_rd_bank;
+  logic                        rd_conflict;
+  logic                        egr_rd_fire;
+  logic                        mem_rd_fire;
+  logic       [     BANKS-1:0] rd_mem_first_q;
+
+  logic       [     BANKS-1:0] bank_wr_en;
+  row_t                        bank_wr_row     [BANKS];
+  beat_data_t                  bank_wr_data    [BANKS];
+  beat_be_t                    bank_wr_be      [BANKS];
+  logic       [     BANKS-1:0] bank_rd_en;
+  row_t                        bank_rd_row     [BANKS];
+  beat_data_t                  bank_rd_data    [BANKS];
+  logic       [     BANKS-1:0] bank_par_err;
+
+  logic       [SLOT_BEATS-1:0] poison_q;
+  logic       [SLOT_BEATS-1:0] poison_en;
+  logic       [SLOT_BEATS-1:0] poison_d;
+
+  logic                        egr_rd_valid_q;
+  bank_t                       egr_rd_bank_q;
+  logic                        egr_rd_poison_q;
+  buf_rd_t                     egr_rd_addr_q;
+  logic                        mem_rd_valid_q;
+  bank_t                       mem_rd_bank_q;
+  logic                        mem_rd_poison_q;
+  buf_rd_t                     mem_rd_addr_q;
+
+  logic                        egr_bad;
+  logic                        mem_bad;
+  err_evt_t                    err_q;
+
+  // Reset sweep
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + 1'b1;
+      init_done_q <= (init_row_q == row_t'(ROWS - 1));
+    end
+  end
+
+  // Write arbitration
+  assign mem_wr_bank = {mem_buf_wr.beat, mem_buf_wr.slot[0]};
+  assign ing_wr_bank = {ing_buf_wr.beat, ing_buf_wr.slot[0]};
+  assign wr_conflict = init_done_q && mem_buf_wr_valid && ing_buf_wr_valid &&
+      (mem_wr_bank == ing_wr_bank);
+
+  assign buf_mem_wr_ready = init_done_q &&
+      !(ing_buf_wr_valid && (ing_wr_bank == mem_wr_bank) && wr_ing_first_q[mem_wr_bank]);
+  assign buf_ing_wr_ready = init_done_q &&
+      !(mem_buf_wr_valid && (mem_wr_bank == ing_wr_bank) && !wr_ing_first_q[ing_wr_bank]);
+  assign mem_wr_fire = mem_buf_wr_valid && buf_mem_wr_ready;
+  assign ing_wr_fire = ing_buf_wr_valid && buf_ing_wr_ready;
+
+  // Read arbitration
+  assign egr_rd_bank = {egr_buf_rd.beat, egr_buf_rd.slot[0]};
+  assign mem_rd_bank = {mem_buf_rd.beat, mem_buf_rd.slot[0]};
+  assign rd_conflict = init_done_q && egr_buf_rd_valid && mem_buf_rd_valid &&
+      (egr_rd_bank == mem_rd_bank);
+
+  assign buf_egr_rd_ready = init_done_q &&
+      !(mem_buf_rd_valid && (mem_rd_bank == egr_rd_bank) && rd_mem_first_q[egr_rd_bank]);
+  assign buf_mem_rd_ready = init_done_q &&
+      !(egr_buf_rd_valid && (egr_rd_bank == mem_rd_bank) && !rd_mem_first_q[mem_rd_bank]);
+  assign egr_rd_fire = egr_buf_rd_valid && buf_egr_rd_ready;
+  assign mem_rd_fire = mem_buf_rd_valid && buf_mem_rd_ready;
+
+  // The loser of a conflict goes first next time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ing_first_q <= '0;
+      rd_mem_first_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (wr_conflict && (mem_wr_bank == bank_t'(b))) begin
+          wr_ing_first_q[b] <= !wr_ing_first_q[b];
+        end
+        if (rd_conflict && (egr_rd_bank == bank_t'(b))) begin
+          rd_mem_first_q[b] <= !rd_mem_first_q[b];
+        end
+      end
+    end
+  end
+
+  // Bank ports
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_wr_en[b]   = 1'b0;
+      bank_wr_row[b]  = init_row_q;
+      bank_wr_data[b] = '0;
+      bank_wr_be[b]   = '1;
+      if (!init_done_q) begin
+        bank_wr_en[b] = 1'b1;
+      end else if (ing_wr_fire && (ing_wr_bank == bank_t'(b))) begin
+        bank_wr_en[b]   = 1'b1;
+        bank_wr_row[b]  = ing_buf_wr.slot[TRK_ID_W-1:1];
+        bank_wr_data[b] = ing_buf_wr.data;
+        bank_wr_be[b]   = ing_buf_wr.be;
+      end else if (mem_wr_fire && (mem_wr_bank == bank_t'(b))) begin
+        bank_wr_en[b]   = 1'b1;
+        bank_wr_row[b]  = mem_buf_wr.slot[TRK_ID_W-1:1];
+        bank_wr_data[b] = mem_buf_wr.data;
+        bank_wr_be[b]   = mem_buf_wr.be;
+      end
+
+      bank_rd_en[b]  = 1'b0;
+      bank_rd_row[b] = mem_buf_rd.slot[TRK_ID_W-1:1];
+      if (egr_rd_fire && (egr_rd_bank == bank_t'(b))) begin
+        bank_rd_en[b]  = 1'b1;
+        bank_rd_row[b] = egr_buf_rd.slot[TRK_ID_W-1:1];
+      end else if (mem_rd_fire && (mem_rd_bank == bank_t'(b))) begin
+        bank_rd_en[b] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    wf_buf_bank u_bank (
+        .clk       (clk),
+        .wr_en     (bank_wr_en[b]),
+        .wr_row    (bank_wr_row[b]),
+        .wr_data   (bank_wr_data[b]),
+        .wr_be     (bank_wr_be[b]),
+        .rd_en     (bank_rd_en[b]),
+        .rd_row    (bank_rd_row[b]),
+        .rd_data   (bank_rd_data[b]),
+        .rd_par_err(bank_par_err[b])
+    );
+  end
+
+  // Poison per slot and beat, indexed {slot, beat}
+  always_comb begin
+    for (int i = 0; i < SLOT_BEATS; i++) begin
+      poison_en[i] = 1'b0;
+      poison_d[i]  = 1'b0;
+      if (ing_wr_fire && ({ing_buf_wr.slot, ing_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
+        poison_en[i] = poison_update(ing_buf_wr.poison, ing_buf_wr.be);
+        poison_d[i]  = ing_buf_wr.poison;
+      end
+      if (mem_wr_fire && ({mem_buf_wr.slot, mem_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
+        poison_en[i] = poison_update(mem_buf_wr.poison, mem_buf_wr.be);
+        poison_d[i]  = mem_buf_wr.poison;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else begin
+      for (int i = 0; i < SLOT_BEATS; i++) begin
+        if (poison_en[i]) begin
+          poison_q[i] <= poison_d[i];
+        end
+      end
+    end
+  end
+
+  // Read stage: poison is sampled with the read so a same-cycle write is not seen, as in the RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_rd_valid_q <= 1'b0;
+      mem_rd_valid_q <= 1'b0;
+    end else begin
+      egr_rd_valid_q <= egr_rd_fire;
+      mem_rd_valid_q <= mem_rd_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (egr_rd_fire) begin
+      egr_rd_bank_q   <= egr_rd_bank;
+      egr_rd_poison_q <= poison_q[{egr_buf_rd.slot, egr_buf_rd.beat}];
+      egr_rd_addr_q   <= egr_buf_rd;
+    end
+    if (mem_rd_fire) begin
+      mem_rd_bank_q   <= mem_rd_bank;
+      mem_rd_poison_q <= poison_q[{mem_buf_rd.slot, mem_buf_rd.beat}];
+      mem_rd_addr_q   <= mem_buf_rd;
+    end
+  end
+
+  assign buf_egr_rdata.data = bank_rd_data[egr_rd_bank_q];
+  assign buf_egr_rdata.poison = egr_rd_poison_q || bank_par_err[egr_rd_bank_q];
+  assign buf_mem_rdata.data = bank_rd_data[mem_rd_bank_q];
+  assign buf_mem_rdata.poison = mem_rd_poison_q || bank_par_err[mem_rd_bank_q];
+
+  // One parity log per bad read. The buffer knows no address, so the log's line field carries
+  // {slot, beat} instead.
+  assign egr_bad = egr_rd_valid_q && buf_egr_rdata.poison;
+  assign mem_bad = mem_rd_valid_q && buf_mem_rdata.poison;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= '0;
+    end else begin
+      err_q.hit <= '0;
+      err_q.hit[ERR_BUF_PAR] <= egr_bad || mem_bad;
+      if (egr_bad || mem_bad) begin
+        err_q.line_addr <= {
+          {(LINE_ADDR_W - TRK_ID_W - 1) {1'b0}}, egr_bad ? egr_rd_addr_q : mem_rd_addr_q
+        };
+        err_q.agent <= HOME_ID;
+      end
+    end
+  end
+
+  assign buf_ras_err = err_q;
+
 endmodule

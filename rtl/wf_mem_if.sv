@@ -1,7 +1,18 @@
+// Memory interface: AXI4 master for speculative reads, drops and combined writes. Reads take
+// one of 64 slots, wait behind any pending write or placeholder of their line, and write their
+// beats into the entry's buffer slot. Writes sit in the pending-write table until their B, with
+// at most one per line on AXI. A write that meets a queued write of its line is combined by
+// copying its enabled bytes over the older write's slot with a buffer read and a masked write
+// per beat, and OR-ing the byte masks. We chose this over per-write masks merged on the W path
+// because each AXI write then has exactly one slot and one mask, and combining is rare.
 module wf_mem_if
   import wf_pkg::*;
+  import wf_mem_pkg::*;
 #(
+    // MD metadata is not built yet, so both variants share this body
+    // verilator lint_off UNUSEDPARAM
     parameter variant_e VARIANT = VAR_SF
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk,
     input logic rst_n,
@@ -77,5 +88,325 @@ module wf_mem_if
 
     output err_evt_t  mem_ras_err,
     output perf_vec_t mem_perf
+
 );
+
+  logic       run_q;
+
+  // Pending-write table
+  logic       wr_fire;
+  logic       wr_room;
+  logic       pwt_rd_hit;
+  pwt_idx_t   pwt_rd_wait_idx;
+  logic       pwt_rd_same_cycle;
+  line_addr_t recheck_line;
+  logic       pwt_recheck_hit;
+  pwt_idx_t   pwt_recheck_wait_idx;
+  pwt_vec_t   pwt_free_vec;
+  logic       merge_push;
+  merge_op_t  merge_op;
+  logic       merge_room;
+  logic       merge_done_valid;
+  pwt_idx_t   merge_done_idx;
+  logic       wseq_push;
+  pwt_idx_t   wseq_push_idx;
+  pwt_idx_t   wseq_idx;
+  trk_id_t    wseq_slot;
+  line_be_t   wseq_be;
+  logic       b_err_valid;
+  line_addr_t b_err_line;
+
+  // Reads
+  logic       r_fire;
+  rd_slot_t   r_slot;
+  logic       r_err;
+  logic       r_beat;
+  rd_slot_t   head_slot;
+  logic       head_live;
+  trk_id_t    head_trk_id;
+  logic       head_dropped;
+  logic       head_err;
+  line_addr_t head_line;
+  logic       head_done;
+  logic       rd_err_valid;
+  line_addr_t rd_err_line;
+
+  // Buffer clients
+  logic       rdata_wr_valid;
+  buf_wr_t    rdata_wr;
+  logic       rdata_wr_ready;
+  logic       merge_wr_valid;
+  buf_wr_t    merge_wr;
+  logic       merge_wr_ready;
+  logic       wr_merge_first_q;
+  logic       wr_sel_merge;
+  logic       wseq_rd_valid;
+  buf_rd_t    wseq_rd;
+  logic       wseq_rd_ready;
+  logic       merge_rd_valid;
+  buf_rd_t    merge_rd;
+  logic       merge_rd_ready;
+  logic       rd_merge_first_q;
+  logic       rd_sel_merge;
+  logic       buf_rd_fire;
+
+  logic       wr_held_valid_q;
+  trk_id_t    wr_held_id_q;
+  logic       wr_free_valid_q;
+  trk_id_t    wr_free_id_q;
+  perf_vec_t  perf_q;
+  err_evt_t   err_q;
+
+  // Nothing is accepted until the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign mem_trk_wr_ready = run_q && wr_room && merge_room;
+  assign wr_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+
+  wf_mem_pwt u_pwt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run_q),
+      .wr_fire         (wr_fire),
+      .wr_line         (trk_mem_wr.line_addr),
+      .wr_slot         (trk_mem_wr.trk_id),
+      .wr_be           (trk_mem_wr.be),
+      .wr_room         (wr_room),
+      .hold_valid      (evc_mem_hold_valid),
+      .hold_line       (evc_mem_hold_line),
+      .cancel_valid    (evc_mem_cancel_valid),
+      .cancel_line     (evc_mem_cancel_line),
+      .rd_line         (trk_mem_rd.line_addr),
+      .rd_hit          (pwt_rd_hit),
+      .rd_wait_idx     (pwt_rd_wait_idx),
+      .rd_same_cycle   (pwt_rd_same_cycle),
+      .recheck_line    (recheck_line),
+      .recheck_hit     (pwt_recheck_hit),
+      .recheck_wait_idx(pwt_recheck_wait_idx),
+      .free_vec        (pwt_free_vec),
+      .merge_push      (merge_push),
+      .merge_op        (merge_op),
+      .merge_done_valid(merge_done_valid),
+      .merge_done_idx  (merge_done_idx),
+      .home_axi_awvalid(home_axi_awvalid),
+      .axi_home_awready(axi_home_awready),
+      .home_axi_awid   (home_axi_awid),
+      .home_axi_awaddr (home_axi_awaddr),
+      .home_axi_awlen  (home_axi_awlen),
+      .home_axi_awsize (home_axi_awsize),
+      .home_axi_awburst(home_axi_awburst),
+      .home_axi_awcache(home_axi_awcache),
+      .home_axi_awprot (home_axi_awprot),
+      .home_axi_awuser (home_axi_awuser),
+      .wseq_push       (wseq_push),
+      .wseq_push_idx   (wseq_push_idx),
+      .wseq_idx        (wseq_idx),
+      .wseq_slot       (wseq_slot),
+      .wseq_be         (wseq_be),
+      .axi_home_bvalid (axi_home_bvalid),
+      .home_axi_bready (home_axi_bready),
+      .axi_home_bid    (axi_home_bid),
+      .axi_home_bresp  (axi_home_bresp),
+      .b_err_valid     (b_err_valid),
+      .b_err_line      (b_err_line)
+  );
+
+  wf_mem_rd u_rd (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run                 (run_q),
+      .trk_mem_rd_valid    (trk_mem_rd_valid),
+      .trk_mem_rd          (trk_mem_rd),
+      .mem_trk_rd_ready    (mem_trk_rd_ready),
+      .trk_mem_drop_valid  (trk_mem_drop_valid),
+      .trk_mem_drop_id     (trk_mem_drop_id),
+      .pwt_rd_hit          (pwt_rd_hit),
+      .pwt_rd_wait_idx     (pwt_rd_wait_idx),
+      .pwt_rd_same_cycle   (pwt_rd_same_cycle),
+      .recheck_line        (recheck_line),
+      .pwt_recheck_hit     (pwt_recheck_hit),
+      .pwt_recheck_wait_idx(pwt_recheck_wait_idx),
+      .pwt_free_vec        (pwt_free_vec),
+      .home_axi_arvalid    (home_axi_arvalid),
+      .axi_home_arready    (axi_home_arready),
+      .home_axi_arid       (home_axi_arid),
+      .home_axi_araddr     (home_axi_araddr),
+      .home_axi_arlen      (home_axi_arlen),
+      .home_axi_arsize     (home_axi_arsize),
+      .home_axi_arburst    (home_axi_arburst),
+      .home_axi_arcache    (home_axi_arcache),
+      .home_axi_arprot     (home_axi_arprot),
+      .r_fire              (r_fire),
+      .r_slot              (r_slot),
+      .r_err               (r_err),
+      .r_beat              (r_beat),
+      .head_slot           (head_slot),
+      .head_live           (head_live),
+      .head_trk_id         (head_trk_id),
+      .head_dropped        (head_dropped),
+      .head_err            (head_err),
+      .head_line           (head_line),
+      .head_done           (head_done)
+  );
+
+  wf_mem_rdata u_rdata (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .run                  (run_q),
+      .axi_home_rvalid      (axi_home_rvalid),
+      .home_axi_rready      (home_axi_rready),
+      .axi_home_rid         (axi_home_rid),
+      .axi_home_rdata       (axi_home_rdata),
+      .axi_home_rresp       (axi_home_rresp),
+      .axi_home_rlast       (axi_home_rlast),
+      .axi_home_ruser       (axi_home_ruser),
+      .r_fire               (r_fire),
+      .r_slot               (r_slot),
+      .r_err                (r_err),
+      .r_beat               (r_beat),
+      .head_slot            (head_slot),
+      .head_live            (head_live),
+      .head_trk_id          (head_trk_id),
+      .head_dropped         (head_dropped),
+      .head_err             (head_err),
+      .head_line            (head_line),
+      .head_done            (head_done),
+      .rdata_wr_valid       (rdata_wr_valid),
+      .rdata_wr             (rdata_wr),
+      .rdata_wr_ready       (rdata_wr_ready),
+      .mem_trk_rdata_valid  (mem_trk_rdata_valid),
+      .mem_trk_rdata        (mem_trk_rdata),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+      .rd_err_valid         (rd_err_valid),
+      .rd_err_line          (rd_err_line)
+  );
+
+  wf_mem_wseq u_wseq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wseq_push      (wseq_push),
+      .wseq_push_idx  (wseq_push_idx),
+      .wseq_idx       (wseq_idx),
+      .wseq_slot      (wseq_slot),
+      .wseq_be        (wseq_be),
+      .rd_valid       (wseq_rd_valid),
+      .rd             (wseq_rd),
+      .rd_ready       (wseq_rd_ready),
+      .rdata          (buf_mem_rdata),
+      .home_axi_wvalid(home_axi_wvalid),
+      .axi_home_wready(axi_home_wready),
+      .home_axi_wdata (home_axi_wdata),
+      .home_axi_wstrb (home_axi_wstrb),
+      .home_axi_wlast (home_axi_wlast),
+      .home_axi_wuser (home_axi_wuser)
+  );
+
+  wf_mem_merge u_merge (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .merge_push      (merge_push),
+      .merge_op        (merge_op),
+      .merge_room      (merge_room),
+      .rd_valid        (merge_rd_valid),
+      .rd              (merge_rd),
+      .rd_ready        (merge_rd_ready),
+      .rdata           (buf_mem_rdata),
+      .wr_valid        (merge_wr_valid),
+      .wr              (merge_wr),
+      .wr_ready        (merge_wr_ready),
+      .merge_done_valid(merge_done_valid),
+      .merge_done_idx  (merge_done_idx)
+  );
+
+  // Buffer write port: R data and merges, the loser of a conflict goes first next time
+  assign wr_sel_merge = merge_wr_valid && (!rdata_wr_valid || wr_merge_first_q);
+  assign mem_buf_wr_valid = rdata_wr_valid || merge_wr_valid;
+  assign mem_buf_wr = wr_sel_merge ? merge_wr : rdata_wr;
+  assign rdata_wr_ready = buf_mem_wr_ready && !wr_sel_merge;
+  assign merge_wr_ready = buf_mem_wr_ready && wr_sel_merge;
+
+  // Buffer read port: W data and merges, same rule
+  assign rd_sel_merge = merge_rd_valid && (!wseq_rd_valid || rd_merge_first_q);
+  assign mem_buf_rd_valid = wseq_rd_valid || merge_rd_valid;
+  assign mem_buf_rd = rd_sel_merge ? merge_rd : wseq_rd;
+  assign wseq_rd_ready = buf_mem_rd_ready && !rd_sel_merge;
+  assign merge_rd_ready = buf_mem_rd_ready && rd_sel_merge;
+  assign buf_rd_fire = mem_buf_rd_valid && buf_mem_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_merge_first_q <= 1'b0;
+      rd_merge_first_q <= 1'b0;
+    end else begin
+      if (rdata_wr_valid && merge_wr_valid && buf_mem_wr_ready) begin
+        wr_merge_first_q <= !wr_sel_merge;
+      end
+      if (wseq_rd_valid && merge_rd_valid && buf_mem_rd_ready) begin
+        rd_merge_first_q <= !rd_sel_merge;
+      end
+    end
+  end
+
+  // Tracker events: a slot is free once its second beat has been read for W or merged away
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_held_valid_q <= 1'b0;
+      wr_free_valid_q <= 1'b0;
+    end else begin
+      wr_held_valid_q <= wr_fire;
+      wr_free_valid_q <= buf_rd_fire && mem_buf_rd.beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire) begin
+      wr_held_id_q <= trk_mem_wr.trk_id;
+    end
+    if (buf_rd_fire) begin
+      wr_free_id_q <= mem_buf_rd.slot;
+    end
+  end
+
+  assign mem_trk_wr_held_valid = wr_held_valid_q;
+  assign mem_trk_wr_held_id = wr_held_id_q;
+  assign mem_trk_wr_free_valid = wr_free_valid_q;
+  assign mem_trk_wr_free_id = wr_free_id_q;
+
+  // Counters and error log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_q <= '0;
+      err_q  <= '0;
+    end else begin
+      perf_q                 <= '0;
+      perf_q[PERF_MEM_READ]  <= home_axi_arvalid && axi_home_arready;
+      perf_q[PERF_MEM_WRITE] <= home_axi_awvalid && axi_home_awready;
+      perf_q[PERF_SPEC_DROP] <= trk_mem_drop_valid;
+      err_q.hit              <= '0;
+      err_q.hit[ERR_AXI_RD]  <= rd_err_valid;
+      err_q.hit[ERR_AXI_WR]  <= b_err_valid;
+      if (rd_err_valid || b_err_valid) begin
+        err_q.line_addr <= rd_err_valid ? rd_err_line : b_err_line;
+        err_q.agent     <= HOME_ID;
+      end
+    end
+  end
+
+  assign mem_perf = perf_q;
+  assign mem_ras_err = err_q;
+
+  // Directory metadata on AXI user bits belongs to MD and is not built
+  assign mem_dir_meta_valid = 1'b0;
+  assign mem_dir_meta = '0;
+
+  logic unused_md;
+  assign unused_md = trk_mem_wr.meta_valid ^ trk_mem_wr.meta_only ^ (^trk_mem_wr.meta);
+
 endmodule

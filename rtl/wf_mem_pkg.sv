@@ -1,0 +1,119 @@
+// Memory interface internal types
+package wf_mem_pkg;
+  import wf_pkg::*;
+
+  // Pending-write table: one entry per queued or issued write and per placeholder
+  localparam int unsigned PWT_ENTRIES = MEM_WQ_ENTRIES + EVICT_SLOTS;
+  localparam int unsigned PWT_IDX_W = $clog2(PWT_ENTRIES);
+  localparam int unsigned WQ_CNT_W = $clog2(MEM_WQ_ENTRIES + 1);
+  localparam int unsigned MERGE_Q_DEPTH = 4;
+  localparam int unsigned MERGE_CNT_W = 3;
+  localparam int unsigned R_Q_DEPTH = 4;
+  localparam int unsigned W_Q_DEPTH = 4;
+
+  typedef logic [PWT_IDX_W-1:0] pwt_idx_t;
+  typedef logic [PWT_ENTRIES-1:0] pwt_vec_t;
+  typedef logic [READ_SLOT_W-1:0] rd_slot_t;
+  typedef logic [READ_SLOTS-1:0] rd_slot_vec_t;
+  typedef logic [MERGE_CNT_W-1:0] merge_cnt_t;
+
+  typedef enum logic [1:0] {
+    PWT_FREE   = 2'd0,
+    PWT_HOLD   = 2'd1,
+    PWT_QUEUED = 2'd2,
+    PWT_ISSUED = 2'd3
+  } pwt_state_e;
+
+  // Read slot life: wait on a write entry, recheck, queue for AR, sit in AR, collect beats
+  typedef enum logic [2:0] {
+    RS_FREE    = 3'd0,
+    RS_WAIT    = 3'd1,
+    RS_RECHECK = 3'd2,
+    RS_LOOKUP  = 3'd3,
+    RS_ARQ     = 3'd4,
+    RS_AR      = 3'd5,
+    RS_DATA    = 3'd6
+  } rd_state_e;
+
+  // Newer write's bytes copied into the older queued write's slot
+  typedef struct packed {
+    trk_id_t  src_slot;
+    trk_id_t  dst_slot;
+    line_be_t be;
+    pwt_idx_t dst_idx;
+  } merge_op_t;
+
+  // R beat waiting for its buffer write
+  typedef struct packed {
+    rd_slot_t   slot;
+    logic       beat;
+    logic       last;
+    logic       poison;
+    beat_data_t data;
+  } r_beat_t;
+
+  // W beat ready for the channel
+  typedef struct packed {
+    logic       last;
+    logic       poison;
+    beat_be_t   strb;
+    beat_data_t data;
+  } w_beat_t;
+
+  function automatic pwt_idx_t pwt_lowest(pwt_vec_t vec);
+    pwt_idx_t idx;
+    idx = '0;
+    for (int i = PWT_ENTRIES - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        idx = pwt_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic pwt_idx_t pwt_highest(pwt_vec_t vec);
+    pwt_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < PWT_ENTRIES; i++) begin
+      if (vec[i]) begin
+        idx = pwt_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic pwt_idx_t pwt_onehot_idx(pwt_vec_t vec);
+    pwt_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < PWT_ENTRIES; i++) begin
+      if (vec[i]) begin
+        idx |= pwt_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic rd_slot_t slot_lowest(rd_slot_vec_t vec);
+    rd_slot_t idx;
+    idx = '0;
+    for (int i = READ_SLOTS - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        idx = rd_slot_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic rd_slot_t slot_onehot_idx(rd_slot_vec_t vec);
+    rd_slot_t idx;
+    idx = '0;
+    for (int i = 0; i < READ_SLOTS; i++) begin
+      if (vec[i]) begin
+        idx |= rd_slot_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+endpackage

@@ -1,0 +1,312 @@
+// Pending-write table: every line with a write queued for AW, a write on AXI awaiting B, or a
+// placeholder. A new write combines into the line's queued write, takes over its placeholder,
+// or waits behind its issued write. Reads look the table up and wait for an entry to free.
+module wf_mem_pwt
+  import wf_pkg::*;
+  import wf_mem_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+
+    // Accepted write and its room
+    input  logic       wr_fire,
+    input  line_addr_t wr_line,
+    input  trk_id_t    wr_slot,
+    input  line_be_t   wr_be,
+    output logic       wr_room,
+
+    // Placeholders
+    input logic       hold_valid,
+    input line_addr_t hold_line,
+    input logic       cancel_valid,
+    input line_addr_t cancel_line,
+
+    // Lookup of a new read, with writes and holds of this cycle counted as older
+    input  line_addr_t rd_line,
+    output logic       rd_hit,
+    output pwt_idx_t   rd_wait_idx,
+    output logic       rd_same_cycle,
+
+    // Lookup of a waiting read after its entry freed
+    input  line_addr_t recheck_line,
+    output logic       recheck_hit,
+    output pwt_idx_t   recheck_wait_idx,
+
+    output pwt_vec_t free_vec,
+
+    // Byte merges of combined writes
+    output logic      merge_push,
+    output merge_op_t merge_op,
+    input  logic      merge_done_valid,
+    input  pwt_idx_t  merge_done_idx,
+
+    // AW channel
+    output logic                    home_axi_awvalid,
+    input  logic                    axi_home_awready,
+    output logic [    AXI_ID_W-1:0] home_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] home_axi_awaddr,
+    output logic [             7:0] home_axi_awlen,
+    output logic [             2:0] home_axi_awsize,
+    output logic [             1:0] home_axi_awburst,
+    output logic [             3:0] home_axi_awcache,
+    output logic [             2:0] home_axi_awprot,
+    output logic [AXI_AWUSER_W-1:0] home_axi_awuser,
+
+    // W sequencing in AW order
+    output logic     wseq_push,
+    output pwt_idx_t wseq_push_idx,
+    input  pwt_idx_t wseq_idx,
+    output trk_id_t  wseq_slot,
+    output line_be_t wseq_be,
+
+    // B channel
+    input  logic                axi_home_bvalid,
+    output logic                home_axi_bready,
+    input  logic [AXI_ID_W-1:0] axi_home_bid,
+    input  logic [         1:0] axi_home_bresp,
+
+    output logic       b_err_valid,
+    output line_addr_t b_err_line
+);
+
+  localparam int unsigned ID_PAD_W = AXI_ID_W - PWT_IDX_W;
+
+  pwt_state_e                state_q        [PWT_ENTRIES];
+  line_addr_t                line_q         [PWT_ENTRIES];
+  trk_id_t                   slot_q         [PWT_ENTRIES];
+  line_be_t                  be_q           [PWT_ENTRIES];
+  pwt_vec_t                  pred_pending_q;
+  pwt_idx_t                  pred_idx_q     [PWT_ENTRIES];
+  merge_cnt_t                merge_cnt_q    [PWT_ENTRIES];
+  logic       [WQ_CNT_W-1:0] write_cnt_q;
+
+  pwt_vec_t                  is_free;
+  pwt_vec_t                  is_hold;
+  pwt_vec_t                  is_queued;
+  pwt_vec_t                  is_issued;
+  pwt_vec_t                  wr_match;
+  pwt_vec_t                  rd_match;
+  pwt_vec_t                  recheck_match;
+  pwt_vec_t                  cancel_match;
+
+  pwt_vec_t                  aw_eligible;
+  pwt_vec_t                  aw_grant;
+  logic                      aw_grant_valid;
+  logic                      aw_load;
+  pwt_vec_t                  aw_load_vec;
+  pwt_idx_t                  aw_load_idx;
+  logic                      awvalid_q;
+  pwt_idx_t                  aw_idx_q;
+  line_addr_t                aw_line_q;
+
+  logic                      b_fire;
+  pwt_idx_t                  b_idx;
+  logic                      b_hit;
+  pwt_vec_t                  free_b;
+
+  pwt_vec_t                  wr_queued_vec;
+  pwt_vec_t                  wr_hold_vec;
+  pwt_vec_t                  wr_pred_vec;
+  logic                      wr_combine;
+  logic                      wr_convert;
+  logic                      wr_alloc;
+  pwt_idx_t                  wr_queued_idx;
+  pwt_idx_t                  wr_hold_idx;
+  pwt_idx_t                  wr_new_idx;
+  pwt_vec_t                  wr_load_vec;
+  pwt_vec_t                  combine_vec;
+  pwt_vec_t                  consume_vec;
+  pwt_idx_t                  hold_idx;
+  pwt_vec_t                  hold_vec;
+  pwt_vec_t                  cancel_vec;
+  pwt_vec_t                  rd_live;
+  pwt_vec_t                  recheck_live;
+
+  // State decode and line compares
+  always_comb begin
+    for (int e = 0; e < PWT_ENTRIES; e++) begin
+      is_free[e]       = (state_q[e] == PWT_FREE);
+      is_hold[e]       = (state_q[e] == PWT_HOLD);
+      is_queued[e]     = (state_q[e] == PWT_QUEUED);
+      is_issued[e]     = (state_q[e] == PWT_ISSUED);
+      wr_match[e]      = !is_free[e] && (line_q[e] == wr_line);
+      rd_match[e]      = !is_free[e] && (line_q[e] == rd_line);
+      recheck_match[e] = !is_free[e] && (line_q[e] == recheck_line);
+      cancel_match[e]  = is_hold[e] && (line_q[e] == cancel_line);
+      aw_eligible[e]   = is_queued[e] && !pred_pending_q[e] && (merge_cnt_q[e] == '0);
+    end
+  end
+
+  // AW issue: a queued write whose older write to the line has its B and whose merges are done
+  wf_rr_arb #(
+      .N(PWT_ENTRIES)
+  ) u_aw_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (aw_eligible),
+      .grant      (aw_grant),
+      .grant_valid(aw_grant_valid),
+      .advance    (aw_load)
+  );
+
+  assign aw_load       = aw_grant_valid && (!awvalid_q || axi_home_awready);
+  assign aw_load_vec   = aw_load ? aw_grant : '0;
+  assign aw_load_idx   = pwt_onehot_idx(aw_grant);
+
+  // B frees an issued entry
+  assign b_fire        = axi_home_bvalid && home_axi_bready;
+  assign b_idx         = axi_home_bid[PWT_IDX_W-1:0];
+  assign b_hit         = b_fire && (axi_home_bid[AXI_ID_W-1:PWT_IDX_W] == '0) && is_issued[b_idx];
+  assign free_b        = b_hit ? (pwt_vec_t'(1) << b_idx) : '0;
+
+  // A write combines with the queued write of its line, else takes over the placeholder, else
+  // gets a new entry. An entry loading into AW this cycle counts as issued.
+  assign wr_queued_vec = wr_match & is_queued & ~aw_load_vec;
+  assign wr_hold_vec   = wr_match & is_hold;
+  assign wr_pred_vec   = wr_match & (is_issued | (is_queued & aw_load_vec)) & ~free_b;
+  assign wr_combine    = wr_fire && (wr_queued_vec != '0);
+  assign wr_convert    = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec != '0);
+  assign wr_alloc      = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
+  assign wr_queued_idx = pwt_onehot_idx(wr_queued_vec);
+  assign wr_hold_idx   = pwt_lowest(wr_hold_vec);
+  assign wr_new_idx    = pwt_lowest(is_free);
+
+  always_comb begin
+    wr_load_vec = '0;
+    if (wr_convert) begin
+      wr_load_vec[wr_hold_idx] = 1'b1;
+    end
+    if (wr_alloc) begin
+      wr_load_vec[wr_new_idx] = 1'b1;
+    end
+  end
+
+  assign combine_vec = wr_combine ? wr_queued_vec : '0;
+  assign consume_vec = wr_combine ? wr_hold_vec : '0;
+
+  // Placeholders take free entries from the top, writes from the bottom
+  assign hold_idx = pwt_highest(is_free);
+  assign hold_vec = (hold_valid && (is_free != '0)) ? (pwt_vec_t'(1) << hold_idx) : '0;
+  assign cancel_vec = cancel_valid ? (cancel_match & ~consume_vec & ~wr_load_vec) : '0;
+
+  assign free_vec = free_b | consume_vec | cancel_vec;
+
+  // Read lookups skip entries freeing now
+  assign rd_live = rd_match & ~free_vec;
+  assign rd_hit = (rd_live != '0);
+  assign rd_wait_idx = pwt_lowest(rd_live);
+  assign rd_same_cycle = (wr_fire && (wr_line == rd_line)) ||
+      (hold_valid && (hold_line == rd_line));
+
+  assign recheck_live = recheck_match & ~free_vec;
+  assign recheck_hit = (recheck_live != '0);
+  assign recheck_wait_idx = pwt_lowest(recheck_live);
+
+  // Entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        state_q[e]     <= PWT_FREE;
+        merge_cnt_q[e] <= '0;
+      end
+      pred_pending_q <= '0;
+    end else begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        if (free_vec[e]) begin
+          state_q[e] <= PWT_FREE;
+        end else if (wr_load_vec[e]) begin
+          state_q[e] <= PWT_QUEUED;
+        end else if (hold_vec[e]) begin
+          state_q[e] <= PWT_HOLD;
+        end else if (aw_load_vec[e]) begin
+          state_q[e] <= PWT_ISSUED;
+        end
+
+        if (wr_load_vec[e]) begin
+          pred_pending_q[e] <= (wr_pred_vec != '0);
+        end else if (pred_pending_q[e] && free_b[pred_idx_q[e]]) begin
+          pred_pending_q[e] <= 1'b0;
+        end
+
+        if (combine_vec[e] != (merge_done_valid && (merge_done_idx == pwt_idx_t'(e)))) begin
+          merge_cnt_q[e] <= combine_vec[e] ? merge_cnt_q[e] + 1'b1 : merge_cnt_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry payload, guarded by the state
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < PWT_ENTRIES; e++) begin
+      if (wr_load_vec[e]) begin
+        line_q[e] <= wr_line;
+      end else if (hold_vec[e]) begin
+        line_q[e] <= hold_line;
+      end
+      if (wr_load_vec[e]) begin
+        slot_q[e]     <= wr_slot;
+        be_q[e]       <= wr_be;
+        pred_idx_q[e] <= pwt_onehot_idx(wr_pred_vec);
+      end else if (combine_vec[e]) begin
+        be_q[e] <= be_q[e] | wr_be;
+      end
+    end
+  end
+
+  // Writes held, against the write queue size
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_cnt_q <= '0;
+    end else if ((wr_convert || wr_alloc) != b_hit) begin
+      write_cnt_q <= b_hit ? write_cnt_q - 1'b1 : write_cnt_q + 1'b1;
+    end
+  end
+
+  assign wr_room = (write_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
+
+  assign merge_push = wr_combine;
+  assign merge_op = '{
+          src_slot: wr_slot,
+          dst_slot: slot_q[wr_queued_idx],
+          be: wr_be,
+          dst_idx: wr_queued_idx
+      };
+
+  // AW register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awvalid_q <= 1'b0;
+    end else if (aw_load || axi_home_awready) begin
+      awvalid_q <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      aw_idx_q  <= aw_load_idx;
+      aw_line_q <= line_q[aw_load_idx];
+    end
+  end
+
+  assign home_axi_awvalid = awvalid_q;
+  assign home_axi_awid = {{ID_PAD_W{1'b0}}, aw_idx_q};
+  assign home_axi_awaddr = {aw_line_q, {LINE_OFS_W{1'b0}}};
+  assign home_axi_awlen = 8'(BEATS - 1);
+  assign home_axi_awsize = 3'($clog2(AXI_STRB_W));
+  assign home_axi_awburst = 2'b01;
+  assign home_axi_awcache = 4'b0011;
+  assign home_axi_awprot = 3'b000;
+  assign home_axi_awuser = '0;
+
+  assign wseq_push = aw_load;
+  assign wseq_push_idx = aw_load_idx;
+  assign wseq_slot = slot_q[wseq_idx];
+  assign wseq_be = be_q[wseq_idx];
+
+  assign home_axi_bready = run;
+  assign b_err_valid      = b_hit && ((axi_home_bresp == AXI_RESP_SLVERR) ||
+      (axi_home_bresp == AXI_RESP_DECERR));
+  assign b_err_line = line_q[b_idx];
+
+endmodule
