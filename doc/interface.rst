@@ -798,9 +798,11 @@ The home is an AXI4 master with 256-bit data. A line read or write is one burst.
      - Metadata in bits 23:0
 
 IDs are unique among the reads in flight and among the writes in flight, so the slave may
-return them in any order. Their values carry no other meaning. The home always accepts R and B
-(``rready`` and ``bready`` high out of reset), up to 64 reads are in flight, and a read may be
-issued speculatively and its data discarded when an owner supplies the line.
+return them in any order. Their values carry no other meaning. ``bready`` is high from the
+second cycle after reset on. ``rready`` is registered from the space in a small R buffer in
+front of the data buffer, so it also rises in the second cycle after reset and falls only while
+that buffer is full. Up to 64 reads are in flight, and a read may be issued speculatively and
+its data discarded when an owner supplies the line.
 
 The MD metadata word is the 18-bit directory state {``state`` (2), ``vec`` (16)} in bits 17:0,
 with its six SECDED check bits in 23:18. Memory cleared to zero therefore reads as state I with

@@ -28,7 +28,7 @@ unit_test() {
     wf_tracker* | wf_trk_*) echo tracker ;;
     wf_dir_* | wf_sram_*) echo dir_pipe ;;
     wf_mem_* | wf_data_buf* | wf_buf_* | wf_rf_*) echo mem_if ;;
-    wf_fab_* | wf_ing_* | wf_egr_* | wf_snoop* | wf_snp_*) echo fabric ;;
+    wf_fab_* | wf_ing_* | wf_egr_* | wf_snoop* | wf_snp_* | wf_fifo | wf_rr_arb | wf_credit_cnt) echo fabric ;;
     wf_regs* | wf_ras*) echo regs ;;
     wf_secded_*) echo secded ;;
     *) echo top ;;

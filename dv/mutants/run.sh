@@ -1,50 +1,52 @@
 #!/usr/bin/env bash
 # Applies each mutant of mutants.tsv to a copy of the tree and runs the test named in its row.
-# A mutant is killed when that test fails; a build error is not a kill.
-# Usage: dv/mutants/run.sh [unit ...]  (default: the units listed in dv/mutants/units.ci)
+# These are deliberate test bugs; the product RTL is never changed. A mutant is killed when
+# its test fails (a check, an assertion or the cycle watchdog); a build error or a wall-clock
+# time-out is no kill. Usage: dv/mutants/run.sh [unit ...] (default: dv/mutants/units.ci)
 set -u
 table=dv/mutants/mutants.tsv
-build=${BUILD:-build}/mutants
+build=$(realpath -m "${BUILD:-build}/mutants")
 units=${*:-$(grep -v '^#' dv/mutants/units.ci)}
+parallel=${MUTANT_JOBS:-4}
 mkdir -p "$build"
-killed=0
-survived=0
-broken=0
-while IFS=$'\t' read -r id file line class old new test; do
-  [[ "$id" == id ]] && continue
-  grep -qw -- "$test" <<< "$units" || continue
-  work="$build/$id"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local work=$build/$id
+  local current indent target status
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv Makefile README.md "$work"/
+  cp -r rtl dv syn Makefile README.md "$work"/
   current=$(sed -n "${line}p" "$file" | sed 's/^\s*//')
   if [[ "$current" != "$old" ]]; then
-    echo "GONE     $id $file:$line (line changed)"
-    broken=$((broken + 1))
-    continue
+    echo "GONE     $id $file:$line"
+    return
   fi
   indent=$(sed -n "${line}p" "$file" | grep -oP '^\s*')
-  NEW="$indent$new" perl -i -pe "\$_ = \"\$ENV{NEW}\\n\" if \$. == $line" "$work/$file"
-  if [[ "$test" == top ]]; then
-    target=top-tests
-  else
-    target=unit-$test
-  fi
-  timeout 1200 make -C "$work" BUILD="$work/build" "$target" > "$work/run.log" 2>&1
+  NEW="$indent$new" LINE=$line perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/$file"
+  target=unit-$test
+  [[ "$test" == top ]] && target=top-tests
+  timeout 1800 make -C "$work" BUILD="$work/build" JOBS=2 "$target" > "$work/run.log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
-    echo "TIMEOUT  $id $file:$line (wall clock, not a kill)"
-    survived=$((survived + 1))
-  elif grep -q -e 'does not build' -e '%Error' "$work/run.log" && ! grep -q -e ' failed' -e 'FAIL' "$work/run.log"; then
+    echo "TIMEOUT  $id $file:$line"
+  elif grep -q -e 'does not build' -e '^%Error' "$work/run.log" &&
+    ! grep -q -e '[1-9][0-9]* failed' -e '%Fatal' -e 'Assertion failed' "$work/run.log"; then
     echo "NOBUILD  $id $file:$line"
-    broken=$((broken + 1))
   elif [[ $status -ne 0 ]]; then
     echo "KILLED   $id $file:$line by $test"
-    killed=$((killed + 1))
   else
-    echo "SURVIVED $id $file:$line ($test)"
-    survived=$((survived + 1))
+    echo "SURVIVED $id $file:$line by $test"
   fi
-done < "$table"
-echo "mutants: $killed killed, $survived survived, $broken not built or gone"
-[[ $survived -eq 0 && $broken -eq 0 ]]
+}
+export -f run_one
+export build
+
+results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  grep -qw -- "$test" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
+sort <<< "$results"
+killed=$(grep -c '^KILLED' <<< "$results")
+other=$(grep -vc -e '^KILLED' -e '^$' <<< "$results")
+echo "mutants: $killed killed, $other not killed"
+[[ $other -eq 0 && $killed -gt 0 ]]
