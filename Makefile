@@ -18,7 +18,7 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if
 VL_SIM := $(VL) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique
 
-.PHONY: all ci lint elab test unit-tests top-tests model mutants synth pnr clean
+.PHONY: all ci lint elab test unit-tests top-tests targets model mutants synth pnr clean
 
 all: lint elab test
 
@@ -54,6 +54,10 @@ unit-%:
 
 top-tests:
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh
+
+# The four performance targets of the requirements, each a top-level test that fails when missed
+targets:
+	BUILD=$(BUILD) JOBS=$(JOBS) TESTS='target_.*' dv/run_tests.sh
 
 # Protocol and pipeline models, run outside CI
 model:

@@ -15,6 +15,7 @@ failed=0
 known_failed=0
 while read -r name variant args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ -n "${TESTS:-}" && ! "$name" =~ ^(${TESTS})$ ]] && continue
   if [[ -z "${built[$variant]:-}" ]]; then
     param=0
     [[ "$variant" == md ]] && param=1
@@ -36,6 +37,7 @@ while read -r name variant args; do
   if [[ "$result" == "RESULT $name PASS"* ]]; then
     passed=$((passed + 1))
     echo "PASS  $name"
+    grep '^MEASURE ' "$log" | sed 's/^/      /'
   elif grep -qx "$name" <<< "$known"; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $name (${result:-no result line})"
