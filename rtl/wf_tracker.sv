@@ -1,21 +1,32 @@
+// Wainfleet-HN transaction tracker: 128 entries, one allocation per cycle.
+// Each request is chained behind the last uncompleted entry for its line or becomes the line's
+// head, which reads memory speculatively and looks up the directory. The commit result sets the
+// flags the entry waits on, schedulers drive every outbound port from them, and an entry
+// completes when its flags clear, wakes its successor, and is released once memory lets go.
 module wf_tracker
   import wf_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input  logic                  ing_trk_req_valid,
-    input  ing_req_t              ing_trk_req,
-    output logic [NUM_RPOOLS-1:0] trk_ing_room,
-    input  logic                  ing_trk_grant_valid,
-    input  req_pool_e             ing_trk_grant_rpool,
-    input  logic                  ing_trk_rsp_valid,
-    input  rsp_msg_t              ing_trk_rsp,
-    input  trk_id_t               ing_datchk_id,
-    input  agent_id_t             ing_datchk_src,
-    output logic                  trk_ing_datchk_ok,
-    input  logic                  ing_dat_done_valid,
-    input  dat_done_t             ing_dat_done,
+    input  logic                       ing_trk_req_valid,
+    input  ing_req_t                   ing_trk_req,
+    output logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    input  logic                       ing_trk_grant_valid,
+    input  req_pool_e                  ing_trk_grant_rpool,
+    input  logic                       ing_trk_rsp_valid,
+    // A CompAck carries no state or count
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rsp_msg_t                   ing_trk_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  trk_id_t                    ing_datchk_id,
+    input  agent_id_t                  ing_datchk_src,
+    output logic                       trk_ing_datchk_ok,
+    input  logic                       ing_dat_done_valid,
+    // Pulled data only counts beats, poison travels with the slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dat_done_t                  ing_dat_done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic        trk_dir_req_valid,
     output dir_lookup_t trk_dir_req,
@@ -37,7 +48,10 @@ module wf_tracker
     output mem_wr_req_t  trk_mem_wr,
     input  logic         mem_trk_wr_ready,
     input  logic         mem_trk_rdata_valid,
+    // A read error is carried as poison in the slot
+    /* verilator lint_off UNUSEDSIGNAL */
     input  mem_trk_evt_t mem_trk_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         mem_trk_rd_done_valid,
     input  trk_id_t      mem_trk_rd_done_id,
     input  logic         mem_trk_wr_held_valid,
@@ -57,8 +71,551 @@ module wf_tracker
     output rsp_msg_t     trk_egr_rsp,
     input  logic         egr_trk_rsp_ready,
 
-    output logic [TRK_CNT_W-1:0] trk_ras_active,
-    output err_evt_t             trk_ras_err,
-    output perf_vec_t            trk_perf
+    output logic      [TRK_CNT_W-1:0] trk_ras_active,
+    output err_evt_t                  trk_ras_err,
+    output perf_vec_t                 trk_perf
 );
+
+  localparam int unsigned N = TRK_ENTRIES;
+
+  // Entry state
+  trk_vec_t ent_valid;
+  trk_vec_t ent_tail;
+  trk_vec_t ent_succ_valid;
+  trk_vec_t ent_match;
+  trk_vec_t ent_rd_spec;
+  trk_vec_t ent_ack_wait;
+  trk_vec_t ent_pull_open;
+  trk_vec_t ent_rsp_pull;
+  trk_id_t ent_succ[N];
+  line_addr_t ent_line[N];
+  req_opcode_e ent_opcode[N];
+  agent_id_t ent_agent[N];
+  agent_txn_t ent_txn[N];
+  pool_e ent_pool[N];
+  grant_state_e ent_grant[N];
+  ack_cnt_t ent_ack_cnt[N];
+  rsp_opcode_e ent_rsp_opcode[N];
+
+  // Scheduler candidates and takes
+  trk_vec_t cand_lk;
+  trk_vec_t cand_rd;
+  trk_vec_t cand_drop;
+  trk_vec_t cand_wr;
+  trk_vec_t cand_dat;
+  trk_vec_t cand_rsp;
+  trk_vec_t cand_cmpl;
+  trk_vec_t cand_rel;
+  trk_vec_t lk_take;
+  trk_vec_t rd_take;
+  trk_vec_t drop_take;
+  trk_vec_t wr_take;
+  trk_vec_t dat_take;
+  trk_vec_t rsp_take;
+  trk_vec_t cmpl_take;
+  trk_vec_t rel_take;
+  logic alloc_lk_taken;
+  logic alloc_rd_taken;
+
+  // Port events per entry
+  trk_vec_t alloc_vec;
+  trk_vec_t link_vec;
+  trk_vec_t wake_vec;
+  trk_vec_t res_vec;
+  trk_vec_t rd_acc_vec;
+  trk_vec_t rd_data_vec;
+  trk_vec_t rd_done_vec;
+  trk_vec_t wr_held_vec;
+  trk_vec_t wr_free_vec;
+  trk_vec_t dat_sent_vec;
+  trk_vec_t pull_acc_vec;
+  trk_vec_t rsp_acc_vec;
+  logic rsp_out_pull;
+  trk_vec_t ack_vec;
+  trk_vec_t snp_vec;
+  trk_vec_t pull_vec;
+
+  // Scheduler payloads
+  dir_lookup_t lk_data[N];
+  mem_rd_req_t rd_data[N];
+  trk_id_t id_data[N];
+  mem_wr_req_t wr_data[N];
+  dat_rsp_req_t dat_data[N];
+  rsp_msg_t rsp_data[N];
+  dir_lookup_t alloc_lookup;
+  mem_rd_req_t alloc_read_req;
+  trk_id_t rd_out_id;
+  trk_id_t rsp_out_id;
+
+  // Allocation and chain search
+  line_addr_t alloc_line;
+  trk_vec_t alloc_match;
+  logic alloc_head;
+  logic alloc_read;
+  logic alloc_kill;
+  logic alloc_spec;
+  pool_e alloc_pool;
+  trk_vec_t valid_n;
+  trk_vec_t free_vec_n;
+  trk_vec_t free_onehot_n;
+  trk_id_t free_id_n;
+  trk_id_t free_id_q;
+
+  // Completion, wake and release
+  trk_id_t cmpl_succ;
+  logic cmpl_succ_valid;
+  logic rel_valid;
+  trk_id_t rel_id;
+  pool_e rel_pool;
+
+  // Inbound responses
+  trk_id_t ack_id;
+  logic ack_ok;
+  logic ack_bad;
+
+  // Pools and counters
+  logic [TRK_CNT_W-1:0] active_q;
+  err_evt_t err_q;
+  logic accept_q;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_vec_t ent_head;
+  trk_vec_t ent_committed;
+  trk_vec_t ent_completed;
+  trk_vec_t ent_kill_hit;
+  trk_vec_t ent_rd_busy;
+  logic free_any_q;
+  logic [TRK_CNT_W-1:0] pool_used[NUM_POOLS];
+  logic [TRK_CNT_W-1:0] pool_grant_rsv[NUM_RPOOLS];
+  logic [TRK_CNT_W-1:0] pool_grant_shr[NUM_RPOOLS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic trk_vec_t id_decode(logic valid, trk_id_t id);
+    trk_vec_t vec;
+    vec = '0;
+    vec[id] = valid;
+    return vec;
+  endfunction
+
+  // Allocation and chain search
+  assign alloc_line = ing_trk_req.msg.addr[ADDR_W-1:LINE_OFS_W];
+  assign alloc_match = ent_match & ~cmpl_take;
+  assign alloc_head = (alloc_match == '0);
+  assign alloc_vec = id_decode(ing_trk_req_valid, free_id_q);
+  assign link_vec = ing_trk_req_valid ? (alloc_match & ent_tail) : '0;
+  assign alloc_read = (ing_trk_req.msg.opcode == REQ_READ_SHARED)
+      || (ing_trk_req.msg.opcode == REQ_READ_UNIQUE) || (ing_trk_req.msg.opcode == REQ_IO_READ);
+  assign alloc_kill = evc_trk_kill_valid && (evc_trk_kill_line == alloc_line);
+  assign alloc_spec = ing_trk_req_valid && alloc_head && alloc_read && !alloc_kill;
+
+  assign alloc_lookup = '{
+          trk_id: free_id_q,
+          opcode: ing_trk_req.msg.opcode,
+          req_agent: ing_trk_req.msg.src,
+          req_txn: ing_trk_req.msg.txn,
+          line_addr: alloc_line
+      };
+  assign alloc_read_req = '{
+          trk_id: free_id_q,
+          line_addr: alloc_line,
+          spec: 1'b1,
+          meta_only: 1'b0
+      };
+
+  // Free entry for the next cycle, picked from the next valid vector
+  assign valid_n = (ent_valid | alloc_vec) & ~rel_take;
+  assign free_vec_n = ~valid_n;
+  assign free_onehot_n = free_vec_n & (~free_vec_n + 1'b1);
+
+  always_comb begin
+    free_id_n = '0;
+    for (int i = 0; i < N; i++) begin
+      free_id_n = free_id_n | (free_onehot_n[i] ? TRK_ID_W'(i) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_id_q  <= '0;
+      free_any_q <= 1'b1;
+    end else begin
+      free_id_q  <= free_id_n;
+      free_any_q <= (free_vec_n != '0);
+    end
+  end
+
+  // Pools
+  wf_trk_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (ing_trk_req_valid),
+      .alloc_rpool  (ing_trk_req.rpool),
+      .alloc_granted(ing_trk_req.msg.granted),
+      .alloc_pool   (alloc_pool),
+      .grant_valid  (ing_trk_grant_valid),
+      .grant_rpool  (ing_trk_grant_rpool),
+      .rel_valid    (rel_valid),
+      .rel_pool     (rel_pool),
+      .room         (trk_ing_room),
+      .used         (pool_used),
+      .grant_rsv    (pool_grant_rsv),
+      .grant_shr    (pool_grant_shr)
+  );
+
+  // Port events
+  assign res_vec = id_decode(dir_res_valid, dir_res.trk_id);
+  assign rd_acc_vec = id_decode(trk_mem_rd_valid && mem_trk_rd_ready, rd_out_id);
+  assign rd_data_vec = id_decode(mem_trk_rdata_valid, mem_trk_rdata.trk_id);
+  assign rd_done_vec = id_decode(mem_trk_rd_done_valid, mem_trk_rd_done_id);
+  assign wr_held_vec = id_decode(mem_trk_wr_held_valid, mem_trk_wr_held_id);
+  assign wr_free_vec = id_decode(mem_trk_wr_free_valid, mem_trk_wr_free_id);
+  assign dat_sent_vec = id_decode(egr_trk_dat_sent_valid, egr_trk_dat_sent_id);
+  assign rsp_out_pull = (trk_egr_rsp.opcode == RSP_DATA_PULL);
+  assign pull_acc_vec = id_decode(
+      trk_egr_rsp_valid && egr_trk_rsp_ready && rsp_out_pull, rsp_out_id
+  );
+  assign rsp_acc_vec = id_decode(
+      trk_egr_rsp_valid && egr_trk_rsp_ready && !rsp_out_pull, rsp_out_id
+  );
+  assign snp_vec = id_decode(snp_trk_done_valid, snp_trk_done.trk_id);
+  assign pull_vec = id_decode(
+      ing_dat_done_valid && (ing_dat_done.opcode == DAT_WR_DATA), ing_dat_done.trk_id
+  );
+
+  // CompAck must come from the requester of an entry waiting for one
+  assign ack_id = ing_trk_rsp.txn[TRK_ID_W-1:0];
+  assign ack_ok = ing_trk_rsp_valid && (ing_trk_rsp.opcode == RSP_COMP_ACK)
+      && (ing_trk_rsp.txn[AGENT_TXN_W-1:TRK_ID_W] == '0) && ent_valid[ack_id]
+      && ent_ack_wait[ack_id] && (ent_agent[ack_id] == ing_trk_rsp.src);
+  assign ack_bad = ing_trk_rsp_valid && !ack_ok;
+  assign ack_vec = id_decode(ack_ok, ack_id);
+
+  // Pulled data is expected once the DATA_PULL has gone out
+  assign trk_ing_datchk_ok = ent_valid[ing_datchk_id] && ent_pull_open[ing_datchk_id]
+      && (ent_agent[ing_datchk_id] == ing_datchk_src);
+
+  // Entry array
+  for (genvar i = 0; i < N; i++) begin : g_ent
+    wf_trk_entry u_ent (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc         (alloc_vec[i]),
+        .alloc_req     (ing_trk_req),
+        .alloc_pool    (alloc_pool),
+        .alloc_head    (alloc_head),
+        .alloc_spec    (alloc_spec),
+        .alloc_lk_taken(alloc_lk_taken),
+        .alloc_rd_taken(alloc_rd_taken),
+        .search_line   (alloc_line),
+        .search_match  (ent_match[i]),
+        .link          (link_vec[i]),
+        .link_id       (free_id_q),
+        .wake          (wake_vec[i]),
+        .kill_valid    (evc_trk_kill_valid),
+        .kill_line     (evc_trk_kill_line),
+        .kill_hit      (ent_kill_hit[i]),
+        .res           (res_vec[i]),
+        .res_data      (dir_res),
+        .cmpl_take     (cmpl_take[i]),
+        .rel_take      (rel_take[i]),
+        .lk_take       (lk_take[i]),
+        .rd_take       (rd_take[i]),
+        .rd_acc        (rd_acc_vec[i]),
+        .rd_data       (rd_data_vec[i]),
+        .rd_done       (rd_done_vec[i]),
+        .drop_take     (drop_take[i]),
+        .wr_take       (wr_take[i]),
+        .wr_held       (wr_held_vec[i]),
+        .wr_free       (wr_free_vec[i]),
+        .dat_take      (dat_take[i]),
+        .dat_sent      (dat_sent_vec[i]),
+        .rsp_take      (rsp_take[i]),
+        .pull_acc      (pull_acc_vec[i]),
+        .rsp_acc       (rsp_acc_vec[i]),
+        .ack           (ack_vec[i]),
+        .snp_done      (snp_vec[i]),
+        .snp_dirty     (snp_trk_done.dirty),
+        .pull_valid    (pull_vec[i]),
+        .pull_beat     (ing_dat_done.beat),
+        .valid         (ent_valid[i]),
+        .head          (ent_head[i]),
+        .tail          (ent_tail[i]),
+        .committed     (ent_committed[i]),
+        .completed     (ent_completed[i]),
+        .succ_valid    (ent_succ_valid[i]),
+        .succ          (ent_succ[i]),
+        .line          (ent_line[i]),
+        .opcode        (ent_opcode[i]),
+        .agent         (ent_agent[i]),
+        .txn           (ent_txn[i]),
+        .pool          (ent_pool[i]),
+        .grant         (ent_grant[i]),
+        .ack_cnt       (ent_ack_cnt[i]),
+        .rsp_opcode    (ent_rsp_opcode[i]),
+        .rd_spec       (ent_rd_spec[i]),
+        .ack_wait      (ent_ack_wait[i]),
+        .pull_open     (ent_pull_open[i]),
+        .rsp_pull      (ent_rsp_pull[i]),
+        .rd_busy       (ent_rd_busy[i]),
+        .cand_lk       (cand_lk[i]),
+        .cand_rd       (cand_rd[i]),
+        .cand_drop     (cand_drop[i]),
+        .cand_wr       (cand_wr[i]),
+        .cand_dat      (cand_dat[i]),
+        .cand_rsp      (cand_rsp[i]),
+        .cand_cmpl     (cand_cmpl[i]),
+        .cand_rel      (cand_rel[i])
+    );
+
+    assign lk_data[i] = '{
+            trk_id: TRK_ID_W'(i),
+            opcode: ent_opcode[i],
+            req_agent: ent_agent[i],
+            req_txn: ent_txn[i],
+            line_addr: ent_line[i]
+        };
+    assign rd_data[i] = '{
+            trk_id: TRK_ID_W'(i),
+            line_addr: ent_line[i],
+            spec: ent_rd_spec[i],
+            meta_only: 1'b0
+        };
+    assign id_data[i] = TRK_ID_W'(i);
+    assign wr_data[i] = '{
+            trk_id: TRK_ID_W'(i),
+            line_addr: ent_line[i],
+            be: '1,
+            meta_valid: 1'b0,
+            meta_only: 1'b0,
+            meta: '0
+        };
+    assign dat_data[i] = '{
+            slot: TRK_ID_W'(i),
+            tgt: ent_agent[i],
+            txn: ent_txn[i],
+            opcode: DAT_COMP_DATA,
+            state: ent_grant[i],
+            ack_cnt: ent_ack_cnt[i]
+        };
+    // DATA_PULL first, then the final response of the commit
+    always_comb begin
+      rsp_data[i] = '{
+          src: HOME_ID,
+          tgt: ent_agent[i],
+          opcode: ent_rsp_opcode[i],
+          txn: ent_txn[i],
+          home_txn: TRK_ID_W'(i),
+          state: ent_grant[i],
+          ack_cnt: ent_ack_cnt[i]
+      };
+      if (ent_rsp_pull[i]) begin
+        rsp_data[i].opcode  = RSP_DATA_PULL;
+        rsp_data[i].state   = GS_I;
+        rsp_data[i].ack_cnt = '0;
+      end else if (ent_rsp_opcode[i] == RSP_ERR) begin
+        rsp_data[i].home_txn = '0;
+      end
+    end
+  end
+
+  // Schedulers without a bypass leave its take open, and out_id is left open where the
+  // payload already names the entry
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // Lookups: new heads straight from allocation, woken heads from the array
+  wf_trk_sched #(
+      .T(dir_lookup_t),
+      .N(N)
+  ) u_lk_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_lk),
+      .cand_data(lk_data),
+      .byp_valid(ing_trk_req_valid && alloc_head),
+      .byp_data (alloc_lookup),
+      .byp_id   (free_id_q),
+      .take     (lk_take),
+      .byp_take (alloc_lk_taken),
+      .out_valid(trk_dir_req_valid),
+      .out_data (trk_dir_req),
+      .out_id   (),
+      .out_ready(dir_trk_req_ready)
+  );
+
+  // Memory reads: speculative reads straight from allocation, the rest from the array
+  wf_trk_sched #(
+      .T(mem_rd_req_t),
+      .N(N)
+  ) u_rd_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_rd),
+      .cand_data(rd_data),
+      .byp_valid(alloc_spec),
+      .byp_data (alloc_read_req),
+      .byp_id   (free_id_q),
+      .take     (rd_take),
+      .byp_take (alloc_rd_taken),
+      .out_valid(trk_mem_rd_valid),
+      .out_data (trk_mem_rd),
+      .out_id   (rd_out_id),
+      .out_ready(mem_trk_rd_ready)
+  );
+
+  // Drops of unwanted reads
+  wf_trk_sched #(
+      .T(trk_id_t),
+      .N(N)
+  ) u_drop_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_drop),
+      .cand_data(id_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (drop_take),
+      .byp_take (),
+      .out_valid(trk_mem_drop_valid),
+      .out_data (trk_mem_drop_id),
+      .out_id   (),
+      .out_ready(1'b1)
+  );
+
+  // Memory writes
+  wf_trk_sched #(
+      .T(mem_wr_req_t),
+      .N(N)
+  ) u_wr_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_wr),
+      .cand_data(wr_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (wr_take),
+      .byp_take (),
+      .out_valid(trk_mem_wr_valid),
+      .out_data (trk_mem_wr),
+      .out_id   (),
+      .out_ready(mem_trk_wr_ready)
+  );
+
+  // Data responses
+  wf_trk_sched #(
+      .T(dat_rsp_req_t),
+      .N(N)
+  ) u_dat_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_dat),
+      .cand_data(dat_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (dat_take),
+      .byp_take (),
+      .out_valid(trk_egr_dat_valid),
+      .out_data (trk_egr_dat),
+      .out_id   (),
+      .out_ready(egr_trk_dat_ready)
+  );
+
+  // Responses from the commit result
+  wf_trk_sched #(
+      .T(rsp_msg_t),
+      .N(N)
+  ) u_rsp_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_rsp),
+      .cand_data(rsp_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (rsp_take),
+      .byp_take (),
+      .out_valid(trk_egr_rsp_valid),
+      .out_data (trk_egr_rsp),
+      .out_id   (rsp_out_id),
+      .out_ready(egr_trk_rsp_ready)
+  );
+
+  // Completion: one per cycle, reported to the directory pipeline a cycle later
+  wf_trk_sched #(
+      .T(trk_id_t),
+      .N(N)
+  ) u_cmpl_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_cmpl),
+      .cand_data(id_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (cmpl_take),
+      .byp_take (),
+      .out_valid(trk_dir_cmpl_valid),
+      .out_data (trk_dir_cmpl_id),
+      .out_id   (),
+      .out_ready(1'b1)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Wake the successor of the completing entry
+  always_comb begin
+    cmpl_succ = '0;
+    cmpl_succ_valid = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      cmpl_succ = cmpl_succ | (cmpl_take[i] ? ent_succ[i] : '0);
+      cmpl_succ_valid = cmpl_succ_valid | (cmpl_take[i] && ent_succ_valid[i]);
+    end
+  end
+
+  assign wake_vec = id_decode(cmpl_succ_valid, cmpl_succ);
+
+  // Release
+  wf_trk_pick #(
+      .N(N)
+  ) u_rel_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (cand_rel),
+      .advance    (1'b1),
+      .grant      (rel_take),
+      .grant_valid(rel_valid),
+      .grant_id   (rel_id)
+  );
+
+  assign rel_pool = ent_pool[rel_id];
+
+  // Active entries, errors and events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      err_q    <= '0;
+      accept_q <= 1'b0;
+    end else begin
+      if (ing_trk_req_valid != rel_valid) begin
+        active_q <= ing_trk_req_valid ? active_q + 1'b1 : active_q - 1'b1;
+      end
+      err_q.hit <= ack_bad ? NUM_ERR_CLS'(1) << ERR_PROTO : '0;
+      err_q.line_addr <= ent_valid[ack_id] ? ent_line[ack_id] : '0;
+      err_q.agent <= ing_trk_rsp.src;
+      accept_q <= ing_trk_req_valid;
+    end
+  end
+
+  assign trk_ras_active = active_q;
+  assign trk_ras_err = err_q;
+
+  always_comb begin
+    trk_perf = '0;
+    trk_perf[PERF_REQ_ACCEPT] = accept_q;
+    trk_perf[PERF_SPEC_DROP] = trk_mem_drop_valid;
+  end
+
 endmodule

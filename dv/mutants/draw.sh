@@ -51,7 +51,8 @@ for file in $(grep -v -e _pkg -e '^#' rtl/wf_sf.f); do
 done > "$candidates"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(wc -l < "$table")
+next=$(grep -c '^M' "$table")
+next=$((next + 1))
 {
   grep -P '\tcontrol$' "$candidates" | shuf -n $((count / 2)) --random-source=<(random_source "$seed-c")
   grep -P '\tdata$' "$candidates" | shuf -n $((count - count / 2)) --random-source=<(random_source "$seed-d")

@@ -25,8 +25,9 @@ run_one() {
   indent=$(sed -n "${line}p" "$file" | grep -oP '^\s*')
   NEW="$indent$new" LINE=$line perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/$file"
   target=unit-$test
-  [[ "$test" == top ]] && target=top-tests
-  timeout 1800 make -C "$work" BUILD="$work/build" JOBS=2 "$target" > "$work/run.log" 2>&1
+  [[ "$test" == top:* ]] && target="top-tests TESTS=${test#top:}"
+  # shellcheck disable=SC2086
+  timeout 1800 make -C "$work" BUILD="$work/build" JOBS=2 $target > "$work/run.log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT  $id $file:$line"
@@ -42,8 +43,8 @@ run_one() {
 export -f run_one
 export build
 
-results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
-  grep -qw -- "$test" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+results=$(grep '^M' "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  grep -qw -- "${test%%:*}" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
 sort <<< "$results"
 killed=$(grep -c '^KILLED' <<< "$results")

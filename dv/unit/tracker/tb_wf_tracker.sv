@@ -1,0 +1,1882 @@
+// Tracker unit testbench with behavioral ingress, directory, snoop, memory and egress models.
+// Drivers act on the falling edge, monitors sample on the rising edge. The entry a request
+// takes and the release events are read from the tracker, every expected value is the model's.
+
+module tb_wf_tracker;
+  import wf_pkg::*;
+
+  localparam int unsigned N = TRK_ENTRIES;
+  localparam int unsigned DIR_LATENCY = 3;
+  localparam int unsigned DROP_DEADLINE = 4;
+  localparam int unsigned LIVE_BOUND = 400;
+  localparam int unsigned HANG_CYCLES = 5000;
+
+  typedef class req_c;
+
+  // Model records. Lint does not follow members through class handles, and the records
+  // belong with the testbench that uses them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
+  class read_c;
+    int id;
+    line_addr_t line;
+    bit spec;
+    int acc_cyc = -1;
+    int due = 0;
+    bit dropped = 0;
+    int data_cyc = -1;
+    int done_cyc = -1;
+    int unwanted_cyc = -1;
+    bit late_done = 0;
+    req_c owner;
+  endclass
+
+  class req_c;
+    int idx;
+    req_opcode_e op;
+    agent_id_t src;
+    agent_txn_t txn;
+    line_addr_t line;
+    req_pool_e rpool;
+    bit granted = 0;
+    int acc_cyc = -1;
+    int id = -1;
+    pool_e pool;
+    bit head_known = 0;
+    bit head_alloc = 0;
+    bit killed = 0;
+    int kill_cyc = -1;
+    int lk_cyc = -1;
+    int res_cyc = -1;
+    dir_result_t res;
+    bit hu = 0;
+    int dat_cyc = -1;
+    int sent_cyc = -1;
+    int ack_cyc = -1;
+    int snp_cyc = -1;
+    bit snp_dirty = 0;
+    int rsp_cyc = -1;
+    int pull_cyc = -1;
+    int beats_done = 0;
+    int beat_cyc = -1;
+    int wr_cyc = -1;
+    int held_cyc = -1;
+    int free_cyc = -1;
+    int cmpl_cyc = -1;
+    int rel_cyc = -1;
+    int spec_reads = 0;
+    int plain_reads = 0;
+    bit late_reported = 0;
+    read_c reads[$];
+  endclass
+
+  class ev_c;
+    int due;
+    req_c r;
+    int beat;
+    agent_id_t src;
+    agent_txn_t txn;
+    rsp_opcode_e opcode;
+    bit good;
+    bit dirty;
+    dir_lookup_t lk;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DUT ports
+  logic clk;
+  logic rst_n;
+  logic ing_trk_req_valid;
+  ing_req_t ing_trk_req;
+  logic [NUM_RPOOLS-1:0] trk_ing_room;
+  logic ing_trk_grant_valid;
+  req_pool_e ing_trk_grant_rpool;
+  logic ing_trk_rsp_valid;
+  rsp_msg_t ing_trk_rsp;
+  trk_id_t ing_datchk_id;
+  agent_id_t ing_datchk_src;
+  logic trk_ing_datchk_ok;
+  logic ing_dat_done_valid;
+  dat_done_t ing_dat_done;
+  logic trk_dir_req_valid;
+  dir_lookup_t trk_dir_req;
+  logic dir_trk_req_ready;
+  logic dir_res_valid;
+  dir_result_t dir_res;
+  logic trk_dir_cmpl_valid;
+  trk_id_t trk_dir_cmpl_id;
+  logic snp_trk_done_valid;
+  snp_done_t snp_trk_done;
+  logic trk_mem_rd_valid;
+  mem_rd_req_t trk_mem_rd;
+  logic mem_trk_rd_ready;
+  logic trk_mem_drop_valid;
+  trk_id_t trk_mem_drop_id;
+  logic trk_mem_wr_valid;
+  mem_wr_req_t trk_mem_wr;
+  logic mem_trk_wr_ready;
+  logic mem_trk_rdata_valid;
+  mem_trk_evt_t mem_trk_rdata;
+  logic mem_trk_rd_done_valid;
+  trk_id_t mem_trk_rd_done_id;
+  logic mem_trk_wr_held_valid;
+  trk_id_t mem_trk_wr_held_id;
+  logic mem_trk_wr_free_valid;
+  trk_id_t mem_trk_wr_free_id;
+  logic evc_trk_kill_valid;
+  line_addr_t evc_trk_kill_line;
+  logic trk_egr_dat_valid;
+  dat_rsp_req_t trk_egr_dat;
+  logic egr_trk_dat_ready;
+  logic egr_trk_dat_sent_valid;
+  trk_id_t egr_trk_dat_sent_id;
+  logic trk_egr_rsp_valid;
+  rsp_msg_t trk_egr_rsp;
+  logic egr_trk_rsp_ready;
+  logic [TRK_CNT_W-1:0] trk_ras_active;
+  err_evt_t trk_ras_err;
+  perf_vec_t trk_perf;
+
+  wf_tracker u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ing_trk_req_valid     (ing_trk_req_valid),
+      .ing_trk_req           (ing_trk_req),
+      .trk_ing_room          (trk_ing_room),
+      .ing_trk_grant_valid   (ing_trk_grant_valid),
+      .ing_trk_grant_rpool   (ing_trk_grant_rpool),
+      .ing_trk_rsp_valid     (ing_trk_rsp_valid),
+      .ing_trk_rsp           (ing_trk_rsp),
+      .ing_datchk_id         (ing_datchk_id),
+      .ing_datchk_src        (ing_datchk_src),
+      .trk_ing_datchk_ok     (trk_ing_datchk_ok),
+      .ing_dat_done_valid    (ing_dat_done_valid),
+      .ing_dat_done          (ing_dat_done),
+      .trk_dir_req_valid     (trk_dir_req_valid),
+      .trk_dir_req           (trk_dir_req),
+      .dir_trk_req_ready     (dir_trk_req_ready),
+      .dir_res_valid         (dir_res_valid),
+      .dir_res               (dir_res),
+      .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
+      .trk_dir_cmpl_id       (trk_dir_cmpl_id),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .trk_mem_rd_valid      (trk_mem_rd_valid),
+      .trk_mem_rd            (trk_mem_rd),
+      .mem_trk_rd_ready      (mem_trk_rd_ready),
+      .trk_mem_drop_valid    (trk_mem_drop_valid),
+      .trk_mem_drop_id       (trk_mem_drop_id),
+      .trk_mem_wr_valid      (trk_mem_wr_valid),
+      .trk_mem_wr            (trk_mem_wr),
+      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .mem_trk_rdata_valid   (mem_trk_rdata_valid),
+      .mem_trk_rdata         (mem_trk_rdata),
+      .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id    (mem_trk_rd_done_id),
+      .mem_trk_wr_held_valid (mem_trk_wr_held_valid),
+      .mem_trk_wr_held_id    (mem_trk_wr_held_id),
+      .mem_trk_wr_free_valid (mem_trk_wr_free_valid),
+      .mem_trk_wr_free_id    (mem_trk_wr_free_id),
+      .evc_trk_kill_valid    (evc_trk_kill_valid),
+      .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_egr_dat_valid     (trk_egr_dat_valid),
+      .trk_egr_dat           (trk_egr_dat),
+      .egr_trk_dat_ready     (egr_trk_dat_ready),
+      .egr_trk_dat_sent_valid(egr_trk_dat_sent_valid),
+      .egr_trk_dat_sent_id   (egr_trk_dat_sent_id),
+      .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+      .trk_egr_rsp           (trk_egr_rsp),
+      .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .trk_ras_active        (trk_ras_active),
+      .trk_ras_err           (trk_ras_err),
+      .trk_perf              (trk_perf)
+  );
+
+  // Knobs, set per test
+  int k_req_pct;
+  int k_req_total;
+  int k_lines;
+  int k_line_base;
+  int k_w_rs;
+  int k_w_ru;
+  int k_w_vic;
+  int k_w_io;
+  int k_dir_ready_pct;
+  int k_rd_ready_pct;
+  int k_wr_ready_pct;
+  int k_dat_ready_pct;
+  int k_rsp_ready_pct;
+  int k_mem_lat_min;
+  int k_mem_lat_max;
+  int k_late_done_pct;
+  int k_hu_pct;
+  int k_kill_pct;
+  int k_kill_plan_pct;
+  int k_bad_ack_pct;
+  int k_ack_delay;
+  bit k_seq_lines;
+  bit k_hold;
+  bit k_check_spec_timing;
+  bit k_check_lookup_timing;
+
+  // Model state
+  int cyc;
+  int errors;
+  int checks;
+  int next_idx;
+  req_c reqs[$];
+  req_c occupant[N];
+  read_c cur_read[N];
+  req_c line_hist[line_addr_t][$];
+  dir_state_e dir_st[line_addr_t];
+  agent_vec_t dir_vec[line_addr_t];
+  bit agent_line_busy[int][line_addr_t];
+  agent_txn_t agent_txn_next[NUM_AGENTS];
+  int m_used[NUM_POOLS];
+  int m_gr[NUM_RPOOLS];
+  int m_gs[NUM_RPOOLS];
+  bit room_exp_valid;
+  logic [NUM_RPOOLS-1:0] room_exp;
+  int sent_count;
+  int seq_line;
+  int progress_cyc;
+  bit hung;
+
+  // Ingress model queues
+  req_c new_q[$];
+  req_c wait_q[NUM_RPOOLS][$];
+  ev_c granted_q[$];
+  int grant_rr;
+
+  // Other model queues
+  ev_c dir_pipe_q[$];
+  ev_c snp_q[$];
+  ev_c ack_q[$];
+  ev_c beat_q[$];
+  ev_c sent_q[$];
+  ev_c held_q[$];
+  ev_c free_q[$];
+  read_c mem_q[$];
+  read_c late_done_q[$];
+  req_c pending_head_q[$];
+  ev_c kill_plan_q[$];
+  int err_cyc_q[$];
+  agent_id_t err_src_q[$];
+  line_addr_t err_line_q[$];
+
+  // Previous-cycle samples
+  bit prev_req_valid;
+  bit prev_rd_blocked;
+  bit prev_lk_blocked;
+  int egr_streak;
+  int egr_streak_max;
+
+  // Event counts per test, printed with the result
+  int n_chained;
+  int n_killed;
+  int n_killed_spec;
+  int n_drops;
+  int n_plain_reads;
+  int n_writes;
+  int n_pulls;
+  int n_bad_acks;
+  int n_grants;
+  int n_hu;
+  int n_bypass;
+
+  // Report
+  string test_name;
+  int tests_passed;
+  int tests_failed;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR [%s] cycle %0d: %s", test_name, cyc, msg);
+    end
+  endtask
+
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) begin
+      fail(msg);
+    end
+  endtask
+
+  function automatic int urand(int lo, int hi);
+    if (hi <= lo) begin
+      return lo;
+    end
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  function automatic bit is_read(req_opcode_e op);
+    return op == REQ_READ_SHARED || op == REQ_READ_UNIQUE || op == REQ_IO_READ;
+  endfunction
+
+  function automatic int popcount16(agent_vec_t v);
+    int n = 0;
+    for (int i = 0; i < NUM_CACHE_AGENTS; i++) begin
+      n += int'(v[i]);
+    end
+    return n;
+  endfunction
+
+  function automatic ev_c pop_due(ref ev_c q[$], input int now);
+    for (int i = 0; i < q.size(); i++) begin
+      if (q[i].due <= now) begin
+        ev_c e = q[i];
+        q.delete(i);
+        return e;
+      end
+    end
+    return null;
+  endfunction
+
+  // Pool model: own reserve of each request pool
+  function automatic int model_own_pool(int rp);
+    case (rp)
+      int'(RPOOL_VICTIM): return int'(POOL_VICTIM);
+      int'(RPOOL_IO0): return int'(POOL_IO0);
+      int'(RPOOL_IO1): return int'(POOL_IO1);
+      default: return int'(POOL_SHARED);
+    endcase
+  endfunction
+
+  function automatic int model_own_size(int rp);
+    case (rp)
+      int'(RPOOL_VICTIM): return RSV_VICTIM;
+      int'(RPOOL_IO0), int'(RPOOL_IO1): return RSV_IO;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit model_own_room(int rp);
+    return m_used[model_own_pool(rp)] + m_gr[rp] < model_own_size(rp);
+  endfunction
+
+  function automatic int shared_claim();
+    int s = m_used[POOL_SHARED];
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      s += m_gs[p];
+    end
+    return s;
+  endfunction
+
+  function automatic logic [NUM_RPOOLS-1:0] model_room();
+    logic [NUM_RPOOLS-1:0] room;
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      room[p] = model_own_room(p) || (shared_claim() < int'(POOL_SHARED_SIZE) - 1);
+    end
+    return room;
+  endfunction
+
+  // Directory decision table
+  function automatic dir_result_t decide(dir_lookup_t lk, bit hu);
+    dir_result_t d;
+    dir_state_e  st;
+    agent_vec_t  v;
+    agent_vec_t  req_bit;
+    dir_state_e  ns;
+    agent_vec_t  nv;
+    agent_id_t   owner;
+    line_addr_t  line = lk.line_addr;
+    d = '0;
+    st = dir_st.exists(line) ? dir_st[line] : DIR_I;
+    v = dir_vec.exists(line) ? dir_vec[line] : '0;
+    req_bit = (int'(lk.req_agent) < NUM_CACHE_AGENTS) ? agent_vec_t'(1) << lk.req_agent : '0;
+    owner = '0;
+    for (int i = 0; i < NUM_CACHE_AGENTS; i++) begin
+      if (v[i]) begin
+        owner = agent_id_t'(i);
+      end
+    end
+    d.trk_id = lk.trk_id;
+    d.opcode = lk.opcode;
+    d.req_agent = lk.req_agent;
+    d.req_txn = lk.req_txn;
+    d.line_addr = line;
+    d.hit = (st != DIR_I);
+    d.set = sf_set_of(line);
+    d.prev_state = st;
+    d.prev_vec = v;
+    ns = st;
+    nv = v;
+    case (lk.opcode)
+      REQ_READ_SHARED, REQ_READ_UNIQUE: begin
+        d.compack = 1'b1;
+        if (hu) begin
+          d.holders_unknown = 1'b1;
+          d.invwb_vec = '1;
+          d.mem_data = 1'b1;
+          d.data_rsp = 1'b1;
+          d.grant_state = GS_E;
+          ns = DIR_E;
+          nv = req_bit;
+        end else if (st == DIR_E && v != req_bit) begin
+          d.fwd = 1'b1;
+          d.fwd_tgt = owner;
+          if (lk.opcode == REQ_READ_SHARED) begin
+            d.fwd_opcode = SNP_FWD_SHARED;
+            d.grant_state = GS_S;
+            ns = DIR_S;
+            nv = v | req_bit;
+          end else begin
+            d.fwd_opcode = SNP_FWD_UNIQUE;
+            d.grant_state = GS_E;
+            ns = DIR_E;
+            nv = req_bit;
+          end
+        end else if (st == DIR_S && lk.opcode == REQ_READ_SHARED) begin
+          d.mem_data = 1'b1;
+          d.data_rsp = 1'b1;
+          d.grant_state = GS_S;
+          nv = v | req_bit;
+        end else if (st == DIR_S) begin
+          d.mem_data = 1'b1;
+          d.data_rsp = 1'b1;
+          d.grant_state = GS_E;
+          d.inv_vec = v & ~req_bit;
+          d.ack_cnt = ack_cnt_t'(popcount16(v & ~req_bit));
+          ns = DIR_E;
+          nv = req_bit;
+        end else begin
+          d.mem_data = 1'b1;
+          d.data_rsp = 1'b1;
+          d.grant_state = GS_E;
+          ns = DIR_E;
+          nv = req_bit;
+        end
+      end
+      REQ_IO_READ: begin
+        if (st == DIR_E) begin
+          d.fwd = 1'b1;
+          d.fwd_tgt = owner;
+          d.fwd_opcode = SNP_FWD_ONCE;
+          d.grant_state = GS_I;
+        end else begin
+          d.mem_data = 1'b1;
+          d.data_rsp = 1'b1;
+          d.grant_state = GS_I;
+        end
+      end
+      default: begin
+        d.rsp = 1'b1;
+        d.rsp_opcode = RSP_VIC_ACK;
+        if (st == DIR_E && v == req_bit) begin
+          if (lk.opcode == REQ_VICTIM_DIRTY) begin
+            d.pull = 1'b1;
+            d.mem_write = 1'b1;
+          end
+          ns = DIR_I;
+          nv = '0;
+        end else if (st == DIR_S && (v & req_bit) != '0) begin
+          nv = v & ~req_bit;
+          ns = (nv == '0) ? DIR_I : DIR_S;
+        end
+      end
+    endcase
+    d.next_state = ns;
+    d.next_vec = nv;
+    dir_st[line] = ns;
+    dir_vec[line] = nv;
+    return d;
+  endfunction
+
+  // Reset of every model
+  task automatic model_reset();
+    reqs.delete();
+    for (int i = 0; i < N; i++) begin
+      occupant[i] = null;
+      cur_read[i] = null;
+    end
+    line_hist.delete();
+    dir_st.delete();
+    dir_vec.delete();
+    agent_line_busy.delete();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      agent_txn_next[a] = agent_txn_t'(urand(0, 255));
+    end
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      m_used[p] = 0;
+    end
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      m_gr[p] = 0;
+      m_gs[p] = 0;
+      wait_q[p].delete();
+    end
+    new_q.delete();
+    granted_q.delete();
+    dir_pipe_q.delete();
+    snp_q.delete();
+    ack_q.delete();
+    beat_q.delete();
+    sent_q.delete();
+    held_q.delete();
+    free_q.delete();
+    mem_q.delete();
+    late_done_q.delete();
+    pending_head_q.delete();
+    kill_plan_q.delete();
+    err_cyc_q.delete();
+    err_src_q.delete();
+    err_line_q.delete();
+    room_exp_valid = 1'b0;
+    prev_req_valid = 1'b0;
+    prev_rd_blocked = 1'b0;
+    prev_lk_blocked = 1'b0;
+    sent_count = 0;
+    seq_line = 0;
+    progress_cyc = cyc;
+    egr_streak = 0;
+    egr_streak_max = 0;
+    grant_rr = 0;
+  endtask
+
+  task automatic drive_idle();
+    ing_trk_req_valid = 1'b0;
+    ing_trk_req = '0;
+    ing_trk_grant_valid = 1'b0;
+    ing_trk_grant_rpool = RPOOL_VICTIM;
+    ing_trk_rsp_valid = 1'b0;
+    ing_trk_rsp = '0;
+    ing_datchk_id = '0;
+    ing_datchk_src = '0;
+    ing_dat_done_valid = 1'b0;
+    ing_dat_done = '0;
+    dir_trk_req_ready = 1'b0;
+    dir_res_valid = 1'b0;
+    dir_res = '0;
+    snp_trk_done_valid = 1'b0;
+    snp_trk_done = '0;
+    mem_trk_rd_ready = 1'b0;
+    mem_trk_wr_ready = 1'b0;
+    mem_trk_rdata_valid = 1'b0;
+    mem_trk_rdata = '0;
+    mem_trk_rd_done_valid = 1'b0;
+    mem_trk_rd_done_id = '0;
+    mem_trk_wr_held_valid = 1'b0;
+    mem_trk_wr_held_id = '0;
+    mem_trk_wr_free_valid = 1'b0;
+    mem_trk_wr_free_id = '0;
+    evc_trk_kill_valid = 1'b0;
+    evc_trk_kill_line = '0;
+    egr_trk_dat_ready = 1'b0;
+    egr_trk_dat_sent_valid = 1'b0;
+    egr_trk_dat_sent_id = '0;
+    egr_trk_rsp_ready = 1'b0;
+  endtask
+
+  // New request from a random agent to a random line of the test
+  task automatic make_request();
+    req_c r = new;
+    int w;
+    int pick;
+    int agent;
+    line_addr_t line;
+    for (int tries = 0; tries < 8; tries++) begin
+      w = k_w_rs + k_w_ru + k_w_vic + k_w_io;
+      pick = urand(0, w - 1);
+      if (k_seq_lines) begin
+        line = (line_addr_t'(k_line_base) + line_addr_t'(seq_line)) << SLICE_W;
+      end else begin
+        line = (line_addr_t'(k_line_base) + line_addr_t'(urand(0, k_lines - 1))) << SLICE_W;
+      end
+      if (pick < k_w_rs + k_w_ru + k_w_vic) begin
+        agent = urand(0, NUM_CACHE_AGENTS - 1);
+      end else begin
+        agent = urand(IO_AGENT_BASE, NUM_AGENTS - 1);
+      end
+      if (agent_line_busy.exists(agent) && agent_line_busy[agent].exists(line)) begin
+        continue;
+      end
+      // Most victims go to a line the directory says the agent holds
+      if (pick >= k_w_rs + k_w_ru && pick < k_w_rs + k_w_ru + k_w_vic && chance(70)) begin
+        foreach (dir_vec[held]) begin
+          if (dir_vec[held][agent] && !(agent_line_busy.exists(
+                  agent
+              ) && agent_line_busy[agent].exists(
+                  held
+              ))) begin
+            line = held;
+            break;
+          end
+        end
+        if (agent_line_busy.exists(agent) && agent_line_busy[agent].exists(line)) begin
+          continue;
+        end
+      end
+      if (pick < k_w_rs) begin
+        r.op = REQ_READ_SHARED;
+        r.rpool = RPOOL_COH;
+      end else if (pick < k_w_rs + k_w_ru) begin
+        r.op = REQ_READ_UNIQUE;
+        r.rpool = RPOOL_COH;
+      end else if (pick < k_w_rs + k_w_ru + k_w_vic) begin
+        r.op = chance(50) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN;
+        r.rpool = RPOOL_VICTIM;
+      end else begin
+        r.op = REQ_IO_READ;
+        r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
+      end
+      r.src = agent_id_t'(agent);
+      r.txn = agent_txn_next[agent];
+      agent_txn_next[agent] = agent_txn_next[agent] + 1'b1;
+      r.line = line;
+      r.idx = next_idx++;
+      agent_line_busy[agent][line] = 1'b1;
+      new_q.push_back(r);
+      sent_count++;
+      seq_line++;
+      return;
+    end
+  endtask
+
+  // Ingress model: admission by room, retry into a per-pool wait queue, credit grants
+  task automatic drive_ingress();
+    req_c r;
+    ev_c  e;
+    ing_trk_req_valid   = 1'b0;
+    ing_trk_grant_valid = 1'b0;
+
+    // Grant to a waiting request of the next pool with room
+    for (int k = 0; k < NUM_RPOOLS; k++) begin
+      int p = (grant_rr + k) % NUM_RPOOLS;
+      if (wait_q[p].size() != 0 && trk_ing_room[p]) begin
+        ing_trk_grant_valid = 1'b1;
+        ing_trk_grant_rpool = req_pool_e'(p);
+        e = new;
+        e.r = wait_q[p].pop_front();
+        e.r.granted = 1'b1;
+        e.due = cyc + urand(1, 4);
+        granted_q.push_back(e);
+        grant_rr = p + 1;
+        n_grants++;
+        break;
+      end
+    end
+
+    // Granted requests go first, then new ones
+    e = pop_due(granted_q, cyc);
+    if (e != null) begin
+      r = e.r;
+    end else if (new_q.size() != 0) begin
+      r = new_q[0];
+      if (wait_q[r.rpool].size() != 0 || !trk_ing_room[r.rpool]
+          || (ing_trk_grant_valid && ing_trk_grant_rpool == r.rpool)) begin
+        void'(new_q.pop_front());
+        wait_q[r.rpool].push_back(r);
+        r = null;
+      end else begin
+        void'(new_q.pop_front());
+      end
+    end
+    if (r != null) begin
+      ing_trk_req_valid = 1'b1;
+      ing_trk_req = '0;
+      ing_trk_req.msg.opcode = r.op;
+      ing_trk_req.msg.src = r.src;
+      ing_trk_req.msg.txn = r.txn;
+      ing_trk_req.msg.addr = {r.line, 6'(urand(0, 63))};
+      ing_trk_req.msg.granted = r.granted;
+      ing_trk_req.cls = (r.rpool == RPOOL_VICTIM) ? CLS_VICTIM
+          : (r.rpool == RPOOL_COH) ? CLS_COH : CLS_IO;
+      ing_trk_req.rpool = r.rpool;
+      r.acc_cyc = cyc;
+      reqs.push_back(r);
+      if (is_read(r.op) && chance(k_kill_plan_pct)) begin
+        e = new;
+        e.due = cyc + urand(0, 5);
+        e.lk.line_addr = r.line;
+        kill_plan_q.push_back(e);
+      end
+    end
+  endtask
+
+  // Kill of a line with no committed, uncompleted entry
+  task automatic drive_kill();
+    line_addr_t line;
+    bit ok;
+    ev_c plan;
+    evc_trk_kill_valid = 1'b0;
+    plan = pop_due(kill_plan_q, cyc);
+    if (plan != null) begin
+      line = plan.lk.line_addr;
+    end else if (chance(k_kill_pct)) begin
+      line = (line_addr_t'(k_line_base) + line_addr_t'(urand(0, k_lines - 1))) << SLICE_W;
+    end else begin
+      return;
+    end
+    ok = 1'b1;
+    if (line_hist.exists(line)) begin
+      foreach (line_hist[line][i]) begin
+        req_c q = line_hist[line][i];
+        if (q.res_cyc >= 0 && q.res_cyc < cyc && q.cmpl_cyc < 0) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    if (ok) begin
+      evc_trk_kill_valid = 1'b1;
+      evc_trk_kill_line  = line;
+    end
+  endtask
+
+  // Directory pipeline model: result three cycles after the lookup is taken
+  task automatic drive_dir();
+    ev_c e;
+    dir_trk_req_ready = chance(k_dir_ready_pct);
+    dir_res_valid = 1'b0;
+    e = pop_due(dir_pipe_q, cyc);
+    if (e != null) begin
+      bit hu = (e.lk.opcode == REQ_READ_SHARED || e.lk.opcode == REQ_READ_UNIQUE) && chance(
+          k_hu_pct
+      );
+      dir_res_valid = 1'b1;
+      dir_res = decide(e.lk, hu);
+    end
+  endtask
+
+  task automatic drive_snoop();
+    ev_c e;
+    snp_trk_done_valid = 1'b0;
+    e = pop_due(snp_q, cyc);
+    if (e != null) begin
+      snp_trk_done_valid  = 1'b1;
+      snp_trk_done.trk_id = trk_id_t'(e.r.id);
+      snp_trk_done.dirty  = e.dirty;
+    end
+  endtask
+
+  // Memory model: one read return and one write event of each kind per cycle
+  task automatic drive_memory();
+    ev_c e;
+    mem_trk_rd_ready = chance(k_rd_ready_pct);
+    mem_trk_wr_ready = chance(k_wr_ready_pct);
+    mem_trk_rdata_valid = 1'b0;
+    mem_trk_rd_done_valid = 1'b0;
+    if (late_done_q.size() != 0 && late_done_q[0].due <= cyc) begin
+      read_c rd = late_done_q.pop_front();
+      mem_trk_rd_done_valid = 1'b1;
+      mem_trk_rd_done_id = trk_id_t'(rd.id);
+    end else begin
+      for (int i = 0; i < mem_q.size(); i++) begin
+        if (mem_q[i].due <= cyc) begin
+          read_c rd = mem_q[i];
+          mem_q.delete(i);
+          if (!rd.dropped) begin
+            mem_trk_rdata_valid = 1'b1;
+            mem_trk_rdata.trk_id = trk_id_t'(rd.id);
+            mem_trk_rdata.err = 1'b0;
+          end
+          if (!rd.dropped && chance(k_late_done_pct)) begin
+            // RLAST can be seen a few cycles after the data lands, in return order
+            rd.late_done = 1'b1;
+            rd.due = cyc + urand(1, 4);
+            if (late_done_q.size() != 0 && late_done_q[$].due > rd.due) begin
+              rd.due = late_done_q[$].due;
+            end
+            late_done_q.push_back(rd);
+          end else begin
+            mem_trk_rd_done_valid = 1'b1;
+            mem_trk_rd_done_id = trk_id_t'(rd.id);
+          end
+          break;
+        end
+      end
+    end
+    mem_trk_wr_held_valid = 1'b0;
+    e = pop_due(held_q, cyc);
+    if (e != null) begin
+      mem_trk_wr_held_valid = 1'b1;
+      mem_trk_wr_held_id = trk_id_t'(e.r.id);
+    end
+    mem_trk_wr_free_valid = 1'b0;
+    e = pop_due(free_q, cyc);
+    if (e != null) begin
+      mem_trk_wr_free_valid = 1'b1;
+      mem_trk_wr_free_id = trk_id_t'(e.r.id);
+    end
+  endtask
+
+  task automatic drive_egress();
+    ev_c e;
+    egr_trk_dat_ready = !k_hold && chance(k_dat_ready_pct);
+    egr_trk_rsp_ready = !k_hold && chance(k_rsp_ready_pct);
+    egr_trk_dat_sent_valid = 1'b0;
+    e = pop_due(sent_q, cyc);
+    if (e != null) begin
+      egr_trk_dat_sent_valid = 1'b1;
+      egr_trk_dat_sent_id = trk_id_t'(e.r.id);
+    end
+  endtask
+
+  // Expected state of one entry as an agent sees it at the start of this cycle
+  function automatic bit entry_waits_ack(trk_id_t id, agent_id_t src);
+    req_c r = occupant[id];
+    return r != null && r.res_cyc >= 0 && r.res_cyc < cyc && r.res.compack && r.ack_cyc < 0
+        && r.src == src;
+  endfunction
+
+  function automatic bit entry_pulls(trk_id_t id, agent_id_t src);
+    req_c r = occupant[id];
+    return r != null && r.pull_cyc >= 0 && r.pull_cyc < cyc && r.beats_done < BEATS && r.src == src;
+  endfunction
+
+  // Agents: CompAck, pulled data and stray messages
+  task automatic drive_agents();
+    ev_c e;
+    ing_trk_rsp_valid = 1'b0;
+    if (!k_hold) begin
+      e = pop_due(ack_q, cyc);
+    end else begin
+      e = null;
+    end
+    if (e == null && chance(k_bad_ack_pct)) begin
+      // A stray CompAck from an agent that the entry does not wait on
+      e = new;
+      e.src = agent_id_t'(urand(0, NUM_AGENTS - 1));
+      e.txn = agent_txn_t'(urand(0, 255));
+      e.opcode = chance(80) ? RSP_COMP_ACK : RSP_SNP_RESP;
+      if (chance(50)) begin
+        e.txn[AGENT_TXN_W-1:TRK_ID_W] = '0;
+      end
+      // A stray that happens to match a waiting entry comes from the wrong agent instead
+      if (e.opcode == RSP_COMP_ACK && e.txn[AGENT_TXN_W-1:TRK_ID_W] == '0 && entry_waits_ack(
+              e.txn[TRK_ID_W-1:0], e.src
+          )) begin
+        e.src = agent_id_t'((int'(e.src) + 1) % NUM_AGENTS);
+      end
+    end
+    if (e != null) begin
+      int id = int'(e.txn[TRK_ID_W-1:0]);
+      bit good = e.opcode == RSP_COMP_ACK && e.txn[AGENT_TXN_W-1:TRK_ID_W] == '0 && entry_waits_ack(
+          trk_id_t'(id), e.src
+      );
+      ing_trk_rsp_valid = 1'b1;
+      ing_trk_rsp = '0;
+      ing_trk_rsp.src = e.src;
+      ing_trk_rsp.tgt = HOME_ID;
+      ing_trk_rsp.opcode = e.opcode;
+      ing_trk_rsp.txn = e.txn;
+      if (e.good && !good) begin
+        fail($sformatf("model sent a CompAck for entry %0d that does not wait on it", id));
+      end
+      if (good) begin
+        occupant[id].ack_cyc = cyc;
+      end else begin
+        err_cyc_q.push_back(cyc + 1);
+        err_src_q.push_back(e.src);
+        err_line_q.push_back((occupant[id] != null) ? occupant[id].line : '0);
+        n_bad_acks++;
+      end
+    end
+
+    // Pulled data beats, each checked before it is written
+    ing_dat_done_valid = 1'b0;
+    e = pop_due(beat_q, cyc);
+    if (e != null) begin
+      ing_datchk_id = trk_id_t'(e.r.id);
+      ing_datchk_src = e.r.src;
+      ing_dat_done_valid = 1'b1;
+      ing_dat_done = '0;
+      ing_dat_done.trk_id = trk_id_t'(e.r.id);
+      ing_dat_done.opcode = DAT_WR_DATA;
+      ing_dat_done.src = e.r.src;
+      ing_dat_done.beat = e.beat[0];
+    end else begin
+      ing_datchk_id  = trk_id_t'(urand(0, N - 1));
+      ing_datchk_src = agent_id_t'(urand(0, NUM_AGENTS - 1));
+      if (chance(50) && occupant[ing_datchk_id] != null) begin
+        ing_datchk_src = occupant[ing_datchk_id].src;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      drive_idle();
+    end else begin
+      if (sent_count < k_req_total && chance(k_req_pct)) begin
+        make_request();
+      end
+      drive_dir();
+      drive_ingress();
+      drive_kill();
+      drive_snoop();
+      drive_memory();
+      drive_egress();
+      drive_agents();
+    end
+  end
+
+  // Monitor
+  task automatic on_lookup();
+    req_c r = occupant[trk_dir_req.trk_id];
+    ev_c  e;
+    if (r == null) begin
+      fail($sformatf("lookup for free entry %0d", trk_dir_req.trk_id));
+      return;
+    end
+    check(
+        r.op == trk_dir_req.opcode && r.src == trk_dir_req.req_agent
+          && r.txn == trk_dir_req.req_txn && r.line == trk_dir_req.line_addr,
+        $sformatf("lookup fields of entry %0d", r.id));
+    check(r.lk_cyc < 0, $sformatf("second lookup for request %0d", r.idx));
+    foreach (line_hist[r.line][i]) begin
+      req_c q = line_hist[r.line][i];
+      if (q == r) begin
+        break;
+      end
+      check(q.cmpl_cyc >= 0 && q.cmpl_cyc <= cyc, $sformatf(
+            "lookup of request %0d before earlier request %0d completed", r.idx, q.idx));
+    end
+    r.lk_cyc = cyc;
+    e = new;
+    e.due = cyc + DIR_LATENCY;
+    e.lk = trk_dir_req;
+    dir_pipe_q.push_back(e);
+  endtask
+
+  task automatic mark_unwanted(req_c r, int when);
+    foreach (r.reads[i]) begin
+      read_c rd = r.reads[i];
+      if (rd.done_cyc < 0 && rd.data_cyc < 0 && rd.unwanted_cyc < 0) begin
+        rd.unwanted_cyc = when;
+      end
+    end
+  endtask
+
+  task automatic on_result();
+    req_c r = occupant[dir_res.trk_id];
+    ev_c  e;
+    if (r == null) begin
+      fail("result for free entry");
+      return;
+    end
+    r.res_cyc = cyc;
+    r.res = dir_res;
+    r.hu = dir_res.holders_unknown;
+    n_hu += int'(r.hu);
+    if (!dir_res.mem_data || dir_res.holders_unknown) begin
+      mark_unwanted(r, cyc);
+    end
+    if (dir_res.fwd || dir_res.invwb_vec != '0 || dir_res.holders_unknown) begin
+      e = new;
+      e.r = r;
+      e.due = cyc + urand(2, 12);
+      e.dirty = (dir_res.holders_unknown || dir_res.fwd_opcode == SNP_FWD_SHARED) && chance(50);
+      snp_q.push_back(e);
+    end
+    if (dir_res.compack && dir_res.fwd) begin
+      e = new;
+      e.r = r;
+      e.due = cyc + urand(3, 3 + k_ack_delay);
+      e.src = r.src;
+      e.txn = agent_txn_t'(r.id);
+      e.opcode = RSP_COMP_ACK;
+      e.good = 1'b1;
+      ack_q.push_back(e);
+    end
+  endtask
+
+  task automatic on_read_accept();
+    req_c  r = occupant[trk_mem_rd.trk_id];
+    read_c rd = new;
+    if (r == null) begin
+      fail($sformatf("read for free entry %0d", trk_mem_rd.trk_id));
+      return;
+    end
+    check(r.line == trk_mem_rd.line_addr && !trk_mem_rd.meta_only, "read line");
+    check(cur_read[r.id] == null, $sformatf("second read in flight for entry %0d", r.id));
+    if (trk_mem_rd.spec) begin
+      check(r.head_known && r.head_alloc && is_read(r.op) && r.spec_reads == 0, $sformatf(
+            "speculative read for request %0d that is not a new read head", r.idx));
+      r.spec_reads++;
+    end else begin
+      bit need = r.res_cyc >= 0 && r.res_cyc <= cyc - 2 && r.res.mem_data
+          && ((!r.hu && (r.killed || !r.head_alloc || !is_read(
+          r.op
+      ))) || (r.hu && r.snp_cyc >= 0 && r.snp_cyc <= cyc - 2 && !r.snp_dirty));
+      check(need && r.plain_reads == 0, $sformatf(
+            "post-commit read for request %0d that has usable data or needs none", r.idx));
+      r.plain_reads++;
+      n_plain_reads++;
+    end
+    rd.id = r.id;
+    rd.line = trk_mem_rd.line_addr;
+    rd.spec = trk_mem_rd.spec;
+    rd.acc_cyc = cyc;
+    rd.owner = r;
+    rd.due = cyc + urand(k_mem_lat_min, k_mem_lat_max);
+    if (rd.spec && (r.killed || (r.res_cyc >= 0 && (!r.res.mem_data || r.hu)))) begin
+      rd.unwanted_cyc = cyc;
+    end
+    r.reads.push_back(rd);
+    cur_read[r.id] = rd;
+    mem_q.push_back(rd);
+  endtask
+
+  task automatic on_drop();
+    read_c rd = cur_read[trk_mem_drop_id];
+    if (rd == null) begin
+      fail($sformatf("drop for entry %0d with no read in flight", trk_mem_drop_id));
+      return;
+    end
+    check(rd.acc_cyc <= cyc - 2, "drop before the read was taken");
+    check(rd.unwanted_cyc >= 0, $sformatf("drop of a wanted read of entry %0d", rd.id));
+    check(rd.data_cyc < 0 || rd.data_cyc == cyc, "drop after the read data landed");
+    check(!rd.dropped, "read dropped twice");
+    if (rd.data_cyc < 0) begin
+      rd.dropped = 1'b1;
+    end
+    n_drops++;
+  endtask
+
+  task automatic on_kill(line_addr_t line);
+    if (!line_hist.exists(line)) begin
+      return;
+    end
+    foreach (line_hist[line][i]) begin
+      req_c q = line_hist[line][i];
+      if (q.cmpl_cyc < 0 && (q.res_cyc < 0 || q.res_cyc >= cyc)) begin
+        n_killed++;
+        if (cur_read[q.id] != null && cur_read[q.id].owner == q) begin
+          n_killed_spec++;
+        end
+        q.killed   = 1'b1;
+        q.kill_cyc = cyc;
+        mark_unwanted(q, cyc);
+      end
+    end
+  endtask
+
+  task automatic on_dat_req();
+    req_c r = occupant[trk_egr_dat.slot];
+    bit   usable = 1'b0;
+    ev_c  e;
+    if (r == null) begin
+      fail("data response for a free entry");
+      return;
+    end
+    check(r.res_cyc >= 0 && r.res.data_rsp && r.dat_cyc < 0, $sformatf(
+          "data response for request %0d not due", r.idx));
+    check(
+        trk_egr_dat.tgt == r.src && trk_egr_dat.txn == r.txn
+          && trk_egr_dat.opcode == DAT_COMP_DATA && trk_egr_dat.state == r.res.grant_state
+          && trk_egr_dat.ack_cnt == r.res.ack_cnt,
+        "data response fields");
+    if (r.hu) begin
+      check(r.snp_cyc >= 0 && r.snp_cyc <= cyc - 2, "data response before the snoop responses");
+      if (r.snp_dirty) begin
+        usable = 1'b1;
+      end
+    end
+    foreach (r.reads[i]) begin
+      read_c rd = r.reads[i];
+      if (rd.data_cyc >= 0 && rd.data_cyc < cyc && !rd.dropped && rd.unwanted_cyc < 0) begin
+        if (r.hu) begin
+          usable |= !rd.spec && rd.acc_cyc > r.snp_cyc;
+        end else if (r.killed) begin
+          usable |= !rd.spec && rd.acc_cyc > r.res_cyc;
+        end else begin
+          usable = 1'b1;
+        end
+      end
+    end
+    check(usable, $sformatf("data response for request %0d without usable data", r.idx));
+    r.dat_cyc = cyc;
+    e = new;
+    e.r = r;
+    e.due = cyc + urand(2, 4);
+    if (sent_q.size() != 0 && sent_q[$].due > e.due) begin
+      e.due = sent_q[$].due;
+    end
+    sent_q.push_back(e);
+  endtask
+
+  task automatic on_rsp();
+    req_c r = occupant[trk_egr_rsp.home_txn];
+    ev_c  e;
+    if (r == null || r.res_cyc < 0) begin
+      fail($sformatf("response for entry %0d that owes none", trk_egr_rsp.home_txn));
+      return;
+    end
+    check(trk_egr_rsp.src == HOME_ID && trk_egr_rsp.tgt == r.src && trk_egr_rsp.txn == r.txn,
+          "response addressing");
+    if (trk_egr_rsp.opcode == RSP_DATA_PULL) begin
+      check(r.res.pull && r.pull_cyc < 0 && trk_egr_rsp.state == GS_I && trk_egr_rsp.ack_cnt == '0,
+            $sformatf("DATA_PULL for request %0d", r.idx));
+      r.pull_cyc = cyc;
+      n_pulls++;
+      // The agent sends both beats of WR_DATA after the pull
+      begin
+        int t = cyc + urand(1, 6);
+        for (int b = 0; b < BEATS; b++) begin
+          e = new;
+          e.r = r;
+          e.beat = b;
+          e.due = t + b * urand(1, 3);
+          beat_q.push_back(e);
+        end
+      end
+      return;
+    end
+    check(
+        r.res.rsp && r.rsp_cyc < 0 && trk_egr_rsp.opcode == r.res.rsp_opcode
+          && trk_egr_rsp.state == r.res.grant_state && trk_egr_rsp.ack_cnt == r.res.ack_cnt,
+        $sformatf("final response for request %0d", r.idx));
+    if (r.res.pull) begin
+      check(r.beats_done == BEATS && r.beat_cyc <= cyc - 2,
+            "final response before the pulled data");
+    end
+    if (r.res.fwd || r.res.invwb_vec != '0 || r.hu) begin
+      check(r.snp_cyc >= 0 && r.snp_cyc <= cyc - 2, "final response before the snoop answers");
+    end
+    if (r.res.mem_write || r.snp_dirty) begin
+      check(r.held_cyc >= 0 && r.held_cyc <= cyc - 2, "final response before the write was held");
+    end
+    r.rsp_cyc = cyc;
+  endtask
+
+  task automatic on_write();
+    req_c r = occupant[trk_mem_wr.trk_id];
+    ev_c  e;
+    if (r == null) begin
+      fail("write for a free entry");
+      return;
+    end
+    check(
+        r.wr_cyc < 0 && r.line == trk_mem_wr.line_addr && trk_mem_wr.be == '1
+          && !trk_mem_wr.meta_valid && !trk_mem_wr.meta_only && trk_mem_wr.meta == '0,
+        "write fields or second write");
+    check(
+        (r.res.mem_write && r.beats_done == BEATS && r.beat_cyc <= cyc - 2)
+          || (r.snp_dirty && r.snp_cyc <= cyc - 2),
+        $sformatf("write for request %0d before its data was in", r.idx));
+    r.wr_cyc = cyc;
+    n_writes++;
+    e = new;
+    e.r = r;
+    e.due = cyc + urand(1, 8);
+    held_q.push_back(e);
+    e = new;
+    e.r = r;
+    e.due = cyc + urand(1, 12);
+    free_q.push_back(e);
+  endtask
+
+  task automatic on_completion();
+    req_c r = occupant[trk_dir_cmpl_id];
+    int   p = cyc;
+    if (r == null) begin
+      fail("completion of a free entry");
+      return;
+    end
+    check(r.cmpl_cyc < 0, $sformatf("request %0d completed twice", r.idx));
+    check(r.res_cyc >= 0 && r.res_cyc <= p - 2, "completion before commit");
+    if (r.res_cyc >= 0) begin
+      if (r.res.data_rsp) begin
+        check(r.sent_cyc >= 0 && r.sent_cyc <= p - 2, "completion before the data was sent");
+      end
+      if (r.res.compack) begin
+        check(r.ack_cyc >= 0 && r.ack_cyc <= p - 2, "completion before CompAck");
+      end
+      if (r.res.fwd || r.res.invwb_vec != '0 || r.hu) begin
+        check(r.snp_cyc >= 0 && r.snp_cyc <= p - 2, "completion before the snoop responses");
+      end
+      if (r.res.rsp) begin
+        check(r.rsp_cyc >= 0 && r.rsp_cyc <= p - 2, "completion before the response went out");
+      end
+      if (r.res.pull) begin
+        check(r.beats_done == BEATS && r.beat_cyc <= p - 2, "completion before the pulled data");
+      end
+      if (r.res.mem_write || r.snp_dirty) begin
+        check(r.held_cyc >= 0 && r.held_cyc <= p - 2, "completion before the write was held");
+      end
+    end
+    r.cmpl_cyc   = p;
+    progress_cyc = cyc;
+  endtask
+
+  task automatic on_release(int id);
+    req_c r = occupant[id];
+    if (r == null) begin
+      fail($sformatf("release of free entry %0d", id));
+      return;
+    end
+    check(r.cmpl_cyc >= 0 && r.cmpl_cyc <= cyc, $sformatf(
+          "release of request %0d before completion", r.idx));
+    foreach (r.reads[i]) begin
+      check(r.reads[i].done_cyc >= 0 && r.reads[i].done_cyc < cyc, "release with a read in flight");
+    end
+    if (r.wr_cyc >= 0) begin
+      check(r.free_cyc >= 0 && r.free_cyc < cyc, "release before the memory freed the slot");
+    end
+    r.rel_cyc = cyc;
+    progress_cyc = cyc;
+    occupant[id] = null;
+    m_used[r.pool]--;
+    if (agent_line_busy.exists(int'(r.src))) begin
+      agent_line_busy[int'(r.src)].delete(r.line);
+    end
+  endtask
+
+  // Charge of an allocation, own reserve first
+  task automatic on_alloc();
+    req_c r = reqs[$];
+    int   id = int'(u_dut.free_id_q);
+    int   rp = int'(ing_trk_req.rpool);
+    check(occupant[id] == null, $sformatf("allocation into busy entry %0d", id));
+    r.id = id;
+    occupant[id] = r;
+    if (r.granted) begin
+      check(m_gr[rp] + m_gs[rp] > 0, "granted request without a grant");
+      if (m_gr[rp] > 0) begin
+        m_gr[rp]--;
+        r.pool = pool_e'(model_own_pool(rp));
+      end else begin
+        m_gs[rp]--;
+        r.pool = POOL_SHARED;
+      end
+    end else begin
+      r.pool = model_own_room(rp) ? pool_e'(model_own_pool(rp)) : POOL_SHARED;
+    end
+    line_hist[r.line].push_back(r);
+    pending_head_q.push_back(r);
+  endtask
+
+  // Head decision and the cycle-2 checks, one cycle after allocation
+  task automatic on_head_check(req_c r);
+    bit head = 1'b1;
+    foreach (line_hist[r.line][i]) begin
+      req_c q = line_hist[r.line][i];
+      if (q == r) begin
+        break;
+      end
+      if (q.cmpl_cyc < 0 || q.cmpl_cyc > r.acc_cyc + 1) begin
+        head = 1'b0;
+      end
+    end
+    r.head_known = 1'b1;
+    r.head_alloc = head;
+    if (!head) begin
+      n_chained++;
+    end
+    foreach (line_hist[r.line][i]) begin
+      if (line_hist[r.line][i].cmpl_cyc == r.acc_cyc + 1) begin
+        n_bypass++;
+      end
+    end
+    if (k_check_spec_timing && is_read(r.op)) begin
+      bit expect_read = head && !r.killed && !prev_rd_blocked;
+      bit seen = trk_mem_rd_valid && trk_mem_rd.spec && int'(trk_mem_rd.trk_id) == r.id;
+      check(seen == expect_read, $sformatf(
+            "speculative read of request %0d in the cycle after allocation: %0b, expected %0b",
+            r.idx,
+            seen,
+            expect_read
+            ));
+      if (seen) begin
+        check(trk_mem_rd.line_addr == r.line, "speculative read line");
+      end
+    end
+    if (k_check_lookup_timing && head && !prev_lk_blocked) begin
+      check(trk_dir_req_valid && int'(trk_dir_req.trk_id) == r.id, $sformatf(
+            "lookup of request %0d not in the cycle after allocation", r.idx));
+    end
+  endtask
+
+  task automatic check_liveness();
+    // Nothing completes while work is outstanding: end the test rather than run its budget out
+    if (!hung && cyc - progress_cyc > HANG_CYCLES && (trk_ras_active != '0 || new_q.size() != 0)) begin
+      hung = 1'b1;
+      fail($sformatf("no completion for %0d cycles with work outstanding", HANG_CYCLES));
+    end
+    if (cyc % 64 == 0) begin
+      foreach (reqs[i]) begin
+        req_c r = reqs[i];
+        if (r.rel_cyc < 0 && !r.late_reported && cyc - r.acc_cyc > 20 * LIVE_BOUND) begin
+          r.late_reported = 1'b1;
+          fail($sformatf(
+               "request %0d (entry %0d) not released after %0d cycles", r.idx, r.id, 20 * LIVE_BOUND
+               ));
+        end
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      read_c rd = cur_read[i];
+      if (rd != null && rd.unwanted_cyc >= 0 && !rd.dropped && rd.data_cyc < 0
+          && rd.acc_cyc >= 0) begin
+        int from = (rd.unwanted_cyc > rd.acc_cyc) ? rd.unwanted_cyc : rd.acc_cyc;
+        if (cyc == from + DROP_DEADLINE + 1) begin
+          fail($sformatf("unwanted read of entry %0d not dropped in time", rd.id));
+        end
+      end
+    end
+  endtask
+
+  task automatic monitor();
+    // Combinational answer first, against the state at the start of the cycle
+    check(trk_ing_datchk_ok == entry_pulls(ing_datchk_id, ing_datchk_src), $sformatf(
+          "pulled data check for entry %0d from agent %0d", ing_datchk_id, ing_datchk_src));
+
+    // Room against the pool model
+    if (room_exp_valid) begin
+      check(trk_ing_room == room_exp, $sformatf("room %b, model %b", trk_ing_room, room_exp));
+    end
+
+    // Protocol errors
+    if (err_cyc_q.size() != 0 && err_cyc_q[0] == cyc) begin
+      void'(err_cyc_q.pop_front());
+      check(
+          trk_ras_err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO)
+            && trk_ras_err.agent == err_src_q.pop_front()
+            && trk_ras_err.line_addr == err_line_q.pop_front(),
+          "protocol error not logged");
+    end else begin
+      check(trk_ras_err.hit == '0, "unexpected error event");
+    end
+
+    check(trk_perf[PERF_REQ_ACCEPT] == prev_req_valid, "accept event");
+    check(trk_perf[PERF_SPEC_DROP] == trk_mem_drop_valid, "drop event");
+    check(
+        (trk_perf & ~((perf_vec_t'(1) << PERF_REQ_ACCEPT) | (perf_vec_t'(1) << PERF_SPEC_DROP)))
+          == '0,
+        "events the tracker does not count");
+
+    // Completion before anything that depends on it
+    if (trk_dir_cmpl_valid) begin
+      on_completion();
+    end
+
+    // Allocation and head decision
+    if (ing_trk_req_valid) begin
+      on_alloc();
+    end
+    while (pending_head_q.size() != 0 && pending_head_q[0].acc_cyc <= cyc - 1) begin
+      on_head_check(pending_head_q.pop_front());
+    end
+    if (evc_trk_kill_valid) begin
+      on_kill(evc_trk_kill_line);
+    end
+
+    // Directory
+    if (trk_dir_req_valid && dir_trk_req_ready) begin
+      on_lookup();
+    end
+    if (dir_res_valid) begin
+      on_result();
+    end
+
+    // Memory
+    if (mem_trk_rdata_valid) begin
+      read_c rd = cur_read[mem_trk_rdata.trk_id];
+      if (rd != null) begin
+        rd.data_cyc = cyc;
+      end
+    end
+    if (trk_mem_drop_valid) begin
+      on_drop();
+    end
+    if (mem_trk_rd_done_valid) begin
+      read_c rd = cur_read[mem_trk_rd_done_id];
+      if (rd != null) begin
+        rd.done_cyc = cyc;
+        cur_read[mem_trk_rd_done_id] = null;
+      end
+    end
+    if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+      on_read_accept();
+    end
+    if (trk_mem_wr_valid && mem_trk_wr_ready) begin
+      on_write();
+    end
+    if (mem_trk_wr_held_valid && occupant[mem_trk_wr_held_id] != null) begin
+      occupant[mem_trk_wr_held_id].held_cyc = cyc;
+    end
+    if (mem_trk_wr_free_valid && occupant[mem_trk_wr_free_id] != null) begin
+      occupant[mem_trk_wr_free_id].free_cyc = cyc;
+    end
+
+    // Snoop engine and agents
+    if (snp_trk_done_valid && occupant[snp_trk_done.trk_id] != null) begin
+      req_c r = occupant[snp_trk_done.trk_id];
+      r.snp_cyc   = cyc;
+      r.snp_dirty = snp_trk_done.dirty;
+    end
+    if (ing_dat_done_valid && occupant[ing_dat_done.trk_id] != null) begin
+      req_c r = occupant[ing_dat_done.trk_id];
+      r.beats_done++;
+      r.beat_cyc = cyc;
+    end
+
+    // Egress
+    if (trk_egr_dat_valid && egr_trk_dat_ready) begin
+      on_dat_req();
+      egr_streak++;
+      if (egr_streak > egr_streak_max) begin
+        egr_streak_max = egr_streak;
+      end
+    end else begin
+      egr_streak = 0;
+    end
+    if (egr_trk_dat_sent_valid && occupant[egr_trk_dat_sent_id] != null) begin
+      req_c r = occupant[egr_trk_dat_sent_id];
+      ev_c  e;
+      r.sent_cyc = cyc;
+      if (r.res.compack) begin
+        e = new;
+        e.r = r;
+        e.due = cyc + urand(1, 1 + k_ack_delay);
+        e.src = r.src;
+        e.txn = agent_txn_t'(r.id);
+        e.opcode = RSP_COMP_ACK;
+        e.good = 1'b1;
+        ack_q.push_back(e);
+      end
+    end
+    if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
+      on_rsp();
+    end
+
+    // Release, then the pool model for the next cycle
+    if (u_dut.rel_valid) begin
+      on_release(int'(u_dut.rel_id));
+    end
+    if (ing_trk_req_valid) begin
+      m_used[reqs[$].pool]++;
+    end
+    if (ing_trk_grant_valid) begin
+      int rp = int'(ing_trk_grant_rpool);
+      if (model_own_room(rp)) begin
+        m_gr[rp]++;
+      end else begin
+        m_gs[rp]++;
+      end
+    end
+    room_exp = model_room();
+    room_exp_valid = 1'b1;
+
+    check_liveness();
+
+    prev_req_valid  = ing_trk_req_valid;
+    prev_rd_blocked = trk_mem_rd_valid && !mem_trk_rd_ready;
+    prev_lk_blocked = trk_dir_req_valid && !dir_trk_req_ready;
+  endtask
+
+  // The monitor updates the models in program order within the edge
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_n) begin
+      monitor();
+      cyc++;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Test control
+  task automatic defaults();
+    k_req_pct = 50;
+    k_req_total = 400;
+    k_lines = 16;
+    k_line_base = 'h1000;
+    k_w_rs = 40;
+    k_w_ru = 40;
+    k_w_vic = 10;
+    k_w_io = 10;
+    k_dir_ready_pct = 80;
+    k_rd_ready_pct = 80;
+    k_wr_ready_pct = 70;
+    k_dat_ready_pct = 80;
+    k_rsp_ready_pct = 80;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 40;
+    k_late_done_pct = 20;
+    k_hu_pct = 0;
+    k_kill_pct = 0;
+    k_kill_plan_pct = 0;
+    k_bad_ack_pct = 0;
+    k_ack_delay = 8;
+    k_seq_lines = 1'b0;
+    k_hold = 1'b0;
+    k_check_spec_timing = 1'b0;
+    k_check_lookup_timing = 1'b0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle();
+    model_reset();
+    repeat (cycles) @(negedge clk);
+    check(
+        !trk_dir_req_valid && !trk_mem_rd_valid && !trk_mem_drop_valid && !trk_mem_wr_valid
+          && !trk_egr_dat_valid && !trk_egr_rsp_valid && !trk_dir_cmpl_valid
+          && trk_ras_active == '0,
+        "outputs idle in reset");
+    // Release after the drivers have run, so the first edge out of reset sees idle inputs
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // Test code runs just after the rising edge, clear of the monitor and the drivers
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Runs until every request is released, or fails after the budget
+  task automatic wait_idle(int budget);
+    int start = cyc;
+    while (cyc - start < budget && !hung) begin
+      step();
+      if (sent_count >= k_req_total && new_q.size() == 0 && granted_q.size() == 0
+          && wait_q[0].size() == 0 && wait_q[1].size() == 0 && wait_q[2].size() == 0
+          && wait_q[3].size() == 0 && trk_ras_active == '0 && reqs.size() == sent_count) begin
+        break;
+      end
+    end
+    repeat (4) step();
+    check(trk_ras_active == '0, $sformatf("%0d entries still active at the end", trk_ras_active));
+    check(reqs.size() == sent_count, "requests left in the ingress model");
+    foreach (reqs[i]) begin
+      check(reqs[i].cmpl_cyc >= 0 && reqs[i].rel_cyc >= 0, $sformatf(
+            "request %0d (%s from %0d, entry %0d) not completed and released: accepted %0d, lookup %0d, commit %0d, data %0d, sent %0d, ack %0d, snoop %0d, completed %0d",
+            reqs[i].idx,
+            reqs[i].op.name(),
+            reqs[i].src,
+            reqs[i].id,
+            reqs[i].acc_cyc,
+            reqs[i].lk_cyc,
+            reqs[i].res_cyc,
+            reqs[i].dat_cyc,
+            reqs[i].sent_cyc,
+            reqs[i].ack_cyc,
+            reqs[i].snp_cyc,
+            reqs[i].cmpl_cyc
+            ));
+    end
+    check(trk_ing_room == '1, "room after the slice drained");
+  endtask
+
+  task automatic start_test(string name);
+    test_name = name;
+    errors = 0;
+    hung = 1'b0;
+    n_chained = 0;
+    n_killed = 0;
+    n_killed_spec = 0;
+    n_drops = 0;
+    n_plain_reads = 0;
+    n_writes = 0;
+    n_pulls = 0;
+    n_bad_acks = 0;
+    n_grants = 0;
+    n_hu = 0;
+    n_bypass = 0;
+    defaults();
+  endtask
+
+  task automatic end_test();
+    if (errors == 0 && checks > 0) begin
+      tests_passed++;
+      $display("PASS %s", test_name);
+      $display(
+          "  requests %0d, chained %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d",
+          reqs.size(), n_chained, n_bypass, n_killed, n_killed_spec, n_drops, n_plain_reads,
+          n_writes, n_pulls, n_bad_acks, n_grants, n_hu);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s (%0d errors)", test_name, errors);
+    end
+    $fflush();
+  endtask
+
+  // Reads to distinct lines with no backpressure: read and lookup in the cycle after allocation
+  task automatic t_spec_timing();
+    start_test("spec_timing");
+    k_seq_lines = 1'b1;
+    k_req_total = 300;
+    k_req_pct = 70;
+    k_w_vic = 0;
+    k_rd_ready_pct = 100;
+    k_dir_ready_pct = 100;
+    k_check_spec_timing = 1'b1;
+    k_check_lookup_timing = 1'b1;
+    apply_reset(3);
+    wait_idle(20000);
+    end_test();
+  endtask
+
+  // Few lines and many agents: long chains, forwards, dirty writebacks and victims
+  task automatic t_chains();
+    start_test("chains");
+    k_lines = 3;
+    k_req_total = 600;
+    k_req_pct = 60;
+    apply_reset(3);
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // A request in the cycle its predecessor completes starts a new chain
+  task automatic t_bypass();
+    start_test("completion_bypass");
+    k_req_total = 0;
+    k_req_pct = 0;
+    k_rd_ready_pct = 100;
+    k_dir_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_mem_lat_min = 3;
+    k_mem_lat_max = 3;
+    k_late_done_pct = 0;
+    k_ack_delay = 50;
+    k_check_spec_timing = 1'b1;
+    apply_reset(3);
+    for (int offset = -3; offset <= 3; offset++) begin
+      req_c first = new;
+      req_c second = new;
+      ev_c  ack = new;
+      int   ack_at;
+      int   target;
+      int   line_index = 64 + offset;
+      // First read, from memory, held on its CompAck
+      k_req_total += 2;
+      first.op = REQ_READ_UNIQUE;
+      first.rpool = RPOOL_COH;
+      first.src = 5'd3;
+      first.txn = agent_txn_next[3]++;
+      first.line = (line_addr_t'(k_line_base) + line_addr_t'(line_index)) << SLICE_W;
+      first.idx = next_idx++;
+      new_q.push_back(first);
+      sent_count++;
+      while (first.sent_cyc < 0 && !hung) begin
+        step();
+      end
+      ack_q.delete();
+
+      // The CompAck at cycle A clears its flag at A+1, where the entry is picked for completion
+      ack_at = cyc + 2;
+      ack.r = first;
+      ack.due = ack_at;
+      ack.src = first.src;
+      ack.txn = agent_txn_t'(first.id);
+      ack.opcode = RSP_COMP_ACK;
+      ack.good = 1'b1;
+      ack_q.push_back(ack);
+      second.op = REQ_READ_SHARED;
+      second.rpool = RPOOL_COH;
+      second.src = 5'd7;
+      second.txn = agent_txn_next[7]++;
+      second.line = first.line;
+      second.idx = next_idx++;
+      target = ack_at + 1 + offset;
+      while (cyc < target && !hung) begin
+        step();
+      end
+      new_q.push_back(second);
+      sent_count++;
+      while ((second.rel_cyc < 0 || first.rel_cyc < 0) && !hung) begin
+        step();
+      end
+      check(second.acc_cyc == target, "second request accepted in its planned cycle");
+      check(first.cmpl_cyc == ack_at + 2, "completion two cycles after the CompAck");
+      check(second.head_alloc == (second.acc_cyc >= ack_at + 1), $sformatf(
+            "offset %0d: request in cycle %0d, predecessor completing in %0d, head %0b",
+            offset,
+            second.acc_cyc,
+            ack_at + 1,
+            second.head_alloc
+            ));
+      repeat (10) step();
+    end
+    wait_idle(5000);
+    end_test();
+  endtask
+
+  // Evictions kill speculative data on their lines, many while a head's read is in flight
+  task automatic t_kill();
+    start_test("kill");
+    k_lines = 40;
+    k_req_total = 800;
+    k_req_pct = 40;
+    k_kill_pct = 2;
+    k_kill_plan_pct = 40;
+    k_mem_lat_min = 6;
+    k_mem_lat_max = 40;
+    k_late_done_pct = 50;
+    k_rd_ready_pct = 70;
+    k_w_vic = 10;
+    apply_reset(3);
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // Many lines owned elsewhere: heads that forward and drop their speculative reads
+  task automatic t_forward_heads();
+    start_test("forward_heads");
+    k_lines = 48;
+    k_req_total = 1200;
+    k_req_pct = 40;
+    k_w_rs = 45;
+    k_w_ru = 40;
+    k_w_vic = 10;
+    k_w_io = 5;
+    k_mem_lat_min = 8;
+    k_mem_lat_max = 80;
+    k_late_done_pct = 50;
+    k_hu_pct = 10;
+    k_bad_ack_pct = 2;
+    apply_reset(3);
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // Exhaustion: nothing completes until the slice is full, then everything drains
+  task automatic t_pools();
+    int peak;
+    start_test("pools");
+    k_seq_lines = 1'b1;
+    k_req_total = 220;
+    k_req_pct = 100;
+    k_w_rs = 60;
+    k_w_ru = 0;
+    k_w_vic = 20;
+    k_w_io = 20;
+    k_hold = 1'b1;
+    apply_reset(3);
+    repeat (600) step();
+    peak = int'(trk_ras_active);
+    check(peak == int'(POOL_SHARED_SIZE) - 1 + RSV_VICTIM + 2 * RSV_IO, $sformatf(
+          "%0d entries in use when full", peak));
+    check(trk_ing_room == '0, "room with every pool full");
+    check(wait_q[RPOOL_COH].size() != 0 && wait_q[RPOOL_VICTIM].size() != 0,
+          "retried requests waiting");
+    k_hold = 1'b0;
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // Stray CompAcks and pulled data checks
+  task automatic t_errors();
+    start_test("protocol_errors");
+    k_lines = 32;
+    k_req_total = 400;
+    k_bad_ack_pct = 10;
+    k_w_vic = 30;
+    apply_reset(3);
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // Data responses back to back once the egress is ready again
+  task automatic t_egress_stream();
+    start_test("egress_stream");
+    k_seq_lines = 1'b1;
+    k_req_total = 64;
+    k_req_pct = 100;
+    k_w_rs = 50;
+    k_w_ru = 50;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_rd_ready_pct = 100;
+    k_dir_ready_pct = 100;
+    k_mem_lat_min = 20;
+    k_mem_lat_max = 60;
+    k_dat_ready_pct = 0;
+    apply_reset(3);
+    repeat (200) step();
+    k_dat_ready_pct = 100;
+    repeat (80) step();
+    check(egr_streak_max >= 64, $sformatf("longest run of data responses %0d of 64", egr_streak_max
+          ));
+    wait_idle(20000);
+    end_test();
+  endtask
+
+  // Everything at once with backpressure everywhere
+  task automatic t_random(int seed_offset);
+    start_test($sformatf("random_%0d", seed_offset));
+    k_lines = (seed_offset == 1) ? 12 : 40;
+    k_req_total = 1500;
+    k_req_pct = 70;
+    k_dir_ready_pct = 60;
+    k_rd_ready_pct = 50;
+    k_wr_ready_pct = 50;
+    k_dat_ready_pct = 50;
+    k_rsp_ready_pct = 50;
+    k_hu_pct = 10;
+    k_kill_pct = 5;
+    k_bad_ack_pct = 3;
+    k_ack_delay = 20;
+    apply_reset(3);
+    wait_idle(200000);
+    end_test();
+  endtask
+
+  // Reset under traffic, then a request in the first cycle after reset
+  task automatic t_reset();
+    start_test("reset_mid_traffic");
+    k_lines = 8;
+    k_req_total = 2000;
+    k_req_pct = 80;
+    apply_reset(3);
+    repeat (urand(200, 400)) step();
+    check(trk_ras_active != '0, "traffic in flight before the reset");
+    k_req_total = 200;
+    @(posedge clk);
+    #2;
+    apply_reset(5);
+    make_request();
+    drive_ingress();
+    check(ing_trk_req_valid, "request offered in the first cycle after reset");
+    wait_idle(50000);
+    end_test();
+  endtask
+
+  initial begin
+    int seed;
+    rst_n = 1'b0;
+    cyc = 0;
+    checks = 0;
+    next_idx = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    defaults();
+    drive_idle();
+    model_reset();
+    t_spec_timing();
+    t_chains();
+    t_bypass();
+    t_kill();
+    t_forward_heads();
+    t_pools();
+    t_errors();
+    t_egress_stream();
+    t_random(1);
+    t_random(2);
+    t_reset();
+    $display("tracker: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) begin
+      $fatal(1, "tracker unit test failed");
+    end
+    $finish;
+  end
+
+endmodule
