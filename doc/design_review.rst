@@ -23,9 +23,12 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - Lookup L reads a bank while T's row for the same set waits in the write queue, the row
        drains during L's D1, and L's whole-row write then erases T's update.
      - S
-     - A drained row stays visible to the D2 merge for two more cycles.
-     - ``make model`` (pipeline model, DRAIN_VISIBLE_CYCLES), ``dir_pipe`` (a row draining
-       while the next lookup of its set is in D1)
+     - D1 copies the newest queued row of its set from the write queue, including the row D3
+       pushes in that cycle, so a row that drains while the lookup is in D1 is still merged.
+       The plan's alternative, keeping a drained row visible for two more cycles, is what the
+       pipeline model checks.
+     - ``dir_pipe`` (a row draining while the next lookup of its set is in D1), ``make model``
+       (pipeline model with DRAIN_VISIBLE_CYCLES, the plan's variant, not the D1 copy)
    * - 2
      - The requester's CompAck overtakes a dirty owner's writeback after FwdShared, and the next
        ReadUnique reads stale memory. FwdOnce and a winning Upgrade had no completion event.

@@ -176,7 +176,6 @@ module wf_tracker
   // Pools and counters
   logic [TRK_CNT_W-1:0] active_q;
   err_evt_t err_q;
-  logic accept_q;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -230,7 +229,7 @@ module wf_tracker
 
   always_comb begin
     free_id_n = '0;
-    for (int i = 0; i < N; i++) begin
+    foreach (free_onehot_n[i]) begin
       free_id_n = free_id_n | (free_onehot_n[i] ? TRK_ID_W'(i) : '0);
     end
   end
@@ -569,7 +568,7 @@ module wf_tracker
   always_comb begin
     cmpl_succ = '0;
     cmpl_succ_valid = 1'b0;
-    for (int i = 0; i < N; i++) begin
+    foreach (cmpl_take[i]) begin
       cmpl_succ = cmpl_succ | (cmpl_take[i] ? ent_succ[i] : '0);
       cmpl_succ_valid = cmpl_succ_valid | (cmpl_take[i] && ent_succ_valid[i]);
     end
@@ -584,7 +583,7 @@ module wf_tracker
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (cand_rel),
-      .advance    (1'b1),
+      .advance    (rel_valid),
       .grant      (rel_take),
       .grant_valid(rel_valid),
       .grant_id   (rel_id)
@@ -597,7 +596,6 @@ module wf_tracker
     if (!rst_n) begin
       active_q <= '0;
       err_q    <= '0;
-      accept_q <= 1'b0;
     end else begin
       if (ing_trk_req_valid != rel_valid) begin
         active_q <= ing_trk_req_valid ? active_q + 1'b1 : active_q - 1'b1;
@@ -605,17 +603,13 @@ module wf_tracker
       err_q.hit <= ack_bad ? NUM_ERR_CLS'(1) << ERR_PROTO : '0;
       err_q.line_addr <= ent_valid[ack_id] ? ent_line[ack_id] : '0;
       err_q.agent <= ing_trk_rsp.src;
-      accept_q <= ing_trk_req_valid;
     end
   end
 
   assign trk_ras_active = active_q;
   assign trk_ras_err = err_q;
 
-  always_comb begin
-    trk_perf = '0;
-    trk_perf[PERF_REQ_ACCEPT] = accept_q;
-    trk_perf[PERF_SPEC_DROP] = trk_mem_drop_valid;
-  end
+  // The ingress counts acceptances and the memory interface counts drops
+  assign trk_perf = '0;
 
 endmodule

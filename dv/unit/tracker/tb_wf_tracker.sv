@@ -1343,12 +1343,7 @@ module tb_wf_tracker;
       check(trk_ras_err.hit == '0, "unexpected error event");
     end
 
-    check(trk_perf[PERF_REQ_ACCEPT] == prev_req_valid, "accept event");
-    check(trk_perf[PERF_SPEC_DROP] == trk_mem_drop_valid, "drop event");
-    check(
-        (trk_perf & ~((perf_vec_t'(1) << PERF_REQ_ACCEPT) | (perf_vec_t'(1) << PERF_SPEC_DROP)))
-          == '0,
-        "events the tracker does not count");
+    check(trk_perf == '0, "no events of its own, the ingress and memory interface count them");
 
     // Completion before anything that depends on it
     if (trk_dir_cmpl_valid) begin
