@@ -22,7 +22,11 @@ VL_SIM := $(VL) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 
 all: lint elab test
 
-ci: lint elab test mutants
+# Independent checks run side by side, then the top-level tests and the mutants
+ci:
+	$(MAKE) -j4 lint elab unit-tests
+	$(MAKE) top-tests
+	$(MAKE) mutants
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint: $(VARIANTS:%=lint-%)

@@ -1010,7 +1010,7 @@ Error classes (``err_class_e``) and what a log holds:
    * - 4
      - ERR_AXI_RD
      - A read had an R beat with an error response
-     - Line, requester (31 for a read of the home's own)
+     - Line, 31 (the memory side does not know the requester)
    * - 5
      - ERR_AXI_WR
      - A write had an error response

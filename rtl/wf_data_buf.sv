@@ -242,10 +242,11 @@ module wf_data_buf
   assign buf_mem_rdata.data = bank_rd_data[mem_rd_bank_q];
   assign buf_mem_rdata.poison = mem_rd_poison_q || bank_par_err[mem_rd_bank_q];
 
-  // One parity log per bad read. The buffer knows no address, so the log's line field carries
+  // One parity log per bad read. Stored poison was logged where it arose, so only parity
+  // errors count here. The buffer knows no address, so the log's line field carries
   // {slot, beat} instead.
-  assign egr_bad = egr_rd_valid_q && buf_egr_rdata.poison;
-  assign mem_bad = mem_rd_valid_q && buf_mem_rdata.poison;
+  assign egr_bad = egr_rd_valid_q && bank_par_err[egr_rd_bank_q];
+  assign mem_bad = mem_rd_valid_q && bank_par_err[mem_rd_bank_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -258,7 +258,6 @@ module wf_mem_if
   wf_mem_rdata u_rdata (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .run                  (run_q),
       .axi_home_rvalid      (axi_home_rvalid),
       .home_axi_rready      (home_axi_rready),
       .axi_home_rid         (axi_home_rid),

@@ -5,7 +5,6 @@ module wf_mem_rdata
 (
     input logic clk,
     input logic rst_n,
-    input logic run,
 
     input  logic                   axi_home_rvalid,
     output logic                   home_axi_rready,
@@ -57,7 +56,7 @@ module wf_mem_rdata
     if (!rst_n) begin
       rready_q <= 1'b0;
     end else begin
-      rready_q <= run && ((fifo_count + R_CNT_W'(r_fire)) < R_CNT_W'(R_Q_DEPTH));
+      rready_q <= (fifo_count + R_CNT_W'(r_fire)) < R_CNT_W'(R_Q_DEPTH);
     end
   end
 

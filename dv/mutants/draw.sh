@@ -51,11 +51,11 @@ for file in $(grep -v -e _pkg -e '^#' rtl/wf_sf.f); do
 done > "$candidates"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(grep -c '^M' "$table")
-next=$((next + 1))
+next=$(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -n 1)
+next=$((10#${next:-0} + 1))
 {
-  grep -P '\tcontrol$' "$candidates" | shuf -n $((count / 2)) --random-source=<(random_source "$seed-c")
-  grep -P '\tdata$' "$candidates" | shuf -n $((count - count / 2)) --random-source=<(random_source "$seed-d")
+  grep -P '\tcontrol$' "$candidates" | shuf -n $(((count + 1) / 2)) --random-source=<(random_source "$seed-c")
+  grep -P '\tdata$' "$candidates" | shuf -n $((count - (count + 1) / 2)) --random-source=<(random_source "$seed-d")
 } | while IFS=$'\t' read -r file line class; do
   old=$(sed -n "${line}p" "$file")
   choices=()

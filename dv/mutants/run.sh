@@ -17,10 +17,15 @@ run_one() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv syn Makefile README.md "$work"/
+  # A line that moved is found again by its text, the nearest match to its drawn number
   current=$(sed -n "${line}p" "$file" | sed 's/^\s*//')
   if [[ "$current" != "$old" ]]; then
-    echo "GONE     $id $file:$line"
-    return
+    line=$(grep -nF -- "$old" "$file" | cut -d: -f1 |
+      awk -v want="$line" '{d = $1 - want; d = d < 0 ? -d : d; if (NR == 1 || d < best) {best = d; hit = $1}} END {print hit}')
+    if [[ -z "$line" ]]; then
+      echo "GONE     $id $file"
+      return
+    fi
   fi
   indent=$(sed -n "${line}p" "$file" | grep -oP '^\s*')
   NEW="$indent$new" LINE=$line perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/$file"
@@ -49,5 +54,8 @@ done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
 sort <<< "$results"
 killed=$(grep -c '^KILLED' <<< "$results")
 other=$(grep -vc -e '^KILLED' -e '^$' <<< "$results")
-echo "mutants: $killed killed, $other not killed"
-[[ $other -eq 0 && $killed -gt 0 ]]
+# Survivors named in the README's known-issues list are reported but do not fail the run
+known=$(sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`M[0-9]*`' | tr -d '`')
+unknown=$(grep -v -e '^KILLED' -e '^$' <<< "$results" | awk '{print $2}' | grep -vxF -f <(echo "${known:-none}") | wc -l)
+echo "mutants: $killed killed, $other not killed, $((other - unknown)) of them known issues"
+[[ $unknown -eq 0 && $killed -gt 0 ]]

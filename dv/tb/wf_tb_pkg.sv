@@ -30,6 +30,9 @@ package wf_tb_pkg;
   int knob_max_cycles = 2000000;
   int knob_verbose = 0;
   int knob_slice = 3;
+  // The second cycle out of reset, when RREADY rises, is checked by the tests about reset
+  int knob_chk_reset_edge = 0;
+  int tb_variant_md = 0;
 
   // request types the slice builds today
   int knob_en_upgrade = 0;
@@ -63,18 +66,21 @@ package wf_tb_pkg;
   int knob_axi_bvalid_pct = 100;
   int knob_axi_rerr_pct = 0;
   int knob_axi_berr_pct = 0;
-  int knob_axi_interleave = 0;
   int knob_mem_init = 0;
 
   // random traffic
   int knob_rnd_reqs = 0;
   int knob_rnd_lines = 16;
   int knob_rnd_ru_pct = 40;
-  int knob_rnd_store_pct = 5;
+  int knob_rnd_store_pct = 0;
   int knob_rnd_max_out = 4;
   int knob_rnd_gap_max = 8;
   int knob_rnd_evict_pct = 0;
   int knob_rnd_agents = NUM_CACHE_AGENTS;
+  int knob_rnd_fresh = 0;
+  int knob_rnd_upgrade_pct = 50;
+  int knob_rnd_atomic_pct = 0;
+  int knob_rnd_io_reqs = 0;
 
   // Cycle count: at a posedge, sampled DUT outputs belong to cycle tb_cycle
   // and values driven with a nonblocking assignment appear in tb_cycle + 1.
@@ -127,7 +133,9 @@ package wf_tb_pkg;
     owners  = 0;
     sharers = 0;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
-      case (state_of(a, line_addr))
+      case (state_of(
+          a, line_addr
+      ))
         GS_E, GS_M: owners++;
         GS_S: sharers++;
         default: ;
@@ -173,10 +181,10 @@ package wf_tb_pkg;
 
   // Fabric messages
   typedef enum int {
-    CH_REQ = 0,
-    CH_RSP = 1,
-    CH_DAT = 2,
-    CH_SNP = 3,
+    CH_REQ   = 0,
+    CH_RSP   = 1,
+    CH_DAT   = 2,
+    CH_SNP   = 3,
     CH_RETRY = 4
   } tb_chan_e;
   localparam int NUM_CH = 5;
@@ -222,9 +230,48 @@ package wf_tb_pkg;
     return m;
   endfunction
 
-  // Identifiers carried on responses to the home. A grant does not carry the
-  // home transaction, so the requester names its own transaction on COMP_ACK.
-  int knob_compack_home_txn = 0;
+  // COMP_ACK names the home transaction of its grant, carried on RSP and DAT
+  localparam bit MSG_HOME_TXN = 1'b1;
+  int knob_compack_home_txn = 1;
+
+  function automatic trk_id_t rsp_home_txn(rsp_msg_t r);
+    return r.home_txn;
+  endfunction
+
+  function automatic rsp_msg_t rsp_with_home_txn(rsp_msg_t r, trk_id_t home_txn);
+    r.home_txn = home_txn;
+    return r;
+  endfunction
+
+  function automatic trk_id_t dat_home_txn(dat_msg_t d);
+    return d.home_txn;
+  endfunction
+
+  function automatic dat_msg_t dat_with_home_txn(dat_msg_t d, trk_id_t home_txn);
+    d.home_txn = home_txn;
+    return d;
+  endfunction
+
+  // Reset as the slice sees it: it leaves reset on the second clock edge after
+  // rst_n rises. At a posedge, tb_rst_edges < 2 means the cycle just sampled was
+  // still in reset, and tb_rst_edges >= 1 means what is driven now lands in the
+  // first cycle out of reset or later.
+  int tb_rst_edges = 0;
+
+  function automatic bit dut_was_in_reset();
+    return tb_rst_edges < 2;
+  endfunction
+
+  // Nothing is checked at the very first clock edge. With random initial values a flop
+  // whose asynchronous reset input starts out low never sees a falling edge, so in
+  // simulation it holds its random value until the first clock edge.
+  function automatic bit reset_checked();
+    return tb_cycle > 0;
+  endfunction
+
+  function automatic bit dut_may_take();
+    return tb_rst_edges >= 1;
+  endfunction
 
   // Test commands to agents
   typedef enum int {
@@ -251,7 +298,6 @@ package wf_tb_pkg;
   function automatic void push_req(int agent, req_opcode_e opcode, line_addr_t line_addr,
                                    longint cycle = 0, atomic_op_e atomic_op = ATM_ADD);
     tb_cmd_t c;
-    c = '{default: '0};
     c.kind = CMD_REQ;
     c.cycle = cycle;
     c.opcode = opcode;
@@ -263,7 +309,6 @@ package wf_tb_pkg;
   function automatic void push_cmd(int agent, tb_cmd_e kind, line_addr_t line_addr,
                                    longint cycle = 0, logic [63:0] value = '0);
     tb_cmd_t c;
-    c = '{default: '0};
     c.kind = kind;
     c.cycle = cycle;
     c.line_addr = line_addr;
@@ -289,7 +334,13 @@ package wf_tb_pkg;
     int           data_src;
     bit           poison;
     int           services_at_send;
+    int           services_at_accept;
     int           service_index;
+    longint       service_cycle;
+    bit           have_snapshot;
+    line_data_t   snapshot;
+    bit           have_old;
+    logic [63:0]  expected_old;
   } tb_rec_t;
 
   tb_rec_t req_log[$];
@@ -298,6 +349,76 @@ package wf_tb_pkg;
   function automatic int rec_key(int agent, agent_txn_t txn);
     return agent * 256 + int'(txn);
   endfunction
+
+  // Writes the home merges into a line (atomics and I/O writes). They land in
+  // golden_mem once the home holds both data beats and every holder has
+  // answered its INV_WB, which is before any later request to the line can be
+  // served.
+  typedef struct {
+    int          rec;
+    int          agent;
+    trk_id_t     home_txn;
+    line_addr_t  line_addr;
+    bit          atomic;
+    atomic_op_e  atomic_op;
+    int          word;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    line_data_t  data;
+    line_be_t    be;
+    bit [1:0]    beats;
+  } tb_merge_t;
+
+  tb_merge_t pending_merge[$];
+
+  function automatic logic [63:0] atomic_result(atomic_op_e op, logic [63:0] old, logic [63:0] x,
+                                                logic [63:0] c);
+    case (op)
+      ATM_ADD:  return old + x;
+      ATM_SWAP: return x;
+      ATM_CAS:  return (old == c) ? x : old;
+      ATM_SMIN: return ($signed(old) < $signed(x)) ? old : x;
+      ATM_SMAX: return ($signed(old) > $signed(x)) ? old : x;
+      ATM_UMIN: return (old < x) ? old : x;
+      default:  return (old > x) ? old : x;
+    endcase
+  endfunction
+
+  function automatic bit line_held(line_addr_t line_addr);
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (state_of(a, line_addr) != GS_I) return 1;
+    return 0;
+  endfunction
+
+  function automatic void apply_merges();
+    line_data_t value;
+    logic [63:0] old;
+    for (int i = 0; i < pending_merge.size(); i++) begin
+      if (pending_merge[i].beats != 2'b11 || line_held(pending_merge[i].line_addr)) continue;
+      value = golden_read(pending_merge[i].line_addr);
+      if (pending_merge[i].atomic) begin
+        old = value[pending_merge[i].word*64+:64];
+        value[pending_merge[i].word*64+:64] = atomic_result(
+            pending_merge[i].atomic_op, old, pending_merge[i].operand, pending_merge[i].compare);
+        req_log[pending_merge[i].rec].have_old = 1;
+        req_log[pending_merge[i].rec].expected_old = old;
+      end else begin
+        for (int b = 0; b < LINE_BYTES; b++)
+        if (pending_merge[i].be[b]) value[b*8+:8] = pending_merge[i].data[b*8+:8];
+      end
+      golden_mem[pending_merge[i].line_addr] = value;
+      pending_merge.delete(i);
+      i--;
+    end
+  endfunction
+
+  function automatic void note_wr_data(dat_msg_t d);
+    for (int i = 0; i < pending_merge.size(); i++)
+    if (pending_merge[i].agent == int'(d.src) && pending_merge[i].home_txn == trk_id_t'(d.txn))
+      pending_merge[i].beats[d.beat] = 1'b1;
+  endfunction
+
+  // Lines whose next read data must come poisoned
+  bit expect_poison[line_addr_t];
 
   // Home-side services per line, in the order the home sent its grant or forward
   int line_services[line_addr_t];
@@ -330,6 +451,8 @@ package wf_tb_pkg;
     req_open.delete();
     line_services.delete();
     line_arrivals.delete();
+    expect_poison.delete();
+    pending_merge.delete();
     // dirty lines in the agents are lost with the reset, memory is what remains
     golden_mem.delete();
     foreach (mem_store[l]) golden_mem[l] = mem_store[l];

@@ -13,6 +13,7 @@ trk_id_t    b2_chk_slot        [          2];
 logic       b2_chk_beat        [          2];
 beat_data_t b2_chk_data        [          2];
 bit         b2_chk_poison      [          2];
+bit         b2_chk_parity      [          2];
 
 always @(posedge clk) begin
   if (rst_n && b2_ras_err.hit[ERR_BUF_PAR]) begin
@@ -87,7 +88,8 @@ task automatic b2_cycle(bit mw_v, buf_wr_t mw, bit iw_v, buf_wr_t iw, bit er_v, 
             b2_chk_slot[p],
             b2_chk_beat[p]
             ));
-      poisoned_reads += int'(b2_chk_poison[p]);
+      // Only parity errors are logged here, stored poison was logged where it arose
+      poisoned_reads += int'(b2_chk_parity[p]);
     end
   end
   if (poisoned_reads > 0) b2_exp_err_events++;
@@ -99,15 +101,15 @@ task automatic b2_cycle(bit mw_v, buf_wr_t mw, bit iw_v, buf_wr_t iw, bit er_v, 
     b2_chk_slot[0] = b2_egr_rd.slot;
     b2_chk_beat[0] = b2_egr_rd.beat;
     b2_chk_data[0] = b2_ref_data[b2_egr_rd.slot][b2_egr_rd.beat];
-    b2_chk_poison[0] = b2_ref_poison[b2_egr_rd.slot][b2_egr_rd.beat] ||
-        (b2_ref_bad[b2_egr_rd.slot][b2_egr_rd.beat] != '0);
+    b2_chk_parity[0] = (b2_ref_bad[b2_egr_rd.slot][b2_egr_rd.beat] != '0);
+    b2_chk_poison[0] = b2_ref_poison[b2_egr_rd.slot][b2_egr_rd.beat] || b2_chk_parity[0];
   end
   if (fired[3]) begin
     b2_chk_slot[1] = b2_mem_rd.slot;
     b2_chk_beat[1] = b2_mem_rd.beat;
     b2_chk_data[1] = b2_ref_data[b2_mem_rd.slot][b2_mem_rd.beat];
-    b2_chk_poison[1] = b2_ref_poison[b2_mem_rd.slot][b2_mem_rd.beat] ||
-        (b2_ref_bad[b2_mem_rd.slot][b2_mem_rd.beat] != '0);
+    b2_chk_parity[1] = (b2_ref_bad[b2_mem_rd.slot][b2_mem_rd.beat] != '0);
+    b2_chk_poison[1] = b2_ref_poison[b2_mem_rd.slot][b2_mem_rd.beat] || b2_chk_parity[1];
   end
   if (fired[0]) b2_ref_write(b2_mem_wr);
   if (fired[1]) b2_ref_write(b2_ing_wr);

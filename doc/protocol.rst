@@ -1,0 +1,494 @@
+Coherence protocol
+==================
+
+Wainfleet-HN runs our own MESI directory protocol. Every line has exactly one
+home slice, and that slice orders all requests for the line, keeps the
+directory and decides every grant. Caching agents (0 to 15) hold lines
+Modified, Exclusive, Shared or Invalid. I/O agents (16 and 17) never hold a
+line. The fabric gives no ordering between messages, on one channel or
+across channels, so everything below holds whatever order messages arrive in.
+
+This document is the specification the RTL, the reference model and the
+tests are written from. Message, opcode and field names are those of
+``wf_pkg``.
+
+Agents
+------
+
+A caching agent holds each line in one of four states.
+
+===== ======================================================================
+State Meaning
+===== ======================================================================
+M     Only copy, dirty. The agent may read and write it.
+E     Only copy, clean. The agent may read it and may write it, which makes it M
+      without telling the home.
+S     One of possibly several clean copies. Read only.
+I     No copy.
+===== ======================================================================
+
+An agent has at most one request outstanding per line, and an outstanding
+Victim counts. A request stays outstanding until its final response
+arrives (COMP_DATA or FWD_DATA with all acknowledgements, UPG_ACK with all
+acknowledgements, UPG_FAIL, VIC_ACK, COMP). Note that the agent's next
+request for the line can reach the home before the CompAck of the previous
+one, so a line's chain can hold two entries from one agent.
+
+When an agent evicts a line it sends VICTIM_DIRTY (from M) or
+VICTIM_CLEAN (from E or S), moves the line to its victim buffer and drops
+it from the cache. The line stays in the victim buffer until VIC_ACK. Snoops
+that reach the agent in the meantime are served from the victim buffer
+exactly as they would be from the cache, and the buffered copy follows the
+same state changes (it becomes clean after FwdShared and is gone after
+FwdUnique, Inv or InvWb). Once the agent has sent the buffered line on
+WR_DATA it treats the copy as clean, because the home has the data and may
+already have granted the line to someone else. Agents never drop a line
+without a Victim.
+
+An agent answers every snoop at once, whatever requests it has outstanding.
+It never receives a snoop for a line between a grant of that line and its
+CompAck, because the home does not start the line's next transaction
+before the CompAck arrives.
+
+Snoop handling
+~~~~~~~~~~~~~~
+
+"Copy" means the cache line or, while a Victim is outstanding, the victim
+buffer. The home only forwards to an owner and only sends Inv to a sharer,
+so the combinations missing from the table do not occur.
+
+============ ============== ====================================== ================= ==================
+Snoop        Copy           Sent to the requester                  Sent to the home  Copy becomes
+============ ============== ====================================== ================= ==================
+FWD_SHARED   M              FWD_DATA, state S                      SNP_RESP_DATA     S (clean)
+FWD_SHARED   E              FWD_DATA, state S                      SNP_RESP, S       S
+FWD_UNIQUE   M              FWD_DATA, state M                      SNP_RESP, I       I
+FWD_UNIQUE   E              FWD_DATA, state E                      SNP_RESP, I       I
+FWD_ONCE     M or E         FWD_DATA, state I                      SNP_RESP, M or E  unchanged
+INV          S              INV_ACK                                none              I
+INV_WB       M              none                                   SNP_RESP_DATA     I
+INV_WB       E, S or none   none                                   SNP_RESP, I       I
+============ ============== ====================================== ================= ==================
+
+FWD_DATA and INV_ACK go straight to the requester named in the snoop. The
+forwarded data carries the granted state and an acknowledgement count of
+zero, because a line owned in E has no other holder.
+
+Requester
+~~~~~~~~~
+
+A requester collects its data response (COMP_DATA or FWD_DATA) or UPG_ACK,
+which carries the number of INV_ACKs to expect, and counts INV_ACKs, which
+can arrive before it. When it has the response and all acknowledgements it
+takes the granted state and sends COMP_ACK to the home. It must not make a
+store to the line visible before that point. Every grant of S, E or M and
+every UPG_ACK is answered with COMP_ACK. Data in state I (an atomic result
+or IoRead data) grants no copy and is not acknowledged, so I/O agents never
+send COMP_ACK.
+
+On UPG_FAIL the agent is already in I (its copy was invalidated by the
+transaction that beat it) and reissues the request as READ_UNIQUE. On
+VIC_ACK it frees the victim buffer.
+
+Home
+----
+
+Chains and the commit point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each request gets a tracker entry and is linked behind the tail of its
+line's chain of uncompleted entries, so a line's requests are served in
+arrival order. Only the chain head may be in the directory pipeline or
+active, so a line has at most one transaction in progress. An I/O write is
+the one exception to linking at arrival (see `I/O writes`_).
+
+The head's lookup commits in D3. The directory entry is written there,
+once, with the state the transaction leaves behind, and all snoops, pulls
+and memory reads of the transaction are issued from that decision. Nothing
+later rewrites the entry for that transaction. A transaction completes
+when every condition in its row of the decision table has been met. It then
+wakes its chain successor. Its entry is released later, once the memory
+interface no longer needs the data slot and any memory read it started has
+returned or been dropped.
+
+Completion rules
+~~~~~~~~~~~~~~~~
+
+* Every grant of S, E or M (COMP_DATA or FWD_DATA) and every UPG_ACK ends
+  with a COMP_ACK from that requester. A later snoop therefore never
+  overtakes a grant.
+* Every forward ends with a SNP_RESP or SNP_RESP_DATA from its target to
+  the home, and every InvWb with one from each target.
+* A FwdShared to a dirty owner completes only when the written-back line
+  from SNP_RESP_DATA is held by the memory interface. Held means the
+  memory interface has taken the data into its pending-write table, so any
+  later read of the line is ordered behind it.
+* Data the home writes (pulled Victim data, atomic results, I/O writes,
+  dirty data from InvWb) is likewise held by the memory interface before
+  the transaction completes.
+* A transaction whose answer needs no acknowledgement (UPG_FAIL, VIC_ACK,
+  COMP, or COMP_DATA in state I) has sent it before it completes.
+
+Speculative reads
+~~~~~~~~~~~~~~~~~
+
+A read-type request (READ_SHARED, READ_UNIQUE, ATOMIC, IO_READ) that
+becomes chain head at allocation sends a speculative read to the memory
+interface at once. Its data is used only if the decision needs memory data
+and nothing has written the line since the read was issued. Writes inside
+the chain cannot, because they complete (data held) before the next head
+starts and the memory interface orders reads behind held writes. Writes
+outside the chain (SF evictions and MD metadata writebacks) enter the
+memory interface's pending-write table as a placeholder the cycle they are
+created, which holds every later read of the line until the write's B or
+until it is cancelled. In that same cycle the tracker marks the speculative
+data of every entry for the line unusable. A head that was woken rather
+than allocated as head, or whose speculative data is unusable, reads memory
+from D3. The speculative read is dropped when an owner supplies the data,
+when the decision needs no memory data, when the lookup parks on an
+eviction and when holders are unknown.
+
+Decision table
+--------------
+
+R is the requester and X an owner other than R. The directory states are I,
+S with a sharer set, E(R) and E(X). "Memory" means the speculative read if
+usable and otherwise a read issued from D3. The acknowledgement count is the
+number of INV_ACKs the requester must collect.
+
+ReadShared and ReadUnique
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============= =========== ======================================= ==== ===== ========== =========== =============================================
+Request       Directory   Messages                                Acks Grant Next dir   Data        Completes on
+============= =========== ======================================= ==== ===== ========== =========== =============================================
+READ_SHARED   I           COMP_DATA to R                          0    E     E(R)       memory      CompAck
+READ_SHARED   S           COMP_DATA to R                          0    S     S + R      memory      CompAck
+READ_SHARED   E(X)        FWD_SHARED to X                         0    S     S{X, R}    owner       CompAck, and SNP_RESP or SNP_RESP_DATA held
+READ_UNIQUE   I           COMP_DATA to R                          0    E     E(R)       memory      CompAck
+READ_UNIQUE   S           INV to every sharer but R, COMP_DATA    n    E     E(R)       memory      CompAck
+READ_UNIQUE   E(X)        FWD_UNIQUE to X                         0    E, M  E(R)       owner       CompAck and SNP_RESP
+============= =========== ======================================= ==== ===== ========== =========== =============================================
+
+For READ_SHARED in S, R may already be in the sharer set, and the set is
+then unchanged. For READ_UNIQUE in S, n counts the sharers other than R.
+A READ_SHARED or READ_UNIQUE from the agent the directory records as owner
+(E(R)) is never sent by a conforming agent. The home logs it as a protocol
+error and serves it as in I. On FWD_UNIQUE the owner grants M if its copy
+was dirty, so the dirty line moves to R without a writeback.
+
+Upgrade
+~~~~~~~
+
+=========== ================= ============================== ==== ===== ========= ==== ================
+Request     Directory         Messages                       Acks Grant Next dir  Data Completes on
+=========== ================= ============================== ==== ===== ========= ==== ================
+UPGRADE     S, R a sharer     INV to the other sharers,      n    E     E(R)      none CompAck
+                              UPG_ACK to R
+UPGRADE     I, S without R,   UPG_FAIL to R                  .    .     unchanged none UPG_FAIL sent
+            E(X), E(R)
+=========== ================= ============================== ==== ===== ========= ==== ================
+
+An Upgrade from the recorded owner (E(R)) is never sent by a conforming
+agent and is also logged as a protocol error. Otherwise an Upgrade fails
+when R has lost its copy to an earlier transaction. That
+transaction's Inv or InvWb has already been answered by R, because the
+earlier transaction completed before the Upgrade became head. R reissues
+the request as READ_UNIQUE, which joins the tail of the chain.
+
+Victim
+~~~~~~
+
+============== ================ =============================== ========= ============ ======================
+Request        Directory        Messages                        Next dir  Data         Completes on
+============== ================ =============================== ========= ============ ======================
+VICTIM_DIRTY   E(R)             DATA_PULL to R, then VIC_ACK    I         pulled       data held, VIC_ACK sent
+VICTIM_CLEAN   E(R)             VIC_ACK                         I         none         VIC_ACK sent
+VICTIM_*       S, R a sharer    VIC_ACK                         S - R     none         VIC_ACK sent
+VICTIM_*       I, S without R,  VIC_ACK (stale Victim)          unchanged none         VIC_ACK sent
+               E(X)
+============== ================ =============================== ========= ============ ======================
+
+S - R becomes I when R was the last sharer. A Victim is stale when a
+forward or invalidation has already taken the line from R's victim buffer,
+and then carries nothing the home needs. VICTIM_DIRTY from a sharer is one
+case of this: R served a FwdShared from its victim buffer, the line was
+written back with that forward's SNP_RESP_DATA, and the buffered copy has
+been clean since. VIC_ACK for a dirty Victim is sent only once the pulled
+line is held by the memory interface.
+
+Atomics
+~~~~~~~
+
+An atomic (ADD, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) operates on the 64-bit
+word at PA[5:3] and is executed at the home. Only caching agents issue
+atomics. The home pulls the operand (WR_DATA beat 0, bits 63:0, with the CAS
+compare value in bits 127:64), takes the old line, writes the merged result
+to memory and returns the old line in COMP_DATA with state I, the old word
+at its position.
+
+=========== ============== ================================ ========= ======================================= ===================================================
+Request     Directory      Messages                         Next dir  Old line from                           Completes on
+=========== ============== ================================ ========= ======================================= ===================================================
+ATOMIC      I              DATA_PULL to R                   I         memory                                  result held, COMP_DATA sent
+ATOMIC      S              INV_WB to every sharer,          I         memory                                  every SNP_RESP, result held, COMP_DATA sent
+                           DATA_PULL to R
+ATOMIC      E(X) or E(R)   INV_WB to the owner,             I         SNP_RESP_DATA, or memory read after     SNP_RESP, result held, COMP_DATA sent
+                           DATA_PULL to R                             a clean SNP_RESP
+=========== ============== ================================ ========= ======================================= ===================================================
+
+R may itself hold the line, and is then invalidated like any other holder.
+For E the speculative read is dropped at D3 because the owner may be dirty.
+COMP_DATA is sent only after every InvWb has been answered and the result
+is held, so no stale copy survives once the requester has its result.
+
+I/O requests
+~~~~~~~~~~~~
+
+=================== ============== ============================= ========= ================================ ==================================================
+Request             Directory      Messages                      Next dir  Data                             Completes on
+=================== ============== ============================= ========= ================================ ==================================================
+IO_READ             I or S         COMP_DATA (state I) to R      unchanged memory                           COMP_DATA sent
+IO_READ             E(X)           FWD_ONCE to X                 unchanged owner                            SNP_RESP
+IO_WRITE            I              DATA_PULL to R                I         pulled                           data held in sequence order, COMP sent
+IO_WRITE            S              INV_WB to every sharer,       I         pulled                           every SNP_RESP, data held in order, COMP sent
+                                   DATA_PULL to R
+IO_WRITE            E(X)           INV_WB to X, DATA_PULL to R   I         pulled, dirty line discarded     SNP_RESP, data held in order, COMP sent
+IO_WRITE_PARTIAL    I or S         as IO_WRITE                   I         pulled bytes over memory         as IO_WRITE
+IO_WRITE_PARTIAL    E(X)           INV_WB to X, DATA_PULL to R   I         pulled bytes over the dirty      SNP_RESP, data held in order, COMP sent
+                                                                           line, or over memory if clean
+=================== ============== ============================= ========= ================================ ==================================================
+
+An I/O write hands its data to the memory interface only after every InvWb
+is answered. A partial write over memory is a byte-strobed write. A partial
+write to a dirty line is merged in the data buffer and written whole.
+
+Caching agents send the VICTIM and COH opcodes (reads, Upgrade, atomics)
+and I/O agents the IO opcodes. Any other request, and a request to the
+wrong slice, is answered with ERR_RESP and logged.
+
+Evictions (SF)
+--------------
+
+A lookup that needs a way in a full set takes one at D3. D2 first reserves
+an eviction slot and a tracker entry for it, or the lookup parks. The new
+entry is written into the victim way at once and the old entry, for line V,
+moves to the eviction engine.
+
+1. In the cycle the eviction is created, V enters the memory interface's
+   pending-write table as a placeholder and the tracker marks the
+   speculative data of every entry for V unusable.
+2. The eviction sends INV_WB to every holder in the old entry.
+3. Each holder answers the home with SNP_RESP, or SNP_RESP_DATA if dirty.
+4. Dirty data replaces the placeholder as the write. Without dirty data the
+   placeholder is cancelled.
+5. The eviction completes when every holder has answered and any dirty data
+   is held. Lookups parked on V then replay.
+
+A lookup for V that arrives while the eviction is in flight parks and
+drops its speculative read. When it replays, V misses and the request is
+served as in I, with memory read from D3. A victim way is never one whose
+line has a transaction between D3 and completion, so a line is never
+back-invalidated in the middle of its own transaction.
+
+MD variant
+----------
+
+MD keeps each line's directory state in a 24-bit metadata word beside the
+data in memory and caches 4,096 entries on chip. The decision table is the
+same. Only the source of the directory state and its writeback differ.
+
+* A directory-cache hit decides in one pass, as in SF.
+* A line in the writeback queue takes its state from the queue entry and is
+  reinstalled.
+* On a miss the state comes from the RUSER metadata of the head's own
+  read: the speculative read, or for a head without one (Upgrade, Victim,
+  I/O write, woken heads) a metadata-only read issued from D3. The lookup
+  keeps its read, re-enters D0 when it returns, decides with the metadata
+  and data on that second pass and installs the entry at that pass's D3.
+  Waiting for this read is not a park.
+* A miss on a line in the holders-unknown table, or any miss while the
+  overflow flag is set, treats the line's holders as unknown (see
+  `Uncorrectable errors`_).
+
+Every data write carries the line's directory state, as set at the D3 of
+the transaction that writes it, on AWUSER. A cache entry whose state
+differs from memory is dirty. Installing or evicting never sends a snoop.
+A dirty victim entry moves to the writeback queue and is written to memory
+as a metadata-only single beat with WSTRB zero. The queue entry and its
+placeholder in the memory interface's pending-write table stay until the
+write's B. The writeback queue holds 64 entries, and the memory interface
+reserves 64 pending-write entries for it, because at the data-channel
+target every miss can evict a dirty entry, one line every two cycles, and
+each writeback waits about 100 cycles for its B. With 8 entries only 8
+writebacks would fit in that time, capping the data channel near 16% busy.
+D1 compares every lookup against all 64 queue entries.
+
+I/O writes
+----------
+
+Each I/O agent numbers its writes to each slice in io_seq, counting from
+zero after reset and wrapping at 256. The count is kept per agent and per
+slice, so the home sees a gapless sequence from each I/O agent. An I/O
+agent has at most 8 writes outstanding to a slice, and each slice reserves
+8 tracker entries for each I/O agent, so the oldest outstanding write can
+always be accepted.
+
+An I/O write gets its tracker entry as soon as it arrives but is linked
+into its line's chain only after the same agent's preceding write (by
+io_seq) has been linked. A write that arrives early waits, unlinked, and is
+linked in a later cycle ahead of new requests. Once linked, a write
+proceeds like any chain head up to handing its data to the memory
+interface, but it hands over its data, wakes its chain successor and sends
+COMP only after its predecessor has done so.
+
+Linking in sequence order is what keeps two I/O agents from deadlocking.
+Agents 16 and 17 each write lines A and B, 16 in the order A then B and 17
+in the order B then A, and the writes arrive as 16.2 (B), 17.2 (A), 16.1
+(A), 17.1 (B). Linked in arrival order, B's chain would be 16.2 then 17.1
+and A's 17.2 then 16.1. Then 16.2 waits for 16.1, which waits behind 17.2,
+which waits for 17.1, which waits behind 16.2. With the rule, 16.2 and 17.2
+wait unlinked. 16.1 links as head of A and 16.2 then links as head of B.
+17.1 links behind 16.2 and 17.2 behind 16.1. Every wait now points at an
+entry linked earlier, so none can form a cycle, and the four writes
+complete as 16.1, 16.2, 17.1, 17.2.
+
+The home orders only one agent's writes to one slice. An agent that needs a
+write to one slice to follow a write to another waits for the first COMP
+before issuing the second. The home does not order I/O reads against I/O
+writes, because it cannot tell whether a read was sent before or after a
+write that has not arrived. An agent that needs a read to see its own
+write waits for that write's COMP.
+
+Errors
+------
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+The home logs and drops, without changing any transaction:
+
+* a COMP_ACK for an entry that is not waiting for one, or not from the
+  entry's requester;
+* a SNP_RESP or SNP_RESP_DATA from an agent the entry does not wait for,
+  including a second response from the same agent;
+* WR_DATA for an entry that has not pulled from that agent.
+
+A duplicate cannot stand in for a missing response, because the snoop
+engine records which targets still owe one.
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+A single-bit error in a directory row is corrected and the row is written
+back corrected at D3. A double-bit error in an SF row invalidates the
+failing entry and marks the set degraded until reset. The lookup that found
+it, unless its own line hit a good way, and every later miss in a degraded
+set treat their line's holders as unknown, because the lost entry may have
+been theirs. In MD the same applies to a line whose metadata read returns an
+error (RRESP) or uncorrectable metadata, and to the holders-unknown table
+below.
+
+A transaction whose holders are unknown drops its speculative read, sends
+INV_WB to all 16 caching agents and grants nothing until all 16 have
+answered. Dirty data from a response becomes the line's data and is
+written back, and otherwise memory is read after the last response. The
+transaction then proceeds as in directory state I (a read is granted E, an
+Upgrade fails, a Victim is stale) and installs the state it leaves behind.
+
+In MD, a metadata write (alone or riding on a data write) that gets an
+error response is retried once, and reads of the line stay held until the
+retry's B. If the retry fails too, the line enters a holders-unknown table
+of 8 entries outside the writeback queue, compared by every lookup in D1.
+The entry is removed when a lookup of the line passes D3. If the table is
+full, a sticky overflow flag is set instead, and from then until reset
+every directory-cache miss treats its holders as unknown. Both events are
+logged.
+
+Worked examples
+---------------
+
+Victim crossing a forward
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Agent 1 holds A in M and evicts it. VICTIM_DIRTY is in flight and A sits in
+1's victim buffer. Agent 2's READ_SHARED for A reached the home first and
+is chain head, with the Victim linked behind it.
+
+1. The head sees E(1), sends FWD_SHARED to 1 and commits S{1, 2}.
+2. Agent 1 serves it from the victim buffer: FWD_DATA (S) to 2,
+   SNP_RESP_DATA to the home. The buffered copy becomes clean.
+3. Agent 2 sends COMP_ACK. The head completes once the written-back line is
+   held, whichever of the two arrives first.
+4. The Victim becomes head, finds 1 in the sharer set, commits S{2} and
+   sends VIC_ACK without a pull. Agent 1 frees its victim buffer.
+
+Had the request been READ_UNIQUE, agent 1 would have sent FWD_DATA (M) and
+SNP_RESP (I), the directory would be E(2), and the Victim would be stale.
+Had the Victim arrived first, it would have pulled the data and left I, and
+agent 2 would have been granted E with memory read from D3.
+
+Upgrade losing to an invalidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Agents 1 and 2 share A and both send UPGRADE. Agent 2's is head.
+
+1. The head sees S{1, 2}, sends INV to 1 and UPG_ACK (1 ack) to 2, and
+   commits E(2).
+2. Agent 1 answers INV_ACK to 2 and drops to I with its Upgrade outstanding.
+3. Agent 2 has UPG_ACK and the ack, takes E and sends COMP_ACK.
+4. Agent 1's Upgrade becomes head, finds E(2) and gets UPG_FAIL.
+5. Agent 1 reissues READ_UNIQUE, which finds E(2) and is served by
+   FWD_UNIQUE. Agent 2 passes the line in M if it wrote it.
+
+Back-invalidation meeting a request for the victim line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Line V is held M by agent 1 and its set is full. A miss for line B takes
+V's way at D3.
+
+1. The eviction for V is created. The placeholder holds reads of V and
+   speculative data of V's entries is marked unusable. INV_WB goes to 1.
+2. Agent 3 sends READ_SHARED for V. Its speculative read is held behind the
+   placeholder. The lookup matches the eviction, parks and drops the read.
+3. Agent 1 answers SNP_RESP_DATA. The line is written back and the
+   eviction completes.
+4. The lookup replays, misses, and agent 3 is granted E with the written-
+   back data read from D3.
+
+If agent 1 had sent a Victim for V before the InvWb arrived, it answers
+the InvWb from its victim buffer and the Victim, parked the same way,
+replays as a stale Victim.
+
+Atomic to a line modified elsewhere
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Agent 1 holds A in M. Agent 2 sends ATOMIC ADD.
+
+1. The head sees E(1), drops its speculative read, sends INV_WB to 1 and
+   DATA_PULL to 2, and commits I.
+2. Agent 1 answers SNP_RESP_DATA with the dirty line. Agent 2 sends the
+   operand on WR_DATA.
+3. With both in, the home adds, writes the result line and, once it is
+   held, returns the old line in COMP_DATA (I) and completes. Agent 2
+   sends no CompAck for a result in state I.
+
+Had agent 1 held A clean, it would answer SNP_RESP and the home would read
+memory after that response.
+
+Uncorrectable directory error in mid-transaction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Agent 1's READ_UNIQUE for A has committed E(1) and waits for CompAck. A
+double-bit error then corrupts A's entry in the RAM.
+
+1. Agent 1's transaction is unaffected, because its decision was made at
+   D3 and completion needs only the CompAck.
+2. A lookup for line B in the same set reads the row, finds the error,
+   invalidates A's way, marks the set degraded and, B missing, sends INV_WB
+   to all 16 agents before granting anything for B.
+3. A later READ_SHARED for A from agent 2 misses in the degraded set and
+   does the same. Agent 1 answers with its dirty line, which is written
+   back and forwarded as agent 2's data, and agent 2 is granted E.
+
+.. include:: protocol_models.rst

@@ -1,0 +1,12 @@
+dv/tb/wf_tb_pkg.sv
+dv/tb/wf_tb_ref_model.sv
+dv/tb/wf_tb_cov.sv
+dv/tb/wf_tb_monitor.sv
+dv/tb/wf_tb_fabric.sv
+dv/tb/wf_tb_cache_agent.sv
+dv/tb/wf_tb_io_agent.sv
+dv/tb/wf_tb_axi_mem.sv
+dv/tb/wf_tb_apb.sv
+dv/tb/wf_tb_cases.sv
+dv/tb/wf_tb_tests.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,283 @@
+// I/O agent: reads and full or partial line writes, no cache
+module wf_tb_io_agent
+  import wf_pkg::*;
+  import wf_tb_pkg::*;
+#(
+    parameter int AGENT = IO_AGENT_BASE
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  typedef struct {
+    bit          valid;
+    req_opcode_e opcode;
+    line_addr_t  line_addr;
+    int          rec;
+    bit          sent_granted;
+    bit          waiting_grant;
+    longint      retry_cycle;
+    bit [1:0]    beats;
+    line_data_t  data;
+    line_data_t  wdata;
+    line_be_t    wbe;
+    bit          pulled;
+    bit          poison;
+    io_seq_t     seq;
+  } pending_t;
+
+  pending_t pend[256];
+  int free_txn[$];
+  io_seq_t next_seq;
+  int writes_out;
+  int issued_random;
+  longint next_random;
+
+  function automatic void clear_model();
+    for (int t = 0; t < 256; t++) pend[t].valid = 0;
+    free_txn.delete();
+    for (int t = 0; t < 256; t++) free_txn.push_back(t);
+    next_seq = '0;
+    writes_out = 0;
+    issued_random = 0;
+    next_random = 0;
+  endfunction
+
+  initial clear_model();
+
+  function automatic bit is_write(req_opcode_e opcode);
+    return opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL};
+  endfunction
+
+  function automatic void send_req(int t, bit granted);
+    req_msg_t r;
+    r = '0;
+    r.opcode = pend[t].opcode;
+    r.src = agent_id_t'(AGENT);
+    r.txn = agent_txn_t'(t);
+    r.addr = {pend[t].line_addr, {LINE_OFS_W{1'b0}}};
+    r.io_seq = is_write(pend[t].opcode) ? pend[t].seq : '0;
+    r.granted = granted;
+    pend[t].sent_granted = granted;
+    agent_send(AGENT, msg_req(r));
+  endfunction
+
+  function automatic bit issue(req_opcode_e opcode, line_addr_t line_addr, line_data_t data,
+                               line_be_t be);
+    int t;
+    tb_rec_t rec;
+    pending_t blank;
+    if (free_txn.size() == 0 || (is_write(opcode) && writes_out >= IO_MAX_OUTSTANDING)) return 0;
+    t = free_txn.pop_front();
+    pend[t] = blank;
+    pend[t].valid = 1;
+    pend[t].opcode = opcode;
+    pend[t].line_addr = line_addr;
+    pend[t].wdata = (data == '0) ? {16{$urandom}} : data;
+    pend[t].wbe = (opcode == REQ_IO_WRITE) ? '1 : ((be == '0) ? {$urandom, $urandom} : be);
+    if (is_write(opcode)) begin
+      pend[t].seq = next_seq;
+      next_seq++;
+      writes_out++;
+    end
+    rec.agent = AGENT;
+    rec.txn = agent_txn_t'(t);
+    rec.opcode = opcode;
+    rec.line_addr = line_addr;
+    rec.issue_cycle = tb_cycle;
+    rec.first_send_cycle = -1;
+    rec.send_cycle = -1;
+    rec.complete_cycle = -1;
+    rec.data_src = -1;
+    rec.service_index = -1;
+    rec.service_cycle = -1;
+    req_log.push_back(rec);
+    pend[t].rec = req_log.size() - 1;
+    req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
+    agent_outstanding[AGENT]++;
+    send_req(t, 1'b0);
+    return 1;
+  endfunction
+
+  function automatic void finish(int t);
+    int r;
+    r = pend[t].rec;
+    req_log[r].done = 1;
+    req_log[r].complete_cycle = tb_cycle;
+    req_log[r].poison = pend[t].poison;
+    req_open.delete(rec_key(AGENT, agent_txn_t'(t)));
+    if (is_write(pend[t].opcode)) writes_out--;
+    pend[t].valid = 0;
+    free_txn.push_back(t);
+    agent_outstanding[AGENT]--;
+    tb_last_progress = tb_cycle;
+    tb_completions++;
+  endfunction
+
+  function automatic void take_dat(dat_msg_t d);
+    int t;
+    line_data_t expected;
+    t = int'(d.txn);
+    if (!pend[t].valid || pend[t].opcode != REQ_IO_READ) begin
+      tb_error($sformatf("io agent %0d: data for txn %0d not reading", AGENT, t));
+      return;
+    end
+    tb_check(d.state == GS_I && d.ack_cnt == '0, $sformatf(
+             "io agent %0d: read data granted %s with %0d acks", AGENT, d.state.name(), d.ack_cnt));
+    tb_check(d.opcode == DAT_COMP_DATA ? d.src == HOME_ID : int'(d.src) < NUM_CACHE_AGENTS,
+             $sformatf("io agent %0d: %s from %0d", AGENT, d.opcode.name(), d.src));
+    if (pend[t].beats[d.beat]) tb_error($sformatf("io agent %0d: beat %0d twice", AGENT, d.beat));
+    pend[t].beats[d.beat] = 1'b1;
+    pend[t].data[d.beat*DATA_W+:DATA_W] = d.data;
+    pend[t].poison |= d.poison;
+    if (pend[t].beats == 2'b11) begin
+      // the line as it was when the home or the owner sent it
+      expected = req_log[pend[t].rec].have_snapshot ? req_log[pend[t].rec].snapshot :
+          golden_read(pend[t].line_addr);
+      tb_check(pend[t].data == expected && !pend[t].poison, $sformatf(
+               "io agent %0d: line %h read %h, expected %h",
+               AGENT,
+               pend[t].line_addr,
+               pend[t].data,
+               expected
+               ));
+      finish(t);
+    end
+  endfunction
+
+  function automatic void take_rsp(rsp_msg_t r);
+    int t;
+    t = int'(r.txn);
+    case (r.opcode)
+      RSP_DATA_PULL: begin
+        tb_merge_t m;
+        dat_msg_t  d;
+        if (!pend[t].valid || !is_write(pend[t].opcode) || pend[t].pulled) begin
+          tb_error($sformatf("io agent %0d: DataPull for txn %0d with no write waiting", AGENT, t));
+          return;
+        end
+        pend[t].pulled = 1;
+        m.rec = pend[t].rec;
+        m.agent = AGENT;
+        m.home_txn = rsp_home_txn(r);
+        m.line_addr = pend[t].line_addr;
+        m.atomic = 0;
+        m.data = pend[t].wdata;
+        m.be = pend[t].wbe;
+        m.beats = '0;
+        pending_merge.push_back(m);
+        for (int b = 0; b < BEATS; b++) begin
+          d = '0;
+          d.src = agent_id_t'(AGENT);
+          d.tgt = HOME_ID;
+          d.opcode = DAT_WR_DATA;
+          d.txn = agent_txn_t'(rsp_home_txn(r));
+          d.beat = b[0];
+          d.state = GS_I;
+          d.be = (pend[t].opcode == REQ_IO_WRITE) ? '1 : pend[t].wbe[b*BE_W+:BE_W];
+          d.data = pend[t].wdata[b*DATA_W+:DATA_W];
+          agent_send(AGENT, msg_dat(dat_with_home_txn(d, rsp_home_txn(r))));
+        end
+      end
+      RSP_COMP: begin
+        if (!pend[t].valid || !is_write(pend[t].opcode) || !pend[t].pulled) begin
+          tb_error($sformatf("io agent %0d: Comp for txn %0d with no pulled write", AGENT, t));
+          return;
+        end
+        // writes complete in sequence order
+        for (int i = 0; i < 256; i++)
+        if (pend[i].valid && is_write(
+                pend[i].opcode
+            ) && i != t && io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
+          tb_error(
+              $sformatf(
+              "io agent %0d: Comp of write %0d before write %0d", AGENT, pend[t].seq, pend[i].seq));
+        finish(t);
+      end
+      RSP_ERR: begin
+        if (!pend[t].valid) begin
+          tb_error($sformatf("io agent %0d: stray RSP_ERR", AGENT));
+        end else begin
+          tb_check(slice_of(pend[t].line_addr) != slice_id_t'(knob_slice) || class_of(pend[t].opcode
+                   ) != CLS_IO, $sformatf(
+                   "io agent %0d: RSP_ERR for %s of line %h of this slice",
+                   AGENT,
+                   pend[t].opcode.name(),
+                   pend[t].line_addr
+                   ));
+          req_log[pend[t].rec].data_src = -2;
+          finish(t);
+        end
+      end
+      default: tb_error($sformatf("io agent %0d: unexpected %s", AGENT, r.opcode.name()));
+    endcase
+  endfunction
+
+  function automatic void take_retry(retry_msg_t m);
+    int oldest;
+    if (m.opcode == RTY_RETRY_ACK) begin
+      if (!pend[m.txn].valid || pend[m.txn].waiting_grant) begin
+        tb_error($sformatf("io agent %0d: RetryAck for txn %0d not in flight", AGENT, m.txn));
+        return;
+      end
+      tb_check(!pend[m.txn].sent_granted, $sformatf("io agent %0d: granted request retried", AGENT
+               ));
+      pend[m.txn].waiting_grant = 1;
+      pend[m.txn].retry_cycle   = tb_cycle;
+      req_log[pend[m.txn].rec].retries++;
+    end else begin
+      oldest = -1;
+      for (int i = 0; i < 256; i++)
+      if (pend[i].valid && pend[i].waiting_grant &&
+            (oldest < 0 || pend[i].retry_cycle < pend[oldest].retry_cycle))
+        oldest = i;
+      if (oldest < 0) begin
+        tb_error($sformatf("io agent %0d: CreditGrant with no retried request", AGENT));
+        return;
+      end
+      pend[oldest].waiting_grant = 0;
+      send_req(oldest, 1'b1);
+    end
+  endfunction
+
+  function automatic void run_random();
+    line_addr_t line_addr;
+    int kind;
+    if (issued_random >= knob_rnd_io_reqs || tb_cycle < next_random) return;
+    line_addr = make_line($urandom_range(knob_rnd_lines - 1) * 5, 3);
+    kind = $urandom_range(2);
+    if (issue(
+            (kind == 0) ? REQ_IO_READ : (kind == 1) ? REQ_IO_WRITE : REQ_IO_WRITE_PARTIAL,
+            line_addr,
+            '0,
+            '0
+        ))
+      issued_random++;
+    next_random = tb_cycle + $urandom_range(knob_rnd_gap_max * 4);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_model();
+    end else begin
+      tb_msg_t m;
+      while (fab_to_agent_q[AGENT].size() > 0) begin
+        m = fab_to_agent_q[AGENT].pop_front();
+        case (m.ch)
+          CH_DAT:   take_dat(m.dat);
+          CH_RSP:   take_rsp(m.rsp);
+          CH_RETRY: take_retry(m.retry);
+          default:  tb_error($sformatf("io agent %0d: unexpected %s", AGENT, m.ch.name()));
+        endcase
+      end
+      if (agent_cmd_q[AGENT].size() > 0 && agent_cmd_q[AGENT][0].cycle <= tb_cycle) begin
+        tb_cmd_t c;
+        c = agent_cmd_q[AGENT][0];
+        if (c.kind != CMD_REQ || issue(c.opcode, c.line_addr, c.io_data, c.io_be))
+          void'(agent_cmd_q[AGENT].pop_front());
+      end
+      if (knob_en_io != 0) run_random();
+    end
+  end
+
+endmodule
