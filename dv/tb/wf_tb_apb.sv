@@ -52,13 +52,15 @@ module wf_tb_apb
                           input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                           output bit err);
     int waited;
-    apb_home_psel <= 1'b1;
-    apb_home_penable <= 1'b0;
-    apb_home_pwrite <= write;
-    apb_home_paddr <= addr;
-    apb_home_pwdata <= wdata;
-    @(posedge clk);
-    apb_home_penable <= 1'b1;
+    // Drive on the falling edge so the slice and its checker sample settled values
+    @(negedge clk);
+    apb_home_psel = 1'b1;
+    apb_home_penable = 1'b0;
+    apb_home_pwrite = write;
+    apb_home_paddr = addr;
+    apb_home_pwdata = wdata;
+    @(negedge clk);
+    apb_home_penable = 1'b1;
     waited = 0;
     do begin
       @(posedge clk);
@@ -72,8 +74,9 @@ module wf_tb_apb
     end
     last_wait = waited;
     transfers++;
-    apb_home_psel <= 1'b0;
-    apb_home_penable <= 1'b0;
+    @(negedge clk);
+    apb_home_psel = 1'b0;
+    apb_home_penable = 1'b0;
   endtask
 
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,

@@ -125,8 +125,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
-- `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values an output of the slice is seen active at the first clock edge in reset; not yet traced to a flop or to the check.
-- `read_own_e`, `wrong_slice`, `bad_opcode`, `registers`, `dir_single_bit_error` and `axi_read_error`, and in MD `read_own_e__md`, `wrong_slice__md`, `bad_opcode__md`, `registers__md`, `dir_single_bit_error__md` and `axi_read_error__md`: the APB checker's `a_penable_needs_psel` assertion stops the test at its first register access under the top-level testbench, although the register unit test passes with the same checker; not yet traced.
+- `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The protocol model and the directory-pipeline model follow the plan where the RTL differs: the RTL copies the queued row at D1 instead of keeping drained rows visible, drains the oldest row of any free bank, and wakes one parked lookup of a set at a time.
