@@ -53,7 +53,7 @@ unit-%:
 	$(VL_SIM) --Mdir $(BUILD)/unit/$*/obj -f dv/unit/$*/$*.f \
 	  --top-module tb_wf_$* -o tb > $(BUILD)/unit/$*/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
-	$(BUILD)/unit/$*/obj/tb | tee $(BUILD)/unit/$*/run.log | tail -3
+	$(BUILD)/unit/$*/obj/tb > $(BUILD)/unit/$*/run.log 2>&1; grep "^$*: [0-9]* passed" $(BUILD)/unit/$*/run.log
 	@grep -q "^$*: [0-9]* passed, 0 failed" $(BUILD)/unit/$*/run.log
 
 top-tests:
