@@ -28,7 +28,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        The plan's alternative, keeping a drained row visible for two more cycles, is what the
        pipeline model checks.
      - ``dir_pipe`` (a row draining while the next lookup of its set is in D1), ``make model``
-       (pipeline model with DRAIN_VISIBLE_CYCLES, the plan's variant, not the D1 copy)
+       (pipeline runs ``pipe_sets_copy`` and ``pipe_ways_copy`` check the D1 copy, the others
+       the plan's variant)
    * - 2
      - The requester's CompAck overtakes a dirty owner's writeback after FwdShared, and the next
        ReadUnique reads stale memory. FwdOnce and a winning Upgrade had no completion event.

@@ -9,8 +9,9 @@ line. The fabric gives no ordering between messages, on one channel or
 across channels, so everything below holds whatever order messages arrive in.
 
 This document is the specification the RTL, the reference model and the
-tests are written from. Message, opcode and field names are those of
-``wf_pkg``.
+tests are written from. Messages are named as in the message set. ``wf_pkg``
+prefixes each with its channel (REQ_READ_SHARED, SNP_INV, RSP_COMP_ACK,
+DAT_FWD_DATA) and calls ERR_RESP RSP_ERR.
 
 Agents
 ------
@@ -185,7 +186,7 @@ Request     Directory         Messages                       Acks Grant Next dir
 =========== ================= ============================== ==== ===== ========= ==== ================
 UPGRADE     S, R a sharer     INV to the other sharers,      n    E     E(R)      none CompAck
                               UPG_ACK to R
-UPGRADE     I, S without R,   UPG_FAIL to R                  .    .     unchanged none UPG_FAIL sent
+UPGRADE     I, S without R,   UPG_FAIL to R                  none none  unchanged none UPG_FAIL sent
             E(X), E(R)
 =========== ================= ============================== ==== ===== ========= ==== ================
 
@@ -290,6 +291,34 @@ drops its speculative read. When it replays, V misses and the request is
 served as in I, with memory read from D3. A victim way is never one whose
 line has a transaction between D3 and completion, so a line is never
 back-invalidated in the middle of its own transaction.
+
+Directory pipeline rules
+------------------------
+
+The decision at D2 is only right if it sees every earlier update to the
+set, because D3 writes the whole row. These rules make sure of that. The
+pipeline model checks them cycle by cycle.
+
+* D1 takes the newest queued copy of its set from the write queue,
+  including the row D3 queues in that same cycle, and uses the RAM data only
+  when there is none. D2 then merges the row of the lookup just ahead, which
+  is in D3. A queued row drains only in a cycle in which D0 does not read
+  its bank, so the one lookup that can have read the bank before a drain is
+  the one in D1 during the drain, and that row is still queued when D1 takes
+  its copy. The plan kept drained rows visible to D2 for two cycles instead.
+  The pipeline model checks both ways, and with drained rows one cycle is
+  enough.
+* D1 takes the busy mask and the eviction compare from the tracker and the
+  eviction table, and adds the transaction and eviction in D3 in that same
+  cycle. D2 adds the ones in D3 in its own cycle. Together they cover every
+  transaction and eviction that passed D3 before the lookup's D2.
+* A transaction completion or eviction completion in the lookup's set that
+  happens between the lookup's D1 and the cycle it parks is recorded with
+  the lookup. Such a lookup parks already woken and replays at once.
+* A parked lookup keeps its place in age order while it replays. D0 takes
+  the oldest woken parked lookup first, then woken chain heads, then new
+  heads, and a new miss in a set that has parked lookups parks behind them.
+  D0 stalls only when the write queue is full.
 
 MD variant
 ----------
@@ -488,7 +517,8 @@ double-bit error then corrupts A's entry in the RAM.
    invalidates A's way, marks the set degraded and, B missing, sends INV_WB
    to all 16 agents before granting anything for B.
 3. A later READ_SHARED for A from agent 2 misses in the degraded set and
-   does the same. Agent 1 answers with its dirty line, which is written
-   back and forwarded as agent 2's data, and agent 2 is granted E.
+   does the same. Agent 1, which has written A meanwhile, answers with its
+   dirty line. The home writes it back and sends it to agent 2 in
+   COMP_DATA, granting E.
 
 .. include:: protocol_models.rst

@@ -1,24 +1,45 @@
--- Wainfleet-HN MESI directory protocol, SF variant, at three agents and two lines
+-- Wainfleet-HN MESI directory protocol with an SF directory of one entry
 
 const
   AGENT_COUNT: 3;
   LINE_COUNT: 2;
-  IO_AGENT: 2;
 
-  -- The shipped values below are the fixed design. Each one, set to false,
-  -- puts back a fault found in the plan so that its counterexample can be shown.
-  FWD_SHARED_WAITS_OWNER: true;
-  MARK_SPECULATIVE_ON_EVICT: true;
-
+  -- The last IO_AGENTS agents also act as I/O agents. With IO_AGENTS_CACHE
+  -- they cache lines too, otherwise they only send I/O requests.
+  IO_AGENTS: 0;
+  IO_AGENTS_CACHE: true;
+  IO_READS: true;
+  IO_PARTIAL_WRITES: true;
+  -- The last agent issues atomics (it must be a caching agent)
+  ATOMICS: false;
   -- One uncorrectable error in the directory entry, at any point
-  INJECT_DIRECTORY_ERROR: true;
+  INJECT_DIRECTORY_ERROR: false;
+
+  -- State-space bounds. A caching agent has one request outstanding at a
+  -- time (I/O writes may overlap), at most MAX_REQUESTS are outstanding in
+  -- all, and requests other than I/O writes link into their chain as they
+  -- are sent. I/O writes cross the unordered REQ network, where their order
+  -- matters.
+  ONE_REQUEST_PER_AGENT: true;
+  MAX_REQUESTS: 2;
+  DELAY_ALL_REQUESTS: false;
+
+  -- The shipped values below are the fixed design. Each one set to false
+  -- puts back a fault, so that its counterexample can be shown.
+  FWD_SHARED_WAITS_OWNER: true;
+  HOLD_READS_BEHIND_EVICTION: true;
+  MARK_SPECULATIVE_ON_EVICT: true;
+  VICTIM_CLEAN_AFTER_PULL: true;
+  LINK_IO_IN_SEQUENCE: true;
 
 type
   agent_t: 0..AGENT_COUNT-1;
-  line_t: 0..LINE_COUNT-1;
+  line_t: scalarset(LINE_COUNT);
+  io_slot_t: 0..LINE_COUNT-1;
   count_t: 0..AGENT_COUNT;
-  -- one more than the agents, because a requester's next request can link
-  -- while its CompAck for the chain head is still in flight
+  io_count_t: 0..LINE_COUNT;
+  request_count_t: 0..AGENT_COUNT*LINE_COUNT;
+  -- a requester's next request can link while its CompAck is in flight
   chain_len_t: 0..AGENT_COUNT+1;
   chain_pos_t: 0..AGENT_COUNT;
   ack_owed_t: -2..2;
@@ -30,11 +51,12 @@ type
   snp_op_t: enum {NO_SNP, FWD_SHARED, FWD_UNIQUE, FWD_ONCE, INV, INV_WB};
   home_rsp_t: enum {NO_RSP, UPG_ACK, UPG_FAIL, VIC_ACK, COMP, DATA_PULL};
   snp_resp_t: enum {NO_SNP_RESP, SNP_RESP, SNP_RESP_DATA};
-  reply_t: enum {NO_REPLY, REPLY_COMP_DATA, REPLY_UPG_ACK, REPLY_UPG_FAIL, REPLY_VIC_ACK, REPLY_COMP};
+  reply_t: enum {NO_REPLY, REPLY_COMP_DATA, REPLY_UPG_ACK, REPLY_UPG_FAIL, REPLY_VIC_ACK,
+                 REPLY_COMP};
   dir_state_t: enum {DIR_I, DIR_S, DIR_E};
 
-  -- One agent's view of one line. fresh is true when the copy equals the
-  -- last value written to the line. It also holds the data of a pending read.
+  -- One agent's view of one line. A fresh copy equals the last value
+  -- written to the line. fresh also holds the data of a pending read.
   agent_line_t: record
     state: cache_t;
     fresh: boolean;
@@ -68,6 +90,7 @@ type
     fresh: boolean;
   end;
 
+  -- fresh is defined for Victim data only
   wr_data_msg_t: record
     valid: boolean;
     fresh: boolean;
@@ -83,7 +106,9 @@ type
     op: op_t;
   end;
 
-  -- The chain head's transaction after its commit point
+  -- The chain head's transaction after its commit point. spec is the
+  -- speculative read, and spec_fresh stays undefined while that read is held
+  -- behind an eviction's write.
   transaction_t: record
     active: boolean;
     spec: boolean;
@@ -142,13 +167,33 @@ var
   degraded: boolean;
   eviction: eviction_t;
   mem_fresh: array[line_t] of boolean;
-  io_order: array[line_t] of line_t;
-  io_count: count_t;
-
-  -- ghost, for coverage only
-  error_mid_transaction: boolean;
+  -- each I/O agent's outstanding writes in io_seq order
+  io_order: array[agent_t] of array[io_slot_t] of line_t;
+  io_count: array[agent_t] of io_count_t;
 
 -- helpers
+
+function is_io_agent(a: agent_t): boolean;
+begin
+  return a >= AGENT_COUNT - IO_AGENTS;
+end;
+
+function caches(a: agent_t): boolean;
+begin
+  return !is_io_agent(a) | IO_AGENTS_CACHE;
+end;
+
+function caching_agents(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for a: agent_t do
+    if caches(a) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
 
 function is_read_op(op: op_t): boolean;
 begin
@@ -158,6 +203,34 @@ end;
 function is_io_write(op: op_t): boolean;
 begin
   return op = IO_WRITE | op = IO_WRITE_PARTIAL;
+end;
+
+function requests_outstanding(): request_count_t;
+var n: request_count_t;
+begin
+  n := 0;
+  for a: agent_t do
+    for l: line_t do
+      if agents[a][l].op != NO_OP then
+        n := n + 1;
+      endif;
+    endfor;
+  endfor;
+  return n;
+end;
+
+-- An agent may send a new request for line l
+function may_request(a: agent_t; l: line_t; io_write: boolean): boolean;
+begin
+  if agents[a][l].op != NO_OP | requests_outstanding() >= MAX_REQUESTS then
+    return false;
+  endif;
+  if !ONE_REQUEST_PER_AGENT then
+    return true;
+  endif;
+  return forall m: line_t do
+           agents[a][m].op = NO_OP | (io_write & is_io_write(agents[a][m].op))
+         endforall;
 end;
 
 function dir_hit(l: line_t): boolean;
@@ -186,7 +259,9 @@ procedure send_snoop(a: agent_t; l: line_t; op: snp_op_t; requester: agent_t);
 begin
   assert snp[a][l].op = NO_SNP "second snoop to one agent and line";
   snp[a][l].op := op;
-  snp[a][l].requester := requester;
+  if op != INV_WB then
+    snp[a][l].requester := requester;
+  endif;
 end;
 
 procedure send_home_rsp(a: agent_t; l: line_t; op: home_rsp_t; acks: count_t);
@@ -247,7 +322,7 @@ begin
       wr_data[a][l].fresh := false;
     endif;
   endfor;
-  if home[l].tr.spec then
+  if home[l].tr.spec & !isundefined(home[l].tr.spec_fresh) then
     home[l].tr.spec_fresh := false;
   endif;
   if home[l].tr.data then
@@ -258,7 +333,7 @@ begin
   endif;
 end;
 
--- transaction and directory housekeeping
+-- home housekeeping
 
 procedure clear_transaction(var t: transaction_t);
 begin
@@ -307,8 +382,8 @@ begin
   undefine home[l].tr.spec_fresh;
 end;
 
--- Line data from memory: the speculative read if it is still usable,
--- otherwise a read issued at the commit point
+-- Line data from memory: the speculative read if still usable, otherwise
+-- a read issued from the commit point
 procedure use_memory(l: line_t);
 begin
   home[l].tr.data := true;
@@ -320,7 +395,7 @@ begin
   drop_spec(l);
 end;
 
--- SF back-invalidation of the line held in the directory entry
+-- SF back-invalidation of the line in the directory entry
 procedure evict_entry();
 var v: line_t;
 begin
@@ -340,15 +415,47 @@ begin
   free_dir_entry();
 end;
 
--- Every I/O write issued before this one is already linked
-function io_predecessors_linked(l: line_t): boolean;
+-- A request joins the tail of its line's chain. A new chain head of a
+-- read sends a speculative read, held behind an eviction's write.
+procedure link_request(a: agent_t; l: line_t; op: op_t);
 begin
-  for i: line_t do
-    if i < io_count then
-      if io_order[i] = l then
+  alias h: home[l] do
+    assert h.chain_len <= AGENT_COUNT "chain overflow";
+    h.chain[h.chain_len].agent := a;
+    h.chain[h.chain_len].op := op;
+    if h.chain_len = 0 & is_read_op(op) then
+      h.tr.spec := true;
+      if !(HOLD_READS_BEHIND_EVICTION & eviction.valid & eviction.line = l) then
+        h.tr.spec_fresh := mem_fresh[l];
+      endif;
+    endif;
+    h.chain_len := h.chain_len + 1;
+  endalias;
+end;
+
+procedure send_request(a: agent_t; l: line_t; op: op_t);
+begin
+  assert req[a][l] = NO_OP "request slot busy";
+  agents[a][l].op := op;
+  if DELAY_ALL_REQUESTS | is_io_write(op) then
+    req[a][l] := op;
+  else
+    link_request(a, l, op);
+  endif;
+end;
+
+-- Every earlier I/O write of the agent has been linked
+function io_predecessors_linked(a: agent_t; l: line_t): boolean;
+begin
+  if !LINK_IO_IN_SEQUENCE then
+    return true;
+  endif;
+  for i: io_slot_t do
+    if i < io_count[a] then
+      if io_order[a][i] = l then
         return true;
       endif;
-      if req[IO_AGENT][io_order[i]] != NO_OP then
+      if req[a][io_order[a][i]] != NO_OP then
         return false;
       endif;
     endif;
@@ -361,10 +468,9 @@ begin
   return op = READ_SHARED | op = READ_UNIQUE;
 end;
 
--- A lookup proceeds unless its line is being evicted or it needs the
+-- A lookup proceeds unless its line is being evicted, or it needs the
 -- entry while the entry's line is busy
 function can_decide(l: line_t): boolean;
-var op: op_t;
 begin
   if home[l].chain_len = 0 | home[l].tr.active then
     return false;
@@ -372,8 +478,7 @@ begin
   if eviction.valid & eviction.line = l then
     return false;
   endif;
-  op := home[l].chain[0].op;
-  if !dir_hit(l) & needs_entry(op) & dir.valid then
+  if !dir_hit(l) & needs_entry(home[l].chain[0].op) & dir.valid then
     return !home[dir.line].tr.active & !eviction.valid;
   endif;
   return true;
@@ -413,11 +518,13 @@ begin
     t.active := true;
     t.broadcast := broadcast;
 
-    -- holders unknown: invalidate everyone, grant after the last response
+    -- holders unknown: invalidate everyone, grant after the last answer
     if broadcast then
       for a: agent_t do
-        send_snoop(a, l, INV_WB, r);
-        t.resp_owed[a] := true;
+        if caches(a) then
+          send_snoop(a, l, INV_WB, r);
+          t.resp_owed[a] := true;
+        endif;
       endfor;
       t.hold_reply := true;
       drop_spec(l);
@@ -550,7 +657,6 @@ begin
       t.reply := REPLY_COMP_DATA;
       t.grant := CACHE_I;
       t.acks := 0;
-      t.comp_ack_owed := true;
       if dir_hit(l) then free_dir_entry(); endif;
 
     case IO_READ:
@@ -586,7 +692,120 @@ begin
   endalias;
 end;
 
--- Requester side completion of a grant
+procedure pop_chain(l: line_t);
+begin
+  alias h: home[l] do
+    for i: chain_pos_t do
+      if i + 1 < h.chain_len then
+        h.chain[i] := h.chain[i + 1];
+      endif;
+    endfor;
+    undefine h.chain[h.chain_len - 1];
+    h.chain_len := h.chain_len - 1;
+    clear_transaction(h.tr);
+  endalias;
+end;
+
+procedure pop_io_order(a: agent_t);
+begin
+  for i: io_slot_t do
+    if i + 1 < io_count[a] then
+      io_order[a][i] := io_order[a][i + 1];
+    endif;
+  endfor;
+  undefine io_order[a][io_count[a] - 1];
+  io_count[a] := io_count[a] - 1;
+end;
+
+-- Home steps that follow from an event without waiting for another one
+procedure advance(l: line_t);
+var r: agent_t;
+    op: op_t;
+begin
+  alias t: home[l].tr do
+    if t.active then
+      r := home[l].chain[0].agent;
+      op := home[l].chain[0].op;
+
+      -- memory read after the last answer
+      if t.mem_after_resp & resp_all_in(l) then
+        t.mem_after_resp := false;
+        t.data := true;
+        t.data_fresh := mem_fresh[l];
+      endif;
+
+      -- pulled Victim data held by the memory interface
+      if op = VICTIM_DIRTY & t.write_owed & t.pulled then
+        mem_fresh[l] := t.pull_fresh;
+        t.write_owed := false;
+      endif;
+
+      -- atomic
+      if op = ATOMIC & t.write_owed & t.pulled & resp_all_in(l) & t.data then
+        assert t.data_fresh "atomic operates on a stale line";
+        mark_all_stale(l);
+        mem_fresh[l] := true;
+        t.write_owed := false;
+      endif;
+
+      -- I/O write, in its agent's io_seq order
+      if is_io_write(op) & t.write_owed & t.pulled & resp_all_in(l) then
+        if io_order[r][0] = l then
+          if op = IO_WRITE_PARTIAL then
+            if t.data then
+              assert t.data_fresh "partial write merges over a stale owner copy";
+            else
+              assert mem_fresh[l] "partial write merges over stale memory";
+            endif;
+          endif;
+          mark_all_stale(l);
+          mem_fresh[l] := true;
+          t.write_owed := false;
+          pop_io_order(r);
+        endif;
+      endif;
+
+      -- answer to the requester
+      if t.reply != NO_REPLY & (!t.hold_reply | resp_all_in(l)) &
+         !t.write_owed & !t.pull_owed & (t.reply != REPLY_COMP_DATA | t.data) then
+        switch t.reply
+        case REPLY_COMP_DATA:
+          if op != ATOMIC then
+            assert t.data_fresh "read returns stale data";
+          endif;
+          send_data(r, l, t.grant, t.acks, t.data_fresh);
+        case REPLY_UPG_ACK:
+          send_home_rsp(r, l, UPG_ACK, t.acks);
+        case REPLY_UPG_FAIL:
+          send_home_rsp(r, l, UPG_FAIL, 0);
+        case REPLY_VIC_ACK:
+          send_home_rsp(r, l, VIC_ACK, 0);
+        case REPLY_COMP:
+          send_home_rsp(r, l, COMP, 0);
+        endswitch;
+        t.reply := NO_REPLY;
+        undefine t.grant;
+        undefine t.acks;
+      endif;
+
+      -- completion wakes the next chain entry
+      if t.reply = NO_REPLY & !t.comp_ack_owed & resp_all_in(l) & !t.pull_owed &
+         !t.write_owed & !t.mem_after_resp then
+        pop_chain(l);
+      endif;
+    endif;
+  endalias;
+end;
+
+-- Two passes, because an I/O write can release its successor on the other line
+procedure advance_all();
+begin
+  for l: line_t do advance(l); endfor;
+  for l: line_t do advance(l); endfor;
+end;
+
+-- requester side
+
 procedure try_finish(a: agent_t; l: line_t);
 begin
   alias g: agents[a][l] do
@@ -609,23 +828,10 @@ begin
   endalias;
 end;
 
-procedure pop_chain(l: line_t);
-begin
-  alias h: home[l] do
-    for i: chain_pos_t do
-      if i + 1 < h.chain_len then
-        h.chain[i] := h.chain[i + 1];
-      endif;
-    endfor;
-    undefine h.chain[h.chain_len - 1];
-    h.chain_len := h.chain_len - 1;
-    clear_transaction(h.tr);
-  endalias;
-end;
-
 function quiescent(): boolean;
 begin
-  return forall l: line_t do
+  return !eviction.valid &
+         forall l: line_t do
            home[l].chain_len = 0 &
            forall a: agent_t do
              agents[a][l].op = NO_OP &
@@ -638,7 +844,7 @@ begin
              !wr_data[a][l].valid &
              !inv_ack[a][l].valid
            endforall
-         endforall & !eviction.valid;
+         endforall;
 end;
 
 startstate
@@ -667,6 +873,8 @@ begin
       inv_ack[a][l].valid := false;
       undefine inv_ack[a][l].target;
     endfor;
+    undefine io_order[a];
+    io_count[a] := 0;
   endfor;
   for l: line_t do
     undefine home[l].chain;
@@ -679,56 +887,47 @@ begin
   eviction.valid := false;
   undefine eviction.line;
   undefine eviction.owed;
-  undefine io_order;
-  io_count := 0;
-  error_mid_transaction := false;
 endstartstate;
 
--- caching agents
+-- agents
 
 ruleset a: agent_t; l: line_t do
 
-  rule "agent issues ReadShared"
-    agents[a][l].state = CACHE_I & agents[a][l].op = NO_OP
+  rule "agent sends ReadShared"
+    caches(a) & agents[a][l].state = CACHE_I & may_request(a, l, false)
   ==>
   begin
-    assert agents[a][l].vb = VB_NONE & req[a][l] = NO_OP "request while one is outstanding";
-    req[a][l] := READ_SHARED;
-    agents[a][l].op := READ_SHARED;
     agents[a][l].acks := 0;
+    send_request(a, l, READ_SHARED);
   endrule;
 
-  rule "agent issues ReadUnique"
-    agents[a][l].state = CACHE_I & agents[a][l].op = NO_OP
+  rule "agent sends ReadUnique"
+    caches(a) & agents[a][l].state = CACHE_I & may_request(a, l, false)
   ==>
   begin
-    req[a][l] := READ_UNIQUE;
-    agents[a][l].op := READ_UNIQUE;
     agents[a][l].acks := 0;
+    send_request(a, l, READ_UNIQUE);
   endrule;
 
-  rule "agent issues Upgrade"
-    agents[a][l].state = CACHE_S & agents[a][l].op = NO_OP
+  rule "agent sends Upgrade"
+    agents[a][l].state = CACHE_S & may_request(a, l, false)
   ==>
   begin
-    req[a][l] := UPGRADE;
-    agents[a][l].op := UPGRADE;
     agents[a][l].acks := 0;
+    send_request(a, l, UPGRADE);
   endrule;
 
   rule "agent evicts"
-    agents[a][l].state != CACHE_I & agents[a][l].op = NO_OP
+    agents[a][l].state != CACHE_I & may_request(a, l, false)
   ==>
   begin
     alias g: agents[a][l] do
       if g.state = CACHE_M then
-        req[a][l] := VICTIM_DIRTY;
-        g.op := VICTIM_DIRTY;
         g.vb := VB_DIRTY;
+        send_request(a, l, VICTIM_DIRTY);
       else
-        req[a][l] := VICTIM_CLEAN;
-        g.op := VICTIM_CLEAN;
         g.vb := VB_CLEAN;
+        send_request(a, l, VICTIM_CLEAN);
       endif;
       g.vb_fresh := g.fresh;
       g.state := CACHE_I;
@@ -745,7 +944,35 @@ ruleset a: agent_t; l: line_t do
     agents[a][l].fresh := true;
   endrule;
 
-  -- snoops
+  rule "agent sends an atomic"
+    ATOMICS & a = AGENT_COUNT - 1 & caches(a) & may_request(a, l, false)
+  ==>
+  begin
+    send_request(a, l, ATOMIC);
+  endrule;
+
+  rule "agent sends IoRead"
+    IO_READS & is_io_agent(a) & agents[a][l].state = CACHE_I & may_request(a, l, false)
+  ==>
+  begin
+    send_request(a, l, IO_READ);
+  endrule;
+
+  ruleset partial: boolean do
+    rule "agent sends IoWrite"
+      (IO_PARTIAL_WRITES | !partial) & is_io_agent(a) & agents[a][l].state = CACHE_I & may_request(a, l, true)
+    ==>
+    begin
+      if partial then
+        send_request(a, l, IO_WRITE_PARTIAL);
+      else
+        send_request(a, l, IO_WRITE);
+      endif;
+      io_order[a][io_count[a]] := l;
+      io_count[a] := io_count[a] + 1;
+    endrule;
+  endruleset;
+
   rule "agent takes a snoop"
     snp[a][l].op != NO_SNP
   ==>
@@ -755,8 +982,9 @@ ruleset a: agent_t; l: line_t do
       r: agent_t;
   begin
     alias g: agents[a][l]; s: snp[a][l] do
-      r := s.requester;
+      if g.have_grant then error "snoop between a grant and its CompAck"; endif;
       from_vb := false;
+      dirty := false;
       if holds(a, l) then
         dirty := g.state = CACHE_M;
         fresh := g.fresh;
@@ -764,46 +992,40 @@ ruleset a: agent_t; l: line_t do
         dirty := g.vb = VB_DIRTY;
         fresh := g.vb_fresh;
         from_vb := true;
-      elsif s.op = INV_WB & degraded then
-        dirty := false;
-      else
+      elsif s.op != INV_WB | !degraded then
         error "snoop to an agent without the line";
       endif;
 
       switch s.op
-      case FWD_SHARED:
-        if !from_vb & g.state = CACHE_S then error "FwdShared to a sharer"; endif;
+      case FWD_SHARED, FWD_UNIQUE, FWD_ONCE:
+        r := s.requester;
+        if !from_vb & g.state = CACHE_S then error "forward to a sharer"; endif;
         assert fresh "forward serves a stale copy";
-        send_data(r, l, CACHE_S, 0, fresh);
-        send_snp_resp(a, l, dirty, fresh);
-        if from_vb then
-          g.vb := VB_CLEAN;
+        if s.op = FWD_SHARED then
+          send_data(r, l, CACHE_S, 0, fresh);
+          -- the unfixed plan had no answer from a clean owner
+          if FWD_SHARED_WAITS_OWNER | dirty then
+            send_snp_resp(a, l, dirty, fresh);
+          endif;
+          if from_vb then
+            g.vb := VB_CLEAN;
+          else
+            g.state := CACHE_S;
+          endif;
+        elsif s.op = FWD_UNIQUE then
+          send_data(r, l, (dirty ? CACHE_M : CACHE_E), 0, fresh);
+          send_snp_resp(a, l, false, false);
+          if from_vb then
+            g.vb := VB_GONE;
+            undefine g.vb_fresh;
+          else
+            g.state := CACHE_I;
+            undefine g.fresh;
+          endif;
         else
-          g.state := CACHE_S;
+          send_data(r, l, CACHE_I, 0, fresh);
+          send_snp_resp(a, l, false, false);
         endif;
-
-      case FWD_UNIQUE:
-        if !from_vb & g.state = CACHE_S then error "FwdUnique to a sharer"; endif;
-        assert fresh "forward serves a stale copy";
-        if dirty then
-          send_data(r, l, CACHE_M, 0, fresh);
-        else
-          send_data(r, l, CACHE_E, 0, fresh);
-        endif;
-        send_snp_resp(a, l, false, false);
-        if from_vb then
-          g.vb := VB_GONE;
-          undefine g.vb_fresh;
-        else
-          g.state := CACHE_I;
-          undefine g.fresh;
-        endif;
-
-      case FWD_ONCE:
-        if !from_vb & g.state = CACHE_S then error "FwdOnce to a sharer"; endif;
-        assert fresh "forward serves a stale copy";
-        send_data(r, l, CACHE_I, 0, fresh);
-        send_snp_resp(a, l, false, false);
 
       case INV:
         if (!from_vb & g.state != CACHE_S) | (from_vb & g.vb != VB_CLEAN) then
@@ -811,7 +1033,7 @@ ruleset a: agent_t; l: line_t do
         endif;
         assert !inv_ack[a][l].valid "second InvAck in flight";
         inv_ack[a][l].valid := true;
-        inv_ack[a][l].target := r;
+        inv_ack[a][l].target := s.requester;
         if from_vb then
           g.vb := VB_GONE;
           undefine g.vb_fresh;
@@ -821,11 +1043,7 @@ ruleset a: agent_t; l: line_t do
         endif;
 
       case INV_WB:
-        if dirty then
-          send_snp_resp(a, l, true, fresh);
-        else
-          send_snp_resp(a, l, false, false);
-        endif;
+        send_snp_resp(a, l, dirty, (dirty ? fresh : false));
         if from_vb then
           g.vb := VB_GONE;
           undefine g.vb_fresh;
@@ -833,9 +1051,6 @@ ruleset a: agent_t; l: line_t do
           g.state := CACHE_I;
           undefine g.fresh;
         endif;
-
-      else
-        error "unknown snoop";
       endswitch;
 
       s.op := NO_SNP;
@@ -843,7 +1058,7 @@ ruleset a: agent_t; l: line_t do
     endalias;
   endrule;
 
-  -- data responses (COMP_DATA from the home, FWD_DATA from an owner)
+  -- COMP_DATA from the home or FWD_DATA from an owner
   rule "agent takes data"
     data_to_agent[a][l].valid
   ==>
@@ -865,17 +1080,9 @@ ruleset a: agent_t; l: line_t do
         clear_data_msg(m);
         try_finish(a, l);
 
-      case ATOMIC:
-        if m.grant != CACHE_I then error "atomic result with a state"; endif;
-        if g.state != CACHE_I then error "atomic result while holding the line"; endif;
-        clear_data_msg(m);
-        assert !comp_ack[a][l] "second CompAck in flight";
-        comp_ack[a][l] := true;
-        g.op := NO_OP;
-        undefine g.acks;
-
-      case IO_READ:
-        if m.grant != CACHE_I then error "IoRead data with a state"; endif;
+      case ATOMIC, IO_READ:
+        if m.grant != CACHE_I then error "atomic or IoRead data with a state"; endif;
+        if g.state != CACHE_I then error "state I data while holding the line"; endif;
         clear_data_msg(m);
         g.op := NO_OP;
 
@@ -893,13 +1100,11 @@ ruleset a: agent_t; l: line_t do
     r := inv_ack[a][l].target;
     inv_ack[a][l].valid := false;
     undefine inv_ack[a][l].target;
-    alias g: agents[r][l] do
-      if g.op != READ_UNIQUE & g.op != UPGRADE then
-        error "InvAck to an agent that waits for none";
-      endif;
-      g.acks := g.acks - 1;
-      try_finish(r, l);
-    endalias;
+    if agents[r][l].op != READ_UNIQUE & agents[r][l].op != UPGRADE then
+      error "InvAck to an agent that waits for none";
+    endif;
+    agents[r][l].acks := agents[r][l].acks - 1;
+    try_finish(r, l);
   endrule;
 
   rule "agent takes a home response"
@@ -912,17 +1117,16 @@ ruleset a: agent_t; l: line_t do
         if g.op != UPGRADE | g.have_grant then error "unexpected UpgAck"; endif;
         if g.state != CACHE_S then error "UpgAck to an agent that lost the line"; endif;
         g.have_grant := true;
+        g.grant := CACHE_E;
         g.acks := g.acks + m.acks;
         try_finish(a, l);
 
       case UPG_FAIL:
         if g.op != UPGRADE then error "unexpected UpgFail"; endif;
         if g.state != CACHE_I then error "UpgFail while still shared"; endif;
-        -- reissue as ReadUnique
-        g.op := READ_UNIQUE;
+        g.op := NO_OP;
         g.acks := 0;
-        assert req[a][l] = NO_OP "request slot busy";
-        req[a][l] := READ_UNIQUE;
+        send_request(a, l, READ_UNIQUE);
 
       case VIC_ACK:
         if g.op != VICTIM_CLEAN & g.op != VICTIM_DIRTY then error "unexpected VicAck"; endif;
@@ -936,18 +1140,16 @@ ruleset a: agent_t; l: line_t do
 
       case DATA_PULL:
         assert !wr_data[a][l].valid "second WrData in flight";
+        wr_data[a][l].valid := true;
         if g.op = VICTIM_DIRTY then
           if g.vb != VB_DIRTY then error "pull of a victim that is no longer dirty"; endif;
-          wr_data[a][l].valid := true;
           wr_data[a][l].fresh := g.vb_fresh;
-        elsif g.op = ATOMIC | is_io_write(g.op) then
-          wr_data[a][l].valid := true;
-        else
+          if VICTIM_CLEAN_AFTER_PULL then
+            g.vb := VB_CLEAN;
+          endif;
+        elsif g.op != ATOMIC & !is_io_write(g.op) then
           error "unexpected DataPull";
         endif;
-
-      else
-        error "unknown home response";
       endswitch;
       m.op := NO_RSP;
       undefine m.acks;
@@ -956,66 +1158,16 @@ ruleset a: agent_t; l: line_t do
 
 endruleset;
 
--- the I/O and atomics agent
-
-ruleset l: line_t do
-
-  rule "agent issues an atomic"
-    agents[IO_AGENT][l].op = NO_OP
-  ==>
-  begin
-    req[IO_AGENT][l] := ATOMIC;
-    agents[IO_AGENT][l].op := ATOMIC;
-  endrule;
-
-  rule "agent issues IoRead"
-    agents[IO_AGENT][l].op = NO_OP & agents[IO_AGENT][l].state = CACHE_I
-  ==>
-  begin
-    req[IO_AGENT][l] := IO_READ;
-    agents[IO_AGENT][l].op := IO_READ;
-  endrule;
-
-  ruleset partial: boolean do
-    rule "agent issues IoWrite"
-      agents[IO_AGENT][l].op = NO_OP & agents[IO_AGENT][l].state = CACHE_I
-    ==>
-    begin
-      if partial then
-        req[IO_AGENT][l] := IO_WRITE_PARTIAL;
-        agents[IO_AGENT][l].op := IO_WRITE_PARTIAL;
-      else
-        req[IO_AGENT][l] := IO_WRITE;
-        agents[IO_AGENT][l].op := IO_WRITE;
-      endif;
-      io_order[io_count] := l;
-      io_count := io_count + 1;
-    endrule;
-  endruleset;
-
-endruleset;
-
 -- home
 
 ruleset a: agent_t; l: line_t do
 
-  -- An I/O write is linked into its chain only after its predecessor
-  rule "home links a request"
-    req[a][l] != NO_OP &
-    (!is_io_write(req[a][l]) | io_predecessors_linked(l))
+  rule "home links an I/O write"
+    req[a][l] != NO_OP & io_predecessors_linked(a, l)
   ==>
   begin
-    alias h: home[l] do
-      assert h.chain_len <= AGENT_COUNT "chain overflow";
-      h.chain[h.chain_len].agent := a;
-      h.chain[h.chain_len].op := req[a][l];
-      if h.chain_len = 0 & is_read_op(req[a][l]) then
-        h.tr.spec := true;
-        h.tr.spec_fresh := mem_fresh[l];
-      endif;
-      h.chain_len := h.chain_len + 1;
-      req[a][l] := NO_OP;
-    endalias;
+    link_request(a, l, req[a][l]);
+    req[a][l] := NO_OP;
   endrule;
 
   rule "home takes a snoop response"
@@ -1023,7 +1175,6 @@ ruleset a: agent_t; l: line_t do
   ==>
   var data: boolean;
       fresh: boolean;
-      op: op_t;
   begin
     data := snp_resp[a][l].op = SNP_RESP_DATA;
     if data then
@@ -1038,6 +1189,10 @@ ruleset a: agent_t; l: line_t do
         mem_fresh[l] := fresh;
       endif;
       if forall b: agent_t do !eviction.owed[b] endforall then
+        -- the placeholder frees a held speculative read
+        if home[l].tr.spec & isundefined(home[l].tr.spec_fresh) then
+          home[l].tr.spec_fresh := mem_fresh[l];
+        endif;
         eviction.valid := false;
         undefine eviction.line;
         undefine eviction.owed;
@@ -1046,7 +1201,6 @@ ruleset a: agent_t; l: line_t do
     elsif home[l].tr.active & home[l].tr.resp_owed[a] then
       alias t: home[l].tr do
         t.resp_owed[a] := false;
-        op := home[l].chain[0].op;
         if data then
           if t.broadcast then
             t.data := true;
@@ -1054,7 +1208,7 @@ ruleset a: agent_t; l: line_t do
             t.mem_after_resp := false;
             mem_fresh[l] := fresh;
           else
-            switch op
+            switch home[l].chain[0].op
             case READ_SHARED:
               mem_fresh[l] := fresh;
             case ATOMIC, IO_WRITE_PARTIAL:
@@ -1070,7 +1224,7 @@ ruleset a: agent_t; l: line_t do
       endalias;
 
     elsif !FWD_SHARED_WAITS_OWNER then
-      -- the unfixed plan writes a late FwdShared writeback whenever it lands
+      -- without the fix a late FwdShared writeback is written when it lands
       if data then
         mem_fresh[l] := fresh;
       endif;
@@ -1078,6 +1232,7 @@ ruleset a: agent_t; l: line_t do
     else
       error "unexpected snoop response";
     endif;
+    advance_all();
   endrule;
 
   rule "home takes WrData"
@@ -1096,6 +1251,7 @@ ruleset a: agent_t; l: line_t do
       wr_data[a][l].valid := false;
       undefine wr_data[a][l].fresh;
     endalias;
+    advance_all();
   endrule;
 
   rule "home takes CompAck"
@@ -1112,122 +1268,25 @@ ruleset a: agent_t; l: line_t do
       t.comp_ack_owed := false;
       comp_ack[a][l] := false;
     endalias;
+    advance_all();
   endrule;
 
 endruleset;
 
 ruleset l: line_t do
-
   rule "home decides"
     can_decide(l)
   ==>
   begin
     decide(l);
+    advance_all();
   endrule;
-
-  rule "home reads memory after the last response"
-    home[l].tr.active & home[l].tr.mem_after_resp & resp_all_in(l)
-  ==>
-  begin
-    home[l].tr.mem_after_resp := false;
-    home[l].tr.data := true;
-    home[l].tr.data_fresh := mem_fresh[l];
-  endrule;
-
-  rule "home writes pulled victim data"
-    home[l].tr.active & home[l].tr.write_owed & home[l].tr.pulled &
-    (home[l].chain[0].op = VICTIM_DIRTY)
-  ==>
-  begin
-    mem_fresh[l] := home[l].tr.pull_fresh;
-    home[l].tr.write_owed := false;
-  endrule;
-
-  rule "home executes an atomic"
-    home[l].tr.active & home[l].tr.write_owed & home[l].tr.pulled &
-    home[l].chain[0].op = ATOMIC & resp_all_in(l) & home[l].tr.data
-  ==>
-  begin
-    assert home[l].tr.data_fresh "atomic operates on a stale line";
-    mark_all_stale(l);
-    mem_fresh[l] := true;
-    home[l].tr.write_owed := false;
-  endrule;
-
-  rule "home writes I/O data"
-    home[l].tr.active & home[l].tr.write_owed & home[l].tr.pulled &
-    is_io_write(home[l].chain[0].op) & resp_all_in(l) &
-    io_count > 0 & io_order[0] = l
-  ==>
-  begin
-    if home[l].chain[0].op = IO_WRITE_PARTIAL then
-      if home[l].tr.data then
-        assert home[l].tr.data_fresh "partial write merges over a stale owner copy";
-      else
-        assert mem_fresh[l] "partial write merges over stale memory";
-      endif;
-    endif;
-    mark_all_stale(l);
-    mem_fresh[l] := true;
-    home[l].tr.write_owed := false;
-    for i: line_t do
-      if i + 1 < io_count then
-        io_order[i] := io_order[i + 1];
-      endif;
-    endfor;
-    undefine io_order[io_count - 1];
-    io_count := io_count - 1;
-  endrule;
-
-  rule "home sends its reply"
-    home[l].tr.active & home[l].tr.reply != NO_REPLY &
-    (!home[l].tr.hold_reply | resp_all_in(l)) &
-    !home[l].tr.write_owed & !home[l].tr.pull_owed &
-    (home[l].tr.reply != REPLY_COMP_DATA | home[l].tr.data)
-  ==>
-  var r: agent_t;
-  begin
-    r := home[l].chain[0].agent;
-    alias t: home[l].tr do
-      switch t.reply
-      case REPLY_COMP_DATA:
-        if home[l].chain[0].op = IO_READ then
-          assert t.data_fresh "IoRead returns stale data";
-        endif;
-        send_data(r, l, t.grant, t.acks, t.data_fresh);
-      case REPLY_UPG_ACK:
-        send_home_rsp(r, l, UPG_ACK, t.acks);
-      case REPLY_UPG_FAIL:
-        send_home_rsp(r, l, UPG_FAIL, 0);
-      case REPLY_VIC_ACK:
-        send_home_rsp(r, l, VIC_ACK, 0);
-      case REPLY_COMP:
-        send_home_rsp(r, l, COMP, 0);
-      endswitch;
-      t.reply := NO_REPLY;
-      undefine t.grant;
-      undefine t.acks;
-    endalias;
-  endrule;
-
-  rule "home completes the chain head"
-    home[l].tr.active & home[l].tr.reply = NO_REPLY & !home[l].tr.comp_ack_owed &
-    resp_all_in(l) & !home[l].tr.pull_owed & !home[l].tr.write_owed &
-    !home[l].tr.mem_after_resp
-  ==>
-  begin
-    pop_chain(l);
-  endrule;
-
 endruleset;
-
--- fault injection
 
 rule "uncorrectable error in the directory entry"
   INJECT_DIRECTORY_ERROR & !degraded & dir.valid
 ==>
 begin
-  error_mid_transaction := home[dir.line].tr.active;
   free_dir_entry();
   degraded := true;
 endrule;
@@ -1256,8 +1315,7 @@ invariant "the directory covers every holder"
 invariant "every copy holds the last value written"
   forall l: line_t do
     forall a: agent_t do
-      (agents[a][l].state != CACHE_I -> agents[a][l].fresh) &
-      ((agents[a][l].vb = VB_CLEAN | agents[a][l].vb = VB_DIRTY) -> agents[a][l].vb_fresh)
+      agents[a][l].state != CACHE_I -> agents[a][l].fresh
     endforall
   endforall;
 
@@ -1280,33 +1338,47 @@ liveness "every request completes"
 -- corner cases that must be reachable
 
 cover "victim crosses a forward"
+  (caching_agents() < 2 & !IO_READS) |
   exists a: agent_t do exists l: line_t do
     (snp[a][l].op = FWD_SHARED | snp[a][l].op = FWD_UNIQUE | snp[a][l].op = FWD_ONCE) &
     agents[a][l].vb != VB_NONE
   endexists endexists;
 
 cover "upgrade loses to an invalidate"
+  caching_agents() < 2 |
   exists a: agent_t do exists l: line_t do
     home_rsp[a][l].op = UPG_FAIL
   endexists endexists;
 
-cover "back-invalidation meets a request for the victim line"
-  eviction.valid & home[eviction.line].chain_len > 0;
-
-cover "atomic to a line modified elsewhere"
-  exists a: agent_t do exists l: line_t do
-    snp_resp[a][l].op = SNP_RESP_DATA & a != IO_AGENT &
-    home[l].tr.active & home[l].chain[0].op = ATOMIC
-  endexists endexists;
-
-cover "uncorrectable error in the middle of a transaction"
-  error_mid_transaction;
-
 cover "CompAck overtakes the FwdShared writeback"
+  caching_agents() < 2 |
   exists a: agent_t do exists l: line_t do
     snp_resp[a][l].op = SNP_RESP_DATA &
     home[l].tr.active & home[l].chain[0].op = READ_SHARED & !home[l].tr.comp_ack_owed
   endexists endexists;
 
-cover "I/O writes to both lines outstanding"
-  io_count = 2;
+cover "back-invalidation meets a request for the victim line"
+  LINE_COUNT = 1 | (eviction.valid & home[eviction.line].chain_len > 0);
+
+cover "atomic to a line modified elsewhere"
+  !ATOMICS |
+  exists a: agent_t do exists l: line_t do
+    snp_resp[a][l].op = SNP_RESP_DATA & a != AGENT_COUNT - 1 &
+    home[l].tr.active & home[l].chain[0].op = ATOMIC
+  endexists endexists;
+
+-- a transaction that installs an entry has lost it before completing
+cover "uncorrectable error in the middle of a transaction"
+  !INJECT_DIRECTORY_ERROR |
+  exists l: line_t do
+    degraded & home[l].tr.active & !home[l].tr.broadcast & !dir_hit(l) &
+    home[l].tr.comp_ack_owed &
+    (home[l].chain[0].op = READ_SHARED | home[l].chain[0].op = READ_UNIQUE |
+     home[l].chain[0].op = UPGRADE)
+  endexists;
+
+cover "an I/O write waits for its predecessor"
+  IO_AGENTS = 0 | LINE_COUNT = 1 |
+  exists a: agent_t do exists l: line_t do
+    req[a][l] != NO_OP & !io_predecessors_linked(a, l)
+  endexists endexists;

@@ -130,7 +130,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
 - `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests or evictions, which are not built, so the case is blocked or waits on a full set until the watchdog ends it.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
-- The protocol model and the directory-pipeline model follow the plan where the RTL differs: the RTL copies the queued row at D1 instead of keeping drained rows visible, drains the oldest row of any free bank, and wakes one parked lookup of a set at a time.
+- The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (Upgrade from the recorded owner, acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
 - The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
