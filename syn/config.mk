@@ -1,0 +1,32 @@
+# OpenROAD flow configuration of wf_home, one variant per run (WF_VARIANT = sf or md)
+WF_ROOT    ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+WF_VARIANT ?= sf
+
+export DESIGN_NAME        = wf_home
+export DESIGN_NICKNAME    = wf_home_$(WF_VARIANT)
+export PLATFORM           = asap7
+export VERILOG_FILES      = $(addprefix $(WF_ROOT)/,$(shell grep -v '^\#' $(WF_ROOT)/rtl/wf_$(WF_VARIANT).f))
+export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z)
+export SDC_FILE           = $(WF_ROOT)/syn/wf_home.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+export SYNTH_HIERARCHICAL = 1
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY    ?= 0.45
