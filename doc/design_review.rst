@@ -104,7 +104,7 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - S
      - The busy mask and eviction compare cover every transaction and eviction that passed D3
        before the lookup's D2.
-     - ``make model`` (pipeline model, D3_FORWARD_TO_COMPARES), ``dir_pipe`` (the last free
+     - ``make model`` (pipeline model, D3_FORWARD_TO_BUSY and D3_FORWARD_TO_EVICT_COMPARE), ``dir_pipe`` (the last free
        way taken in D3 while a miss is in D1 or D2), planned with eviction
    * - 11
      - With two beat banks in the data buffer every port is fully loaded at the full memory

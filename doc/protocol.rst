@@ -192,10 +192,10 @@ UPGRADE     I, S without R,   UPG_FAIL to R                  none none  unchange
 
 An Upgrade from the recorded owner (E(R)) is never sent by a conforming
 agent and is also logged as a protocol error. Otherwise an Upgrade fails
-when R has lost its copy to an earlier transaction. That
-transaction's Inv or InvWb has already been answered by R, because the
-earlier transaction completed before the Upgrade became head. R reissues
-the request as READ_UNIQUE, which joins the tail of the chain.
+when R has lost its copy to an earlier transaction. That transaction's Inv
+or InvWb has already been answered by R, because the earlier transaction
+completed before the Upgrade became head. R reissues the request as
+READ_UNIQUE, which joins the tail of the chain.
 
 Victim
 ~~~~~~
@@ -331,8 +331,8 @@ same. Only the source of the directory state and its writeback differ.
 * A line in the writeback queue takes its state from the queue entry and is
   reinstalled.
 * On a miss the state comes from the RUSER metadata of the head's own
-  read: the speculative read, or for a head without one (Upgrade, Victim,
-  I/O write, woken heads) a metadata-only read issued from D3. The lookup
+  read: the speculative read, or for a head without one a read issued from
+  D3 (metadata only for an Upgrade, a Victim or an I/O write). The lookup
   keeps its read, re-enters D0 when it returns, decides with the metadata
   and data on that second pass and installs the entry at that pass's D3.
   Waiting for this read is not a park.
@@ -447,8 +447,8 @@ is chain head, with the Victim linked behind it.
 1. The head sees E(1), sends FWD_SHARED to 1 and commits S{1, 2}.
 2. Agent 1 serves it from the victim buffer: FWD_DATA (S) to 2,
    SNP_RESP_DATA to the home. The buffered copy becomes clean.
-3. Agent 2 sends COMP_ACK. The head completes once the written-back line is
-   held, whichever of the two arrives first.
+3. Agent 2 sends COMP_ACK. The head completes when it has the CompAck and
+   the written-back line is held, in whichever order the two arrive.
 4. The Victim becomes head, finds 1 in the sharer set, commits S{2} and
    sends VIC_ACK without a pull. Agent 1 frees its victim buffer.
 
@@ -482,8 +482,8 @@ V's way at D3.
    placeholder. The lookup matches the eviction, parks and drops the read.
 3. Agent 1 answers SNP_RESP_DATA. The line is written back and the
    eviction completes.
-4. The lookup replays, misses, and agent 3 is granted E with the written-
-   back data read from D3.
+4. The lookup replays and misses, and agent 3 is granted E with data read
+   from D3, which the placeholder has made wait for the writeback.
 
 If agent 1 had sent a Victim for V before the InvWb arrived, it answers
 the InvWb from its victim buffer and the Victim, parked the same way,

@@ -7,7 +7,9 @@ with rumur: ``model/wf_protocol.m`` for the messages and
 seven configurations of the two and fails if rumur reports an error or a
 check runs past five minutes. ``make -C model faults`` reruns them with each
 fix in turn taken out and passes only if rumur then reports the expected
-violation. Both models keep the fixed design as their default.
+violation. Fault runs use one thread, so that their counterexamples are
+the shortest and the same every time. Both models keep the fixed design as
+their default.
 
 Protocol model
 ~~~~~~~~~~~~~~
@@ -62,16 +64,16 @@ time, only I/O writes cross the REQ network (other requests join their
 chain as they are sent, which loses no order because an agent has one
 outstanding), and each configuration caps the requests in flight.
 
-===================== ================================================================= ========= ======
+===================== ================================================================= ========= =======
 Configuration         Contents                                                          States    Check
-===================== ================================================================= ========= ======
+===================== ================================================================= ========= =======
 ``protocol_line``     One line. Agent 2 also sends I/O reads, full and partial I/O      447,783   16 s
                       writes and atomics. One uncorrectable error may strike at any
                       point. Up to 3 requests in flight.
-``protocol_evict``    Two lines, three caching agents, up to 2 requests in flight.      1,255,062 86 s
+``protocol_evict``    Two lines, three caching agents, up to 2 requests in flight.      1,255,062 102 s
 ``protocol_io``       Two lines, agent 0 caching, agents 1 and 2 I/O agents sending     289,882   22 s
                       full-line writes, up to 4 requests in flight.
-===================== ================================================================= ========= ======
+===================== ================================================================= ========= =======
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -83,14 +85,14 @@ of woken parked lookups (oldest first), woken heads and new heads, stalls
 only when the write queue is full, and reads the one-port bank. D1 samples
 the busy mask and the eviction table and adds what D3 holds. D2 merges the
 newest copy of the row and forwards D3 again, and then hits, installs into
-a free way, evicts the first way not busy, or parks. The row comes either
+a free way, evicts the first way not busy, or parks. D3 queues the whole
+row in the 4-entry write queue and enters the transaction in the tracker
+and the eviction in a 2-entry eviction table. The queue drains its oldest
+row in any cycle in which D0 does not read. The row D2 merges comes either
 from D3, the write queue, rows drained in the last two cycles and the RAM
 data (the plan), or from D3, the copy D1 took of the newest queued row
 including D3's row of that cycle, and the RAM data (the RTL). Each
-configuration runs both ways. D3 queues the whole row
-in the 4-entry write queue, enters the transaction in the tracker and the
-eviction in a 2-entry eviction table. The queue drains its oldest row in
-any cycle in which D0 does not read.
+configuration is run both ways.
 
 The decision itself is abstract: a hit updates its entry (a version bit
 flips) and a miss installs the line. A reference directory is updated at
@@ -113,14 +115,16 @@ Configuration       Contents                                       States  Check
 =================== ============================================== ======= =====
 ``pipe_sets``       Two sets of one way in one bank, lines 0 and 1 56,898  4 s
                     in set 0 and line 2 in set 1, drained rows
-``pipe_ways``       One set of two ways, three lines, drained rows 240,640 15 s
-``pipe_sets_copy``  As ``pipe_sets`` with the D1 copy              37,736  3 s
-``pipe_ways_copy``  As ``pipe_ways`` with the D1 copy              213,010 15 s
+``pipe_ways``       One set of two ways, three lines, drained rows 240,640 20 s
+``pipe_sets_copy``  As ``pipe_sets`` with the D1 copy              37,736  2 s
+``pipe_ways_copy``  As ``pipe_ways`` with the D1 copy              213,010 14 s
 =================== ============================================== ======= =====
 
-The check times above come from one ``make model`` run that took 2 minutes
-37 seconds in all, rumur and the C compiler included, on an 8-core machine
-shared with other jobs. They include the liveness checks.
+The check times above come from one ``make model`` run from an empty build
+folder, which took 4 minutes 39 seconds in all with rumur and the C
+compiler, on an 8-core machine shared with other jobs (load about 8). They
+include the liveness checks. ``protocol_evict`` takes the longest, about a
+third of the limit, so a heavily loaded machine can push it over.
 
 Findings
 ~~~~~~~~
@@ -142,7 +146,7 @@ finding 1. Each counterexample became a directed case in
      - ``fault_hold_reads``, a read returns stale data
      - ``model_eviction_held_read``
    * - An agent whose dirty Victim had been pulled answered a broadcast InvWb with its old line, which overwrote a newer one. The victim buffer copy is now clean once sent on WR_DATA.
-     - ``fault_victim_clean``, memory overwritten with an old line
+     - ``fault_victim_clean``, a read returns the old line
      - ``model_victim_buffer_after_pull``
    * - A requester's next request can join the chain while its CompAck for the head is in flight, so a chain can hold two entries of one agent.
      - The chain overflow assertion of the first version of the model
@@ -175,22 +179,22 @@ finding 1. Each counterexample became a directed case in
 Writing the models settled these points, all now in the text above. With
 drained rows, one cycle of visibility is the minimum (the model passes with
 one and fails with none). The D1 copy needs the row D3 queues in the same
-cycle and no drained rows at all. The busy mask and the
-eviction compare need the D3 forward both when D1 samples them and again in
-D2. With a single way the eviction-compare fault hides behind the busy
-mask, because the lookup parks for the wrong but safe reason, so it shows
-only with two ways. An atomic result and IoRead data in state I are not
-acknowledged, an Upgrade from the recorded owner fails, UPG_FAIL reaches
-only an agent that is already in I, an atomic result reaches only an agent
-that no longer holds the line, and a clean owner answers FwdShared with
-SNP_RESP (S). A forward always carries an acknowledgement count of zero.
+cycle and no drained rows at all. The busy mask and the eviction compare
+need the D3 forward both when D1 samples them and again in D2. With a
+single way the eviction-compare fault hides behind the busy mask, because
+the lookup parks for the wrong but safe reason, so it shows only with two
+ways. An atomic result and IoRead data in state I are not acknowledged, an
+Upgrade from the recorded owner fails, UPG_FAIL reaches only an agent that
+is already in I, an atomic result reaches only an agent that no longer
+holds the line, and a clean owner answers FwdShared with SNP_RESP (S). A
+forward always carries an acknowledgement count of zero.
 
 The cases reproduce the models' sequences at the slice's ports, with the
 lines of one SF set (set 0, bank 0, slice 3) where a set matters. Exact
 cycle alignment inside the pipeline cannot be forced from a case file, so
 the pipeline cases crowd the window and the reference model judges the
 outcome. Four cases use a ``store`` command (an agent writes its E or M
-copy) and one an ``inject`` command (a double-bit error on the next
-directory row write), which the case format does not have yet. Those cases
+copy) and one an ``inject`` command (INJECT.UE, a double-bit error in the
+next directory entry written), which the case format does not have yet. Those cases
 fail to load until it does. The victim-buffer case also needs a VIC_ACK to
 arrive after a later InvWb, which only the fabric's random delays give.

@@ -11,16 +11,17 @@ const
   -- a hit changes its entry, so that a lost update of a kept line shows
   TRACK_VERSION: true;
 
-  -- The shipped values below are the fixed design. DRAIN_VISIBLE_CYCLES 0
-  -- and the others false put back the faults found in the plan.
+  -- The shipped values below are the fixed design. DRAIN_VISIBLE_CYCLES 0,
+  -- or any of the other four false, puts back a fault.
   DRAIN_VISIBLE_CYCLES: 2;
-  -- The other way to the same end: D1 copies the newest queued row of its
-  -- set, or the row D3 queues in that cycle
-  D1_COPIES_QUEUED_ROW: false;
-  D1_COPY_TAKES_D3: true;
   D3_FORWARD_TO_BUSY: true;
   D3_FORWARD_TO_EVICT_COMPARE: true;
   WAKE_IN_FLIGHT: true;
+  D1_COPY_TAKES_D3: true;
+
+  -- The RTL's way to the same end as drained rows: D1 copies the newest
+  -- queued row of its set, or the row D3 queues in that cycle
+  D1_COPIES_QUEUED_ROW: false;
 
 type
   set_t: 0..SET_COUNT-1;
@@ -302,7 +303,7 @@ begin
   assert done "park list overflow";
 end;
 
--- D2 decision, returns the lookup's row write through d3
+-- D2 decision. The lookup either parks or moves to D3 as nd3.
 procedure d2_decide(var nd3: d3_t);
 var row: row_t;
     s: set_t;
@@ -316,7 +317,6 @@ var row: row_t;
     park: boolean;
     found_free: boolean;
     found_victim: boolean;
-    q: queue_count_t;
     newest: boolean;
 begin
   l := d2.line;
@@ -393,7 +393,9 @@ begin
       park := true;
     elsif !found_free & !found_victim then
       park := true;
-    elsif !found_free & evict_count() + (d3.valid & !isundefined(d3.evict_line) ? 1 : 0) >= EVICT_SLOTS then
+    elsif !found_free &
+          evict_count() + (d3.valid & !isundefined(d3.evict_line) ? 1 : 0) >= EVICT_SLOTS then
+      -- no eviction slot left to reserve
       park := true;
     endif;
   endif;
@@ -434,7 +436,7 @@ begin
   endif;
 end;
 
--- The set as the next row write will leave it equals the reference
+-- The set's row after its queued writes equals the reference
 function newest_row_matches(s: set_t): boolean;
 var row: row_t;
 begin
@@ -510,7 +512,7 @@ ruleset arrive: line_or_none_t; complete: line_or_none_t; successor: boolean; ev
     -- Every stage below reads the registers as they were at the start of the cycle.
     start_count := queue_count;
 
-    -- D0: replays, then woken heads, then new heads; stall only on a full queue
+    -- D0 takes replays, then woken heads, then new heads, and stalls only on a full queue
     read := false;
     pick := LINE_COUNT;
     pick_replay := false;
