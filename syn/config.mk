@@ -1,18 +1,24 @@
 # OpenROAD flow configuration of wf_home, one variant per run (WF_VARIANT = sf or md)
-WF_ROOT    ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# DESIGN_NAME may be set to one unit (wf_tracker, wf_dir_pipe, ...) to synthesize it alone.
+# The flow ignores VARIANT on a unit that has no such parameter.
+WF_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 WF_VARIANT ?= sf
 
-export DESIGN_NAME        = wf_home
-export DESIGN_NICKNAME    = wf_home_$(WF_VARIANT)
+export DESIGN_NAME       ?= wf_home
+export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(WF_VARIANT)
 export PLATFORM           = asap7
-export VERILOG_FILES      = $(addprefix $(WF_ROOT)/,$(shell grep -v '^\#' $(WF_ROOT)/rtl/wf_$(WF_VARIANT).f))
+export VERILOG_FILES     := $(addprefix $(WF_ROOT)/,$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(WF_ROOT)/rtl/wf_$(WF_VARIANT).f))
 export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z)
 export SDC_FILE           = $(WF_ROOT)/syn/wf_home.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
-export SYNTH_HIERARCHICAL = 1
+
+# Flat synthesis, so constants and unused outputs are optimized across units. We turn FSM
+# extraction off because it enumerates every input of a state register and stalls for many
+# minutes on the 64-way slot pick in the memory read tracker.
+export SYNTH_ARGS         = -noabc -nofsm
+export SYNTH_HIERARCHICAL = 0
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

@@ -1,5 +1,4 @@
 # Wainfleet-HN timing constraints, ASAP7 units (ps)
-current_design wf_home
 
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
