@@ -418,6 +418,20 @@ package wf_pkg;
     logic poison;
   } dat_done_t;
 
+  // Eviction created at D3 (SF). Its tracker entry, held ready by the tracker, only lends the
+  // eviction its data buffer slot and takes no part in line chains or lookups.
+  typedef struct packed {
+    trk_id_t trk_id;
+    line_addr_t line_addr;
+    dir_state_e state;
+    agent_vec_t vec;
+  } evict_req_t;
+
+  // Tracker entries held ready for evictions: D2 of one lookup and D3 of the one ahead can
+  // each take one in the same cycle
+  localparam int unsigned EVC_HELD = 2;
+  localparam int unsigned EVC_HELD_CNT_W = $clog2(EVC_HELD + 1);
+
   // Snoop engine to tracker: every home-collected response is in
   typedef struct packed {
     trk_id_t trk_id;
