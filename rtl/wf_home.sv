@@ -178,6 +178,15 @@ module wf_home
   line_addr_t            evc_mem_hold_line;
   logic                  evc_mem_cancel_valid;
   line_addr_t            evc_mem_cancel_line;
+  // Held entries wait for the eviction engine to read them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EVC_HELD_CNT_W-1:0] trk_dir_evc_held;
+  trk_id_t               trk_dir_evc_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  dir_trk_evc_valid;
+  evict_req_t            dir_trk_evc;
+  logic                  evc_trk_rel_valid;
+  trk_id_t               evc_trk_rel_id;
 
   // Registers and RAS
   cfg_t                  cfg;
@@ -201,6 +210,10 @@ module wf_home
   assign evc_mem_hold_line    = '0;
   assign evc_mem_cancel_valid = 1'b0;
   assign evc_mem_cancel_line  = '0;
+  assign dir_trk_evc_valid    = 1'b0;
+  assign dir_trk_evc          = '0;
+  assign evc_trk_rel_valid    = 1'b0;
+  assign evc_trk_rel_id       = '0;
 
   // MD grants request credits only once software has zeroed memory and set the enable bit
   assign cfg_ing_enable = (VARIANT == VAR_SF) || cfg.md_enable;
@@ -296,6 +309,12 @@ module wf_home
       .mem_trk_wr_free_id    (mem_trk_wr_free_id),
       .evc_trk_kill_valid    (evc_trk_kill_valid),
       .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_dir_evc_held      (trk_dir_evc_held),
+      .trk_dir_evc_id        (trk_dir_evc_id),
+      .dir_trk_evc_valid     (dir_trk_evc_valid),
+      .dir_trk_evc           (dir_trk_evc),
+      .evc_trk_rel_valid     (evc_trk_rel_valid),
+      .evc_trk_rel_id        (evc_trk_rel_id),
       .trk_egr_dat_valid     (trk_egr_dat_valid),
       .trk_egr_dat           (trk_egr_dat),
       .egr_trk_dat_ready     (egr_trk_dat_ready),

@@ -3,6 +3,7 @@
 // head, which reads memory speculatively and looks up the directory. The commit result sets the
 // flags the entry waits on, schedulers drive every outbound port from them, and an entry
 // completes when its flags clear, wakes its successor, and is released once memory lets go.
+// Up to two free entries are held for evictions, which borrow only their data slots.
 module wf_tracker
   import wf_pkg::*;
 (
@@ -61,6 +62,16 @@ module wf_tracker
 
     input logic       evc_trk_kill_valid,
     input line_addr_t evc_trk_kill_line,
+
+    output logic       [EVC_HELD_CNT_W-1:0] trk_dir_evc_held,
+    output trk_id_t                         trk_dir_evc_id,
+    input  logic                            dir_trk_evc_valid,
+    // The holders of the evicted line are for the eviction engine
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_req_t                      dir_trk_evc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            evc_trk_rel_valid,
+    input  trk_id_t                         evc_trk_rel_id,
 
     output logic         trk_egr_dat_valid,
     output dat_rsp_req_t trk_egr_dat,
@@ -161,6 +172,26 @@ module wf_tracker
   trk_id_t free_id_n;
   trk_id_t free_id_q;
 
+  // Entries held for evictions, oldest first
+  trk_id_t held_id_q[EVC_HELD];
+  trk_id_t held_id_n[EVC_HELD];
+  pool_e held_pool_q[EVC_HELD];
+  pool_e held_pool_n[EVC_HELD];
+  logic [EVC_HELD_CNT_W-1:0] held_count_q;
+  logic [EVC_HELD_CNT_W-1:0] held_left;
+  trk_vec_t held_vec_q;
+  trk_vec_t held_vec_n;
+  trk_vec_t hold_cand;
+  trk_vec_t hold_cand_rev;
+  trk_vec_t hold_pick_rev;
+  trk_vec_t hold_vec;
+  trk_id_t hold_id;
+  logic hold_want;
+  logic hold_take;
+  pool_e hold_pool;
+  trk_vec_t evc_take_vec;
+  trk_vec_t evc_rel_vec;
+
   // Completion, wake and release
   trk_id_t cmpl_succ;
   logic cmpl_succ_valid;
@@ -184,6 +215,7 @@ module wf_tracker
   trk_vec_t ent_completed;
   trk_vec_t ent_kill_hit;
   trk_vec_t ent_rd_busy;
+  trk_vec_t ent_evc;
   logic free_any_q;
   logic [TRK_CNT_W-1:0] pool_used[NUM_POOLS];
   logic [TRK_CNT_W-1:0] pool_grant_rsv[NUM_RPOOLS];
@@ -222,9 +254,9 @@ module wf_tracker
           meta_only: 1'b0
       };
 
-  // Free entry for the next cycle, picked from the next valid vector
-  assign valid_n = (ent_valid | alloc_vec) & ~rel_take;
-  assign free_vec_n = ~valid_n;
+  // Free entry for the next cycle, picked from the next valid vector without held entries
+  assign valid_n = (ent_valid | alloc_vec | evc_take_vec) & ~rel_take;
+  assign free_vec_n = ~valid_n & ~held_vec_n;
   assign free_onehot_n = free_vec_n & (~free_vec_n + 1'b1);
 
   always_comb begin
@@ -244,6 +276,67 @@ module wf_tracker
     end
   end
 
+  // Eviction entries. A held entry is refilled from the top of the free entries, away from the
+  // allocation's pick at the bottom, and never from the entry allocated this cycle.
+  assign evc_take_vec = id_decode(dir_trk_evc_valid, dir_trk_evc.trk_id);
+  assign evc_rel_vec = id_decode(evc_trk_rel_valid, evc_trk_rel_id);
+  assign hold_cand = ~ent_valid & ~held_vec_q & ~alloc_vec;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      hold_cand_rev[i] = hold_cand[N-1-i];
+    end
+  end
+
+  assign hold_pick_rev = hold_cand_rev & (~hold_cand_rev + 1'b1);
+
+  always_comb begin
+    hold_id = '0;
+    for (int i = 0; i < N; i++) begin
+      hold_vec[i] = hold_pick_rev[N-1-i];
+      hold_id = hold_id | (hold_vec[i] ? TRK_ID_W'(i) : '0);
+    end
+  end
+
+  assign held_left  = held_count_q - EVC_HELD_CNT_W'(dir_trk_evc_valid);
+  assign hold_want  = (held_left < EVC_HELD_CNT_W'(EVC_HELD)) && (hold_cand != '0);
+  assign held_vec_n = (held_vec_q & ~evc_take_vec) | (hold_take ? hold_vec : '0);
+
+  // A take shifts the held entries down, and a new one joins behind them
+  always_comb begin
+    held_id_n   = held_id_q;
+    held_pool_n = held_pool_q;
+    if (dir_trk_evc_valid) begin
+      for (int k = 0; k < EVC_HELD - 1; k++) begin
+        held_id_n[k]   = held_id_q[k+1];
+        held_pool_n[k] = held_pool_q[k+1];
+      end
+    end
+    for (int k = 0; k < EVC_HELD; k++) begin
+      if (hold_take && (held_left == EVC_HELD_CNT_W'(k))) begin
+        held_id_n[k]   = hold_id;
+        held_pool_n[k] = hold_pool;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_id_q <= '{default: '0};
+      held_pool_q <= '{default: POOL_EVICT};
+      held_count_q <= '0;
+      held_vec_q <= '0;
+    end else begin
+      held_id_q <= held_id_n;
+      held_pool_q <= held_pool_n;
+      held_count_q <= held_left + EVC_HELD_CNT_W'(hold_take);
+      held_vec_q <= held_vec_n;
+    end
+  end
+
+  assign trk_dir_evc_held = held_count_q;
+  assign trk_dir_evc_id   = held_id_q[0];
+
   // Pools
   wf_trk_pool u_pool (
       .clk          (clk),
@@ -256,6 +349,9 @@ module wf_tracker
       .grant_rpool  (ing_trk_grant_rpool),
       .rel_valid    (rel_valid),
       .rel_pool     (rel_pool),
+      .hold_want    (hold_want),
+      .hold_take    (hold_take),
+      .hold_pool    (hold_pool),
       .room         (trk_ing_room),
       .used         (pool_used),
       .grant_rsv    (pool_grant_rsv),
@@ -314,6 +410,10 @@ module wf_tracker
         .kill_valid    (evc_trk_kill_valid),
         .kill_line     (evc_trk_kill_line),
         .kill_hit      (ent_kill_hit[i]),
+        .evc_take      (evc_take_vec[i]),
+        .evc_line      (dir_trk_evc.line_addr),
+        .evc_pool      (held_pool_q[0]),
+        .evc_rel       (evc_rel_vec[i]),
         .res           (res_vec[i]),
         .res_data      (dir_res),
         .cmpl_take     (cmpl_take[i]),
@@ -357,6 +457,7 @@ module wf_tracker
         .pull_open     (ent_pull_open[i]),
         .rsp_pull      (ent_rsp_pull[i]),
         .rd_busy       (ent_rd_busy[i]),
+        .evc           (ent_evc[i]),
         .cand_lk       (cand_lk[i]),
         .cand_rd       (cand_rd[i]),
         .cand_drop     (cand_drop[i]),
@@ -597,9 +698,8 @@ module wf_tracker
       active_q <= '0;
       err_q    <= '0;
     end else begin
-      if (ing_trk_req_valid != rel_valid) begin
-        active_q <= ing_trk_req_valid ? active_q + 1'b1 : active_q - 1'b1;
-      end
+      active_q <= active_q + TRK_CNT_W'(ing_trk_req_valid) + TRK_CNT_W'(dir_trk_evc_valid)
+          - TRK_CNT_W'(rel_valid);
       err_q.hit <= ack_bad ? NUM_ERR_CLS'(1) << ERR_PROTO : '0;
       err_q.line_addr <= ent_valid[ack_id] ? ent_line[ack_id] : '0;
       err_q.agent <= ing_trk_rsp.src;

@@ -10,69 +10,83 @@ module wf_tracker_chk
     input logic rst_n,
 
     // Ports
-    input logic                          ing_trk_req_valid,
-    input ing_req_t                      ing_trk_req,
-    input logic         [NUM_RPOOLS-1:0] trk_ing_room,
-    input logic                          ing_trk_grant_valid,
-    input req_pool_e                     ing_trk_grant_rpool,
-    input logic                          trk_dir_req_valid,
-    input dir_lookup_t                   trk_dir_req,
-    input logic                          dir_trk_req_ready,
-    input logic                          dir_res_valid,
-    input dir_result_t                   dir_res,
-    input logic                          trk_dir_cmpl_valid,
-    input trk_id_t                       trk_dir_cmpl_id,
-    input logic                          snp_trk_done_valid,
-    input snp_done_t                     snp_trk_done,
-    input logic                          trk_mem_rd_valid,
-    input mem_rd_req_t                   trk_mem_rd,
-    input logic                          mem_trk_rd_ready,
-    input logic                          trk_mem_drop_valid,
-    input trk_id_t                       trk_mem_drop_id,
-    input logic                          trk_mem_wr_valid,
-    input mem_wr_req_t                   trk_mem_wr,
-    input logic                          mem_trk_wr_ready,
-    input logic                          mem_trk_rdata_valid,
-    input mem_trk_evt_t                  mem_trk_rdata,
-    input logic                          mem_trk_rd_done_valid,
-    input trk_id_t                       mem_trk_rd_done_id,
-    input logic                          mem_trk_wr_held_valid,
-    input trk_id_t                       mem_trk_wr_held_id,
-    input logic                          mem_trk_wr_free_valid,
-    input trk_id_t                       mem_trk_wr_free_id,
-    input logic                          evc_trk_kill_valid,
-    input line_addr_t                    evc_trk_kill_line,
-    input logic                          trk_egr_dat_valid,
-    input dat_rsp_req_t                  trk_egr_dat,
-    input logic                          egr_trk_dat_ready,
-    input logic                          egr_trk_dat_sent_valid,
-    input trk_id_t                       egr_trk_dat_sent_id,
-    input logic                          trk_egr_rsp_valid,
-    input rsp_msg_t                      trk_egr_rsp,
-    input logic                          egr_trk_rsp_ready,
-    input logic         [ TRK_CNT_W-1:0] trk_ras_active,
+    input logic                              ing_trk_req_valid,
+    input ing_req_t                          ing_trk_req,
+    input logic         [    NUM_RPOOLS-1:0] trk_ing_room,
+    input logic                              ing_trk_grant_valid,
+    input req_pool_e                         ing_trk_grant_rpool,
+    input logic                              trk_dir_req_valid,
+    input dir_lookup_t                       trk_dir_req,
+    input logic                              dir_trk_req_ready,
+    input logic                              dir_res_valid,
+    input dir_result_t                       dir_res,
+    input logic                              trk_dir_cmpl_valid,
+    input trk_id_t                           trk_dir_cmpl_id,
+    input logic                              snp_trk_done_valid,
+    input snp_done_t                         snp_trk_done,
+    input logic                              trk_mem_rd_valid,
+    input mem_rd_req_t                       trk_mem_rd,
+    input logic                              mem_trk_rd_ready,
+    input logic                              trk_mem_drop_valid,
+    input trk_id_t                           trk_mem_drop_id,
+    input logic                              trk_mem_wr_valid,
+    input mem_wr_req_t                       trk_mem_wr,
+    input logic                              mem_trk_wr_ready,
+    input logic                              mem_trk_rdata_valid,
+    input mem_trk_evt_t                      mem_trk_rdata,
+    input logic                              mem_trk_rd_done_valid,
+    input trk_id_t                           mem_trk_rd_done_id,
+    input logic                              mem_trk_wr_held_valid,
+    input trk_id_t                           mem_trk_wr_held_id,
+    input logic                              mem_trk_wr_free_valid,
+    input trk_id_t                           mem_trk_wr_free_id,
+    input logic                              evc_trk_kill_valid,
+    input line_addr_t                        evc_trk_kill_line,
+    input logic         [EVC_HELD_CNT_W-1:0] trk_dir_evc_held,
+    input trk_id_t                           trk_dir_evc_id,
+    input logic                              dir_trk_evc_valid,
+    input evict_req_t                        dir_trk_evc,
+    input logic                              evc_trk_rel_valid,
+    input trk_id_t                           evc_trk_rel_id,
+    input logic                              ing_dat_done_valid,
+    input dat_done_t                         ing_dat_done,
+    input logic                              trk_egr_dat_valid,
+    input dat_rsp_req_t                      trk_egr_dat,
+    input logic                              egr_trk_dat_ready,
+    input logic                              egr_trk_dat_sent_valid,
+    input trk_id_t                           egr_trk_dat_sent_id,
+    input logic                              trk_egr_rsp_valid,
+    input rsp_msg_t                          trk_egr_rsp,
+    input logic                              egr_trk_rsp_ready,
+    input logic         [     TRK_CNT_W-1:0] trk_ras_active,
 
     // Internal state
-    input trk_vec_t                   ent_valid,
-    input trk_vec_t                   ent_head,
-    input trk_vec_t                   ent_committed,
-    input trk_vec_t                   ent_completed,
-    input trk_vec_t                   ent_succ_valid,
-    input trk_vec_t                   ent_rd_busy,
-    input trk_id_t                    ent_succ      [TRK_ENTRIES],
-    input line_addr_t                 ent_line      [TRK_ENTRIES],
-    input trk_id_t                    free_id_q,
-    input logic                       free_any_q,
-    input logic                       alloc_head,
-    input line_addr_t                 alloc_line,
-    input trk_vec_t                   link_vec,
-    input trk_vec_t                   wake_vec,
-    input trk_vec_t                   cmpl_take,
-    input logic                       rel_valid,
-    input trk_id_t                    rel_id,
-    input logic       [TRK_CNT_W-1:0] pool_used     [  NUM_POOLS],
-    input logic       [TRK_CNT_W-1:0] pool_grant_rsv[ NUM_RPOOLS],
-    input logic       [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS]
+    input trk_vec_t                    ent_valid,
+    input trk_vec_t                    ent_head,
+    input trk_vec_t                    ent_committed,
+    input trk_vec_t                    ent_completed,
+    input trk_vec_t                    ent_succ_valid,
+    input trk_vec_t                    ent_rd_busy,
+    input trk_vec_t                    ent_evc,
+    input req_opcode_e                 ent_opcode    [TRK_ENTRIES],
+    input trk_vec_t                    held_vec_q,
+    input trk_id_t                     held_id_q     [   EVC_HELD],
+    input trk_vec_t                    hold_vec,
+    input logic                        hold_take,
+    input trk_id_t                     ent_succ      [TRK_ENTRIES],
+    input line_addr_t                  ent_line      [TRK_ENTRIES],
+    input trk_id_t                     free_id_q,
+    input logic                        free_any_q,
+    input logic                        alloc_head,
+    input line_addr_t                  alloc_line,
+    input trk_vec_t                    link_vec,
+    input trk_vec_t                    wake_vec,
+    input trk_vec_t                    cmpl_take,
+    input logic                        rel_valid,
+    input trk_id_t                     rel_id,
+    input logic        [TRK_CNT_W-1:0] pool_used     [  NUM_POOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_rsv[ NUM_RPOOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS]
 );
 
   localparam int unsigned N = TRK_ENTRIES;
@@ -95,6 +109,23 @@ module wf_tracker_chk
   trk_vec_t in_progress;
   logic [2:0] link_count;
   trk_id_t wake_id;
+  logic [TRK_CNT_W:0] held_count;
+  logic held_ids_listed;
+
+  // Shadow of each entry's commit and of the events since, for the Victim, Upgrade and
+  // holders-unknown rules
+  trk_vec_t sh_pull_q;
+  trk_vec_t sh_mem_write_q;
+  trk_vec_t sh_hu_q;
+  trk_vec_t sh_upgrade_q;
+  trk_vec_t sh_snp_done_q;
+  trk_vec_t sh_snp_dirty_q;
+  trk_vec_t sh_wr_q;
+  trk_vec_t sh_held_q;
+  logic [BEATS-1:0] sh_beats_q[N];
+  trk_id_t rsp_id;
+  logic rsp_final;
+  trk_id_t held_second_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,6 +141,74 @@ module wf_tracker_chk
             pred_q[free_id_q] <= TRK_ID_W'(i);
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_pull_q <= '0;
+      sh_mem_write_q <= '0;
+      sh_hu_q <= '0;
+      sh_upgrade_q <= '0;
+      sh_snp_done_q <= '0;
+      sh_snp_dirty_q <= '0;
+      sh_wr_q <= '0;
+      sh_held_q <= '0;
+      sh_beats_q <= '{default: '0};
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if ((ing_trk_req_valid && free_id_q == TRK_ID_W'(i))
+            || (dir_trk_evc_valid && dir_trk_evc.trk_id == TRK_ID_W'(i))) begin
+          sh_pull_q[i] <= 1'b0;
+          sh_mem_write_q[i] <= 1'b0;
+          sh_hu_q[i] <= 1'b0;
+          sh_upgrade_q[i] <= 1'b0;
+        end
+      end
+      if (dir_res_valid) begin
+        sh_pull_q[dir_res.trk_id] <= dir_res.pull;
+        sh_mem_write_q[dir_res.trk_id] <= dir_res.mem_write;
+        sh_hu_q[dir_res.trk_id] <= dir_res.holders_unknown;
+        sh_upgrade_q[dir_res.trk_id] <= dir_res.opcode == REQ_UPGRADE;
+        sh_snp_done_q[dir_res.trk_id] <= 1'b0;
+        sh_snp_dirty_q[dir_res.trk_id] <= 1'b0;
+        sh_wr_q[dir_res.trk_id] <= 1'b0;
+        sh_held_q[dir_res.trk_id] <= 1'b0;
+        sh_beats_q[dir_res.trk_id] <= '0;
+      end
+      if (snp_trk_done_valid) begin
+        sh_snp_done_q[snp_trk_done.trk_id]  <= 1'b1;
+        sh_snp_dirty_q[snp_trk_done.trk_id] <= snp_trk_done.dirty;
+      end
+      if (trk_mem_wr_valid && mem_trk_wr_ready) begin
+        sh_wr_q[trk_mem_wr.trk_id] <= 1'b1;
+      end
+      if (mem_trk_wr_held_valid) begin
+        sh_held_q[mem_trk_wr_held_id] <= 1'b1;
+      end
+      if (ing_dat_done_valid && ing_dat_done.opcode == DAT_WR_DATA) begin
+        sh_beats_q[ing_dat_done.trk_id][ing_dat_done.beat] <= 1'b1;
+      end
+    end
+  end
+
+  assign held_second_id = held_id_q[1];
+  assign rsp_id = trk_egr_rsp.home_txn;
+  assign rsp_final = trk_egr_rsp_valid && (trk_egr_rsp.opcode != RSP_DATA_PULL)
+      && (trk_egr_rsp.opcode != RSP_ERR);
+
+  always_comb begin
+    held_count = '0;
+    held_ids_listed = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      if (held_vec_q[i]) begin
+        held_count = held_count + 1'b1;
+      end
+    end
+    for (int k = 0; k < int'(EVC_HELD); k++) begin
+      if (k < int'(trk_dir_evc_held) && !held_vec_q[held_id_q[k]]) begin
+        held_ids_listed = 1'b0;
       end
     end
   end
@@ -164,7 +263,7 @@ module wf_tracker_chk
         kill_committed = 1'b1;
       end
       // A waiting entry hangs off a live predecessor that points back at it
-      if (ent_valid[j] && !ent_head[j] && !wake_vec[j]) begin
+      if (ent_valid[j] && !ent_evc[j] && !ent_head[j] && !wake_vec[j]) begin
         if (!ent_valid[pred_q[j]] || ent_completed[pred_q[j]] || !ent_succ_valid[pred_q[j]]
             || ent_succ[pred_q[j]] != TRK_ID_W'(j) || ent_line[pred_q[j]] != ent_line[j]) begin
           chain_broken = 1'b1;
@@ -184,7 +283,7 @@ module wf_tracker_chk
   // Allocation
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_trk_req_valid |-> free_any_q && !ent_valid[free_id_q]);
+      ing_trk_req_valid |-> free_any_q && !ent_valid[free_id_q] && !held_vec_q[free_id_q]);
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_req_valid && !ing_trk_req.msg.granted |-> trk_ing_room[ing_trk_req.rpool]);
@@ -219,7 +318,8 @@ module wf_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) shared_claim <= SUM_W'(POOL_SHARED_SIZE));
   a_pool_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      used_total == SUM_W'(valid_count) && trk_ras_active == TRK_CNT_W'(valid_count));
+      used_total == SUM_W'(valid_count) + SUM_W'(held_count)
+      && trk_ras_active == TRK_CNT_W'(valid_count));
 
   // Chains
   a_one_head_per_line :
@@ -292,6 +392,78 @@ module wf_tracker_chk
       trk_dir_req_valid |-> ent_valid[trk_dir_req.trk_id] && ent_head[trk_dir_req.trk_id]
       && !ent_committed[trk_dir_req.trk_id]);
 
+  // Entries held for evictions
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dir_evc_held <= EVC_HELD_CNT_W'(EVC_HELD)
+      && held_count == (TRK_CNT_W + 1)'(trk_dir_evc_held) && held_ids_listed);
+  a_held_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_vec_q & ent_valid) == '0);
+  a_hold_one :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> $onehot(
+      hold_vec
+  ) && (hold_vec & (ent_valid | held_vec_q)) == '0 && !(ing_trk_req_valid && hold_vec[free_id_q]));
+  a_evc_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_evc_valid |-> trk_dir_evc_held != '0 && dir_trk_evc.trk_id == trk_dir_evc_id);
+  a_evc_refill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_evc_valid && trk_dir_evc_held == EVC_HELD_CNT_W'(EVC_HELD)
+      |=> trk_dir_evc_held != '0 && trk_dir_evc_id == $past(
+      held_second_id
+  ));
+  a_evc_rel_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evc_trk_rel_valid |-> ent_valid[evc_trk_rel_id] && ent_evc[evc_trk_rel_id]);
+
+  // Eviction entries stay out of chains, lookups and every flow
+  a_evc_not_chained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((link_vec | wake_vec | cmpl_take) & ent_evc) == '0);
+  a_evc_no_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_mem_rd_valid && ent_evc[trk_mem_rd.trk_id])
+      && !(trk_mem_wr_valid && ent_evc[trk_mem_wr.trk_id])
+      && !(trk_egr_dat_valid && ent_evc[trk_egr_dat.slot])
+      && !(trk_egr_rsp_valid && ent_evc[trk_egr_rsp.home_txn])
+      && !(trk_dir_req_valid && ent_evc[trk_dir_req.trk_id]));
+
+  // Final responses name the row they answer
+  a_rsp_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_final |-> ((trk_egr_rsp.opcode == RSP_UPG_ACK || trk_egr_rsp.opcode == RSP_UPG_FAIL)
+      == (ent_opcode[rsp_id] == REQ_UPGRADE))
+      && ((trk_egr_rsp.opcode == RSP_VIC_ACK) == (ent_opcode[rsp_id] inside {REQ_VICTIM_CLEAN,
+      REQ_VICTIM_DIRTY})));
+  a_upg_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_egr_dat_valid && sh_upgrade_q[trk_egr_dat.slot])
+      && !(trk_mem_rd_valid && sh_upgrade_q[trk_mem_rd.trk_id]));
+
+  // A pulled Victim line is written once both beats are in, and VIC_ACK waits until it is held
+  a_pull_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mem_wr_valid && sh_pull_q[trk_mem_wr.trk_id] |-> sh_beats_q[trk_mem_wr.trk_id] == '1);
+  a_final_after_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_final && (sh_mem_write_q[rsp_id] || sh_snp_dirty_q[rsp_id] || sh_wr_q[rsp_id])
+      |-> sh_wr_q[rsp_id] && sh_held_q[rsp_id]);
+
+  // Holders unknown: no grant, answer or memory read before the last snoop answer, and no read
+  // once an answer brought the line dirty
+  a_hu_hold_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_egr_dat_valid && sh_hu_q[trk_egr_dat.slot] && !sh_snp_done_q[trk_egr_dat.slot])
+      && !(rsp_final && sh_hu_q[rsp_id] && !sh_snp_done_q[rsp_id]));
+  a_hu_read_after_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mem_rd_valid && !trk_mem_rd.spec && sh_hu_q[trk_mem_rd.trk_id]
+      |-> sh_snp_done_q[trk_mem_rd.trk_id] && !sh_snp_dirty_q[trk_mem_rd.trk_id]);
+  a_hu_write_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mem_wr_valid && sh_hu_q[trk_mem_wr.trk_id] && !sh_pull_q[trk_mem_wr.trk_id]
+      |-> sh_snp_dirty_q[trk_mem_wr.trk_id]);
+
   // Handshakes hold until taken
   a_lookup_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,6 +530,14 @@ bind wf_tracker wf_tracker_chk u_chk (
     .mem_trk_wr_free_id    (mem_trk_wr_free_id),
     .evc_trk_kill_valid    (evc_trk_kill_valid),
     .evc_trk_kill_line     (evc_trk_kill_line),
+    .trk_dir_evc_held      (trk_dir_evc_held),
+    .trk_dir_evc_id        (trk_dir_evc_id),
+    .dir_trk_evc_valid     (dir_trk_evc_valid),
+    .dir_trk_evc           (dir_trk_evc),
+    .evc_trk_rel_valid     (evc_trk_rel_valid),
+    .evc_trk_rel_id        (evc_trk_rel_id),
+    .ing_dat_done_valid    (ing_dat_done_valid),
+    .ing_dat_done          (ing_dat_done),
     .trk_egr_dat_valid     (trk_egr_dat_valid),
     .trk_egr_dat           (trk_egr_dat),
     .egr_trk_dat_ready     (egr_trk_dat_ready),
@@ -373,6 +553,12 @@ bind wf_tracker wf_tracker_chk u_chk (
     .ent_completed         (ent_completed),
     .ent_succ_valid        (ent_succ_valid),
     .ent_rd_busy           (ent_rd_busy),
+    .ent_evc               (ent_evc),
+    .ent_opcode            (ent_opcode),
+    .held_vec_q            (held_vec_q),
+    .held_id_q             (held_id_q),
+    .hold_vec              (hold_vec),
+    .hold_take             (hold_take),
     .ent_succ              (ent_succ),
     .ent_line              (ent_line),
     .free_id_q             (free_id_q),

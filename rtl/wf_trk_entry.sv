@@ -2,6 +2,7 @@
 // The commit result sets a flag for every event the transaction still waits for, completion
 // needs all of them clear, and release also waits for the memory interface to let go of the
 // slot. Memory reads are tracked one at a time, so a second read waits for the first to finish.
+// An entry taken by an eviction only lends its data slot and is released when the eviction ends.
 module wf_trk_entry
   import wf_pkg::*;
 (
@@ -27,6 +28,12 @@ module wf_trk_entry
     input  logic       kill_valid,
     input  line_addr_t kill_line,
     output logic       kill_hit,
+
+    // Eviction
+    input logic       evc_take,
+    input line_addr_t evc_line,
+    input pool_e      evc_pool,
+    input logic       evc_rel,
 
     // Commit, completion and release
     input logic        res,
@@ -79,6 +86,7 @@ module wf_trk_entry
     output logic         pull_open,
     output logic         rsp_pull,
     output logic         rd_busy,
+    output logic         evc,
 
     // Scheduler candidates
     output logic cand_lk,
@@ -124,6 +132,8 @@ module wf_trk_entry
     logic             wr_want;
     logic             wr_held;
     logic             wr_free;
+    logic             evc;
+    logic             evc_busy;
   } entry_flags_t;
 
   entry_flags_t flags_q;
@@ -298,6 +308,27 @@ module wf_trk_entry
       flags_n = '0;
     end
 
+    // An eviction entry ignores every flow event and waits for its release
+    if (flags_q.evc) begin
+      flags_n = flags_q;
+      if (evc_rel) begin
+        flags_n.evc_busy = 1'b0;
+      end
+      if (rel_take) begin
+        flags_n = '0;
+      end
+    end
+
+    // It is born completed, so the chain search and the kill never see it
+    if (evc_take) begin
+      flags_n           = '0;
+      flags_n.valid     = 1'b1;
+      flags_n.committed = 1'b1;
+      flags_n.completed = 1'b1;
+      flags_n.evc       = 1'b1;
+      flags_n.evc_busy  = 1'b1;
+    end
+
     // Allocation
     if (alloc) begin
       flags_n         = '0;
@@ -328,6 +359,8 @@ module wf_trk_entry
     end else begin
       if (alloc) begin
         pool_q <= alloc_pool;
+      end else if (evc_take) begin
+        pool_q <= evc_pool;
       end
       if (link) begin
         succ_q <= link_id;
@@ -336,6 +369,9 @@ module wf_trk_entry
   end
 
   always_ff @(posedge clk) begin
+    if (evc_take) begin
+      line_q <= evc_line;
+    end
     if (alloc) begin
       line_q   <= alloc_req.msg.addr[ADDR_W-1:LINE_OFS_W];
       opcode_q <= alloc_req.msg.opcode;
@@ -373,6 +409,7 @@ module wf_trk_entry
   assign pull_open = flags_q.pull_wait && !flags_q.pull_rsp_wait;
   assign rsp_pull = flags_q.pull_rsp_pend;
   assign rd_busy = flags_q.rd_busy;
+  assign evc = flags_q.evc;
 
   // Candidates; a drop is withheld once the read data has landed
   assign cand_lk = flags_q.lk_pend;
@@ -388,6 +425,7 @@ module wf_trk_entry
   assign cand_cmpl = flags_q.committed && !flags_q.completed && !flags_q.dat_wait
       && !flags_q.ack_wait && !flags_q.snp_wait && !flags_q.rsp_wait && !flags_q.pull_wait
       && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in);
-  assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free;
+  assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free
+      && !flags_q.evc_busy;
 
 endmodule

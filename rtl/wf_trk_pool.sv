@@ -19,6 +19,10 @@ module wf_trk_pool
     input logic  rel_valid,
     input pool_e rel_pool,
 
+    input  logic  hold_want,
+    output logic  hold_take,
+    output pool_e hold_pool,
+
     output logic [NUM_RPOOLS-1:0] room,
     output logic [ TRK_CNT_W-1:0] used     [ NUM_POOLS],
     output logic [ TRK_CNT_W-1:0] grant_rsv[NUM_RPOOLS],
@@ -36,6 +40,9 @@ module wf_trk_pool
   logic [NUM_RPOOLS-1:0] room_q;
   logic [NUM_RPOOLS-1:0] room_n;
   logic [SUM_W-1:0] shared_claim_n;
+  logic [SUM_W-1:0] shared_claim_q;
+  logic evict_room;
+  logic shared_room;
 
   function automatic pool_e own_pool(req_pool_e rpool);
     case (rpool)
@@ -66,7 +73,22 @@ module wf_trk_pool
     end
   end
 
-  // Release, then allocation, then grant
+  // Eviction hold. This cycle's allocation and grant are counted as shared charges and its
+  // release is left out, so the check needs only registered counts and two request bits.
+  always_comb begin
+    shared_claim_q = SUM_W'(used_q[POOL_SHARED]);
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      shared_claim_q = shared_claim_q + SUM_W'(shr_q[p]);
+    end
+  end
+
+  assign evict_room = (used_q[POOL_EVICT] < TRK_CNT_W'(RSV_EVICT));
+  assign shared_room = (shared_claim_q + SUM_W'(alloc_valid) + SUM_W'(grant_valid)
+      < SUM_W'(POOL_SHARED_SIZE));
+  assign hold_take = hold_want && (evict_room || shared_room);
+  assign hold_pool = evict_room ? POOL_EVICT : POOL_SHARED;
+
+  // Release, then allocation, then grant, then hold
   always_comb begin
     used_n = used_q;
     rsv_n  = rsv_q;
@@ -93,6 +115,10 @@ module wf_trk_pool
       end else begin
         shr_n[grant_rpool] = shr_n[grant_rpool] + 1'b1;
       end
+    end
+
+    if (hold_take) begin
+      used_n[hold_pool] = used_n[hold_pool] + 1'b1;
     end
   end
 
