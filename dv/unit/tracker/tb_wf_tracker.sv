@@ -68,6 +68,10 @@ module tb_wf_tracker;
     int plain_reads = 0;
     bit late_reported = 0;
     read_c reads[$];
+    bit evc = 0;
+    int evc_rel_cyc = -1;
+    rsp_msg_t pull_msg;
+    rsp_msg_t final_msg;
   endclass
 
   class ev_c;
@@ -126,6 +130,12 @@ module tb_wf_tracker;
   trk_id_t mem_trk_wr_free_id;
   logic evc_trk_kill_valid;
   line_addr_t evc_trk_kill_line;
+  logic [EVC_HELD_CNT_W-1:0] trk_dir_evc_held;
+  trk_id_t trk_dir_evc_id;
+  logic dir_trk_evc_valid;
+  evict_req_t dir_trk_evc;
+  logic evc_trk_rel_valid;
+  trk_id_t evc_trk_rel_id;
   logic trk_egr_dat_valid;
   dat_rsp_req_t trk_egr_dat;
   logic egr_trk_dat_ready;
@@ -180,6 +190,12 @@ module tb_wf_tracker;
       .mem_trk_wr_free_id    (mem_trk_wr_free_id),
       .evc_trk_kill_valid    (evc_trk_kill_valid),
       .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_dir_evc_held      (trk_dir_evc_held),
+      .trk_dir_evc_id        (trk_dir_evc_id),
+      .dir_trk_evc_valid     (dir_trk_evc_valid),
+      .dir_trk_evc           (dir_trk_evc),
+      .evc_trk_rel_valid     (evc_trk_rel_valid),
+      .evc_trk_rel_id        (evc_trk_rel_id),
       .trk_egr_dat_valid     (trk_egr_dat_valid),
       .trk_egr_dat           (trk_egr_dat),
       .egr_trk_dat_ready     (egr_trk_dat_ready),
@@ -193,6 +209,43 @@ module tb_wf_tracker;
       .trk_perf              (trk_perf)
   );
 
+  // Decision table of the directory pipeline, checked on its own against the model's rows
+  req_opcode_e dd_opcode;
+  agent_id_t dd_agent;
+  dir_state_e dd_state;
+  agent_vec_t dd_vec;
+  logic dd_unknown;
+  logic dd_take_way;
+  logic dd_proto_err;
+  dir_result_t dd;
+
+  wf_dir_decide u_decide (
+      .req_opcode     (dd_opcode),
+      .req_agent      (dd_agent),
+      .prev_state     (dd_state),
+      .prev_vec       (dd_vec),
+      .holders_unknown(dd_unknown),
+      .take_way       (dd_take_way),
+      .proto_err      (dd_proto_err),
+      .next_state     (dd.next_state),
+      .next_vec       (dd.next_vec),
+      .mem_data       (dd.mem_data),
+      .grant_state    (dd.grant_state),
+      .ack_cnt        (dd.ack_cnt),
+      .fwd            (dd.fwd),
+      .fwd_opcode     (dd.fwd_opcode),
+      .fwd_tgt        (dd.fwd_tgt),
+      .inv_vec        (dd.inv_vec),
+      .invwb_vec      (dd.invwb_vec),
+      .rsp            (dd.rsp),
+      .rsp_opcode     (dd.rsp_opcode),
+      .data_rsp       (dd.data_rsp),
+      .pull           (dd.pull),
+      .compack        (dd.compack),
+      .mem_write      (dd.mem_write),
+      .unknown        (dd.holders_unknown)
+  );
+
   // Knobs, set per test
   int k_req_pct;
   int k_req_total;
@@ -201,6 +254,7 @@ module tb_wf_tracker;
   int k_w_rs;
   int k_w_ru;
   int k_w_vic;
+  int k_w_upg;
   int k_w_io;
   int k_dir_ready_pct;
   int k_rd_ready_pct;
@@ -211,6 +265,11 @@ module tb_wf_tracker;
   int k_mem_lat_max;
   int k_late_done_pct;
   int k_hu_pct;
+  int k_hu_force;
+  int k_dirty_force;
+  int k_evc_pct;
+  int k_evc_life_min;
+  int k_evc_life_max;
   int k_kill_pct;
   int k_kill_plan_pct;
   int k_bad_ack_pct;
@@ -236,6 +295,10 @@ module tb_wf_tracker;
   int m_used[NUM_POOLS];
   int m_gr[NUM_RPOOLS];
   int m_gs[NUM_RPOOLS];
+  int m_held;
+  pool_e m_held_pool[$];
+  bit held_exp_valid;
+  int held_exp;
   bit room_exp_valid;
   logic [NUM_RPOOLS-1:0] room_exp;
   int sent_count;
@@ -261,6 +324,7 @@ module tb_wf_tracker;
   read_c late_done_q[$];
   req_c pending_head_q[$];
   ev_c kill_plan_q[$];
+  ev_c evc_rel_q[$];
   int err_cyc_q[$];
   agent_id_t err_src_q[$];
   line_addr_t err_line_q[$];
@@ -284,6 +348,11 @@ module tb_wf_tracker;
   int n_grants;
   int n_hu;
   int n_bypass;
+  int n_upgrades;
+  int n_upg_fail;
+  int n_evc;
+  int n_evc_streak;
+  int evc_streak;
 
   // Report
   string test_name;
@@ -376,81 +445,116 @@ module tb_wf_tracker;
     return room;
   endfunction
 
-  // Directory decision table
-  function automatic dir_result_t decide(dir_lookup_t lk, bit hu);
+  // Directory decision table, one row of the protocol specification per branch. Holders
+  // unknown: every cache is written back and invalidated, the row is the one for I, and a hit
+  // way is rewritten with what that row leaves.
+  function automatic dir_result_t decide_row(req_opcode_e op, agent_id_t req, dir_state_e st_in,
+                                             agent_vec_t v_in, bit hu, output bit take_way,
+                                             output bit proto_err);
     dir_result_t d;
     dir_state_e  st;
     agent_vec_t  v;
     agent_vec_t  req_bit;
-    dir_state_e  ns;
-    agent_vec_t  nv;
+    agent_vec_t  others;
     agent_id_t   owner;
-    line_addr_t  line = lk.line_addr;
+    bit          cache_req;
+    bit          known;
     d = '0;
-    st = dir_st.exists(line) ? dir_st[line] : DIR_I;
-    v = dir_vec.exists(line) ? dir_vec[line] : '0;
-    req_bit = (int'(lk.req_agent) < NUM_CACHE_AGENTS) ? agent_vec_t'(1) << lk.req_agent : '0;
+    take_way = 1'b0;
+    proto_err = 1'b0;
+    known = 1'b0;
+    cache_req = int'(req) < NUM_CACHE_AGENTS;
+    st = hu ? DIR_I : st_in;
+    v = hu ? '0 : v_in;
+    req_bit = cache_req ? agent_vec_t'(1) << req : '0;
+    others = v & ~req_bit;
     owner = '0;
     for (int i = 0; i < NUM_CACHE_AGENTS; i++) begin
       if (v[i]) begin
         owner = agent_id_t'(i);
       end
     end
-    d.trk_id = lk.trk_id;
-    d.opcode = lk.opcode;
-    d.req_agent = lk.req_agent;
-    d.req_txn = lk.req_txn;
-    d.line_addr = line;
-    d.hit = (st != DIR_I);
-    d.set = sf_set_of(line);
-    d.prev_state = st;
-    d.prev_vec = v;
-    ns = st;
-    nv = v;
-    case (lk.opcode)
+    d.opcode = op;
+    d.req_agent = req;
+    d.next_state = st;
+    d.next_vec = v;
+    case (op)
       REQ_READ_SHARED, REQ_READ_UNIQUE: begin
-        d.compack = 1'b1;
-        if (hu) begin
-          d.holders_unknown = 1'b1;
-          d.invwb_vec = '1;
-          d.mem_data = 1'b1;
-          d.data_rsp = 1'b1;
-          d.grant_state = GS_E;
-          ns = DIR_E;
-          nv = req_bit;
-        end else if (st == DIR_E && v != req_bit) begin
-          d.fwd = 1'b1;
-          d.fwd_tgt = owner;
-          if (lk.opcode == REQ_READ_SHARED) begin
-            d.fwd_opcode = SNP_FWD_SHARED;
+        known = cache_req;
+        proto_err = !cache_req || (st == DIR_E && v == req_bit);
+        if (cache_req) begin
+          take_way  = 1'b1;
+          d.compack = 1'b1;
+          if (st == DIR_E && v != req_bit) begin
+            d.fwd = 1'b1;
+            d.fwd_tgt = owner;
+            if (op == REQ_READ_SHARED) begin
+              d.fwd_opcode = SNP_FWD_SHARED;
+              d.grant_state = GS_S;
+              d.next_state = DIR_S;
+              d.next_vec = v | req_bit;
+            end else begin
+              d.fwd_opcode = SNP_FWD_UNIQUE;
+              d.grant_state = GS_E;
+              d.next_state = DIR_E;
+              d.next_vec = req_bit;
+            end
+          end else if (st == DIR_S && op == REQ_READ_SHARED) begin
+            d.mem_data = 1'b1;
+            d.data_rsp = 1'b1;
             d.grant_state = GS_S;
-            ns = DIR_S;
-            nv = v | req_bit;
-          end else begin
-            d.fwd_opcode = SNP_FWD_UNIQUE;
+            d.next_vec = v | req_bit;
+          end else if (st == DIR_S) begin
+            d.mem_data = 1'b1;
+            d.data_rsp = 1'b1;
             d.grant_state = GS_E;
-            ns = DIR_E;
-            nv = req_bit;
+            d.inv_vec = others;
+            d.ack_cnt = ack_cnt_t'(popcount16(others));
+            d.next_state = DIR_E;
+            d.next_vec = req_bit;
+          end else begin
+            d.mem_data = 1'b1;
+            d.data_rsp = 1'b1;
+            d.grant_state = GS_E;
+            d.next_state = DIR_E;
+            d.next_vec = req_bit;
           end
-        end else if (st == DIR_S && lk.opcode == REQ_READ_SHARED) begin
-          d.mem_data = 1'b1;
-          d.data_rsp = 1'b1;
-          d.grant_state = GS_S;
-          nv = v | req_bit;
-        end else if (st == DIR_S) begin
-          d.mem_data = 1'b1;
-          d.data_rsp = 1'b1;
+        end
+      end
+      REQ_UPGRADE: begin
+        known = cache_req;
+        proto_err = !cache_req || (st == DIR_E && v == req_bit);
+        d.rsp = 1'b1;
+        if ((st == DIR_S && (v & req_bit) != '0) || (st == DIR_E && v == req_bit && cache_req)) begin
+          take_way = 1'b1;
+          d.rsp_opcode = RSP_UPG_ACK;
           d.grant_state = GS_E;
-          d.inv_vec = v & ~req_bit;
-          d.ack_cnt = ack_cnt_t'(popcount16(v & ~req_bit));
-          ns = DIR_E;
-          nv = req_bit;
+          d.compack = 1'b1;
+          d.inv_vec = others;
+          d.ack_cnt = ack_cnt_t'(popcount16(others));
+          d.next_state = DIR_E;
+          d.next_vec = req_bit;
         end else begin
-          d.mem_data = 1'b1;
-          d.data_rsp = 1'b1;
-          d.grant_state = GS_E;
-          ns = DIR_E;
-          nv = req_bit;
+          d.rsp_opcode = RSP_UPG_FAIL;
+        end
+      end
+      REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY: begin
+        known = cache_req;
+        proto_err = !cache_req;
+        d.rsp = 1'b1;
+        d.rsp_opcode = RSP_VIC_ACK;
+        if (st == DIR_E && v == req_bit && cache_req) begin
+          take_way = 1'b1;
+          if (op == REQ_VICTIM_DIRTY) begin
+            d.pull = 1'b1;
+            d.mem_write = 1'b1;
+          end
+          d.next_state = DIR_I;
+          d.next_vec   = '0;
+        end else if (st == DIR_S && (v & req_bit) != '0) begin
+          take_way = 1'b1;
+          d.next_vec = others;
+          d.next_state = (others == '0) ? DIR_I : DIR_S;
         end
       end
       REQ_IO_READ: begin
@@ -466,25 +570,36 @@ module tb_wf_tracker;
         end
       end
       default: begin
-        d.rsp = 1'b1;
-        d.rsp_opcode = RSP_VIC_ACK;
-        if (st == DIR_E && v == req_bit) begin
-          if (lk.opcode == REQ_VICTIM_DIRTY) begin
-            d.pull = 1'b1;
-            d.mem_write = 1'b1;
-          end
-          ns = DIR_I;
-          nv = '0;
-        end else if (st == DIR_S && (v & req_bit) != '0) begin
-          nv = v & ~req_bit;
-          ns = (nv == '0) ? DIR_I : DIR_S;
-        end
       end
     endcase
-    d.next_state = ns;
-    d.next_vec = nv;
-    dir_st[line] = ns;
-    dir_vec[line] = nv;
+    if (hu && known) begin
+      d.holders_unknown = 1'b1;
+      d.invwb_vec = '1;
+      take_way = take_way || (st_in != DIR_I);
+    end
+    return d;
+  endfunction
+
+  // Directory pipeline model: the decision against the model directory, which it then updates
+  function automatic dir_result_t decide(dir_lookup_t lk, bit hu);
+    dir_result_t d;
+    dir_state_e  st;
+    agent_vec_t  v;
+    bit          take_way;
+    bit          proto_err;
+    line_addr_t  line = lk.line_addr;
+    st = dir_st.exists(line) ? dir_st[line] : DIR_I;
+    v = dir_vec.exists(line) ? dir_vec[line] : '0;
+    d = decide_row(lk.opcode, lk.req_agent, st, v, hu, take_way, proto_err);
+    d.trk_id = lk.trk_id;
+    d.req_txn = lk.req_txn;
+    d.line_addr = line;
+    d.hit = (st != DIR_I);
+    d.set = sf_set_of(line);
+    d.prev_state = st;
+    d.prev_vec = v;
+    dir_st[line] = d.next_state;
+    dir_vec[line] = d.next_vec;
     return d;
   endfunction
 
@@ -523,6 +638,12 @@ module tb_wf_tracker;
     late_done_q.delete();
     pending_head_q.delete();
     kill_plan_q.delete();
+    evc_rel_q.delete();
+    m_held = 0;
+    m_held_pool.delete();
+    held_exp_valid = 1'b0;
+    held_exp = 0;
+    evc_streak = 0;
     err_cyc_q.delete();
     err_src_q.delete();
     err_line_q.delete();
@@ -566,6 +687,10 @@ module tb_wf_tracker;
     mem_trk_wr_free_id = '0;
     evc_trk_kill_valid = 1'b0;
     evc_trk_kill_line = '0;
+    dir_trk_evc_valid = 1'b0;
+    dir_trk_evc = '0;
+    evc_trk_rel_valid = 1'b0;
+    evc_trk_rel_id = '0;
     egr_trk_dat_ready = 1'b0;
     egr_trk_dat_sent_valid = 1'b0;
     egr_trk_dat_sent_id = '0;
@@ -580,14 +705,14 @@ module tb_wf_tracker;
     int agent;
     line_addr_t line;
     for (int tries = 0; tries < 8; tries++) begin
-      w = k_w_rs + k_w_ru + k_w_vic + k_w_io;
+      w = k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io;
       pick = urand(0, w - 1);
       if (k_seq_lines) begin
         line = (line_addr_t'(k_line_base) + line_addr_t'(seq_line)) << SLICE_W;
       end else begin
         line = (line_addr_t'(k_line_base) + line_addr_t'(urand(0, k_lines - 1))) << SLICE_W;
       end
-      if (pick < k_w_rs + k_w_ru + k_w_vic) begin
+      if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg) begin
         agent = urand(0, NUM_CACHE_AGENTS - 1);
       end else begin
         agent = urand(IO_AGENT_BASE, NUM_AGENTS - 1);
@@ -595,8 +720,8 @@ module tb_wf_tracker;
       if (agent_line_busy.exists(agent) && agent_line_busy[agent].exists(line)) begin
         continue;
       end
-      // Most victims go to a line the directory says the agent holds
-      if (pick >= k_w_rs + k_w_ru && pick < k_w_rs + k_w_ru + k_w_vic && chance(70)) begin
+      // Most victims and upgrades go to a line the directory says the agent holds
+      if (pick >= k_w_rs + k_w_ru && pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg && chance(70)) begin
         foreach (dir_vec[held]) begin
           if (dir_vec[held][agent] && !(agent_line_busy.exists(
                   agent
@@ -620,6 +745,9 @@ module tb_wf_tracker;
       end else if (pick < k_w_rs + k_w_ru + k_w_vic) begin
         r.op = chance(50) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN;
         r.rpool = RPOOL_VICTIM;
+      end else if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg) begin
+        r.op = REQ_UPGRADE;
+        r.rpool = RPOOL_COH;
       end else begin
         r.op = REQ_IO_READ;
         r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
@@ -727,6 +855,27 @@ module tb_wf_tracker;
     end
   endtask
 
+  // Eviction engine model: D3 takes the held entry it is shown, the engine releases it later
+  task automatic drive_evict();
+    ev_c e;
+    dir_trk_evc_valid = 1'b0;
+    evc_trk_rel_valid = 1'b0;
+    if (trk_dir_evc_held != '0 && sent_count < k_req_total && chance(k_evc_pct)) begin
+      dir_trk_evc_valid = 1'b1;
+      dir_trk_evc = '0;
+      dir_trk_evc.trk_id = trk_dir_evc_id;
+      dir_trk_evc.line_addr = (line_addr_t'(k_line_base) + line_addr_t'(urand(0, k_lines - 1))) <<
+          SLICE_W;
+      dir_trk_evc.state = DIR_E;
+      dir_trk_evc.vec = agent_vec_t'(1) << urand(0, NUM_CACHE_AGENTS - 1);
+    end
+    e = pop_due(evc_rel_q, cyc);
+    if (e != null) begin
+      evc_trk_rel_valid = 1'b1;
+      evc_trk_rel_id = trk_id_t'(e.r.id);
+    end
+  endtask
+
   // Directory pipeline model: result three cycles after the lookup is taken
   task automatic drive_dir();
     ev_c e;
@@ -734,9 +883,10 @@ module tb_wf_tracker;
     dir_res_valid = 1'b0;
     e = pop_due(dir_pipe_q, cyc);
     if (e != null) begin
-      bit hu = (e.lk.opcode == REQ_READ_SHARED || e.lk.opcode == REQ_READ_UNIQUE) && chance(
+      bit hu = (int'(e.lk.req_agent) < NUM_CACHE_AGENTS) && (e.lk.opcode != REQ_IO_READ)
+          && ((k_hu_force >= 0) ? bit'(k_hu_force) : chance(
           k_hu_pct
-      );
+      ));
       dir_res_valid = 1'b1;
       dir_res = decide(e.lk, hu);
     end
@@ -908,6 +1058,7 @@ module tb_wf_tracker;
       drive_dir();
       drive_ingress();
       drive_kill();
+      drive_evict();
       drive_snoop();
       drive_memory();
       drive_egress();
@@ -970,7 +1121,8 @@ module tb_wf_tracker;
       e = new;
       e.r = r;
       e.due = cyc + urand(2, 12);
-      e.dirty = (dir_res.holders_unknown || dir_res.fwd_opcode == SNP_FWD_SHARED) && chance(50);
+      e.dirty = (dir_res.holders_unknown || (dir_res.fwd && dir_res.fwd_opcode == SNP_FWD_SHARED))
+          && ((k_dirty_force >= 0) ? bit'(k_dirty_force) : chance(50));
       snp_q.push_back(e);
     end
     if (dir_res.compack && dir_res.fwd) begin
@@ -1113,6 +1265,7 @@ module tb_wf_tracker;
       check(r.res.pull && r.pull_cyc < 0 && trk_egr_rsp.state == GS_I && trk_egr_rsp.ack_cnt == '0,
             $sformatf("DATA_PULL for request %0d", r.idx));
       r.pull_cyc = cyc;
+      r.pull_msg = trk_egr_rsp;
       n_pulls++;
       // The agent sends both beats of WR_DATA after the pull
       begin
@@ -1141,7 +1294,25 @@ module tb_wf_tracker;
     if (r.res.mem_write || r.snp_dirty) begin
       check(r.held_cyc >= 0 && r.held_cyc <= cyc - 2, "final response before the write was held");
     end
-    r.rsp_cyc = cyc;
+    r.rsp_cyc   = cyc;
+    r.final_msg = trk_egr_rsp;
+    if (trk_egr_rsp.opcode == RSP_UPG_ACK) begin
+      n_upgrades++;
+    end else if (trk_egr_rsp.opcode == RSP_UPG_FAIL) begin
+      n_upg_fail++;
+    end
+
+    // The requester answers UPG_ACK once it has it and its InvAcks
+    if (r.res.compack) begin
+      e = new;
+      e.r = r;
+      e.due = cyc + urand(1, 1 + k_ack_delay);
+      e.src = r.src;
+      e.txn = agent_txn_t'(r.id);
+      e.opcode = RSP_COMP_ACK;
+      e.good = 1'b1;
+      ack_q.push_back(e);
+    end
   endtask
 
   task automatic on_write();
@@ -1210,8 +1381,13 @@ module tb_wf_tracker;
       fail($sformatf("release of free entry %0d", id));
       return;
     end
-    check(r.cmpl_cyc >= 0 && r.cmpl_cyc <= cyc, $sformatf(
-          "release of request %0d before completion", r.idx));
+    if (r.evc) begin
+      check(r.evc_rel_cyc >= 0 && r.evc_rel_cyc < cyc, $sformatf(
+            "release of eviction entry %0d before the eviction let it go", id));
+    end else begin
+      check(r.cmpl_cyc >= 0 && r.cmpl_cyc <= cyc, $sformatf(
+            "release of request %0d before completion", r.idx));
+    end
     foreach (r.reads[i]) begin
       check(r.reads[i].done_cyc >= 0 && r.reads[i].done_cyc < cyc, "release with a read in flight");
     end
@@ -1222,7 +1398,7 @@ module tb_wf_tracker;
     progress_cyc = cyc;
     occupant[id] = null;
     m_used[r.pool]--;
-    if (agent_line_busy.exists(int'(r.src))) begin
+    if (!r.evc && agent_line_busy.exists(int'(r.src))) begin
       agent_line_busy[int'(r.src)].delete(r.line);
     end
   endtask
@@ -1233,6 +1409,8 @@ module tb_wf_tracker;
     int   id = int'(u_dut.free_id_q);
     int   rp = int'(ing_trk_req.rpool);
     check(occupant[id] == null, $sformatf("allocation into busy entry %0d", id));
+    check(trk_dir_evc_held == '0 || trk_dir_evc_id != trk_id_t'(id), $sformatf(
+          "allocation into entry %0d held for evictions", id));
     r.id = id;
     occupant[id] = r;
     if (r.granted) begin
@@ -1292,6 +1470,26 @@ module tb_wf_tracker;
     end
   endtask
 
+  task automatic on_evict_take();
+    int   id = int'(dir_trk_evc.trk_id);
+    req_c r = new;
+    ev_c  e = new;
+    check(m_held > 0 && occupant[id] == null, $sformatf(
+          "eviction took entry %0d, which is busy or not held", id));
+    r.evc = 1'b1;
+    r.id = id;
+    r.idx = -1;
+    r.line = dir_trk_evc.line_addr;
+    r.acc_cyc = cyc;
+    r.pool = (m_held_pool.size() != 0) ? m_held_pool.pop_front() : POOL_EVICT;
+    occupant[id] = r;
+    m_held--;
+    e.r   = r;
+    e.due = cyc + urand(k_evc_life_min, k_evc_life_max);
+    evc_rel_q.push_back(e);
+    n_evc++;
+  endtask
+
   task automatic check_liveness();
     // Nothing completes while work is outstanding: end the test rather than run its budget out
     if (!hung && cyc - progress_cyc > HANG_CYCLES && (trk_ras_active != '0 || new_q.size() != 0)) begin
@@ -1322,9 +1520,33 @@ module tb_wf_tracker;
   endtask
 
   task automatic monitor();
+    int occupied;
+    int free_now;
+    int held_left;
+    bit refill;
+    pool_e refill_pool;
+
     // Combinational answer first, against the state at the start of the cycle
     check(trk_ing_datchk_ok == entry_pulls(ing_datchk_id, ing_datchk_src), $sformatf(
           "pulled data check for entry %0d from agent %0d", ing_datchk_id, ing_datchk_src));
+
+    // Entries held for evictions: one refill per cycle up to two, from a free entry that this
+    // cycle's allocation does not take, charged to the eviction reserve first and then to the
+    // shared pool while it keeps room for this cycle's allocation and grant
+    if (held_exp_valid) begin
+      check(int'(trk_dir_evc_held) == held_exp, $sformatf(
+            "%0d entries held for evictions, model %0d", trk_dir_evc_held, held_exp));
+    end
+    occupied = 0;
+    for (int i = 0; i < N; i++) begin
+      occupied += int'(occupant[i] != null);
+    end
+    held_left = m_held - int'(dir_trk_evc_valid);
+    free_now = N - occupied - m_held - int'(ing_trk_req_valid);
+    refill = held_left < int'(EVC_HELD) && free_now > 0 && (m_used[POOL_EVICT] < int'(RSV_EVICT)
+        || shared_claim() + int'(ing_trk_req_valid) + int'(ing_trk_grant_valid)
+        < int'(POOL_SHARED_SIZE));
+    refill_pool = (m_used[POOL_EVICT] < int'(RSV_EVICT)) ? POOL_EVICT : POOL_SHARED;
 
     // Room against the pool model
     if (room_exp_valid) begin
@@ -1359,6 +1581,19 @@ module tb_wf_tracker;
     end
     if (evc_trk_kill_valid) begin
       on_kill(evc_trk_kill_line);
+    end
+
+    // Eviction entries, after the allocation so a shared entry shows up as busy
+    if (dir_trk_evc_valid) begin
+      on_evict_take();
+    end
+    if (evc_trk_rel_valid) begin
+      req_c r = occupant[evc_trk_rel_id];
+      check(r != null && r.evc && r.evc_rel_cyc < 0, $sformatf(
+            "eviction release of entry %0d that is not an eviction entry", evc_trk_rel_id));
+      if (r != null) begin
+        r.evc_rel_cyc = cyc;
+      end
     end
 
     // Directory
@@ -1440,6 +1675,15 @@ module tb_wf_tracker;
       on_rsp();
     end
 
+    if (dir_trk_evc_valid) begin
+      evc_streak++;
+      if (evc_streak > n_evc_streak) begin
+        n_evc_streak = evc_streak;
+      end
+    end else begin
+      evc_streak = 0;
+    end
+
     // Release, then the pool model for the next cycle
     if (u_dut.rel_valid) begin
       on_release(int'(u_dut.rel_id));
@@ -1455,6 +1699,13 @@ module tb_wf_tracker;
         m_gs[rp]++;
       end
     end
+    if (refill) begin
+      m_used[refill_pool]++;
+      m_held_pool.push_back(refill_pool);
+      m_held++;
+    end
+    held_exp = m_held;
+    held_exp_valid = 1'b1;
     room_exp = model_room();
     room_exp_valid = 1'b1;
 
@@ -1490,6 +1741,7 @@ module tb_wf_tracker;
     k_w_rs = 40;
     k_w_ru = 40;
     k_w_vic = 10;
+    k_w_upg = 0;
     k_w_io = 10;
     k_dir_ready_pct = 80;
     k_rd_ready_pct = 80;
@@ -1500,6 +1752,11 @@ module tb_wf_tracker;
     k_mem_lat_max = 40;
     k_late_done_pct = 20;
     k_hu_pct = 0;
+    k_hu_force = -1;
+    k_dirty_force = -1;
+    k_evc_pct = 0;
+    k_evc_life_min = 5;
+    k_evc_life_max = 60;
     k_kill_pct = 0;
     k_kill_plan_pct = 0;
     k_bad_ack_pct = 0;
@@ -1581,6 +1838,10 @@ module tb_wf_tracker;
     n_grants = 0;
     n_hu = 0;
     n_bypass = 0;
+    n_upgrades = 0;
+    n_upg_fail = 0;
+    n_evc = 0;
+    n_evc_streak = 0;
     defaults();
   endtask
 
@@ -1589,9 +1850,10 @@ module tb_wf_tracker;
       tests_passed++;
       $display("PASS %s", test_name);
       $display(
-          "  requests %0d, chained %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d",
+          "  requests %0d, chained %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
           reqs.size(), n_chained, n_bypass, n_killed, n_killed_spec, n_drops, n_plain_reads,
-          n_writes, n_pulls, n_bad_acks, n_grants, n_hu);
+          n_writes, n_pulls, n_bad_acks, n_grants, n_hu, n_upgrades, n_upg_fail, n_evc,
+          n_evc_streak);
     end else begin
       tests_failed++;
       $display("FAIL %s (%0d errors)", test_name, errors);
@@ -1821,6 +2083,395 @@ module tb_wf_tracker;
     end_test();
   endtask
 
+  // Directed requests
+  function automatic line_addr_t line_of(int index);
+    return (line_addr_t'(k_line_base) + line_addr_t'(index)) << SLICE_W;
+  endfunction
+
+  function automatic req_c send(req_opcode_e op, int agent, line_addr_t line);
+    req_c r = new;
+    r.op = op;
+    r.rpool = (op == REQ_VICTIM_CLEAN || op == REQ_VICTIM_DIRTY) ? RPOOL_VICTIM : RPOOL_COH;
+    r.src = agent_id_t'(agent);
+    r.txn = agent_txn_next[agent];
+    agent_txn_next[agent] = agent_txn_next[agent] + 1'b1;
+    r.line = line;
+    r.idx = next_idx++;
+    agent_line_busy[agent][line] = 1'b1;
+    new_q.push_back(r);
+    sent_count++;
+    k_req_total++;
+    return r;
+  endfunction
+
+  task automatic wait_released(req_c r, int budget);
+    int start = cyc;
+    while (r.rel_cyc < 0 && !hung && cyc - start < budget) begin
+      step();
+    end
+    check(r.rel_cyc >= 0, $sformatf(
+          "request %0d (%s from %0d) not released", r.idx, r.op.name(), r.src));
+  endtask
+
+  function automatic bit no_memory_or_data(req_c r);
+    return r.reads.size() == 0 && r.dat_cyc < 0 && r.pull_cyc < 0 && r.wr_cyc < 0;
+  endfunction
+
+  function automatic bit rsp_is(rsp_msg_t m, rsp_opcode_e op, req_c r, grant_state_e st, int acks);
+    return m.opcode == op && m.src == HOME_ID && m.tgt == r.src && m.txn == r.txn
+        && m.home_txn == trk_id_t'(r.id) && m.state == st && int'(m.ack_cnt) == acks;
+  endfunction
+
+  // Every row of Upgrade, Victim and the two reads against every state, with and without
+  // known holders
+  task automatic t_decide_table();
+    int mismatches = 0;
+    req_opcode_e ops[5] = '{
+        REQ_READ_SHARED,
+        REQ_READ_UNIQUE,
+        REQ_UPGRADE,
+        REQ_VICTIM_CLEAN,
+        REQ_VICTIM_DIRTY
+    };
+    agent_vec_t vecs[$];
+    start_test("decide_table");
+    foreach (ops[o]) begin
+      for (int agent = 0; agent <= NUM_CACHE_AGENTS; agent++) begin
+        for (int hu = 0; hu < 2; hu++) begin
+          for (int st = 0; st < 3; st++) begin
+            vecs.delete();
+            if (st == int'(DIR_I)) begin
+              vecs.push_back('0);
+            end else if (st == int'(DIR_E)) begin
+              for (int owner = 0; owner < NUM_CACHE_AGENTS; owner++) begin
+                vecs.push_back(agent_vec_t'(1) << owner);
+              end
+            end else begin
+              vecs.push_back('1);
+              vecs.push_back(agent_vec_t'(1) << (agent % NUM_CACHE_AGENTS));
+              vecs.push_back(agent_vec_t'(1) << ((agent + 1) % NUM_CACHE_AGENTS));
+              for (int k = 0; k < 6; k++) begin
+                vecs.push_back(agent_vec_t'($urandom()) | agent_vec_t'(1));
+              end
+            end
+            foreach (vecs[v]) begin
+              dir_result_t exp;
+              bit          exp_take;
+              bit          exp_err;
+              bit          same;
+              exp = decide_row(ops[o], agent_id_t'(agent), dir_state_e'(st), vecs[v], bit'(hu),
+                               exp_take, exp_err);
+              dd_opcode = ops[o];
+              dd_agent = agent_id_t'(agent);
+              dd_state = dir_state_e'(st);
+              dd_vec = vecs[v];
+              dd_unknown = 1'(hu);
+              #1;
+              same = dd_take_way == exp_take && dd_proto_err == exp_err
+                  && dd.next_state == exp.next_state && dd.next_vec == exp.next_vec
+                  && dd.mem_data == exp.mem_data && dd.grant_state == exp.grant_state
+                  && dd.ack_cnt == exp.ack_cnt && dd.fwd == exp.fwd
+                  && (!exp.fwd || (dd.fwd_opcode == exp.fwd_opcode && dd.fwd_tgt == exp.fwd_tgt))
+                  && dd.inv_vec == exp.inv_vec && dd.invwb_vec == exp.invwb_vec
+                  && dd.rsp == exp.rsp && (!exp.rsp || dd.rsp_opcode == exp.rsp_opcode)
+                  && dd.data_rsp == exp.data_rsp && dd.pull == exp.pull
+                  && dd.compack == exp.compack && dd.mem_write == exp.mem_write
+                  && dd.holders_unknown == exp.holders_unknown;
+              if (!same) begin
+                mismatches++;
+                if (mismatches <= 5) begin
+                  $display(
+                      "  %s from %0d, %s %h, unknown %0d: take %0d err %0d next %s %h rsp %0d %s, model take %0d err %0d next %s %h rsp %0d %s",
+                      ops[o].name(), agent, dd_state.name(), vecs[v], hu, dd_take_way, dd_proto_err,
+                      dd.next_state.name(), dd.next_vec, dd.rsp, dd.rsp_opcode.name(), exp_take,
+                      exp_err, exp.next_state.name(), exp.next_vec, exp.rsp, exp.rsp_opcode.name());
+                end
+              end
+              check(same, "decision differs from the table");
+            end
+          end
+        end
+      end
+    end
+
+    // A few rows spelled out
+    dd_opcode = REQ_UPGRADE;
+    dd_agent = 5'd5;
+    dd_state = DIR_S;
+    dd_vec = 16'h0228;
+    dd_unknown = 1'b0;
+    #1;
+    check(
+        dd.rsp && dd.rsp_opcode == RSP_UPG_ACK && dd.ack_cnt == 5'd2 && dd.inv_vec == 16'h0208
+          && dd.next_state == DIR_E && dd.next_vec == 16'h0020 && dd.compack && dd_take_way,
+        "Upgrade from sharer 5 of {3, 5, 9}");
+    dd_vec = 16'h0208;
+    #1;
+    check(
+        dd.rsp_opcode == RSP_UPG_FAIL && dd.next_state == DIR_S && dd.next_vec == 16'h0208
+          && !dd.compack && !dd_take_way && dd.inv_vec == '0,
+        "Upgrade from 5, no longer a sharer");
+    dd_state = DIR_E;
+    dd_vec   = 16'h0020;
+    #1;
+    check(
+        dd.rsp_opcode == RSP_UPG_ACK && dd.ack_cnt == '0 && dd_proto_err && dd.compack
+          && dd.next_state == DIR_E && dd.next_vec == 16'h0020,
+        "Upgrade from the recorded owner");
+    dd_opcode = REQ_VICTIM_DIRTY;
+    #1;
+    check(
+        dd.pull && dd.mem_write && dd.rsp_opcode == RSP_VIC_ACK && dd.next_state == DIR_I
+          && dd_take_way && !dd.mem_data,
+        "dirty Victim from the owner");
+    dd_opcode = REQ_VICTIM_CLEAN;
+    #1;
+    check(!dd.pull && !dd.mem_write && dd.rsp_opcode == RSP_VIC_ACK && dd.next_state == DIR_I,
+          "clean Victim from the owner");
+    dd_opcode = REQ_VICTIM_DIRTY;
+    dd_state = DIR_S;
+    dd_vec = 16'h0060;
+    #1;
+    check(!dd.pull && !dd.mem_write && dd.next_state == DIR_S && dd.next_vec == 16'h0040,
+          "dirty Victim from a sharer is only removed");
+    dd_vec = 16'h0040;
+    #1;
+    check(!dd.pull && dd.rsp_opcode == RSP_VIC_ACK && dd.next_vec == 16'h0040 && !dd_take_way,
+          "stale Victim");
+    dd_state = DIR_I;
+    dd_vec = '0;
+    dd_unknown = 1'b1;
+    #1;
+    check(
+        !dd.pull && dd.rsp_opcode == RSP_VIC_ACK && dd.invwb_vec == '1 && dd.holders_unknown
+          && !dd_take_way,
+        "Victim with unknown holders on a miss");
+    dd_opcode = REQ_READ_SHARED;
+    #1;
+    check(
+        dd.invwb_vec == '1 && dd.mem_data && dd.data_rsp && dd.grant_state == GS_E
+          && dd.next_state == DIR_E && dd.next_vec == 16'h0020 && dd_take_way,
+        "ReadShared with unknown holders");
+    end_test();
+  endtask
+
+  // Upgrade won by a sharer, then lost by a sharer it invalidated, then from the owner
+  task automatic t_upgrade();
+    line_addr_t line;
+    req_c       win;
+    req_c       lose;
+    req_c       own;
+    start_test("upgrade");
+    k_req_total = 0;
+    k_req_pct   = 0;
+    apply_reset(3);
+    line = line_of(5);
+    dir_st[line] = DIR_S;
+    dir_vec[line] = 16'h0228;
+    win = send(REQ_UPGRADE, 5, line);
+    lose = send(REQ_UPGRADE, 3, line);
+    wait_released(win, 2000);
+    wait_released(lose, 2000);
+    check(rsp_is(win.final_msg, RSP_UPG_ACK, win, GS_E, 2), "UPG_ACK in E with two InvAcks");
+    check(no_memory_or_data(win), "winning Upgrade without data or memory");
+    check(win.ack_cyc >= 0 && win.ack_cyc > win.rsp_cyc && win.cmpl_cyc >= win.ack_cyc + 2,
+          "winning Upgrade completes on its CompAck");
+    check(lose.lk_cyc > win.cmpl_cyc, "losing Upgrade looked up after the winner completed");
+    check(rsp_is(lose.final_msg, RSP_UPG_FAIL, lose, GS_I, 0), "UPG_FAIL");
+    check(no_memory_or_data(lose) && lose.ack_cyc < 0 && lose.cmpl_cyc >= lose.rsp_cyc + 2,
+          "losing Upgrade completes once UPG_FAIL is sent, without a CompAck");
+    own = send(REQ_UPGRADE, 5, line);
+    wait_released(own, 2000);
+    check(rsp_is(own.final_msg, RSP_UPG_ACK, own, GS_E, 0) && own.ack_cyc >= 0,
+          "Upgrade from the recorded owner acknowledged without InvAcks");
+    wait_idle(2000);
+    end_test();
+  endtask
+
+  // Victims from the owner, dirty and clean, from a sharer and stale ones
+  task automatic t_victim();
+    req_c dirty;
+    req_c clean;
+    req_c sharer;
+    req_c stale;
+    req_c stale_i;
+    start_test("victim");
+    k_req_total = 0;
+    k_req_pct = 0;
+    k_wr_ready_pct = 40;
+    apply_reset(3);
+    dir_st[line_of(1)] = DIR_E;
+    dir_vec[line_of(1)] = 16'h0010;
+    dir_st[line_of(2)] = DIR_E;
+    dir_vec[line_of(2)] = 16'h0040;
+    dir_st[line_of(3)] = DIR_S;
+    dir_vec[line_of(3)] = 16'h0050;
+    dir_st[line_of(4)] = DIR_E;
+    dir_vec[line_of(4)] = 16'h0004;
+    dirty = send(REQ_VICTIM_DIRTY, 4, line_of(1));
+    clean = send(REQ_VICTIM_CLEAN, 6, line_of(2));
+    sharer = send(REQ_VICTIM_DIRTY, 6, line_of(3));
+    stale = send(REQ_VICTIM_DIRTY, 7, line_of(4));
+    stale_i = send(REQ_VICTIM_CLEAN, 1, line_of(6));
+    wait_released(dirty, 2000);
+    wait_released(clean, 2000);
+    wait_released(sharer, 2000);
+    wait_released(stale, 2000);
+    wait_released(stale_i, 2000);
+    check(rsp_is(dirty.pull_msg, RSP_DATA_PULL, dirty, GS_I, 0), "DATA_PULL names the entry");
+    check(
+        dirty.wr_cyc > dirty.beat_cyc && dirty.beats_done == BEATS && dirty.reads.size() == 0
+          && dirty.dat_cyc < 0,
+        "pulled line written once, after both beats");
+    check(rsp_is(dirty.final_msg, RSP_VIC_ACK, dirty, GS_I, 0) && dirty.rsp_cyc > dirty.held_cyc,
+          "VIC_ACK once the write is held");
+    check(dirty.rel_cyc > dirty.free_cyc, "released once the memory interface let go");
+    check(rsp_is(clean.final_msg, RSP_VIC_ACK, clean, GS_I, 0) && no_memory_or_data(clean),
+          "clean Victim from the owner");
+    check(rsp_is(sharer.final_msg, RSP_VIC_ACK, sharer, GS_I, 0) && no_memory_or_data(sharer),
+          "Victim from a sharer");
+    check(rsp_is(stale.final_msg, RSP_VIC_ACK, stale, GS_I, 0) && no_memory_or_data(stale),
+          "stale Victim under another owner");
+    check(rsp_is(stale_i.final_msg, RSP_VIC_ACK, stale_i, GS_I, 0) && no_memory_or_data(stale_i),
+          "stale Victim of a line not in the directory");
+    check(dir_st[line_of(1)] == DIR_I && dir_st[line_of(2)] == DIR_I && dir_vec[line_of(3
+          )] == 16'h0010 && dir_vec[line_of(4)] == 16'h0004, "directory model after the Victims");
+    wait_idle(2000);
+    end_test();
+  endtask
+
+  // Holders unknown: nothing granted before all answers, dirty data written back, memory read
+  // only after the last answer when none was dirty
+  task automatic t_holders_unknown();
+    req_c rd_clean;
+    req_c rd_dirty;
+    req_c vic;
+    req_c upg;
+    start_test("holders_unknown");
+    k_req_total = 0;
+    k_req_pct = 0;
+    k_hu_force = 1;
+    k_mem_lat_min = 30;
+    k_mem_lat_max = 40;
+    k_late_done_pct = 0;
+    k_rd_ready_pct = 100;
+    apply_reset(3);
+    k_dirty_force = 0;
+    rd_clean = send(REQ_READ_SHARED, 2, line_of(1));
+    wait_released(rd_clean, 3000);
+    check(rd_clean.reads.size() == 2 && rd_clean.reads[0].spec && rd_clean.reads[0].dropped,
+          "speculative read dropped, one read after the answers");
+    check(!rd_clean.reads[1].spec && rd_clean.reads[1].acc_cyc > rd_clean.snp_cyc,
+          "memory read only after the last answer");
+    check(rd_clean.dat_cyc > rd_clean.reads[1].data_cyc && rd_clean.wr_cyc < 0,
+          "data response from that read, nothing written");
+
+    k_dirty_force = 1;
+    rd_dirty = send(REQ_READ_UNIQUE, 3, line_of(2));
+    wait_released(rd_dirty, 3000);
+    check(rd_dirty.reads.size() == 1 && rd_dirty.reads[0].dropped,
+          "speculative read dropped and no memory read with a dirty answer");
+    check(rd_dirty.wr_cyc > rd_dirty.snp_cyc && rd_dirty.dat_cyc > rd_dirty.snp_cyc,
+          "dirty answer written back and sent as the data");
+
+    dir_st[line_of(3)] = DIR_E;
+    dir_vec[line_of(3)] = 16'h0010;
+    vic = send(REQ_VICTIM_DIRTY, 4, line_of(3));
+    wait_released(vic, 3000);
+    check(vic.pull_cyc < 0 && vic.wr_cyc > vic.snp_cyc && vic.rsp_cyc > vic.held_cyc && rsp_is(
+          vic.final_msg, RSP_VIC_ACK, vic, GS_I, 0),
+          "Victim answered after the broadcast, the dirty answer written back");
+
+    k_dirty_force = 0;
+    dir_st[line_of(4)] = DIR_S;
+    dir_vec[line_of(4)] = 16'h0060;
+    upg = send(REQ_UPGRADE, 5, line_of(4));
+    wait_released(upg, 3000);
+    check(rsp_is(upg.final_msg, RSP_UPG_FAIL, upg, GS_I, 0
+          ) && upg.rsp_cyc > upg.snp_cyc && no_memory_or_data(upg) && upg.ack_cyc < 0,
+          "Upgrade fails after the broadcast");
+    wait_idle(3000);
+    end_test();
+  endtask
+
+  // Eviction entries: two held, one taken every cycle, released by the engine, never chained
+  task automatic t_eviction_entries();
+    start_test("eviction_entries");
+    k_lines = 4;
+    k_req_total = 150;
+    k_req_pct = 40;
+    k_w_rs = 50;
+    k_w_ru = 50;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_rd_ready_pct = 100;
+    k_dir_ready_pct = 100;
+    k_check_lookup_timing = 1'b1;
+    k_evc_life_min = 20;
+    k_evc_life_max = 120;
+    apply_reset(3);
+    repeat (3) step();
+    check(trk_dir_evc_held == EVC_HELD_CNT_W'(EVC_HELD), "two entries held after reset");
+    k_evc_pct = 100;
+    repeat (30) step();
+    k_evc_pct = 10;
+    check(n_evc_streak >= 30, $sformatf("evictions taken back to back for %0d cycles", n_evc_streak
+          ));
+    wait_idle(50000);
+    check(trk_dir_evc_held == EVC_HELD_CNT_W'(EVC_HELD), "two entries held again once idle");
+    end_test();
+  endtask
+
+  // Evictions while the slice is full: holds come from the eviction reserve and then from
+  // shared entries nobody has claimed
+  task automatic t_eviction_pools();
+    start_test("eviction_pools");
+    k_seq_lines = 1'b1;
+    k_req_total = 220;
+    k_req_pct = 100;
+    k_w_rs = 60;
+    k_w_ru = 0;
+    k_w_vic = 20;
+    k_w_io = 20;
+    k_hold = 1'b1;
+    k_evc_pct = 20;
+    k_evc_life_min = 100;
+    k_evc_life_max = 400;
+    apply_reset(3);
+    repeat (600) step();
+    check(trk_ing_room == '0, "room with every pool full");
+    check(n_evc > int'(RSV_EVICT), "evictions beyond the reserve");
+    k_hold = 1'b0;
+    wait_idle(100000);
+    end_test();
+  endtask
+
+  // Everything at once, with Upgrades, holders unknown and evictions
+  task automatic t_random_all();
+    start_test("random_all");
+    k_lines = 24;
+    k_req_total = 1500;
+    k_req_pct = 70;
+    k_w_rs = 30;
+    k_w_ru = 30;
+    k_w_vic = 15;
+    k_w_upg = 15;
+    k_w_io = 10;
+    k_dir_ready_pct = 60;
+    k_rd_ready_pct = 50;
+    k_wr_ready_pct = 50;
+    k_dat_ready_pct = 50;
+    k_rsp_ready_pct = 50;
+    k_hu_pct = 10;
+    k_kill_pct = 5;
+    k_bad_ack_pct = 3;
+    k_ack_delay = 20;
+    k_evc_pct = 10;
+    apply_reset(3);
+    wait_idle(200000);
+    end_test();
+  endtask
+
   // Reset under traffic, then a request in the first cycle after reset
   task automatic t_reset();
     start_test("reset_mid_traffic");
@@ -1856,6 +2507,7 @@ module tb_wf_tracker;
     defaults();
     drive_idle();
     model_reset();
+    t_decide_table();
     t_spec_timing();
     t_chains();
     t_bypass();
@@ -1867,6 +2519,12 @@ module tb_wf_tracker;
     t_random(1);
     t_random(2);
     t_reset();
+    t_upgrade();
+    t_victim();
+    t_holders_unknown();
+    t_eviction_entries();
+    t_eviction_pools();
+    t_random_all();
     $display("tracker: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
       $fatal(1, "tracker unit test failed");
