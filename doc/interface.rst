@@ -652,7 +652,12 @@ Grants of state I (IO_READ, atomics) are not acknowledged.
      - COMP_ACK
      - E(req)
    * - Upgrade
-     - anything else
+     - E(req)
+     - UPG_ACK with ack 0 (a protocol error, see below)
+     - COMP_ACK
+     - E(req)
+   * - Upgrade
+     - I, S(v) without req, E(X)
      - UPG_FAIL
      - nothing
      - unchanged
@@ -673,7 +678,7 @@ Grants of state I (IO_READ, atomics) are not acknowledged.
      - nothing
      - S(v - req), I if empty
    * - Victim
-     - anything else
+     - I, S(v) without req, E(X)
      - VIC_ACK (a stale Victim, its data is not pulled)
      - nothing
      - unchanged
@@ -709,7 +714,8 @@ A few rules complete the table:
   the write's byte enables as WSTRB.
 * A read from the line's recorded owner (E(req)) is a protocol error. It is logged as
   ERR_PROTO, served as from I with a grant of E, and the line stays E(req). An Upgrade from the
-  recorded owner gets UPG_FAIL and is logged the same way.
+  recorded owner is logged the same way and answered with UPG_ACK and an ack count of zero, and
+  the line stays E(req).
 * A request from a caching agent with an IO opcode, or from an I/O agent with a VICTIM or COH
   opcode, is consumed, answered with RSP_ERR and logged as ERR_PROTO.
 * A request whose PA[9:6] differs from ``slice_id`` is consumed, answered with RSP_ERR and
@@ -1105,7 +1111,9 @@ drops its speculative read, sends INV_WB to all 16 caching agents and grants not
 16 have answered. Dirty data from an answer becomes the line's data and is written back,
 otherwise memory is read after the last answer. The set stays degraded until reset, and every
 later miss in it takes the same broadcast flow, because the lost entry's line may still be
-cached. In MD the same flow serves a state-supplying read with a read error or uncorrectable
+cached. An Upgrade or Victim in this flow is answered as on an invalid line (UPG_FAIL, or
+VIC_ACK without a pull) after all 16 answers and after any dirty answer is held by the memory
+interface. In MD the same flow serves a state-supplying read with a read error or uncorrectable
 metadata, and a lookup of a line in the holders-unknown table. That table holds 8 lines whose
 metadata write failed twice. A line leaves it at its next lookup. If a ninth line must be
 entered, the table's sticky overflow flag is set (logged as ERR_META) and from then on, until

@@ -186,16 +186,26 @@ Request     Directory         Messages                       Acks Grant Next dir
 =========== ================= ============================== ==== ===== ========= ==== ================
 UPGRADE     S, R a sharer     INV to the other sharers,      n    E     E(R)      none CompAck
                               UPG_ACK to R
+UPGRADE     E(R)              UPG_ACK to R                   0    E     E(R)      none CompAck
 UPGRADE     I, S without R,   UPG_FAIL to R                  none none  unchanged none UPG_FAIL sent
-            E(X), E(R)
+            E(X)
 =========== ================= ============================== ==== ===== ========= ==== ================
 
+The winner's INV_ACKs go to R, not to the home, so the transaction waits
+only for R's CompAck. R sends it once it holds UPG_ACK and all n INV_ACKs,
+and the line's next transaction starts after that, so no later snoop can
+reach R before its grant.
+
+An Upgrade fails when R has lost its copy to an earlier transaction. That
+transaction's Inv or InvWb has already been answered by R, because the
+earlier transaction completed before the Upgrade became head. R reissues
+the request as READ_UNIQUE, which joins the tail of the chain.
+
 An Upgrade from the recorded owner (E(R)) is never sent by a conforming
-agent and is also logged as a protocol error. Otherwise an Upgrade fails
-when R has lost its copy to an earlier transaction. That transaction's Inv
-or InvWb has already been answered by R, because the earlier transaction
-completed before the Upgrade became head. R reissues the request as
-READ_UNIQUE, which joins the tail of the chain.
+agent. The home logs it as a protocol error and answers UPG_ACK with no
+InvAcks, and the directory stays E(R). Failing it would leave the
+directory naming R as owner while R drops to I, and the next request in
+the chain would send R a forward that no one can serve with data.
 
 Victim
 ~~~~~~
@@ -210,7 +220,10 @@ VICTIM_*       I, S without R,  VIC_ACK (stale Victim)          unchanged none  
                E(X)
 ============== ================ =============================== ========= ============ ======================
 
-S - R becomes I when R was the last sharer. A Victim is stale when a
+S - R becomes I when R was the last sharer. A Victim never installs a
+line, so it never takes a new way and never parks. DATA_PULL carries the
+tracker entry as ``home_txn``, and the pulled line lands in that entry's
+data slot and goes to memory as one AXI write. A Victim is stale when a
 forward or invalidation has already taken the line from R's victim buffer,
 and then carries nothing the home needs. VICTIM_DIRTY from a sharer is one
 case of this: R served a FwdShared from its victim buffer, the line was
@@ -424,6 +437,11 @@ answered. Dirty data from a response becomes the line's data and is
 written back, and otherwise memory is read after the last response. The
 transaction then proceeds as in directory state I (a read is granted E, an
 Upgrade fails, a Victim is stale) and installs the state it leaves behind.
+A way that still holds the line is rewritten with that state, so a failed
+Upgrade or a Victim frees it. UPG_FAIL and VIC_ACK also wait for all 16
+answers and for any dirty data to be held. A dirty Victim is not pulled in
+this case, because R answers the InvWb from its victim buffer with the
+dirty line, which is written back like any other dirty answer.
 
 In MD, a metadata write (alone or riding on a data write) that gets an
 error response is retried once, and reads of the line stay held until the

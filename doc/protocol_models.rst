@@ -184,7 +184,7 @@ need the D3 forward both when D1 samples them and again in D2. With a
 single way the eviction-compare fault hides behind the busy mask, because
 the lookup parks for the wrong but safe reason, so it shows only with two
 ways. An atomic result and IoRead data in state I are not acknowledged, an
-Upgrade from the recorded owner fails, UPG_FAIL reaches only an agent that
+Upgrade never comes from the recorded owner, UPG_FAIL reaches only an agent that
 is already in I, an atomic result reaches only an agent that no longer
 holds the line, and a clean owner answers FwdShared with SNP_RESP (S). A
 forward always carries an acknowledgement count of zero.
