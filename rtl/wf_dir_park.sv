@@ -1,8 +1,8 @@
-// Park table: lookups that missed in a set with no way to give, one entry per tracker entry.
-// Parked lookups of one set form a list in arrival order, and only the list head is woken: by
-// a completion in its set, by a D3 write that frees a way of its set, or by its predecessor
-// committing. Woken heads move one at a time into the replay register, round robin over sets.
-// A replaying head keeps its entry, so a lookup that parks again returns to its place.
+// Park table: lookups with no way to take or whose line is being evicted, one per tracker entry.
+// Parked lookups of one set form a list in arrival order, and only the head is woken: by a set
+// event, by its predecessor committing, or by eviction resources coming free if it lacked them.
+// Woken heads move one at a time into the replay register, round robin over sets. A replaying
+// head keeps its entry, so a lookup that parks again returns to its place.
 module wf_dir_park
   import wf_pkg::*;
 #(
@@ -17,6 +17,8 @@ module wf_dir_park
     input logic        park_replay,
     input logic        park_woken,
     input logic        park_no_room,
+    input logic        park_rsv,
+    input logic        rsv_avail,
 
     input logic    done_valid,
     input trk_id_t done_id,
@@ -50,6 +52,7 @@ module wf_dir_park
 
   park_state_e   [TRK_ENTRIES-1:0] state_q;
   logic          [TRK_ENTRIES-1:0] woken_q;
+  logic          [TRK_ENTRIES-1:0] rsv_q;
   logic          [TRK_ENTRIES-1:0] has_older_q;
   trk_id_t       [TRK_ENTRIES-1:0] older_id_q;
   logic          [TRK_ENTRIES-1:0] tail_q;
@@ -95,14 +98,6 @@ module wf_dir_park
       if (tail_hit[entry]) begin
         tail_id = tail_id | trk_id_t'(entry);
       end
-    end
-  end
-
-  // Lookup in D1: any lookup of this set parked or replaying
-  always_comb begin
-    look_parked = 1'b0;
-    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
-      look_parked = look_parked | (occupied[entry] && (set_q[entry] == look_set));
     end
   end
 
@@ -167,7 +162,8 @@ module wf_dir_park
       for (int unsigned port = 0; port < NUM_WAKE; port++) begin
         wake_here = wake_here | (wake_valid[port] && (wake_set[port] == set_q[entry]));
       end
-      wake_here = wake_here && (state_q[entry] == PARK_WAIT) && !has_older_q[entry];
+      wake_here = (wake_here || (rsv_q[entry] && rsv_avail)) && (state_q[entry] == PARK_WAIT)
+          && !has_older_q[entry];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -212,11 +208,28 @@ module wf_dir_park
       end
     end
 
+    // Heads that found a victim but no eviction slot or tracker entry wake when both are free
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rsv_q[entry] <= 1'b0;
+      end else if (park_here) begin
+        rsv_q[entry] <= park_rsv;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (park_new) begin
         set_q[entry]     <= park_set;
         payload_q[entry] <= park_payload;
       end
+    end
+  end
+
+  // Lookup in D1: any lookup of this set parked or replaying
+  always_comb begin
+    look_parked = 1'b0;
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      look_parked = look_parked | (occupied[entry] && (set_q[entry] == look_set));
     end
   end
 

@@ -2,8 +2,10 @@
 // D0 picks a replay or a new chain head and reads its row, D1 corrects the row and takes the
 // newest queued copy of the set, D2 merges the row written by the lookup just ahead, decides
 // and picks a way, and D3 encodes the new row into the write queue and reports the result.
-// A miss with no free way parks until its set changes. After reset every row is swept to
-// invalid before the first lookup is taken.
+// A miss in a full set takes the pseudo-LRU victim among ways that are not busy and hands the
+// old entry to the eviction engine at D3, or parks when no way or eviction slot is free. A
+// lookup whose line is being evicted parks until the eviction completes. After reset every row
+// is swept to invalid before the first lookup is taken.
 module wf_dir_pipe
   import wf_pkg::*;
 #(
@@ -19,6 +21,18 @@ module wf_dir_pipe
     input  trk_id_t     trk_dir_cmpl_id,
     input  logic        snp_dir_stall,
 
+    input  logic       [EVC_HELD_CNT_W-1:0] trk_dir_evc_held,
+    input  trk_id_t                         trk_dir_evc_id,
+    output logic                            dir_trk_evc_valid,
+    output evict_req_t                      dir_trk_evc,
+    output logic                            dir_evc_park_valid,
+    output line_addr_t                      dir_evc_park_line,
+    output line_addr_t                      dir_evc_look_line,
+    input  logic                            evc_dir_look_hit,
+    input  logic       [     EVC_CNT_W-1:0] evc_dir_free,
+    input  logic                            evc_dir_done_valid,
+    input  sf_set_t                         evc_dir_done_set,
+
     output logic        dir_res_valid,
     output dir_result_t dir_res,
     output logic        dir_ing_init_done,
@@ -33,7 +47,7 @@ module wf_dir_pipe
 
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned NUM_WAKE = 2;
+  localparam int unsigned NUM_WAKE = 3;
   localparam int unsigned ROW_PAD_W = SF_ROW_W - SF_ROW_USED_W;
 
   // Init sweep
@@ -85,6 +99,7 @@ module wf_dir_pipe
   logic                            parked_d1;
   logic                            ahead_same_set_d1;
   logic                            woken_d1;
+  logic                            evc_done_d1;
 
   // D2
   logic                            valid_d2;
@@ -100,6 +115,7 @@ module wf_dir_pipe
   logic                            parked_d2;
   logic                            ahead_same_set_d2;
   logic                            woken_d2;
+  logic                            evc_hit_d2;
 
   sf_tag_t                         tag_d2;
   logic                            use_ahead_d2;
@@ -124,6 +140,17 @@ module wf_dir_pipe
   logic                            victim_valid_d2;
   sf_way_t                         victim_way_d2;
   logic                            victim_free_d2;
+  sf_entry_t                       victim_entry_d2;
+  logic                            evc_ahead_d2;
+  logic                            evc_park_d2;
+  logic                            evict_now_d3;
+  logic                            held_ok_d2;
+  logic                            slot_ok_d2;
+  logic                            rsv_ok_d2;
+  logic                            can_evict_d2;
+  logic                            rsv_short_d2;
+  logic                            evict_d2;
+  logic                            done_in_set_d2;
   logic                            degraded_d2;
   logic                            holders_unknown_d2;
   logic                            take_way_d2;
@@ -151,6 +178,12 @@ module wf_dir_pipe
   logic                            replay_d3;
   logic                            woken_d3;
   logic                            no_room_d3;
+  logic                            evict_d3;
+  sf_entry_t                       evict_entry_d3;
+  line_addr_t                      evict_line_d3;
+  logic                            evc_park_d3;
+  logic                            rsv_short_d3;
+  logic                            done_in_set_d3;
   logic                            ce_d3;
   logic                            ue_d3;
   logic                            proto_err_d3;
@@ -300,7 +333,11 @@ module wf_dir_pipe
       | ((valid_d3 && took_way_d3 && (res_d3.set == set_d1)) ? sf_way_vec_t'(1) << res_d3.way : '0);
   assign parked_d1 = table_parked_d1 || (valid_d3 && park_d3 && (res_d3.set == set_d1));
   assign ahead_same_set_d1 = valid_d2 && (set_d2 == set_d1);
-  assign woken_d1 = cmpl_hit && (cmpl_set == set_d1);
+  assign evc_done_d1 = evc_dir_done_valid && (evc_dir_done_set == set_d1);
+  assign woken_d1 = (cmpl_hit && (cmpl_set == set_d1)) || evc_done_d1;
+
+  // Evictions in flight, including the one D3 creates now
+  assign dir_evc_look_line = lookup_d1.line_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +361,7 @@ module wf_dir_pipe
       parked_d2           <= parked_d1;
       ahead_same_set_d2   <= ahead_same_set_d1;
       woken_d2            <= woken_d1;
+      evc_hit_d2          <= evc_dir_look_hit;
     end
   end
 
@@ -387,6 +425,29 @@ module wf_dir_pipe
       .plru_touched(plru_touched_d2)
   );
 
+  always_comb begin
+    victim_entry_d2 = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (victim_way_d2 == sf_way_t'(way)) begin
+        victim_entry_d2 = row_entry_d2[way];
+      end
+    end
+  end
+
+  // The eviction D3 creates now is of a line in this set, so a set and tag match names it
+  assign evc_ahead_d2 = ahead_same_set_d2 && evict_now_d3 && (evict_entry_d3.tag == tag_d2);
+  assign evc_park_d2 = evc_hit_d2 || evc_ahead_d2;
+
+  // An eviction needs a held tracker entry and a slot beyond what D3 takes in this cycle.
+  // Both counts are registered, so this stays off the compare path.
+  assign evict_now_d3 = valid_d3 && evict_d3;
+  assign held_ok_d2 = evict_now_d3 ? (trk_dir_evc_held >= EVC_HELD_CNT_W'(2))
+      : (trk_dir_evc_held != '0);
+  assign slot_ok_d2 = evict_now_d3 ? (evc_dir_free >= EVC_CNT_W'(2)) : (evc_dir_free != '0);
+  assign rsv_ok_d2 = held_ok_d2 && slot_ok_d2;
+  assign can_evict_d2 = victim_valid_d2 && rsv_ok_d2;
+  assign rsv_short_d2 = victim_valid_d2 && !rsv_ok_d2;
+
   // An uncorrectable row marks the set degraded, and later misses in it lose their holders
   assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
   assign holders_unknown_d2 = ue_d2 || (!hit_d2 && row_meta_d2.degraded);
@@ -418,12 +479,13 @@ module wf_dir_pipe
       .unknown        (res_d2.holders_unknown)
   );
 
-  // Park when a miss has no free way, or when older lookups of the set are parked.
-  // A replay is the oldest of its set, so only the free way matters to it.
+  // Park when the line is being evicted, when a miss has no way it may take, or when older
+  // lookups of the set are parked. A replay is the oldest of its set, so only the way matters.
   assign parked_ahead_d2 = !replay_d2 && (parked_d2 || (ahead_same_set_d2 && park_d3));
-  assign no_room_d2 = !victim_free_d2;
-  assign park_d2 = take_way_d2 && !hit_d2 && (no_room_d2 || parked_ahead_d2);
+  assign no_room_d2 = !victim_free_d2 && !can_evict_d2;
+  assign park_d2 = evc_park_d2 || (take_way_d2 && !hit_d2 && (no_room_d2 || parked_ahead_d2));
   assign took_way_d2 = take_way_d2 && !park_d2;
+  assign evict_d2 = took_way_d2 && !hit_d2 && !victim_free_d2;
   assign way_d2 = hit_d2 ? hit_way_d2 : victim_way_d2;
 
   // New row, written whole. A corrected or degraded row is written even by a parking lookup.
@@ -465,6 +527,14 @@ module wf_dir_pipe
     end
   end
 
+  assign done_in_set_d2 = evc_dir_done_valid && (evc_dir_done_set == set_d2);
+
+  always_ff @(posedge clk) begin
+    if (valid_d2 && evict_d2) begin
+      evict_entry_d3 <= victim_entry_d2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_d2) begin
       res_d3       <= res_d2;
@@ -475,8 +545,11 @@ module wf_dir_pipe
       took_way_d3  <= took_way_d2;
       frees_way_d3 <= frees_way_d2;
       replay_d3    <= replay_d2;
-      woken_d3     <= woken_d2 || (cmpl_hit && (cmpl_set == set_d2));
-      no_room_d3   <= no_room_d2;
+      woken_d3     <= woken_d2 || (cmpl_hit && (cmpl_set == set_d2)) || done_in_set_d2;
+      no_room_d3   <= no_room_d2 || evc_park_d2;
+      evict_d3     <= evict_d2;
+      evc_park_d3  <= evc_park_d2;
+      rsv_short_d3 <= rsv_short_d2 && !victim_free_d2 && take_way_d2 && !hit_d2 && !evc_park_d2;
       ce_d3        <= ce_d2;
       ue_d3        <= ue_d2;
       proto_err_d3 <= proto_err_d2;
@@ -503,11 +576,31 @@ module wf_dir_pipe
           line_addr: res_d3.line_addr
       };
 
-  // Wake-ups: a completion in the set, or a D3 write that frees a way of it
+  // Eviction of the victim's old line. The slice bits of a line are the same for every line
+  // of the slice, so they come from the lookup.
+  assign evict_line_d3 = {
+    evict_entry_d3.tag, res_d3.set ^ evict_entry_d3.tag[SF_SET_W-1:0], res_d3.line_addr[3:0]
+  };
+
+  assign dir_trk_evc_valid = evict_now_d3;
+  assign dir_trk_evc = '{
+          trk_id: trk_dir_evc_id,
+          line_addr: evict_line_d3,
+          state: evict_entry_d3.state,
+          vec: evict_entry_d3.vec
+      };
+
+  assign dir_evc_park_valid = valid_d3 && park_d3 && evc_park_d3;
+  assign dir_evc_park_line = res_d3.line_addr;
+
+  // Wake-ups: a completion in the set, a D3 write that frees a way of it, an eviction done
   assign wake_valid[0] = cmpl_hit;
   assign wake_set[0] = cmpl_set;
   assign wake_valid[1] = valid_d3 && write_d3 && frees_way_d3;
   assign wake_set[1] = res_d3.set;
+  assign wake_valid[2] = evc_dir_done_valid;
+  assign wake_set[2] = evc_dir_done_set;
+  assign done_in_set_d3 = evc_dir_done_valid && (evc_dir_done_set == res_d3.set);
 
   wf_dir_park #(
       .NUM_WAKE(NUM_WAKE)
@@ -518,8 +611,10 @@ module wf_dir_pipe
       .park_lookup  (park_lookup_d3),
       .park_set     (res_d3.set),
       .park_replay  (replay_d3),
-      .park_woken   (woken_d3 || (cmpl_hit && (cmpl_set == res_d3.set))),
+      .park_woken   (woken_d3 || (cmpl_hit && (cmpl_set == res_d3.set)) || done_in_set_d3),
       .park_no_room (no_room_d3),
+      .park_rsv     (rsv_short_d3),
+      .rsv_avail    ((trk_dir_evc_held != '0) && (evc_dir_free != '0)),
       .done_valid   (valid_d3 && !park_d3 && replay_d3),
       .done_id      (res_d3.trk_id),
       .wake_valid   (wake_valid),

@@ -171,13 +171,35 @@ module wf_home
   logic                  buf_egr_rd_ready;
   buf_rdata_t            buf_egr_rdata;
 
-  // Evictions (SF), not yet present
+  // Evictions (SF)
   logic                  evc_trk_kill_valid;
   line_addr_t            evc_trk_kill_line;
   logic                  evc_mem_hold_valid;
   line_addr_t            evc_mem_hold_line;
   logic                  evc_mem_cancel_valid;
   line_addr_t            evc_mem_cancel_line;
+  trk_id_t               trk_dir_evc_id;
+  logic                  dir_trk_evc_valid;
+  evict_req_t            dir_trk_evc;
+  logic                  dir_evc_park_valid;
+  line_addr_t            dir_evc_park_line;
+  line_addr_t            dir_evc_look_line;
+  logic                  evc_dir_look_hit;
+  logic                  evc_dir_done_valid;
+  sf_set_t               evc_dir_done_set;
+  logic                  evc_snp_valid;
+  evict_req_t            evc_snp;
+  logic                  snp_evc_done_valid;
+  snp_done_t             snp_evc_done;
+  logic                  evc_trk_rel_valid;
+  trk_id_t               evc_trk_rel_id;
+  logic                  evc_mem_wr_valid;
+  mem_wr_req_t           evc_mem_wr;
+  logic                  mem_evc_wr_ready;
+  perf_vec_t             evc_perf;
+
+  logic [EVC_HELD_CNT_W-1:0] trk_dir_evc_held;
+  logic [     EVC_CNT_W-1:0] evc_dir_free;
 
   // Registers and RAS
   cfg_t                  cfg;
@@ -195,12 +217,15 @@ module wf_home
   perf_vec_t             mem_perf;
   logic                  cfg_ing_enable;
 
-  assign evc_trk_kill_valid   = 1'b0;
-  assign evc_trk_kill_line    = '0;
-  assign evc_mem_hold_valid   = 1'b0;
-  assign evc_mem_hold_line    = '0;
-  assign evc_mem_cancel_valid = 1'b0;
-  assign evc_mem_cancel_line  = '0;
+  // The tracker side of the eviction port is not built yet. It holds no entry for evictions,
+  // so a miss in a full set parks as before.
+  assign trk_dir_evc_held = '0;
+  assign trk_dir_evc_id   = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_evc_trk;
+  assign unused_evc_trk = ^{dir_trk_evc_valid, dir_trk_evc, evc_trk_rel_valid, evc_trk_rel_id};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MD grants request credits only once software has zeroed memory and set the enable bit
   assign cfg_ing_enable = (VARIANT == VAR_SF) || cfg.md_enable;
@@ -320,6 +345,17 @@ module wf_home
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
       .snp_dir_stall     (snp_dir_stall),
+      .trk_dir_evc_held  (trk_dir_evc_held),
+      .trk_dir_evc_id    (trk_dir_evc_id),
+      .dir_trk_evc_valid (dir_trk_evc_valid),
+      .dir_trk_evc       (dir_trk_evc),
+      .dir_evc_park_valid(dir_evc_park_valid),
+      .dir_evc_park_line (dir_evc_park_line),
+      .dir_evc_look_line (dir_evc_look_line),
+      .evc_dir_look_hit  (evc_dir_look_hit),
+      .evc_dir_free      (evc_dir_free),
+      .evc_dir_done_valid(evc_dir_done_valid),
+      .evc_dir_done_set  (evc_dir_done_set),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
       .dir_ing_init_done (dir_ing_init_done),
@@ -330,11 +366,45 @@ module wf_home
       .dir_perf          (dir_perf)
   );
 
+  wf_evict u_evict (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .dir_evc_valid        (dir_trk_evc_valid),
+      .dir_evc              (dir_trk_evc),
+      .dir_evc_park_valid   (dir_evc_park_valid),
+      .dir_evc_park_line    (dir_evc_park_line),
+      .dir_evc_look_line    (dir_evc_look_line),
+      .evc_dir_look_hit     (evc_dir_look_hit),
+      .evc_dir_free         (evc_dir_free),
+      .evc_dir_done_valid   (evc_dir_done_valid),
+      .evc_dir_done_set     (evc_dir_done_set),
+      .evc_snp_valid        (evc_snp_valid),
+      .evc_snp              (evc_snp),
+      .snp_evc_done_valid   (snp_evc_done_valid),
+      .snp_evc_done         (snp_evc_done),
+      .evc_trk_kill_valid   (evc_trk_kill_valid),
+      .evc_trk_kill_line    (evc_trk_kill_line),
+      .evc_trk_rel_valid    (evc_trk_rel_valid),
+      .evc_trk_rel_id       (evc_trk_rel_id),
+      .evc_mem_hold_valid   (evc_mem_hold_valid),
+      .evc_mem_hold_line    (evc_mem_hold_line),
+      .evc_mem_cancel_valid (evc_mem_cancel_valid),
+      .evc_mem_cancel_line  (evc_mem_cancel_line),
+      .evc_mem_wr_valid     (evc_mem_wr_valid),
+      .evc_mem_wr           (evc_mem_wr),
+      .mem_evc_wr_ready     (mem_evc_wr_ready),
+      .mem_evc_wr_free_valid(mem_trk_wr_free_valid),
+      .mem_evc_wr_free_id   (mem_trk_wr_free_id),
+      .evc_perf             (evc_perf)
+  );
+
   wf_snoop u_snoop (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
+      .evc_snp_valid     (evc_snp_valid),
+      .evc_snp           (evc_snp),
       .snp_egr_valid     (snp_egr_valid),
       .snp_egr           (snp_egr),
       .egr_snp_ready     (egr_snp_ready),
@@ -347,6 +417,8 @@ module wf_home
       .ing_dat_done      (ing_dat_done),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done      (snp_trk_done),
+      .snp_evc_done_valid(snp_evc_done_valid),
+      .snp_evc_done      (snp_evc_done),
       .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
       .snp_perf          (snp_perf)
@@ -379,6 +451,9 @@ module wf_home
       .evc_mem_hold_line    (evc_mem_hold_line),
       .evc_mem_cancel_valid (evc_mem_cancel_valid),
       .evc_mem_cancel_line  (evc_mem_cancel_line),
+      .evc_mem_wr_valid     (evc_mem_wr_valid),
+      .evc_mem_wr           (evc_mem_wr),
+      .mem_evc_wr_ready     (mem_evc_wr_ready),
       .mem_buf_wr_valid     (mem_buf_wr_valid),
       .mem_buf_wr           (mem_buf_wr),
       .buf_mem_wr_ready     (buf_mem_wr_ready),
@@ -497,7 +572,7 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({buf_ras_err, mem_ras_err, snp_ras_err, dir_ras_err, trk_ras_err, ing_ras_err}),
-      .perf             (ing_perf | trk_perf | dir_perf | snp_perf | mem_perf),
+      .perf             (ing_perf | trk_perf | dir_perf | snp_perf | mem_perf | evc_perf),
       .home_irq         (home_irq)
   );
 

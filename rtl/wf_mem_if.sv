@@ -41,6 +41,10 @@ module wf_mem_if
     input logic       evc_mem_cancel_valid,
     input line_addr_t evc_mem_cancel_line,
 
+    input  logic        evc_mem_wr_valid,
+    input  mem_wr_req_t evc_mem_wr,
+    output logic        mem_evc_wr_ready,
+
     output logic       mem_buf_wr_valid,
     output buf_wr_t    mem_buf_wr,
     input  logic       buf_mem_wr_ready,
@@ -95,6 +99,12 @@ module wf_mem_if
 
   // Pending-write table
   logic       wr_fire;
+
+  // Write port shared with eviction write-backs
+  logic        wr_accept;
+  logic        evc_wr_first_q;
+  logic        evc_wr_fire;
+  mem_wr_req_t wr_req;
   logic       wr_room;
   logic       pwt_rd_hit;
   pwt_idx_t   pwt_rd_wait_idx;
@@ -166,17 +176,31 @@ module wf_mem_if
     end
   end
 
-  assign mem_trk_wr_ready = run_q && wr_room && merge_room;
-  assign wr_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+  // Eviction write-backs share the write port with the tracker, and the loser of a conflict
+  // goes first next time. The tracker's ready does not depend on its own valid.
+  assign wr_accept = run_q && wr_room && merge_room;
+  assign mem_trk_wr_ready = wr_accept && !(evc_mem_wr_valid && evc_wr_first_q);
+  assign mem_evc_wr_ready = wr_accept && (evc_wr_first_q || !trk_mem_wr_valid);
+  assign evc_wr_fire = evc_mem_wr_valid && mem_evc_wr_ready;
+  assign wr_fire = (trk_mem_wr_valid && mem_trk_wr_ready) || evc_wr_fire;
+  assign wr_req = evc_wr_fire ? evc_mem_wr : trk_mem_wr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evc_wr_first_q <= 1'b0;
+    end else if (evc_mem_wr_valid && trk_mem_wr_valid && wr_accept) begin
+      evc_wr_first_q <= !evc_wr_fire;
+    end
+  end
 
   wf_mem_pwt u_pwt (
       .clk             (clk),
       .rst_n           (rst_n),
       .run             (run_q),
       .wr_fire         (wr_fire),
-      .wr_line         (trk_mem_wr.line_addr),
-      .wr_slot         (trk_mem_wr.trk_id),
-      .wr_be           (trk_mem_wr.be),
+      .wr_line         (wr_req.line_addr),
+      .wr_slot         (wr_req.trk_id),
+      .wr_be           (wr_req.be),
       .wr_room         (wr_room),
       .hold_valid      (evc_mem_hold_valid),
       .hold_line       (evc_mem_hold_line),
@@ -366,7 +390,7 @@ module wf_mem_if
 
   always_ff @(posedge clk) begin
     if (wr_fire) begin
-      wr_held_id_q <= trk_mem_wr.trk_id;
+      wr_held_id_q <= wr_req.trk_id;
     end
     if (buf_rd_fire) begin
       wr_free_id_q <= mem_buf_rd.slot;
@@ -406,6 +430,6 @@ module wf_mem_if
   assign mem_dir_meta = '0;
 
   logic unused_md;
-  assign unused_md = trk_mem_wr.meta_valid ^ trk_mem_wr.meta_only ^ (^trk_mem_wr.meta);
+  assign unused_md = wr_req.meta_valid ^ wr_req.meta_only ^ (^wr_req.meta);
 
 endmodule

@@ -431,6 +431,7 @@ package wf_pkg;
   // each take one in the same cycle
   localparam int unsigned EVC_HELD = 2;
   localparam int unsigned EVC_HELD_CNT_W = $clog2(EVC_HELD + 1);
+  localparam int unsigned EVC_CNT_W = $clog2(EVICT_SLOTS + 1);
 
   // Snoop engine to tracker: every home-collected response is in
   typedef struct packed {

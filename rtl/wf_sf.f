@@ -31,6 +31,7 @@ rtl/wf_dir_wq.sv
 rtl/wf_dir_busy.sv
 rtl/wf_dir_park.sv
 rtl/wf_dir_pipe.sv
+rtl/wf_evict.sv
 rtl/wf_snp_issue.sv
 rtl/wf_snp_track.sv
 rtl/wf_snoop.sv

@@ -1,6 +1,7 @@
-// Snoop engine: sends the forwards and invalidations of every D3 result and collects the
-// snoop responses owed to the home. It never stalls the directory pipeline, and a forward is
-// registered once so it is at the egress the cycle after its result.
+// Snoop engine: sends the forwards and invalidations of every D3 result and the INV_WB of every
+// eviction, and collects the snoop responses owed to the home by target. It holds the directory
+// pipeline only while its result queues are nearly full, and a forward is registered once so it
+// is at the egress the cycle after its result.
 module wf_snoop
   import wf_pkg::*;
 (
@@ -9,6 +10,8 @@ module wf_snoop
 
     input logic        dir_res_valid,
     input dir_result_t dir_res,
+    input logic        evc_snp_valid,
+    input evict_req_t  evc_snp,
 
     output logic     snp_egr_valid,
     output snp_msg_t snp_egr,
@@ -24,6 +27,8 @@ module wf_snoop
 
     output logic      snp_trk_done_valid,
     output snp_done_t snp_trk_done,
+    output logic      snp_evc_done_valid,
+    output snp_done_t snp_evc_done,
     output logic      snp_dir_stall,
 
     output err_evt_t  snp_ras_err,
@@ -45,6 +50,8 @@ module wf_snoop
       .rst_n        (rst_n),
       .dir_res_valid(dir_res_valid),
       .dir_res      (dir_res),
+      .evc_snp_valid(evc_snp_valid),
+      .evc_snp      (evc_snp),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr      (snp_egr),
       .egr_snp_ready(egr_snp_ready),
@@ -58,6 +65,8 @@ module wf_snoop
       .rst_n             (rst_n),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
+      .evc_snp_valid     (evc_snp_valid),
+      .evc_snp           (evc_snp),
       .ing_snp_rsp_valid (ing_snp_rsp_valid),
       .ing_snp_rsp       (ing_snp_rsp),
       .ing_datchk_id     (ing_datchk_id),
@@ -67,6 +76,8 @@ module wf_snoop
       .ing_dat_done      (ing_dat_done),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done      (snp_trk_done),
+      .snp_evc_done_valid(snp_evc_done_valid),
+      .snp_evc_done      (snp_evc_done),
       .track_err         (track_err)
   );
 

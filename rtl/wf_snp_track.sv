@@ -1,8 +1,9 @@
 // Snoop response tracking, one record per tracker entry.
 // A D3 result loads the entry's mask of targets that owe the home an answer (the forward target
-// and every InvWb target). SnpResp clears its target, SnpRespData clears it once both beats are
-// in, and anything not owed is logged and dropped. An emptied mask queues one done for the
-// tracker, and the dones leave one per cycle.
+// and every InvWb target), and an eviction loads its entry with the line's holders. SnpResp
+// clears its target, SnpRespData clears it once both beats are in, and anything not owed is
+// logged and dropped. An emptied mask queues one done, and the dones leave one per cycle, to
+// the eviction engine for an eviction's entry and to the tracker otherwise.
 module wf_snp_track
   import wf_pkg::*;
 (
@@ -13,6 +14,8 @@ module wf_snp_track
     /* verilator lint_off UNUSEDSIGNAL */
     input logic        dir_res_valid,
     input dir_result_t dir_res,
+    input logic        evc_snp_valid,
+    input evict_req_t  evc_snp,
 
     input  logic      ing_snp_rsp_valid,
     input  rsp_msg_t  ing_snp_rsp,
@@ -25,6 +28,8 @@ module wf_snp_track
 
     output logic      snp_trk_done_valid,
     output snp_done_t snp_trk_done,
+    output logic      snp_evc_done_valid,
+    output snp_done_t snp_evc_done,
 
     output err_evt_t track_err
 );
@@ -42,6 +47,7 @@ module wf_snp_track
   trk_vec_t         done_pend_q;
   trk_vec_t         done_set;
   trk_vec_t         dirty_vec;
+  trk_vec_t         evict_q;
 
   // A target may send data unless it was forwarded a FwdUnique or FwdOnce, and only one target
   // of an entry may send data, because a line has at most one dirty holder.
@@ -100,7 +106,10 @@ module wf_snp_track
     agent_vec_t       clear_mask;
     agent_vec_t       pend_next;
 
-    assign load = dir_res_valid && (dir_res.trk_id == trk_id_t'(entry));
+    logic             evc_load;
+
+    assign evc_load = evc_snp_valid && (evc_snp.trk_id == trk_id_t'(entry));
+    assign load = (dir_res_valid && (dir_res.trk_id == trk_id_t'(entry))) || evc_load;
     assign rsp_hit = rsp_ok && (rsp_entry == trk_id_t'(entry));
     assign dat_hit = dat_ok && (dat_entry == trk_id_t'(entry));
     assign beats_next = beats_q[entry] | (dat_hit ? dat_beat : 2'b00);
@@ -114,6 +123,8 @@ module wf_snp_track
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pend_q[entry] <= '0;
+      end else if (evc_load) begin
+        pend_q[entry] <= evc_snp.vec;
       end else if (load) begin
         pend_q[entry] <= load_pend;
       end else if (rsp_hit || dat_clear) begin
@@ -138,9 +149,11 @@ module wf_snp_track
       if (!rst_n) begin
         fwd_tgt_q[entry]    <= '0;
         fwd_nodata_q[entry] <= 1'b0;
+        evict_q[entry]      <= 1'b0;
       end else if (load) begin
         fwd_tgt_q[entry]    <= dir_res.fwd_tgt[LANE_W-1:0];
-        fwd_nodata_q[entry] <= load_nodata;
+        fwd_nodata_q[entry] <= load_nodata && !evc_load;
+        evict_q[entry]      <= evc_load;
       end
     end
   end
@@ -151,6 +164,8 @@ module wf_snp_track
   logic      done_valid_q;
   snp_done_t done_q;
   snp_done_t done_pick;
+  logic      done_evict;
+  logic      done_evict_q;
 
   wf_rr_arb #(
       .N(TRK_ENTRIES)
@@ -173,6 +188,8 @@ module wf_snp_track
     done_pick.dirty = |(done_grant & dirty_vec);
   end
 
+  assign done_evict = |(done_grant & evict_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_pend_q  <= '0;
@@ -185,12 +202,15 @@ module wf_snp_track
 
   always_ff @(posedge clk) begin
     if (done_any) begin
-      done_q <= done_pick;
+      done_q       <= done_pick;
+      done_evict_q <= done_evict;
     end
   end
 
-  assign snp_trk_done_valid = done_valid_q;
+  assign snp_trk_done_valid = done_valid_q && !done_evict_q;
   assign snp_trk_done       = done_q;
+  assign snp_evc_done_valid = done_valid_q && done_evict_q;
+  assign snp_evc_done       = done_q;
 
   // Protocol errors
   logic rsp_bad;

@@ -14,5 +14,7 @@ rtl/wf_dir_wq.sv
 rtl/wf_dir_busy.sv
 rtl/wf_dir_park.sv
 rtl/wf_dir_pipe.sv
+rtl/wf_evict.sv
 rtl/wf_dir_pipe_chk.sv
+rtl/wf_evict_chk.sv
 dv/unit/dir_pipe/tb_wf_dir_pipe.sv
