@@ -1,10 +1,13 @@
-// Directory pipeline unit test against a behavioural directory
+// Directory pipeline and eviction engine unit test against a behavioural directory, with the
+// tracker's held entries, the snoop engine and the memory interface modelled around them
 module tb_wf_dir_pipe;
   import wf_pkg::*;
 
   localparam int unsigned SweepCycles = 256;
   localparam int unsigned MetaLsb = SF_WAYS * SF_ENTRY_W;
   localparam int unsigned DegradedBit = MetaLsb + SF_PLRU_W;
+  // Every line the directory of one slice sees carries the slice's interleave bits
+  localparam logic [SLICE_W-1:0] SliceId = 4'd11;
 
   // ---------------------------------------------------------------------------------------------
   // DUT
@@ -26,6 +29,37 @@ module tb_wf_dir_pipe;
   logic        snp_dir_stall;
   bit          stall_random = 1'b0;
 
+  // Eviction port
+  logic        [EVC_HELD_CNT_W-1:0] trk_dir_evc_held;
+  trk_id_t                          trk_dir_evc_id;
+  logic                             dir_trk_evc_valid;
+  evict_req_t                       dir_trk_evc;
+  logic                             dir_evc_park_valid;
+  line_addr_t                       dir_evc_park_line;
+  line_addr_t                       dir_evc_look_line;
+  logic                             evc_dir_look_hit;
+  logic        [     EVC_CNT_W-1:0] evc_dir_free;
+  logic                             evc_dir_done_valid;
+  sf_set_t                          evc_dir_done_set;
+  logic                             evc_snp_valid;
+  evict_req_t                       evc_snp;
+  logic                             snp_evc_done_valid;
+  snp_done_t                        snp_evc_done;
+  logic                             evc_trk_kill_valid;
+  line_addr_t                       evc_trk_kill_line;
+  logic                             evc_trk_rel_valid;
+  trk_id_t                          evc_trk_rel_id;
+  logic                             evc_mem_hold_valid;
+  line_addr_t                       evc_mem_hold_line;
+  logic                             evc_mem_cancel_valid;
+  line_addr_t                       evc_mem_cancel_line;
+  logic                             evc_mem_wr_valid;
+  mem_wr_req_t                      evc_mem_wr;
+  logic                             mem_evc_wr_ready;
+  logic                             mem_evc_wr_free_valid;
+  trk_id_t                          mem_evc_wr_free_id;
+  perf_vec_t                        evc_perf;
+
   // Snoop engine backpressure at random in the random tests, which must only delay lookups
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,6 +80,17 @@ module tb_wf_dir_pipe;
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
       .snp_dir_stall     (snp_dir_stall),
+      .trk_dir_evc_held  (trk_dir_evc_held),
+      .trk_dir_evc_id    (trk_dir_evc_id),
+      .dir_trk_evc_valid (dir_trk_evc_valid),
+      .dir_trk_evc       (dir_trk_evc),
+      .dir_evc_park_valid(dir_evc_park_valid),
+      .dir_evc_park_line (dir_evc_park_line),
+      .dir_evc_look_line (dir_evc_look_line),
+      .evc_dir_look_hit  (evc_dir_look_hit),
+      .evc_dir_free      (evc_dir_free),
+      .evc_dir_done_valid(evc_dir_done_valid),
+      .evc_dir_done_set  (evc_dir_done_set),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
       .dir_ing_init_done (dir_ing_init_done),
@@ -54,6 +99,38 @@ module tb_wf_dir_pipe;
       .cfg               (cfg),
       .dir_ras_err       (dir_ras_err),
       .dir_perf          (dir_perf)
+  );
+
+  wf_evict u_evict (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_evc_valid        (dir_trk_evc_valid),
+      .dir_evc              (dir_trk_evc),
+      .dir_evc_park_valid   (dir_evc_park_valid),
+      .dir_evc_park_line    (dir_evc_park_line),
+      .dir_evc_look_line    (dir_evc_look_line),
+      .evc_dir_look_hit     (evc_dir_look_hit),
+      .evc_dir_free         (evc_dir_free),
+      .evc_dir_done_valid   (evc_dir_done_valid),
+      .evc_dir_done_set     (evc_dir_done_set),
+      .evc_snp_valid        (evc_snp_valid),
+      .evc_snp              (evc_snp),
+      .snp_evc_done_valid   (snp_evc_done_valid),
+      .snp_evc_done         (snp_evc_done),
+      .evc_trk_kill_valid   (evc_trk_kill_valid),
+      .evc_trk_kill_line    (evc_trk_kill_line),
+      .evc_trk_rel_valid    (evc_trk_rel_valid),
+      .evc_trk_rel_id       (evc_trk_rel_id),
+      .evc_mem_hold_valid   (evc_mem_hold_valid),
+      .evc_mem_hold_line    (evc_mem_hold_line),
+      .evc_mem_cancel_valid (evc_mem_cancel_valid),
+      .evc_mem_cancel_line  (evc_mem_cancel_line),
+      .evc_mem_wr_valid     (evc_mem_wr_valid),
+      .evc_mem_wr           (evc_mem_wr),
+      .mem_evc_wr_ready     (mem_evc_wr_ready),
+      .mem_evc_wr_free_valid(mem_evc_wr_free_valid),
+      .mem_evc_wr_free_id   (mem_evc_wr_free_id),
+      .evc_perf             (evc_perf)
   );
 
   initial begin
@@ -98,7 +175,7 @@ module tb_wf_dir_pipe;
     pa        = '0;
     pa[47:21] = tag;
     pa[20:10] = set ^ tag[10:0];
-    pa[9:6]   = 4'($urandom);
+    pa[9:6]   = SliceId;
     return pa[47:6];
   endfunction
 
@@ -199,6 +276,54 @@ module tb_wf_dir_pipe;
   int unsigned ce_count = 0;
   int unsigned ue_count = 0;
   bit          auto_cmpl = 1'b1;
+
+  // Evictions: the tracker's held entries, the snoop engine's answers and the memory side
+  typedef struct packed {
+    line_addr_t line;
+    dir_state_e state;
+    agent_vec_t vec;
+    trk_id_t    trk_id;
+    longint     created;
+    longint     answered;
+    longint     done;
+    longint     written;
+    longint     freed;
+    bit         dirty;
+    bit         cancelled;
+  } evc_rec_t;
+
+  typedef struct packed {
+    trk_id_t trk_id;
+    bit      dirty;
+    longint  due;
+  } evc_ans_t;
+
+  typedef struct packed {
+    trk_id_t trk_id;
+    longint  due;
+  } evc_free_t;
+
+  evc_rec_t    evc_recs            [trk_id_t];
+  evc_rec_t    evc_history         [$];
+  evc_ans_t    evc_ans_q           [$];
+  evc_free_t   evc_free_q          [$];
+  trk_id_t     held_q              [$];
+  line_addr_t  parked_on_evc       [$];
+  int unsigned held_limit = EVC_HELD;
+  bit          snoop_hold = 1'b0;
+  int unsigned snoop_delay_min = 2;
+  int unsigned snoop_delay_max = 12;
+  int unsigned dirty_percent = 50;
+  int unsigned wr_ready_percent = 70;
+  int unsigned evict_count = 0;
+  int unsigned evc_done_count = 0;
+  int unsigned evc_rel_count = 0;
+
+  // Misses of one watched set must commit in the order they were accepted
+  bit          order_watch = 1'b0;
+  sf_set_t     order_set;
+  longint      order_last_accept = -1;
+  bit          miss_order_ok = 1'b1;
   int unsigned cmpl_delay_max = 20;
   bit          in_reset = 1'b1;
 
@@ -216,6 +341,15 @@ module tb_wf_dir_pipe;
       trk_used[id]   = 1'b0;
     end
     park_count   = 0;
+    evc_recs.delete();
+    evc_history.delete();
+    evc_ans_q.delete();
+    evc_free_q.delete();
+    held_q.delete();
+    parked_on_evc.delete();
+    evict_count    = 0;
+    evc_done_count = 0;
+    evc_rel_count  = 0;
     ce_count     = 0;
     ue_count     = 0;
     first_accept = -1;
@@ -387,6 +521,61 @@ module tb_wf_dir_pipe;
     ce_plant.delete(set);
   endfunction
 
+  // An eviction covers a lookup whose result is in cycle c if it was created before c and
+  // reported done no earlier than the lookup's compare in D1, in c-2
+  function automatic bit evc_covers(input line_addr_t line, input longint now);
+    foreach (evc_recs[id]) begin
+      if ((evc_recs[id].line == line) && (evc_recs[id].created < now)
+          && ((evc_recs[id].done < 0) || (evc_recs[id].done >= now - 2))) begin
+        return 1'b1;
+      end
+    end
+    foreach (evc_history[index]) begin
+      if ((evc_history[index].line == line) && (evc_history[index].created < now)
+          && (evc_history[index].done >= now - 2)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A miss in a full set hands the old entry of the way it takes to the eviction engine
+  function automatic void check_eviction(input line_addr_t line, input sf_set_t set,
+                                         input sf_way_t way, input ref_set_t entry);
+    line_addr_t old_line;
+    evict_req_t expect_evc;
+    old_line = entry.line[way];
+    expect_evc = '{
+        trk_id: (held_q.size() > 0) ? held_q[0] : '0,
+        line_addr: old_line,
+        state: ref_dir[old_line].state,
+        vec: ref_dir[old_line].vec
+    };
+    check(held_q.size() > 0, "eviction without a held tracker entry");
+    check(dir_trk_evc_valid && (dir_trk_evc == expect_evc), $sformatf(
+          "miss of line %h in full set %h: eviction %0d %p, expected %p",
+          line, set, dir_trk_evc_valid, dir_trk_evc, expect_evc));
+    check(!ref_busy(set, way, cycle), $sformatf("miss of line %h evicted busy way %0d", line, way));
+    if (dir_trk_evc_valid && (held_q.size() > 0)) begin
+      evc_recs[held_q[0]] = '{
+          line: old_line,
+          state: expect_evc.state,
+          vec: expect_evc.vec,
+          trk_id: held_q[0],
+          created: cycle,
+          answered: -1,
+          done: -1,
+          written: -1,
+          freed: -1,
+          dirty: 1'b0,
+          cancelled: 1'b0
+      };
+      void'(held_q.pop_front());
+      evict_count++;
+    end
+    ref_dir.delete(old_line);
+  endfunction
+
   function automatic bit check_result(input dir_result_t res, input bit ue_now, output bit proto);
     dir_lookup_t lookup;
     sf_set_t     set;
@@ -417,16 +606,36 @@ module tb_wf_dir_pipe;
     got = normalise(res);
     ok = 1'b1;
 
-    // A miss may take any way that is invalid and not busy
+    check(!evc_covers(lookup.line_addr, cycle), $sformatf(
+          "line %h committed while its eviction was in flight", lookup.line_addr));
+
+    if (order_watch && !present && supported && (set == order_set)) begin
+      if (open_accept[res.trk_id] < order_last_accept) begin
+        miss_order_ok = 1'b0;
+        $display("  miss of entry %0d accepted in cycle %0d committed after one accepted in %0d",
+                 res.trk_id, open_accept[res.trk_id], order_last_accept);
+      end
+      order_last_accept = open_accept[res.trk_id];
+    end
+
+    // A miss takes a way that is invalid and not busy, or in a full set evicts one not busy
     if (!present) begin
       expect_res.way = got.way;
       if (supported) begin
         check(got.way < SF_WAYS, $sformatf("way %0d out of range", got.way));
-        check(!entry.valid[got.way], $sformatf(
-              "miss of line %h took valid way %0d of set %h", lookup.line_addr, got.way, set));
+        if (entry.valid == '1) begin
+          check_eviction(lookup.line_addr, set, got.way, entry);
+        end else begin
+          check(!entry.valid[got.way], $sformatf(
+                "miss of line %h took valid way %0d of set %h", lookup.line_addr, got.way, set));
+          check(!dir_trk_evc_valid, $sformatf(
+                "miss of line %h evicted from a set with an invalid way", lookup.line_addr));
+        end
         check(!ref_busy(set, got.way, cycle), $sformatf(
               "miss of line %h took busy way %0d of set %h", lookup.line_addr, got.way, set));
       end
+    end else begin
+      check(!dir_trk_evc_valid, $sformatf("hit of line %h evicted", lookup.line_addr));
     end
 
     if (got != expect_res) begin
@@ -458,6 +667,111 @@ module tb_wf_dir_pipe;
     return ok;
   endfunction
 
+  // Eviction ports, sampled on the rising edge after the results of the cycle are checked
+  function automatic void monitor_evictions();
+    bit found;
+    check(!dir_trk_evc_valid || dir_res_valid, "eviction without a result");
+    check(evc_mem_hold_valid == dir_trk_evc_valid
+          && (!evc_mem_hold_valid || (evc_mem_hold_line == dir_trk_evc.line_addr)),
+          "placeholder not entered with the eviction");
+    check(evc_snp_valid == dir_trk_evc_valid && (!evc_snp_valid || (evc_snp == dir_trk_evc)),
+          "INV_WB multicast not sent with the eviction");
+    check(evc_trk_kill_valid == (dir_trk_evc_valid || dir_evc_park_valid)
+          && (!dir_trk_evc_valid || (evc_trk_kill_line == dir_trk_evc.line_addr))
+          && (!dir_evc_park_valid || (evc_trk_kill_line == dir_evc_park_line)),
+          "speculative data of the line not dropped");
+    if (dir_evc_park_valid) begin
+      check(dir_perf[PERF_DIR_PARK] && evc_covers(dir_evc_park_line, cycle), $sformatf(
+            "lookup of line %h dropped its read without an eviction of its line",
+            dir_evc_park_line));
+      parked_on_evc.push_back(dir_evc_park_line);
+    end
+    check(evc_perf[PERF_EVICT] == dir_trk_evc_valid, "eviction event does not follow creation");
+
+    // Answers are scheduled when the INV_WB go out. A line held S is clean in every cache.
+    if (evc_snp_valid) begin
+      evc_ans_q.push_back('{
+          trk_id: evc_snp.trk_id,
+          dirty: (evc_snp.state == DIR_E) && ($urandom_range(99, 0) < dirty_percent),
+          due: cycle + longint'($urandom_range(snoop_delay_max, snoop_delay_min))
+      });
+    end
+    if (snp_evc_done_valid) begin
+      check(evc_recs.exists(snp_evc_done.trk_id), "answers for an entry with no eviction");
+      if (evc_recs.exists(snp_evc_done.trk_id)) begin
+        evc_recs[snp_evc_done.trk_id].answered = cycle;
+        evc_recs[snp_evc_done.trk_id].dirty    = snp_evc_done.dirty;
+      end
+    end
+
+    if (evc_mem_cancel_valid) begin
+      found = 1'b0;
+      foreach (evc_recs[id]) begin
+        if ((evc_recs[id].line == evc_mem_cancel_line) && (evc_recs[id].done < 0)
+            && !evc_recs[id].cancelled) begin
+          found = 1'b1;
+          check((evc_recs[id].answered >= 0) && (evc_recs[id].answered < cycle)
+                && !evc_recs[id].dirty, $sformatf(
+                "placeholder of line %h cancelled before a clean answer", evc_mem_cancel_line));
+          evc_recs[id].cancelled = 1'b1;
+        end
+      end
+      check(found, $sformatf("cancel of line %h with no eviction", evc_mem_cancel_line));
+    end
+
+    if (evc_mem_wr_valid && mem_evc_wr_ready) begin
+      trk_id_t id;
+      id = evc_mem_wr.trk_id;
+      check(evc_recs.exists(id) && (evc_recs[id].written < 0), "write-back with no eviction");
+      if (evc_recs.exists(id)) begin
+        check(evc_recs[id].dirty && (evc_recs[id].answered >= 0)
+              && (evc_mem_wr.line_addr == evc_recs[id].line) && (evc_mem_wr.be == '1),
+              $sformatf("write-back of line %h", evc_mem_wr.line_addr));
+        evc_recs[id].written = cycle;
+        evc_free_q.push_back('{trk_id: id, due: cycle + longint'($urandom_range(10, 1))});
+      end
+    end
+    if (mem_evc_wr_free_valid && evc_recs.exists(mem_evc_wr_free_id)) begin
+      evc_recs[mem_evc_wr_free_id].freed = cycle;
+    end
+
+    if (evc_dir_done_valid) begin
+      line_addr_t line;
+      line = u_evict.line_q[u_evict.done_slot];
+      found = 1'b0;
+      foreach (evc_recs[id]) begin
+        if ((evc_recs[id].line == line) && (evc_recs[id].done < 0)) begin
+          found = 1'b1;
+          check((evc_recs[id].answered >= 0) && (evc_recs[id].dirty ?
+                (evc_recs[id].written >= 0) : evc_recs[id].cancelled), $sformatf(
+                "eviction of line %h done before its answers and write-back", line));
+          check(evc_dir_done_set == tb_set_of(line), "eviction done names another set");
+          evc_recs[id].done = cycle;
+        end
+      end
+      check(found, $sformatf("done for line %h with no eviction", line));
+      evc_done_count++;
+    end
+
+    if (evc_trk_rel_valid) begin
+      trk_id_t id;
+      id = evc_trk_rel_id;
+      check(evc_recs.exists(id), $sformatf("release of entry %0d with no eviction", id));
+      if (evc_recs.exists(id)) begin
+        check((evc_recs[id].done >= 0) && (evc_recs[id].done < cycle)
+              && (!evc_recs[id].dirty || (evc_recs[id].freed >= 0)), $sformatf(
+              "entry %0d released before its eviction was done and its slot let go", id));
+        evc_history.push_back(evc_recs[id]);
+        if (evc_history.size() > 64) begin
+          void'(evc_history.pop_front());
+        end
+        evc_recs.delete(id);
+        trk_used[id] = 1'b0;
+        evc_rel_count++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Drivers: inputs change on the falling edge
   // ---------------------------------------------------------------------------------------------
@@ -479,6 +793,54 @@ module tb_wf_dir_pipe;
       trk_dir_cmpl_valid = 1'b1;
       trk_dir_cmpl_id    = cmpl_q[pick].trk_id;
       cmpl_q.delete(pick);
+    end
+  end
+
+  // Tracker: held entries refilled one a cycle from free entries up to the limit, so the count
+  // seen by D2 is the one left after last cycle's take. A held entry is never taken back.
+  always @(negedge clk) begin
+    int id;
+    if (rst_n) begin
+      if (held_q.size() < held_limit) begin
+        id = alloc_trk();
+        if (id >= 0) begin
+          held_q.push_back(trk_id_t'(id));
+        end
+      end
+    end
+    trk_dir_evc_held = EVC_HELD_CNT_W'(held_q.size());
+    trk_dir_evc_id   = (held_q.size() > 0) ? held_q[0] : trk_id_t'(0);
+  end
+
+  // Snoop engine answers and the memory side of eviction write-backs
+  always @(negedge clk) begin
+    int pick;
+    snp_evc_done_valid = 1'b0;
+    snp_evc_done       = '0;
+    pick = -1;
+    foreach (evc_ans_q[index]) begin
+      if ((pick < 0) && (evc_ans_q[index].due <= cycle)) begin
+        pick = index;
+      end
+    end
+    if (rst_n && !snoop_hold && (pick >= 0)) begin
+      snp_evc_done_valid = 1'b1;
+      snp_evc_done       = '{trk_id: evc_ans_q[pick].trk_id, dirty: evc_ans_q[pick].dirty};
+      evc_ans_q.delete(pick);
+    end
+    mem_evc_wr_ready = ($urandom_range(99, 0) < wr_ready_percent);
+    mem_evc_wr_free_valid = 1'b0;
+    mem_evc_wr_free_id = '0;
+    pick = -1;
+    foreach (evc_free_q[index]) begin
+      if ((pick < 0) && (evc_free_q[index].due <= cycle)) begin
+        pick = index;
+      end
+    end
+    if (rst_n && (pick >= 0)) begin
+      mem_evc_wr_free_valid = 1'b1;
+      mem_evc_wr_free_id    = evc_free_q[pick].trk_id;
+      evc_free_q.delete(pick);
     end
   end
 
@@ -532,6 +894,8 @@ module tb_wf_dir_pipe;
       if (dir_perf[PERF_DIR_PARK]) begin
         park_count++;
       end
+
+      monitor_evictions();
 
       if (trk_dir_cmpl_valid) begin
         foreach (busy_hist[index]) begin
@@ -617,8 +981,8 @@ module tb_wf_dir_pipe;
   // Wait until everything issued has committed (parked lookups excepted) and completed
   task automatic settle(input int unsigned parked = 0, input int unsigned limit = 5000);
     int unsigned waited = 0;
-    while (((drv_q.size() > 0) || (open_count() > parked) || (auto_cmpl && cmpl_q.size() > 0))
-           && (waited < limit)) begin
+    while (((drv_q.size() > 0) || (open_count() > parked) || (auto_cmpl && cmpl_q.size() > 0)
+            || (!snoop_hold && (evc_recs.size() > 0))) && (waited < limit)) begin
       tick();
       waited++;
     end
@@ -867,6 +1231,7 @@ module tb_wf_dir_pipe;
     line_addr_t lines[$];
     int         id;
     $display("test_ce_on_park");
+    held_limit = 0;
     do_reset(1'b0);
     set = sf_set_t'($urandom);
     make_set_lines(set, SF_WAYS + 1, lines);
@@ -880,6 +1245,7 @@ module tb_wf_dir_pipe;
     settle(1);
     check(park_count == 1 && !ce_plant.exists(set), "parked lookup logged the error");
     scan_ram();
+    held_limit = EVC_HELD;
   endtask
 
   // Double-bit errors: holders unknown, the way lost, the set degraded
@@ -974,6 +1340,7 @@ module tb_wf_dir_pipe;
     int         ids  [SF_WAYS];
     int         id;
     $display("test_park");
+    held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
     set = sf_set_t'($urandom);
@@ -999,7 +1366,8 @@ module tb_wf_dir_pipe;
     id = issue(lines[5], 5'd3, REQ_READ_UNIQUE);
     settle(2);
     check(park_count == 4 && open_count() == 2, "hit passed the parked lookups");
-    auto_cmpl = 1'b1;
+    auto_cmpl  = 1'b1;
+    held_limit = EVC_HELD;
   endtask
 
   // A completion while the parking lookup is in D0 to D3 or later is never lost
@@ -1010,6 +1378,7 @@ module tb_wf_dir_pipe;
     int         id;
     longint     start;
     $display("test_wake_window offset %0d", offset);
+    held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
     set = sf_set_t'($urandom);
@@ -1026,7 +1395,8 @@ module tb_wf_dir_pipe;
     // Seen before its busy compare, the completion needs no wake-up; any later one replays it
     check(park_count == ((offset == 0) ? 1 : 2), $sformatf(
           "completion %0d cycles after D0 gave %0d parks", offset, park_count));
-    auto_cmpl = 1'b1;
+    auto_cmpl  = 1'b1;
+    held_limit = EVC_HELD;
   endtask
 
   // A way freed by an uncorrectable error goes to the oldest parked lookup, then the next wakes
@@ -1038,6 +1408,7 @@ module tb_wf_dir_pipe;
     int         second;
     int         id;
     $display("test_park_release");
+    held_limit = 0;
     do_reset(1'b0);
     set = sf_set_t'($urandom);
     make_set_lines(set, SF_WAYS + 2, lines);
@@ -1065,7 +1436,428 @@ module tb_wf_dir_pipe;
           ));
     settle(1);
     scan_ram();
+    auto_cmpl  = 1'b1;
+    held_limit = EVC_HELD;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Eviction tests
+  // ---------------------------------------------------------------------------------------------
+
+  // Twelve lines of a set installed and completed, so the set is full and nothing is busy
+  task automatic fill_set(input sf_set_t set, ref line_addr_t lines[$], input bit complete);
+    int id;
+    bit keep;
+    keep = auto_cmpl;
+    auto_cmpl = complete;
+    make_set_lines(set, SF_WAYS, lines);
+    foreach (lines[index]) begin
+      id = issue(lines[index], agent_id_t'(index), random_read());
+    end
+    settle();
+    auto_cmpl = keep;
+  endtask
+
+  function automatic int find_open(input line_addr_t line);
+    for (int unsigned id = 0; id < TRK_ENTRIES; id++) begin
+      if (open_valid[id] && (open_lookup[id].line_addr == line)) begin
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Misses in full sets: every answer and write-back path, then all evictions released
+  task automatic test_evict_basic();
+    sf_set_t    set;
+    line_addr_t lines[$];
+    int         id;
+    $display("test_evict_basic");
+    do_reset(1'b0);
+    dirty_percent = 50;
+    set = sf_set_t'($urandom);
+    fill_set(set, lines, 1'b1);
+    for (int unsigned round = 0; round < 30; round++) begin
+      id = issue(make_line(set, sf_tag_t'($urandom)), agent_id_t'($urandom_range(15, 0)),
+                 random_read());
+      settle();
+    end
+    check(evict_count == 30, $sformatf("30 misses in a full set made %0d evictions", evict_count));
+    check(evc_done_count == 30 && evc_rel_count == 30, $sformatf(
+          "%0d evictions done and %0d released, expected 30", evc_done_count, evc_rel_count));
+    check(park_count == 0, "no miss parked with eviction resources free");
+    check(u_evict.free_cnt_q == EVC_CNT_W'(EVICT_SLOTS), "every eviction slot free again");
+    scan_ram();
+  endtask
+
+  // No held tracker entry, then no eviction slot: the miss parks until the resource frees
+  task automatic test_evict_reservation();
+    sf_set_t    sets [$];
+    line_addr_t lines[$];
+    line_addr_t miss;
+    int         id;
+    longint     start;
+    $display("test_evict_reservation");
+    held_limit = 0;
+    do_reset(1'b0);
+    sets.push_back(sf_set_t'($urandom));
+    fill_set(sets[0], lines, 1'b1);
+    miss = make_line(sets[0], sf_tag_t'($urandom));
+    id = issue(miss, 5'd3, REQ_READ_SHARED);
+    tick(30);
+    check(park_count == 1 && open_valid[id], "miss parked with no held tracker entry");
+    check(evict_count == 0, "no eviction without a held tracker entry");
+    held_limit = 1;
+    tick(30);
+    check(!open_valid[id] && evict_count == 1, "miss replayed and evicted once an entry was held");
+    settle();
+
+    // Sixteen evictions waiting for their answers fill every slot
+    held_limit  = EVC_HELD;
+    snoop_hold  = 1'b1;
+    park_count  = 0;
+    evict_count = 0;
+    for (int unsigned index = 1; index < 5; index++) begin
+      sets.push_back(sets[0] ^ sf_set_t'(index * 16));
+      fill_set(sets[index], lines, 1'b1);
+    end
+    for (int unsigned index = 0; index < EVICT_SLOTS; index++) begin
+      id = issue(make_line(sets[index % 4], sf_tag_t'($urandom)), agent_id_t'(index % 16),
+                 REQ_READ_UNIQUE);
+    end
+    tick(40);
+    check(evict_count == EVICT_SLOTS && u_evict.free_cnt_q == 0, $sformatf(
+          "%0d evictions in flight, expected %0d", evict_count, EVICT_SLOTS));
+    miss = make_line(sets[4], sf_tag_t'($urandom));
+    id = issue(miss, 5'd7, REQ_READ_SHARED);
+    tick(30);
+    check(open_valid[id] && park_count == 1, "miss parked with every eviction slot in use");
+    start = cycle;
+    snoop_hold = 1'b0;
+    while (open_valid[id] && (cycle < start + 200)) begin
+      tick();
+    end
+    check(!open_valid[id] && evict_count == EVICT_SLOTS + 1,
+          "miss evicted once a slot was released");
+    settle();
+    check(evc_rel_count == evict_count + 1, "every eviction released");
+    scan_ram();
+  endtask
+
+  // The lookup of the victim line is in D1 or D2 when the eviction is created at D3
+  task automatic test_evict_compare(input int unsigned gap);
+    sf_set_t    set;
+    line_addr_t lines [$];
+    line_addr_t victim;
+    line_addr_t miss;
+    int         ids   [SF_WAYS];
+    int         id;
+    int         victim_id;
+    bit         seen;
+    $display("test_evict_compare gap %0d", gap);
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    snoop_delay_min = 20;
+    snoop_delay_max = 30;
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS, lines);
+    foreach (lines[index]) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
+    end
+    settle();
+    // Only the way of line 4 is not busy, so it is the victim
+    victim = lines[4];
+    send_cmpl(ids[4], cycle);
+    tick(4);
+    miss = make_line(set, sf_tag_t'($urandom));
+    id = issue(miss, 5'd9, REQ_READ_SHARED);
+    for (int unsigned index = 0; index < gap; index++) begin
+      id = issue(make_line(set ^ 11'h020, sf_tag_t'($urandom)), 5'd1, REQ_READ_SHARED);
+    end
+    victim_id = issue(victim, 5'd10, REQ_READ_SHARED);
+    seen = 1'b0;
+    for (int unsigned wait_cycle = 0; wait_cycle < 12; wait_cycle++) begin
+      sample_point();
+      if (dir_trk_evc_valid && (dir_trk_evc.line_addr == victim)) begin
+        seen = (gap == 0) ? (u_dut.valid_d2 && (u_dut.lookup_d2.line_addr == victim))
+            : (u_dut.valid_d1 && (u_dut.lookup_d1.line_addr == victim));
+      end
+    end
+    check(seen, $sformatf("victim line in D%0d when its eviction was created", 2 - gap));
+    tick(10);
+    check(open_valid[victim_id] && park_count == 1, "lookup of the victim line parked");
+    check(parked_on_evc.size() == 1 && parked_on_evc[0] == victim,
+          "parked lookup dropped its speculative read");
     auto_cmpl = 1'b1;
+    for (int unsigned index = 0; index < SF_WAYS; index++) begin
+      if (index != 4) begin
+        send_cmpl(ids[index], cycle + 1);
+      end
+    end
+    settle();
+    check(!open_valid[victim_id] && ref_dir.exists(victim), "victim line served after its eviction");
+    snoop_delay_min = 2;
+    snoop_delay_max = 12;
+    scan_ram();
+  endtask
+
+  // The eviction a lookup parks on completes while the lookup is anywhere from D0 to parked
+  task automatic test_evict_wake_window(input int unsigned delay);
+    sf_set_t    set;
+    line_addr_t lines[$];
+    line_addr_t victim;
+    int         ids  [SF_WAYS];
+    int         id;
+    int         victim_id;
+    longint     start;
+    $display("test_evict_wake_window answer after %0d", delay);
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    snoop_delay_min = delay;
+    snoop_delay_max = delay;
+    dirty_percent = 0;
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS, lines);
+    foreach (lines[index]) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
+    end
+    settle();
+    victim = lines[7];
+    send_cmpl(ids[7], cycle);
+    tick(4);
+    // The miss completes soon after it commits, so the victim line finds a way on its replay
+    auto_cmpl = 1'b1;
+    cmpl_delay_max = 2;
+    id = issue(make_line(set, sf_tag_t'($urandom)), 5'd9, REQ_READ_SHARED);
+    tick(3);
+    victim_id = issue(victim, 5'd10, REQ_READ_SHARED);
+    start = cycle;
+    while (open_valid[victim_id] || (drv_q.size() > 0)) begin
+      if (cycle > start + 60) begin
+        break;
+      end
+      tick();
+    end
+    check(!open_valid[victim_id], $sformatf(
+          "lookup of the victim line lost its wake-up (answer after %0d cycles)", delay));
+    cmpl_delay_max = 20;
+    for (int unsigned index = 0; index < SF_WAYS; index++) begin
+      if (index != 7) begin
+        send_cmpl(ids[index], cycle + 1);
+      end
+    end
+    settle();
+    snoop_delay_min = 2;
+    snoop_delay_max = 12;
+    dirty_percent = 50;
+  endtask
+
+  // Parked misses keep their order while new misses and hits to their set arrive every cycle
+  task automatic test_park_starvation();
+    sf_set_t     set;
+    line_addr_t  lines   [$];
+    int          ids     [SF_WAYS];
+    int          id;
+    int          order   [$];
+    int unsigned issued;
+    int unsigned committed;
+    longint      last_accept;
+    $display("test_park_starvation");
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS, lines);
+    foreach (lines[index]) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
+    end
+    settle();
+    auto_cmpl = 1'b1;
+    cmpl_delay_max = 40;
+    order_watch = 1'b1;
+    order_set = set;
+    order_last_accept = -1;
+    miss_order_ok = 1'b1;
+    for (int unsigned index = 0; index < 4; index++) begin
+      order.push_back(issue(make_line(set, sf_tag_t'($urandom)), agent_id_t'(index), REQ_READ_UNIQUE));
+    end
+    tick(10);
+    check(park_count == 4, $sformatf("four misses in a busy set parked %0d times", park_count));
+
+    // New misses every other cycle and the busy ways freed one at a time
+    issued = 0;
+    for (int unsigned step = 0; step < 240; step++) begin
+      if ((step % 20 == 0) && (step / 20 < SF_WAYS)) begin
+        send_cmpl(ids[step/20], cycle);
+      end
+      if ((drv_q.size() == 0) && (step % 2 == 0)) begin
+        id = issue(make_line(set, sf_tag_t'($urandom)), agent_id_t'(step % 16), random_read());
+        if (id >= 0) begin
+          order.push_back(id);
+          issued++;
+        end
+      end
+      tick();
+    end
+    settle();
+    committed = 0;
+    last_accept = -1;
+    foreach (order[index]) begin
+      committed += !open_valid[order[index]];
+    end
+    check(committed == order.size(), $sformatf(
+          "%0d of %0d misses to the set committed", committed, order.size()));
+    check(miss_order_ok, "misses of a set with parked lookups committed out of arrival order");
+    order_watch = 1'b0;
+    cmpl_delay_max = 20;
+    scan_ram();
+  endtask
+
+  // Two sets each with a parked miss, their busy ways freed in consecutive cycles: the second
+  // wake-up arrives while the first head loads into the replay register
+  task automatic test_wake_two_sets();
+    sf_set_t    sets [2];
+    line_addr_t lines[$];
+    int         ids  [2][SF_WAYS];
+    int         parked[2];
+    longint     start;
+    $display("test_wake_two_sets");
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    sets[0] = sf_set_t'($urandom);
+    sets[1] = sets[0] ^ 11'h041;
+    for (int unsigned index = 0; index < 2; index++) begin
+      make_set_lines(sets[index], SF_WAYS, lines);
+      foreach (lines[way]) begin
+        ids[index][way] = issue(lines[way], agent_id_t'(way), REQ_READ_SHARED);
+      end
+    end
+    settle();
+    for (int unsigned index = 0; index < 2; index++) begin
+      parked[index] = issue(make_line(sets[index], sf_tag_t'($urandom)), 5'd5, REQ_READ_SHARED);
+    end
+    tick(10);
+    check(park_count == 2, "a miss parked in each busy set");
+    start = cycle;
+    send_cmpl(ids[0][2], start);
+    send_cmpl(ids[1][9], start + 1);
+    tick(40);
+    check(!open_valid[parked[0]] && !open_valid[parked[1]], $sformatf(
+          "parked misses woken in consecutive cycles committed (%0d, %0d)",
+          !open_valid[parked[0]], !open_valid[parked[1]]));
+    check(evict_count == 2, "each took the freed way by eviction");
+    auto_cmpl = 1'b1;
+    for (int unsigned index = 0; index < 2; index++) begin
+      for (int unsigned way = 0; way < SF_WAYS; way++) begin
+        if (!((index == 0 && way == 2) || (index == 1 && way == 9))) begin
+          send_cmpl(ids[index][way], cycle + 1);
+        end
+      end
+    end
+    settle();
+    scan_ram();
+  endtask
+
+  // One lookup a cycle, each a miss in a full set, so an eviction is created every cycle
+  task automatic test_evict_rate(input int unsigned lookups);
+    sf_set_t     sets [$];
+    line_addr_t  lines[$];
+    int unsigned issued;
+    int unsigned accepted_before;
+    int unsigned evicted_before;
+    int unsigned run;
+    int unsigned best_run;
+    longint      start;
+    real         rate;
+    $display("test_evict_rate %0d lookups", lookups);
+    do_reset(1'b0);
+    snoop_delay_min = 1;
+    snoop_delay_max = 4;
+    wr_ready_percent = 100;
+    cmpl_delay_max = 4;
+    for (int unsigned index = 0; index < 16; index++) begin
+      sets.push_back(sf_set_t'(index * 129 + 7));
+      fill_set(sets[index], lines, 1'b1);
+    end
+    issued = 0;
+    accepted_before = accept_count;
+    evicted_before = evict_count;
+    run = 0;
+    best_run = 0;
+    start = cycle;
+    while (issued < lookups) begin
+      while ((drv_q.size() < 2) && (issued < lookups)) begin
+        if (issue(make_line(sets[issued%16], sf_tag_t'($urandom)), agent_id_t'(issued % 16),
+                  random_read()) < 0) begin
+          break;
+        end
+        issued++;
+      end
+      tick();
+      run = dir_trk_evc_valid ? run + 1 : 0;
+      best_run = (run > best_run) ? run : best_run;
+    end
+    while (drv_q.size() > 0) begin
+      tick();
+    end
+    rate = real'(accept_count - accepted_before) / real'(cycle - start);
+    $display("  %0d lookups and %0d evictions in %0d cycles, %.3f lookups per cycle, %0d evictions in consecutive cycles",
+             accept_count - accepted_before, evict_count - evicted_before, cycle - start, rate,
+             best_run);
+    check(rate >= 0.9, $sformatf("lookup rate %.3f per cycle below 0.9 with evictions", rate));
+    check(best_run >= 32, $sformatf("evictions created in at most %0d consecutive cycles", best_run));
+    settle();
+    snoop_delay_min = 2;
+    snoop_delay_max = 12;
+    wr_ready_percent = 70;
+    cmpl_delay_max = 20;
+  endtask
+
+  // Random traffic over sets that overflow, with random answers, dirt and write backpressure
+  task automatic test_random_evict(input int unsigned lookups, input int unsigned num_sets,
+                                   input int unsigned lines_per_set);
+    sf_set_t     sets[$];
+    line_addr_t  pool[$];
+    int unsigned issued;
+    $display("test_random_evict %0d lookups over %0d sets of %0d lines", lookups, num_sets,
+             lines_per_set);
+    do_reset(1'b0);
+    stall_random = 1'b1;
+    for (int unsigned index = 0; index < num_sets; index++) begin
+      line_addr_t lines[$];
+      sets.push_back(sf_set_t'($urandom));
+      if (index % 2 == 1) begin
+        sets[index][2:0] = sets[0][2:0];
+      end
+      make_set_lines(sets[index], lines_per_set, lines);
+      foreach (lines[line]) begin
+        pool.push_back(lines[line]);
+      end
+    end
+    issued = 0;
+    while (issued < lookups) begin
+      held_limit = ($urandom_range(99, 0) < 5) ? 0 : EVC_HELD;
+      snoop_hold = ($urandom_range(99, 0) < 3);
+      if ((drv_q.size() == 0) && ($urandom_range(99, 0) < 85)) begin
+        line_addr_t choice;
+        bit found;
+        found = 1'b0;
+        for (int unsigned attempt = 0; attempt < 16 && !found; attempt++) begin
+          choice = pool[$urandom_range(pool.size()-1, 0)];
+          found  = !line_open.exists(choice);
+        end
+        if (found && (issue(choice, agent_id_t'($urandom_range(15, 0)), random_read()) >= 0)) begin
+          issued++;
+        end
+      end
+      tick();
+    end
+    stall_random = 1'b0;
+    held_limit = EVC_HELD;
+    snoop_hold = 1'b0;
+    settle();
+    check(evict_count > 0 && evc_rel_count == evict_count, $sformatf(
+          "%0d evictions, %0d released", evict_count, evc_rel_count));
+    scan_ram();
   endtask
 
   // Random traffic over a few sets, biased to one set and one bank back to back
@@ -1251,6 +2043,18 @@ module tb_wf_dir_pipe;
     test_rate(3000, 1'b0);
     test_rate(1000, 1'b1);
     test_reset_in_traffic();
+    test_evict_basic();
+    test_evict_reservation();
+    test_evict_compare(0);
+    test_evict_compare(1);
+    for (int unsigned delay = 0; delay <= 8; delay++) begin
+      test_evict_wake_window(delay);
+    end
+    test_park_starvation();
+    test_wake_two_sets();
+    test_evict_rate(2000);
+    test_random_evict(4000, 3, 20);
+    test_random_evict(3000, 8, 14);
 
     $display("dir_pipe: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
