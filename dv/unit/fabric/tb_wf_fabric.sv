@@ -67,6 +67,10 @@ module tb_wf_fabric;
   logic                          egr_snp_ready;
   logic                          snp_trk_done_valid;
   snp_done_t                     snp_trk_done;
+  logic                          evc_snp_valid;
+  evict_req_t                    evc_snp;
+  logic                          snp_evc_done_valid;
+  snp_done_t                     snp_evc_done;
   logic                          snp_dir_stall;
   err_evt_t                      snp_ras_err;
   perf_vec_t                     snp_perf;
@@ -140,6 +144,8 @@ module tb_wf_fabric;
       .rst_n             (rst_n),
       .dir_res_valid     (dir_res_valid),
       .dir_res           (dir_res),
+      .evc_snp_valid     (evc_snp_valid),
+      .evc_snp           (evc_snp),
       .snp_egr_valid     (snp_egr_valid),
       .snp_egr           (snp_egr),
       .egr_snp_ready     (egr_snp_ready),
@@ -152,6 +158,8 @@ module tb_wf_fabric;
       .ing_dat_done      (ing_dat_done),
       .snp_trk_done_valid(snp_trk_done_valid),
       .snp_trk_done      (snp_trk_done),
+      .snp_evc_done_valid(snp_evc_done_valid),
+      .snp_evc_done      (snp_evc_done),
       .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
       .snp_perf          (snp_perf)
@@ -328,6 +336,7 @@ module tb_wf_fabric;
   err_ev_t      ing_err_log   [       $];
   err_ev_t      snp_err_log   [       $];
   snp_done_ev_t done_log      [       $];
+  snp_done_ev_t evc_done_log  [       $];
   snp_ev_t      out_snp_log   [       $];
   rsp_ev_t      out_rsp_log   [       $];
   dat_ev_t      out_dat_log   [       $];
@@ -366,6 +375,7 @@ module tb_wf_fabric;
       if (ing_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_ras_err});
       if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err});
       if (snp_trk_done_valid) done_log.push_back('{cyc, snp_trk_done});
+      if (snp_evc_done_valid) evc_done_log.push_back('{cyc, snp_evc_done});
       if (dir_res_valid) res_cyc_log.push_back(cyc);
       if (egr_trk_dat_sent_valid) dat_sent_log.push_back('{cyc, egr_trk_dat_sent_id});
       for (int c = 0; c < NUM_CLS; c++) begin
@@ -678,6 +688,7 @@ module tb_wf_fabric;
   endfunction
 
   `include "tb_fabric_tests.svh"
+  `include "tb_fabric_evict_tests.svh"
 
   initial begin
     int seed;
@@ -689,6 +700,8 @@ module tb_wf_fabric;
     cfg_ing_enable = 1'b0;
     dir_res_valid = 1'b0;
     dir_res = '0;
+    evc_snp_valid = 1'b0;
+    evc_snp = '0;
     room = '0;
     trk_egr_rsp_valid = 1'b0;
     trk_egr_dat_valid = 1'b0;
@@ -718,6 +731,8 @@ module tb_wf_fabric;
     test_snoop_forward_responses();
     test_snoop_data_beats();
     test_snoop_same_cycle_dones();
+    test_snoop_evict_answers();
+    test_snoop_evict_beside_results();
 
     $display("fabric: %0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) begin
