@@ -105,7 +105,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - The busy mask and eviction compare cover every transaction and eviction that passed D3
        before the lookup's D2.
      - ``make model`` (pipeline model, D3_FORWARD_TO_BUSY and D3_FORWARD_TO_EVICT_COMPARE), ``dir_pipe`` (the last free
-       way taken in D3 while a miss is in D1 or D2), planned with eviction
+       way taken in D3 while a miss is in D1 or D2, and an eviction created in D3 while the
+       lookup of its line is in D1 or D2)
    * - 11
      - With two beat banks in the data buffer every port is fully loaded at the full memory
        rate, and atomic results and write-combining merges have no write port.
@@ -137,7 +138,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        way with no tracker entry for its data.
      - M
      - D2 reserves the eviction slot and its tracker entry before committing, or parks.
-     - Planned with eviction: 17 evictions in flight at once
+     - ``dir_pipe`` (a miss parks with no held tracker entry, and a seventeenth eviction parks
+       until a slot frees)
    * - 16
      - An eviction's line search on the allocation port delays a read captured in the same
        cycle to ARVALID in cycle 4.
@@ -157,7 +159,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - Parked lookups replay oldest first, new misses in a set with parked lookups park behind
        them, and no wake-up is lost in D2 or D3.
      - ``make model`` (pipeline model, WAKE_IN_FLIGHT), ``dir_pipe`` (parking, replay
-       order and the wake-up window)
+       order and the wake-up window, misses of a set in arrival order under continuous traffic,
+       eviction completions across the window, and two sets woken in consecutive cycles)
    * - 19
      - A duplicate ack from one agent closes a count while another agent still holds the line,
        and a stale CompAck completes a reused entry.

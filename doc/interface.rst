@@ -715,9 +715,33 @@ A few rules complete the table:
 * A request whose PA[9:6] differs from ``slice_id`` is consumed, answered with RSP_ERR and
   logged as ERR_SLICE, with no directory lookup.
 
-In SF a miss in a set whose 12 ways are all in use evicts another line of the set. Its holders
-get INV_WB exactly as for an atomic, answer the home, and a dirty answer is written to memory.
-An agent sees this as an INV_WB it did not ask for. In MD a directory-cache eviction writes the
+In SF a miss in a set whose 12 ways are all in use evicts another line of the set, one whose
+own transaction, if any, has completed. Its holders get INV_WB, answer the home, and a dirty
+answer is written to memory. An agent sees this as an INV_WB it did not ask for, with these
+fields:
+
+.. list-table:: Eviction INV_WB
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``tgt``
+     - Every agent in the evicted entry's sharer set or its owner, one INV_WB each
+   * - ``line_addr``
+     - The evicted line
+   * - ``home_txn``
+     - A tracker entry lent to the eviction. The agent copies it into ``txn`` of its SNP_RESP
+       or SNP_RESP_DATA, and the dirty line lands in that entry's data buffer slot
+   * - ``req_agent``, ``req_txn``
+     - 31 (``HOME_ID``) and 0
+   * - ``state``, ``ack_cnt``
+     - I and 0
+
+Forwards are never held behind an eviction's INV_WB. A dirty line is written as one ordinary
+line write (full strobes) once every holder has answered. A clean eviction writes nothing. The
+eviction's ``home_txn`` is not used by any request until the eviction is over and its data
+buffer slot has been read for the write. In MD a directory-cache eviction writes the
 entry's state to memory metadata and sends no snoops.
 
 The agents keep these rules, which the home relies on:
@@ -1134,8 +1158,14 @@ When requests meet
        VIC_ACK only. FWD_UNIQUE or INV_WB: it answers state I, and the Victim finds itself stale
        and gets VIC_ACK without a pull
    * - A request to a line being evicted (SF)
-     - The request waits until the eviction has collected every answer and written any dirty
-       data, and is then served from I
+     - The request waits until the eviction has collected every answer and its dirty line, if
+       any, is held by the memory interface, and is then served from I. If the line was dirty,
+       the request's AXI read of it is issued after the eviction write's B
+   * - A miss in a full set (SF)
+     - It takes the way at once and the eviction runs beside it. It waits only when every way
+       of the set belongs to a transaction in progress, when 16 evictions are in flight, or when
+       no tracker entry is free for the eviction, and then only later misses of that set queue
+       behind it. A line whose transaction is in progress is never evicted
    * - An eviction's INV_WB meeting the holder's Victim
      - Answered from the victim buffer (state I, data if dirty). The Victim is stale and gets
        VIC_ACK without a pull

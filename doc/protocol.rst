@@ -271,26 +271,48 @@ wrong slice, is answered with ERR_RESP and logged.
 Evictions (SF)
 --------------
 
-A lookup that needs a way in a full set takes one at D3. D2 first reserves
-an eviction slot and a tracker entry for it, or the lookup parks. The new
-entry is written into the victim way at once and the old entry, for line V,
-moves to the eviction engine.
+The snoop filter is inclusive, so a line can only be cached while it has a
+way. A miss in a set whose 12 ways are valid takes a way from another line
+V of the set and evicts V from every cache that holds it. The victim is the
+pseudo-LRU choice among the ways that are not busy, where a way is busy
+while a transaction that committed in it has not completed. A line is
+therefore never back-invalidated in the middle of its own transaction. The
+miss writes its own entry into the victim way at its D3 and goes on like
+any other miss, without waiting for the eviction.
+
+Before committing, D2 reserves the eviction. It needs a free slot in the
+eviction engine (16 slots) and one of the tracker entries the tracker holds
+ready for evictions, after counting what the lookup ahead takes in D3 in
+the same cycle. If either is missing the lookup parks, and it is woken as
+soon as both are available again. The tracker entry takes no part in line
+chains. It only lends the eviction its data buffer slot and its number as
+the home transaction id.
 
 1. In the cycle the eviction is created, V enters the memory interface's
    pending-write table as a placeholder and the tracker marks the
    speculative data of every entry for V unusable.
-2. The eviction sends INV_WB to every holder in the old entry.
+2. The eviction sends INV_WB to every holder in the old entry, with the
+   eviction's tracker entry as ``home_txn``.
 3. Each holder answers the home with SNP_RESP, or SNP_RESP_DATA if dirty.
-4. Dirty data replaces the placeholder as the write. Without dirty data the
-   placeholder is cancelled.
+   The snoop engine records which holders still owe an answer, so a
+   duplicate never stands in for a missing one.
+4. Dirty data lands in the eviction's data buffer slot and is written back
+   through the memory interface, where it replaces the placeholder.
+   Without dirty data the placeholder is cancelled.
 5. The eviction completes when every holder has answered and any dirty data
-   is held. Lookups parked on V then replay.
+   is held by the memory interface. Lookups parked on V then replay.
+6. The tracker entry is freed once the memory interface no longer needs the
+   data buffer slot.
 
 A lookup for V that arrives while the eviction is in flight parks and
 drops its speculative read. When it replays, V misses and the request is
-served as in I, with memory read from D3. A victim way is never one whose
-line has a transaction between D3 and completion, so a line is never
-back-invalidated in the middle of its own transaction.
+served as in I, with memory read from D3. A read of V issued meanwhile waits
+behind the placeholder, so it returns the written-back line.
+
+An eviction stays in the pipeline's eviction compare until the cycle its
+completion is reported to the pipeline, and that report wakes the set's
+parked lookups, so a lookup that matched the eviction cannot miss its
+wake-up.
 
 Directory pipeline rules
 ------------------------

@@ -58,6 +58,10 @@ Built and tested in the SF variant:
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
   table, pseudo-LRU, parking with oldest-first replay, correction write-back of single-bit
   errors and the 256-cycle init sweep
+- Eviction engine for full SF sets: pseudo-LRU victim among ways not busy, slot and held tracker
+  entry reserved at D2, up to 16 evictions with INV_WB answers collected by target, dirty
+  write-back or placeholder cancel, lookups of the victim line parked until the eviction is done.
+  It runs in the unit tests only, because the tracker does not hold entries for it yet
 - Memory interface with speculative reads at allocation, 64 read slots, drops, read-after-write
   and write-after-write order per line, write combining and pending-write placeholders
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
@@ -65,8 +69,8 @@ Built and tested in the SF variant:
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
 
-The other request types, the eviction engine, the atomics unit, I/O ordering and the MD
-variant are specified but not built yet (see the known issues).
+The other request types, the tracker side of evictions, the atomics unit, I/O ordering and the
+MD variant are specified but not built yet (see the known issues).
 
 ## Using it
 
@@ -122,11 +126,11 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`, `random_atomic`, `random_io`) hang and are not in the list.
-- The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
+- The tracker side of the eviction port (held entries, eviction entries, release) is not built, so `wf_home` reports no held entry and a miss in a set whose 12 ways are valid parks for ever; top-level tests keep fewer than 12 lines per set, and evictions run only in the `dir_pipe` and `fabric` unit tests.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
-- Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
+- Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
 - `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests, Victims or evictions, which are not built, so the case is blocked or waits on a full set until the watchdog ends it.
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
