@@ -63,8 +63,9 @@ Built and tested in the SF variant:
 - The uncorrectable-error broadcast: after a double-bit directory error, and for later misses
   in the degraded set, every caching agent gets INV_WB and nothing is granted until all 16
   answer, with a dirty answer written back and memory read otherwise
-- Tracker entries held for the eviction engine (two at a time, one taken per cycle), not yet
-  driven because the engine is missing
+- Eviction engine for full SF sets: pseudo-LRU victim among ways not busy, slot and held tracker
+  entry reserved at D2, up to 16 evictions with INV_WB answers collected by target, dirty
+  write-back or placeholder cancel, lookups of the victim line parked until the eviction is done
 - Memory interface with speculative reads at allocation, 64 read slots, drops, read-after-write
   and write-after-write order per line, write combining and pending-write placeholders
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
@@ -72,8 +73,8 @@ Built and tested in the SF variant:
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
 
-Atomics, I/O requests, the eviction engine, I/O ordering and the MD variant are specified but
-not built yet (see the known issues).
+Atomics, I/O requests, I/O ordering and the MD variant are specified but not built yet (see
+the known issues).
 
 ## Using it
 
@@ -129,10 +130,9 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - Atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
-- The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
-- Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
+- Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
 - `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests or evictions, which are not built, or Victims, which the case reader still reports as not built, so the case is blocked or waits on a full set until the watchdog ends it.
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
