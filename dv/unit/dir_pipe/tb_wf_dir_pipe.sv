@@ -424,7 +424,6 @@ module tb_wf_dir_pipe;
         expect_res.grant_state = GS_E;
         expect_res.next_state = DIR_E;
         expect_res.next_vec = req_bit;
-        proto = (expect_res.prev_state == DIR_E) && ((expect_res.prev_vec & req_bit) != 0);
       end else begin
         case (expect_res.prev_state)
           DIR_S: begin
