@@ -196,6 +196,8 @@ module wf_tracker
   trk_id_t cmpl_succ;
   logic cmpl_succ_valid;
   logic rel_valid;
+  logic pool_rel_valid_q;
+  pool_e pool_rel_pool_q;
   trk_id_t rel_id;
   pool_e rel_pool;
 
@@ -277,10 +279,11 @@ module wf_tracker
   end
 
   // Eviction entries. A held entry is refilled from the top of the free entries, away from the
-  // allocation's pick at the bottom, and never from the entry allocated this cycle.
+  // allocation's pick at the bottom. Both take the same entry only when it is the last free one,
+  // and the pool accounting never lets a hold and an allocation share it.
   assign evc_take_vec = id_decode(dir_trk_evc_valid, dir_trk_evc.trk_id);
   assign evc_rel_vec = id_decode(evc_trk_rel_valid, evc_trk_rel_id);
-  assign hold_cand = ~ent_valid & ~held_vec_q & ~alloc_vec;
+  assign hold_cand = ~ent_valid & ~held_vec_q;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -347,8 +350,8 @@ module wf_tracker
       .alloc_pool   (alloc_pool),
       .grant_valid  (ing_trk_grant_valid),
       .grant_rpool  (ing_trk_grant_rpool),
-      .rel_valid    (rel_valid),
-      .rel_pool     (rel_pool),
+      .rel_valid    (pool_rel_valid_q),
+      .rel_pool     (pool_rel_pool_q),
       .hold_want    (hold_want),
       .hold_take    (hold_take),
       .hold_pool    (hold_pool),
@@ -691,6 +694,18 @@ module wf_tracker
   );
 
   assign rel_pool = ent_pool[rel_id];
+
+  // The pool counts a release a cycle late, which only holds room back for that cycle, to keep
+  // the release pick over 128 entries off the room path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_rel_valid_q <= 1'b0;
+      pool_rel_pool_q  <= POOL_SHARED;
+    end else begin
+      pool_rel_valid_q <= rel_valid;
+      pool_rel_pool_q  <= rel_pool;
+    end
+  end
 
   // Active entries, errors and events
   always_ff @(posedge clk or negedge rst_n) begin

@@ -73,8 +73,9 @@ module wf_trk_pool
     end
   end
 
-  // Eviction hold. This cycle's allocation and grant are counted as shared charges and its
-  // release is left out, so the check needs only registered counts and two request bits.
+  // Eviction hold. It leaves room for an allocation and a grant in this cycle whether or not
+  // they come, and ignores this cycle's release, so the check needs only registered counts and
+  // stays off the allocation path.
   always_comb begin
     shared_claim_q = SUM_W'(used_q[POOL_SHARED]);
     for (int p = 0; p < NUM_RPOOLS; p++) begin
@@ -82,11 +83,10 @@ module wf_trk_pool
     end
   end
 
-  assign evict_room = (used_q[POOL_EVICT] < TRK_CNT_W'(RSV_EVICT));
-  assign shared_room = (shared_claim_q + SUM_W'(alloc_valid) + SUM_W'(grant_valid)
-      < SUM_W'(POOL_SHARED_SIZE));
-  assign hold_take = hold_want && (evict_room || shared_room);
-  assign hold_pool = evict_room ? POOL_EVICT : POOL_SHARED;
+  assign evict_room  = (used_q[POOL_EVICT] < TRK_CNT_W'(RSV_EVICT));
+  assign shared_room = (shared_claim_q + SUM_W'(2) < SUM_W'(POOL_SHARED_SIZE));
+  assign hold_take   = hold_want && (evict_room || shared_room);
+  assign hold_pool   = evict_room ? POOL_EVICT : POOL_SHARED;
 
   // Release, then allocation, then grant, then hold
   always_comb begin

@@ -296,6 +296,7 @@ module tb_wf_tracker;
   int m_gr[NUM_RPOOLS];
   int m_gs[NUM_RPOOLS];
   int m_held;
+  int m_rel_late;
   pool_e m_held_pool[$];
   bit held_exp_valid;
   int held_exp;
@@ -640,6 +641,7 @@ module tb_wf_tracker;
     kill_plan_q.delete();
     evc_rel_q.delete();
     m_held = 0;
+    m_rel_late = -1;
     m_held_pool.delete();
     held_exp_valid = 1'b0;
     held_exp = 0;
@@ -1397,7 +1399,7 @@ module tb_wf_tracker;
     r.rel_cyc = cyc;
     progress_cyc = cyc;
     occupant[id] = null;
-    m_used[r.pool]--;
+    m_rel_late = int'(r.pool);
     if (!r.evc && agent_line_busy.exists(int'(r.src))) begin
       agent_line_busy[int'(r.src)].delete(r.line);
     end
@@ -1530,9 +1532,9 @@ module tb_wf_tracker;
     check(trk_ing_datchk_ok == entry_pulls(ing_datchk_id, ing_datchk_src), $sformatf(
           "pulled data check for entry %0d from agent %0d", ing_datchk_id, ing_datchk_src));
 
-    // Entries held for evictions: one refill per cycle up to two, from a free entry that this
-    // cycle's allocation does not take, charged to the eviction reserve first and then to the
-    // shared pool while it keeps room for this cycle's allocation and grant
+    // Entries held for evictions: one refill per cycle up to two, from a free entry, charged to
+    // the eviction reserve first and then to the shared pool while it keeps room for an
+    // allocation and a grant in the same cycle
     if (held_exp_valid) begin
       check(int'(trk_dir_evc_held) == held_exp, $sformatf(
             "%0d entries held for evictions, model %0d", trk_dir_evc_held, held_exp));
@@ -1542,10 +1544,9 @@ module tb_wf_tracker;
       occupied += int'(occupant[i] != null);
     end
     held_left = m_held - int'(dir_trk_evc_valid);
-    free_now = N - occupied - m_held - int'(ing_trk_req_valid);
+    free_now = N - occupied - m_held;
     refill = held_left < int'(EVC_HELD) && free_now > 0 && (m_used[POOL_EVICT] < int'(RSV_EVICT)
-        || shared_claim() + int'(ing_trk_req_valid) + int'(ing_trk_grant_valid)
-        < int'(POOL_SHARED_SIZE));
+        || shared_claim() + 2 < int'(POOL_SHARED_SIZE));
     refill_pool = (m_used[POOL_EVICT] < int'(RSV_EVICT)) ? POOL_EVICT : POOL_SHARED;
 
     // Room against the pool model
@@ -1684,7 +1685,11 @@ module tb_wf_tracker;
       evc_streak = 0;
     end
 
-    // Release, then the pool model for the next cycle
+    // Release, then the pool model for the next cycle. The pool sees a release a cycle late.
+    if (m_rel_late >= 0) begin
+      m_used[m_rel_late]--;
+      m_rel_late = -1;
+    end
     if (u_dut.rel_valid) begin
       on_release(int'(u_dut.rel_id));
     end
