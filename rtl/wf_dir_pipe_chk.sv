@@ -22,6 +22,12 @@ module wf_dir_pipe_chk
     input dir_result_t dir_res,
     input logic        dir_ing_init_done,
 
+    input logic       [EVC_HELD_CNT_W-1:0] trk_dir_evc_held,
+    input trk_id_t                         trk_dir_evc_id,
+    input logic                            dir_trk_evc_valid,
+    input evict_req_t                      dir_trk_evc,
+    input logic                            dir_evc_park_valid,
+
     input logic        valid_d0,
     input dir_lookup_t lookup_d0,
     input sf_set_t     set_d0,
@@ -200,6 +206,27 @@ module wf_dir_pipe_chk
   ))
   else $error("result set does not match its line");
 
+  // Evictions
+  a_evict_with_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_evc_valid |-> dir_res_valid && !dir_res.hit && (dir_trk_evc.line_addr != dir_res.line_addr))
+  else $error("eviction without a miss taking its way");
+
+  a_evict_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_evc_valid |-> (trk_dir_evc_held != '0) && (dir_trk_evc.trk_id == trk_dir_evc_id))
+  else $error("eviction without a held tracker entry");
+
+  a_evict_same_set :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_evc_valid |-> sf_set_of(
+      dir_trk_evc.line_addr
+  ) == dir_res.set)
+  else $error("evicted line %h is not of set %h", dir_trk_evc.line_addr, dir_res.set);
+
+  a_evc_park_parks :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_evc_park_valid |-> valid_d3 && park_d3)
+  else $error("speculative read dropped by a lookup that did not park");
+
   // Cases the tests must reach
   c_wq_full :
   cover property (@(posedge clk) disable iff (!rst_n) wq_full && trk_dir_req_valid);
@@ -215,6 +242,12 @@ module wf_dir_pipe_chk
 
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) valid_d3 && park_d3);
+
+  c_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) dir_trk_evc_valid);
+
+  c_evict_park :
+  cover property (@(posedge clk) disable iff (!rst_n) dir_evc_park_valid);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -234,6 +267,11 @@ bind wf_dir_pipe wf_dir_pipe_chk #(
     .dir_res_valid     (dir_res_valid),
     .dir_res           (dir_res),
     .dir_ing_init_done (dir_ing_init_done),
+    .trk_dir_evc_held  (trk_dir_evc_held),
+    .trk_dir_evc_id    (trk_dir_evc_id),
+    .dir_trk_evc_valid (dir_trk_evc_valid),
+    .dir_trk_evc       (dir_trk_evc),
+    .dir_evc_park_valid(dir_evc_park_valid),
     .valid_d0          (valid_d0),
     .lookup_d0         (lookup_d0),
     .set_d0            (set_d0),
