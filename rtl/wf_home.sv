@@ -217,16 +217,6 @@ module wf_home
   perf_vec_t             mem_perf;
   logic                  cfg_ing_enable;
 
-  // The tracker side of the eviction port is not built yet. It holds no entry for evictions,
-  // so a miss in a full set parks as before.
-  assign trk_dir_evc_held = '0;
-  assign trk_dir_evc_id   = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_evc_trk;
-  assign unused_evc_trk = ^{dir_trk_evc_valid, dir_trk_evc, evc_trk_rel_valid, evc_trk_rel_id};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // MD grants request credits only once software has zeroed memory and set the enable bit
   assign cfg_ing_enable = (VARIANT == VAR_SF) || cfg.md_enable;
 
@@ -321,6 +311,12 @@ module wf_home
       .mem_trk_wr_free_id    (mem_trk_wr_free_id),
       .evc_trk_kill_valid    (evc_trk_kill_valid),
       .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_dir_evc_held      (trk_dir_evc_held),
+      .trk_dir_evc_id        (trk_dir_evc_id),
+      .dir_trk_evc_valid     (dir_trk_evc_valid),
+      .dir_trk_evc           (dir_trk_evc),
+      .evc_trk_rel_valid     (evc_trk_rel_valid),
+      .evc_trk_rel_id        (evc_trk_rel_id),
       .trk_egr_dat_valid     (trk_egr_dat_valid),
       .trk_egr_dat           (trk_egr_dat),
       .egr_trk_dat_ready     (egr_trk_dat_ready),
