@@ -134,7 +134,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
-- `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests or evictions, which are not built, or Victims, which the case reader still reports as not built, so the case is blocked or waits on a full set until the watchdog ends it.
+- `case_model_chain_compack_in_flight` and `case_model_io_link_order`: the counterexamples need I/O requests, which are not built, or Victims, which the case reader still reports as not built, so the case is blocked until the watchdog ends it.
 - Mutant row `M09` left the table because its line in `wf_home`, the tied-off eviction kill, is gone now that the eviction engine drives it, and `M32` was drawn in its place.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
