@@ -217,7 +217,6 @@ module wf_home
   perf_vec_t             mem_perf;
   logic                  cfg_ing_enable;
 
-
   // MD grants request credits only once software has zeroed memory and set the enable bit
   assign cfg_ing_enable = (VARIANT == VAR_SF) || cfg.md_enable;
 
