@@ -10,6 +10,7 @@ module wf_buf_bank
     input logic       [ROW_W-1:0] wr_row,
     input beat_data_t             wr_data,
     input beat_be_t               wr_be,
+    input logic                   wr_par_flip,
 
     input  logic                   rd_en,
     input  logic       [ROW_W-1:0] rd_row,
@@ -30,10 +31,10 @@ module wf_buf_bank
   logic [PARITY_W-1:0] rd_parity;
   logic [PARITY_W-1:0] rd_byte_bad;
 
-  // Write word with parity, mask from byte enables
+  // Write word with parity, mask from byte enables. An injected error inverts every byte's parity.
   always_comb begin
     for (int b = 0; b < BE_W; b++) begin
-      wr_parity[b] = ^wr_data[8*b+:8];
+      wr_parity[b] = (^wr_data[8*b+:8]) ^ wr_par_flip;
       wr_data_mask[8*b+:8] = {8{wr_be[b]}};
     end
   end

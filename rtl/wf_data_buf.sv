@@ -1,13 +1,18 @@
 // Line data buffer: 128 slots of two beats in four banks selected by beat and slot parity.
-// Every bank takes one write and one read per cycle, and clients that meet in a bank are
-// served by a per-bank round-robin bit, so neither can starve. Read data follows acceptance
-// by one cycle and carries poison when the beat was stored poisoned or fails its byte parity.
-// After reset we sweep every row to zero with good parity, so unwritten bytes never look bad.
+// Every bank takes one write and one read per cycle, and clients that meet in a bank take turns
+// by a per-bank round-robin bit. Read data follows acceptance by one cycle and is poisoned when
+// the beat was stored poisoned or fails its byte parity, and a slot's poison is cleared when the
+// tracker allocates the slot. After reset we sweep every row to zero with good parity.
 module wf_data_buf
   import wf_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Tied off where a testbench has no tracker or registers
+    input logic    trk_buf_alloc_valid = 1'b0,
+    input trk_id_t trk_buf_alloc_id = '0,
+    input logic    regs_buf_inject = 1'b0,
 
     input  logic    mem_buf_wr_valid,
     input  buf_wr_t mem_buf_wr,
@@ -71,6 +76,11 @@ module wf_data_buf
   logic       [SLOT_BEATS-1:0] poison_q;
   logic       [SLOT_BEATS-1:0] poison_en;
   logic       [SLOT_BEATS-1:0] poison_d;
+
+  logic                        inject_armed_q;
+  logic                        inject_ing;
+  logic                        inject_mem;
+  logic       [     BANKS-1:0] bank_wr_flip;
 
   logic                        egr_rd_valid_q;
   bank_t                       egr_rd_bank_q;
@@ -139,6 +149,19 @@ module wf_data_buf
     end
   end
 
+  // Parity injection, taken by the next write with an enabled byte, inbound DAT first. The
+  // write stores every enabled byte with bad parity, so a read of that beat is poisoned and logged.
+  assign inject_ing = inject_armed_q && ing_wr_fire && (ing_buf_wr.be != '0);
+  assign inject_mem = inject_armed_q && mem_wr_fire && (mem_buf_wr.be != '0) && !inject_ing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+    end else if (regs_buf_inject || inject_ing || inject_mem) begin
+      inject_armed_q <= regs_buf_inject;
+    end
+  end
+
   // Bank ports
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -146,6 +169,7 @@ module wf_data_buf
       bank_wr_row[b]  = init_row_q;
       bank_wr_data[b] = '0;
       bank_wr_be[b]   = '1;
+      bank_wr_flip[b] = 1'b0;
       if (!init_done_q) begin
         bank_wr_en[b] = 1'b1;
       end else if (ing_wr_fire && (ing_wr_bank == bank_t'(b))) begin
@@ -153,11 +177,13 @@ module wf_data_buf
         bank_wr_row[b]  = ing_buf_wr.slot[TRK_ID_W-1:1];
         bank_wr_data[b] = ing_buf_wr.data;
         bank_wr_be[b]   = ing_buf_wr.be;
+        bank_wr_flip[b] = inject_ing;
       end else if (mem_wr_fire && (mem_wr_bank == bank_t'(b))) begin
         bank_wr_en[b]   = 1'b1;
         bank_wr_row[b]  = mem_buf_wr.slot[TRK_ID_W-1:1];
         bank_wr_data[b] = mem_buf_wr.data;
         bank_wr_be[b]   = mem_buf_wr.be;
+        bank_wr_flip[b] = inject_mem;
       end
 
       bank_rd_en[b]  = 1'b0;
@@ -173,30 +199,32 @@ module wf_data_buf
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     wf_buf_bank u_bank (
-        .clk       (clk),
-        .wr_en     (bank_wr_en[b]),
-        .wr_row    (bank_wr_row[b]),
-        .wr_data   (bank_wr_data[b]),
-        .wr_be     (bank_wr_be[b]),
-        .rd_en     (bank_rd_en[b]),
-        .rd_row    (bank_rd_row[b]),
-        .rd_data   (bank_rd_data[b]),
-        .rd_par_err(bank_par_err[b])
+        .clk        (clk),
+        .wr_en      (bank_wr_en[b]),
+        .wr_row     (bank_wr_row[b]),
+        .wr_data    (bank_wr_data[b]),
+        .wr_be      (bank_wr_be[b]),
+        .wr_par_flip(bank_wr_flip[b]),
+        .rd_en      (bank_rd_en[b]),
+        .rd_row     (bank_rd_row[b]),
+        .rd_data    (bank_rd_data[b]),
+        .rd_par_err (bank_par_err[b])
     );
   end
 
-  // Poison per slot and beat, indexed {slot, beat}
+  // Poison per slot and beat, indexed {slot, beat}. Allocation clears a slot, and a write in the
+  // same cycle still applies on top of the clear.
   always_comb begin
     for (int i = 0; i < SLOT_BEATS; i++) begin
-      poison_en[i] = 1'b0;
+      poison_en[i] = trk_buf_alloc_valid && (trk_buf_alloc_id == trk_id_t'(i / BEATS));
       poison_d[i]  = 1'b0;
       if (ing_wr_fire && ({ing_buf_wr.slot, ing_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
-        poison_en[i] = poison_update(ing_buf_wr.poison, ing_buf_wr.be);
-        poison_d[i]  = ing_buf_wr.poison;
+        poison_en[i] = poison_en[i] || poison_update(ing_buf_wr.poison, ing_buf_wr.be);
+        poison_d[i]  = poison_update(ing_buf_wr.poison, ing_buf_wr.be) && ing_buf_wr.poison;
       end
       if (mem_wr_fire && ({mem_buf_wr.slot, mem_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
-        poison_en[i] = poison_update(mem_buf_wr.poison, mem_buf_wr.be);
-        poison_d[i]  = mem_buf_wr.poison;
+        poison_en[i] = poison_en[i] || poison_update(mem_buf_wr.poison, mem_buf_wr.be);
+        poison_d[i]  = poison_update(mem_buf_wr.poison, mem_buf_wr.be) && mem_buf_wr.poison;
       end
     end
   end
