@@ -14,6 +14,9 @@ module wf_tracker
     output logic      [NUM_RPOOLS-1:0] trk_ing_room,
     input  logic                       ing_trk_grant_valid,
     input  req_pool_e                  ing_trk_grant_rpool,
+    // Tied off where a testbench has no ingress that cancels grants
+    input  logic                       ing_trk_cancel_valid = 1'b0,
+    input  req_pool_e                  ing_trk_cancel_rpool = RPOOL_VICTIM,
     input  logic                       ing_trk_rsp_valid,
     // A CompAck carries no state or count
     /* verilator lint_off UNUSEDSIGNAL */
@@ -71,6 +74,8 @@ module wf_tracker
     output rsp_msg_t     trk_egr_rsp,
     input  logic         egr_trk_rsp_ready,
 
+    output logic                      trk_buf_alloc_valid,
+    output trk_id_t                   trk_buf_alloc_id,
     output logic      [TRK_CNT_W-1:0] trk_ras_active,
     output err_evt_t                  trk_ras_err,
     output perf_vec_t                 trk_perf
@@ -244,6 +249,10 @@ module wf_tracker
     end
   end
 
+  // The data buffer clears the poison of an allocated slot
+  assign trk_buf_alloc_valid = ing_trk_req_valid;
+  assign trk_buf_alloc_id = free_id_q;
+
   // Pools
   wf_trk_pool u_pool (
       .clk          (clk),
@@ -254,6 +263,8 @@ module wf_tracker
       .alloc_pool   (alloc_pool),
       .grant_valid  (ing_trk_grant_valid),
       .grant_rpool  (ing_trk_grant_rpool),
+      .cancel_valid (ing_trk_cancel_valid),
+      .cancel_rpool (ing_trk_cancel_rpool),
       .rel_valid    (rel_valid),
       .rel_pool     (rel_pool),
       .room         (trk_ing_room),

@@ -1,7 +1,8 @@
 // Tracker pool accounting: entries in use per pool, credit grants held per request pool, room.
 // A request is charged to its own reserved pool while that pool has an unclaimed entry and to the
 // shared pool otherwise. A grant claims an entry the same way when it is given, and the granted
-// request later takes the claim over. Room is registered and counts claims, not just entries in use.
+// request later takes the claim over, or the ingress cancels the claim when it refuses the request.
+// Room is registered and counts claims, not just entries in use.
 module wf_trk_pool
   import wf_pkg::*;
 (
@@ -15,6 +16,9 @@ module wf_trk_pool
 
     input logic      grant_valid,
     input req_pool_e grant_rpool,
+
+    input logic      cancel_valid,
+    input req_pool_e cancel_rpool,
 
     input logic  rel_valid,
     input pool_e rel_pool,
@@ -66,7 +70,7 @@ module wf_trk_pool
     end
   end
 
-  // Release, then allocation, then grant
+  // Release, then allocation and cancel, then grant
   always_comb begin
     used_n = used_q;
     rsv_n  = rsv_q;
@@ -84,6 +88,15 @@ module wf_trk_pool
         end else begin
           rsv_n[alloc_rpool] = rsv_n[alloc_rpool] - 1'b1;
         end
+      end
+    end
+
+    // A cancelled claim is given back the way a granted allocation would have taken it over
+    if (cancel_valid) begin
+      if (rsv_n[cancel_rpool] != '0) begin
+        rsv_n[cancel_rpool] = rsv_n[cancel_rpool] - 1'b1;
+      end else begin
+        shr_n[cancel_rpool] = shr_n[cancel_rpool] - 1'b1;
       end
     end
 
