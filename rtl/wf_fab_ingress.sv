@@ -28,6 +28,8 @@ module wf_fab_ingress
     input  logic      [NUM_RPOOLS-1:0] trk_ing_room,
     output logic                       ing_trk_grant_valid,
     output req_pool_e                  ing_trk_grant_rpool,
+    output logic                       ing_trk_cancel_valid,
+    output req_pool_e                  ing_trk_cancel_rpool,
     output logic                       ing_trk_rsp_valid,
     output rsp_msg_t                   ing_trk_rsp,
 
@@ -50,11 +52,14 @@ module wf_fab_ingress
     input  logic     egr_ing_rsp_ready,
 
     output err_evt_t  ing_ras_err,
+    output err_evt_t  ing_rsp_ras_err,
+    output err_evt_t  ing_dat_ras_err,
     output perf_vec_t ing_perf
 );
 
   err_evt_t req_err;
-  err_evt_t sink_err;
+  err_evt_t sink_rsp_err;
+  err_evt_t sink_dat_err;
   logic     req_accept;
   logic     req_retry;
   logic     req_grant;
@@ -75,6 +80,8 @@ module wf_fab_ingress
       .trk_ing_room        (trk_ing_room),
       .ing_trk_grant_valid (ing_trk_grant_valid),
       .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_cancel_valid(ing_trk_cancel_valid),
+      .ing_trk_cancel_rpool(ing_trk_cancel_rpool),
       .ing_egr_rsp_valid   (ing_egr_rsp_valid),
       .ing_egr_rsp         (ing_egr_rsp),
       .egr_ing_rsp_ready   (egr_ing_rsp_ready),
@@ -106,26 +113,17 @@ module wf_fab_ingress
       .buf_ing_wr_ready  (buf_ing_wr_ready),
       .ing_dat_done_valid(ing_dat_done_valid),
       .ing_dat_done      (ing_dat_done),
-      .sink_err          (sink_err)
+      .sink_rsp_err      (sink_rsp_err),
+      .sink_dat_err      (sink_dat_err)
   );
 
-  // Error and event outputs
-  // Hits of one cycle are merged, and the address and agent come from the request side first.
-  err_evt_t  err_d;
-  err_evt_t  err_q;
+  // Error and event outputs, one error source per channel so that errors of one cycle are all
+  // logged and counted
+  err_evt_t  req_err_q;
+  err_evt_t  rsp_err_q;
+  err_evt_t  dat_err_q;
   perf_vec_t perf_d;
   perf_vec_t perf_q;
-
-  always_comb begin
-    err_d.hit = req_err.hit | sink_err.hit;
-    if (req_err.hit != '0) begin
-      err_d.line_addr = req_err.line_addr;
-      err_d.agent     = req_err.agent;
-    end else begin
-      err_d.line_addr = sink_err.line_addr;
-      err_d.agent     = sink_err.agent;
-    end
-  end
 
   always_comb begin
     perf_d                    = '0;
@@ -136,15 +134,21 @@ module wf_fab_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_q  <= '0;
-      perf_q <= '0;
+      req_err_q <= '0;
+      rsp_err_q <= '0;
+      dat_err_q <= '0;
+      perf_q    <= '0;
     end else begin
-      err_q  <= err_d;
-      perf_q <= perf_d;
+      req_err_q <= req_err;
+      rsp_err_q <= sink_rsp_err;
+      dat_err_q <= sink_dat_err;
+      perf_q    <= perf_d;
     end
   end
 
-  assign ing_ras_err = err_q;
-  assign ing_perf    = perf_q;
+  assign ing_ras_err     = req_err_q;
+  assign ing_rsp_ras_err = rsp_err_q;
+  assign ing_dat_ras_err = dat_err_q;
+  assign ing_perf        = perf_q;
 
 endmodule

@@ -33,6 +33,8 @@ module wf_fab_ingress_chk
     input logic      [NUM_RPOOLS-1:0] wait_any,
     input logic                       ing_trk_grant_valid,
     input req_pool_e                  ing_trk_grant_rpool,
+    input logic                       ing_trk_cancel_valid,
+    input req_pool_e                  ing_trk_cancel_rpool,
 
     input logic     head_valid,
     input ing_req_t head_req,
@@ -123,6 +125,12 @@ module wf_fab_ingress_chk
   a_one_room_user :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ing_trk_req_valid && !ing_trk_req.msg.granted && ing_trk_grant_valid));
+
+  // A cancel returns the claim of a granted request that is refused, in the request's own pool
+  a_cancel_refused_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_cancel_valid |-> head_valid && head_fault && head_req.msg.granted &&
+      !ing_trk_req_valid && (ing_trk_cancel_rpool == head_req.rpool));
 
   a_retry_msg_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,6 +247,8 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .wait_any            (u_req.wait_any),
     .ing_trk_grant_valid (ing_trk_grant_valid),
     .ing_trk_grant_rpool (ing_trk_grant_rpool),
+    .ing_trk_cancel_valid(ing_trk_cancel_valid),
+    .ing_trk_cancel_rpool(ing_trk_cancel_rpool),
     .head_valid          (u_req.head_valid),
     .head_req            (u_req.head.req),
     .head_fault          (u_req.head_fault),

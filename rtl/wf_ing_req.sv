@@ -2,6 +2,7 @@
 // Requests are captured into one queue per class and one class head a cycle is offered to the
 // tracker. A head that finds no room is answered with RetryAck and counted against its agent;
 // when room returns, CreditGrants go to the waiting agents of that pool in round-robin order.
+// A granted request that is refused gives its reserved entry back through the cancel output.
 module wf_ing_req
   import wf_pkg::*;
 (
@@ -23,6 +24,8 @@ module wf_ing_req
     input  logic      [NUM_RPOOLS-1:0] trk_ing_room,
     output logic                       ing_trk_grant_valid,
     output req_pool_e                  ing_trk_grant_rpool,
+    output logic                       ing_trk_cancel_valid,
+    output req_pool_e                  ing_trk_cancel_rpool,
 
     output logic     ing_egr_rsp_valid,
     output rsp_msg_t ing_egr_rsp,
@@ -44,6 +47,7 @@ module wf_ing_req
     ing_req_t req;
     logic     err_slice;
     logic     err_proto;
+    logic     src_ok;
   } req_entry_t;
 
   typedef logic [NUM_CACHE_AGENTS-1:0] lane_vec_t;
@@ -101,8 +105,9 @@ module wf_ing_req
       CLS_IO: port_entry.req.rpool = fab_home_req.src[0] ? RPOOL_IO1 : RPOOL_IO0;
       default: port_entry.req.rpool = RPOOL_COH;
     endcase
+    port_entry.src_ok = (port_cls == CLS_IO) ? port_src_io : port_src_cache;
     port_entry.err_slice = (slice_of(fab_home_req.addr[ADDR_W-1:LINE_OFS_W]) != slice_id);
-    port_entry.err_proto = port_opcode_bad || ((port_cls == CLS_IO) ? !port_src_io : !port_src_cache);
+    port_entry.err_proto = port_opcode_bad || !port_entry.src_ok;
   end
 
   // Bound checker reads the queue levels and owed credits
@@ -183,6 +188,7 @@ module wf_ing_req
   lane_t                      head_lane;
   logic                       head_retry_go;
   logic                       head_send;
+  logic                       head_cancel;
   req_pool_e                  grant_rpool;
   lane_t                      grant_lane;
   logic                       grant_go;
@@ -217,13 +223,14 @@ module wf_ing_req
         .LANES(LANES),
         .CNT_W(WAIT_CNT_W)
     ) u_grant (
-        .clk      (clk),
-        .rst_n    (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .inc_valid(grant_go && (grant_rpool == req_pool_e'(pool))),
-        .inc_lane (POOL_LANE_W'(grant_lane)),
-        .dec_valid(head_send && head.req.msg.granted && (head_rpool == req_pool_e'(pool))),
-        .dec_lane (POOL_LANE_W'(head_lane)),
-        .nonzero  (grant_nz)
+        .inc_lane(POOL_LANE_W'(grant_lane)),
+        .dec_valid((head_send || head_cancel) && head.req.msg.granted &&
+                   (head_rpool == req_pool_e'(pool))),
+        .dec_lane(POOL_LANE_W'(head_lane)),
+        .nonzero(grant_nz)
     );
 
     assign grant_nonzero[pool] = lane_vec_t'(grant_nz);
@@ -317,6 +324,11 @@ module wf_ing_req
   assign head_err_go = head_valid && head_fault && err_in_ready;
   assign head_done = head_send || head_retry_go || head_err_go;
 
+  // A refused request spends its grant only if the grant is its own agent's, because a source
+  // that may not use the class shares a lane with one that may
+  assign head_cancel = head_err_go && head.req.msg.granted && head.src_ok &&
+      grant_nonzero[head_rpool][head_lane];
+
   // Head and grants take turns when both want the slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,10 +338,12 @@ module wf_ing_req
     end
   end
 
-  assign ing_trk_req_valid   = head_send;
-  assign ing_trk_req         = head.req;
-  assign ing_trk_grant_valid = grant_go;
-  assign ing_trk_grant_rpool = grant_rpool;
+  assign ing_trk_req_valid    = head_send;
+  assign ing_trk_req          = head.req;
+  assign ing_trk_grant_valid  = grant_go;
+  assign ing_trk_grant_rpool  = grant_rpool;
+  assign ing_trk_cancel_valid = head_cancel;
+  assign ing_trk_cancel_rpool = head_rpool;
 
   // Retry path
   retry_msg_t retry_msg;

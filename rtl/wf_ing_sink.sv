@@ -31,7 +31,8 @@ module wf_ing_sink
     output logic      ing_dat_done_valid,
     output dat_done_t ing_dat_done,
 
-    output err_evt_t sink_err
+    output err_evt_t sink_rsp_err,
+    output err_evt_t sink_dat_err
 );
 
   localparam int unsigned RSP_CNT_W = $clog2(RSP_IN_DEPTH + 1);
@@ -174,9 +175,12 @@ module wf_ing_sink
   assign rsp_bad = rsp_head_valid && !ing_trk_rsp_valid && !ing_snp_rsp_valid;
 
   always_comb begin
-    sink_err                = '0;
-    sink_err.hit[ERR_PROTO] = rsp_bad || dat_drop;
-    sink_err.agent          = rsp_bad ? rsp_head.src : dat_head.src;
+    sink_rsp_err                = '0;
+    sink_rsp_err.hit[ERR_PROTO] = rsp_bad;
+    sink_rsp_err.agent          = rsp_head.src;
+    sink_dat_err                = '0;
+    sink_dat_err.hit[ERR_PROTO] = dat_drop;
+    sink_dat_err.agent          = dat_head.src;
   end
 
 endmodule

@@ -9,6 +9,7 @@ rtl/wf_ing_sink.sv
 rtl/wf_fab_ingress.sv
 rtl/wf_egr_dat.sv
 rtl/wf_fab_egress.sv
+rtl/wf_trk_pool.sv
 rtl/wf_snp_issue.sv
 rtl/wf_snp_track.sv
 rtl/wf_snoop.sv

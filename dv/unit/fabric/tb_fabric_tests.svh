@@ -438,6 +438,240 @@ task automatic test_request_errors();
           ));
   end
   check(retry_log.size() == 0, "retry traffic for errored requests");
+  check(cancel_log.size() == 0, "a request without a grant cancelled one");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// A malformed request, an unexpected response and an unexpected data beat reach the ingress
+// in the same cycle. Each is a protocol error of its own and none may hide another.
+task automatic test_request_errors_same_cycle();
+  req_msg_t req;
+  rsp_msg_t rsp;
+  dat_msg_t dat;
+  int same_cycle;
+
+  begin_test("request_errors_same_cycle");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '1;
+  wait_req_credits();
+
+  req = mk_req(5'd2, req_opcode_e'(4'd13), 8'h51, line_addr_of(700, SLICE), 1'b0);
+  rsp = '0;
+  rsp.src = 5'd7;
+  rsp.tgt = HOME_ID;
+  rsp.opcode = RSP_INV_ACK;
+  rsp.txn = 8'd4;
+  dat = '0;
+  dat.src = 5'd9;
+  dat.tgt = HOME_ID;
+  dat.opcode = DAT_COMP_DATA;
+  dat.txn = 8'd5;
+  dat.be = '1;
+  for (int round = 0; round < 4; round++) begin
+    @(negedge clk);
+    req.txn = 8'h51 + 8'(round);
+    req_tx_q.push_back(req);
+    rsp_tx_q.push_back(rsp);
+    dat_tx_q.push_back(dat);
+  end
+  wait_cycles(30);
+
+  check(count_err(ing_err_log, ERR_PROTO) == 12, $sformatf(
+        "%0d protocol error events for 12 errors", count_err(ing_err_log, ERR_PROTO)));
+  same_cycle = 0;
+  foreach (ing_err_log[i]) begin
+    if (ing_err_log[i].source == 0) begin
+      check(ing_err_log[i].err.agent == 5'd2 && ing_err_log[i].err.line_addr == req.addr[47:6],
+            "request error fields");
+    end else begin
+      check(ing_err_log[i].err.agent == ((ing_err_log[i].source == 1) ? 5'd7 : 5'd9), $sformatf(
+            "sink error %0d agent %0d", i, ing_err_log[i].err.agent));
+    end
+    if (i > 0 && ing_err_log[i].cyc == ing_err_log[i-1].cyc) same_cycle++;
+  end
+  check(same_cycle > 0, "no two errors met in one cycle");
+  check(out_rsp_log.size() == 4, "error responses to the requests");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// The tracker's pool accounting drives the room signal. The shared entries are filled, agents are
+// retried, and every granted resend is for another slice or malformed. A refused granted request
+// must give its reserved entry back, so a single freed entry carries every waiting agent through
+// its grant, in the COH pool (shared claims) and in the Victim pool (reserved claims).
+task automatic test_grant_cancel();
+  int filled;
+  int guard;
+  int waiting;
+  int errors_before;
+  req_msg_t good;
+
+  begin_test("grant_cancel");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  use_pool = 1'b1;
+  wait_req_credits();
+
+  // Fill the shared entries one request at a time until the COH pool has no room, so that no
+  // request is retried here
+  filled = 0;
+  while (pool_room[RPOOL_COH] && filled < 200) begin
+    req_tx_q.push_back(
+        mk_req(
+        5'(filled % 16), REQ_READ_SHARED, 8'(filled), line_addr_of(1000 + filled, SLICE), 1'b0));
+    filled++;
+    wait_trk_count(filled);
+    wait_cycles(2);
+  end
+  wait_cycles(20);
+  check(retry_log.size() == 0, "retried while filling");
+  check(!pool_room[RPOOL_COH], "the COH pool never ran out of room");
+  check(pool_used[POOL_SHARED] == TRK_CNT_W'(POOL_SHARED_SIZE - 1), $sformatf(
+        "%0d shared entries in use when the room went", pool_used[POOL_SHARED]));
+  clear_logs();
+
+  // Agents 0 to 11 are retried, and every grant they get is spoiled
+  for (int a = 0; a < 12; a++) begin
+    req_tx_q.push_back(mk_req(
+                       5'(a), REQ_READ_UNIQUE, 8'h80 + 8'(a), line_addr_of(1200 + a, SLICE), 1'b0));
+  end
+  wait_retry_count(12);
+  check(count_retry(RTY_CREDIT_GRANT) == 0, "grant without room");
+  auto_grant = 1'b1;
+  spoil_grants = 1'b1;
+  grant_delay_max = 4;
+
+  // One freed entry must serve all twelve
+  pool_release(POOL_SHARED);
+  guard = 0;
+  while (count_retry(
+      RTY_CREDIT_GRANT
+  ) < 12 && guard < 1000) begin
+    wait_cycles(1);
+    guard++;
+  end
+  wait_cycles(40);
+  check(count_retry(RTY_CREDIT_GRANT) == 12, $sformatf(
+        "%0d grants for 12 retried requests from one freed entry", count_retry(RTY_CREDIT_GRANT)));
+  check(cancel_log.size() == 12, $sformatf("%0d cancels", cancel_log.size()));
+  foreach (cancel_log[i]) check(cancel_log[i].rpool == RPOOL_COH, "cancel pool");
+  check(trk_req_log.size() == 0, "a spoiled request reached the tracker");
+  check(out_rsp_log.size() == 12, $sformatf("%0d error responses", out_rsp_log.size()));
+  check(count_err(ing_err_log, ERR_SLICE) == 6 && count_err(ing_err_log, ERR_PROTO) == 6,
+        "errors logged for the spoiled requests");
+  check(pool_grant_shr[RPOOL_COH] == '0 && pool_grant_rsv[RPOOL_COH] == '0,
+        "claims left after the cancels");
+  check(pool_room[RPOOL_COH], "the freed entry did not come back");
+
+  // The entry is still there for an ordinary request
+  spoil_grants = 1'b0;
+  good = mk_req(5'd13, REQ_READ_SHARED, 8'hC0, line_addr_of(1300, SLICE), 1'b0);
+  req_tx_q.push_back(good);
+  wait_trk_count(1);
+  check(trk_req_log.size() == 1 && trk_req_log[0].req.msg == good, "request after the cancels");
+
+  // Victim pool: its reserved entries are taken, then waiting Victims are granted from the reserve
+  clear_logs();
+  for (int a = 0; a < RSV_VICTIM; a++) begin
+    req_tx_q.push_back(
+        mk_req(5'(a), REQ_VICTIM_DIRTY, 8'h90 + 8'(a), line_addr_of(1400 + a, SLICE), 1'b0));
+  end
+  wait_trk_count(RSV_VICTIM);
+  check(!pool_room[RPOOL_VICTIM], "Victim pool still has room with its reserve taken");
+  spoil_grants = 1'b1;
+  for (int a = 4; a < 10; a++) begin
+    req_tx_q.push_back(
+        mk_req(5'(a), REQ_VICTIM_CLEAN, 8'hA0 + 8'(a), line_addr_of(1500 + a, SLICE), 1'b0));
+  end
+  wait_retry_count(6);
+  pool_release(POOL_VICTIM);
+  guard = 0;
+  while (count_retry(
+      RTY_CREDIT_GRANT
+  ) < 6 && guard < 1000) begin
+    wait_cycles(1);
+    guard++;
+  end
+  wait_cycles(40);
+  check(
+      count_retry(RTY_CREDIT_GRANT) == 6, $sformatf(
+      "%0d Victim grants for 6 retried Victims from one freed entry", count_retry(RTY_CREDIT_GRANT)
+      ));
+  check(cancel_log.size() == 6, $sformatf("%0d Victim cancels", cancel_log.size()));
+  foreach (cancel_log[i]) check(cancel_log[i].rpool == RPOOL_VICTIM, "Victim cancel pool");
+  check(pool_grant_rsv[RPOOL_VICTIM] == '0 && pool_grant_shr[RPOOL_VICTIM] == '0,
+        "Victim claims left after the cancels");
+  check(pool_room[RPOOL_VICTIM], "the freed Victim entry did not come back");
+  for (int a = 0; a < 32; a++) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      check(grants_of[a][c] == retries_of[a][c], $sformatf(
+            "agent %0d class %0d: %0d retries, %0d grants", a, c, retries_of[a][c], grants_of[a][c]
+            ));
+    end
+  end
+  use_pool = 1'b0;
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Agents wait for grants while new requests of the same pool keep arriving, so in every cycle a
+// RetryAck and a CreditGrant both want the retry path. They must take turns: two RetryAcks are
+// never sent back to back while a grant is owed and the pool has room.
+task automatic test_retry_turns();
+  int back_to_back;
+  int grants_in_stream;
+  int first;
+  int last_ack;
+  int acks_in_stream;
+
+  begin_test("retry_turns");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '0;
+  wait_req_credits();
+
+  for (int i = 0; i < 16; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(i % 8), REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(1600 + i, SLICE), 1'b0));
+  end
+  wait_retry_count(16);
+  first = retry_log.size();
+
+  // Room comes back while a stream of newcomers arrives, one per cycle
+  room  = 4'b0010;
+  for (int i = 0; i < 40; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
+  end
+  // Heads are served every other cycle while grants are owed, so the queue drains slowly
+  while (req_tx_q.size() != 0) wait_cycles(1);
+  wait_cycles(4 * REQ_Q_DEPTH);
+  room = '0;
+
+  last_ack = first;
+  foreach (retry_log[i]) if (retry_log[i].msg.opcode == RTY_RETRY_ACK) last_ack = i;
+  back_to_back = 0;
+  grants_in_stream = 0;
+  acks_in_stream = 0;
+  for (int i = first; i < retry_log.size(); i++) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT && i < last_ack) grants_in_stream++;
+    if (retry_log[i].msg.opcode == RTY_RETRY_ACK) acks_in_stream++;
+    if (i > first && retry_log[i].msg.opcode == RTY_RETRY_ACK &&
+        retry_log[i-1].msg.opcode == RTY_RETRY_ACK) begin
+      back_to_back++;
+    end
+  end
+
+  // A newcomer is admitted only when nobody waits, otherwise it is retried
+  check(acks_in_stream + trk_req_log.size() == 40, $sformatf(
+        "%0d newcomers retried and %0d admitted of 40", acks_in_stream, trk_req_log.size()));
+  check(acks_in_stream >= 30, $sformatf("only %0d newcomers met waiting agents", acks_in_stream));
+  check(back_to_back == 0, $sformatf(
+        "%0d RetryAcks followed another while grants were owed", back_to_back));
+  check(grants_in_stream >= acks_in_stream - 1, $sformatf(
+        "%0d grants between %0d RetryAcks", grants_in_stream, acks_in_stream));
   end_test();
 endtask
 

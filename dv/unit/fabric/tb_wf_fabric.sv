@@ -42,6 +42,8 @@ module tb_wf_fabric;
   logic         [NUM_RPOOLS-1:0] trk_ing_room;
   logic                          ing_trk_grant_valid;
   req_pool_e                     ing_trk_grant_rpool;
+  logic                          ing_trk_cancel_valid;
+  req_pool_e                     ing_trk_cancel_rpool;
   logic                          ing_trk_rsp_valid;
   rsp_msg_t                      ing_trk_rsp;
   trk_id_t                       ing_datchk_id;
@@ -59,6 +61,8 @@ module tb_wf_fabric;
   rsp_msg_t                      ing_egr_rsp;
   logic                          egr_ing_rsp_ready;
   err_evt_t                      ing_ras_err;
+  err_evt_t                      ing_rsp_ras_err;
+  err_evt_t                      ing_dat_ras_err;
   perf_vec_t                     ing_perf;
   logic                          dir_res_valid;
   dir_result_t                   dir_res;
@@ -115,6 +119,8 @@ module tb_wf_fabric;
       .trk_ing_room        (trk_ing_room),
       .ing_trk_grant_valid (ing_trk_grant_valid),
       .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_cancel_valid(ing_trk_cancel_valid),
+      .ing_trk_cancel_rpool(ing_trk_cancel_rpool),
       .ing_trk_rsp_valid   (ing_trk_rsp_valid),
       .ing_trk_rsp         (ing_trk_rsp),
       .ing_datchk_id       (ing_datchk_id),
@@ -132,6 +138,8 @@ module tb_wf_fabric;
       .ing_egr_rsp         (ing_egr_rsp),
       .egr_ing_rsp_ready   (egr_ing_rsp_ready),
       .ing_ras_err         (ing_ras_err),
+      .ing_rsp_ras_err     (ing_rsp_ras_err),
+      .ing_dat_ras_err     (ing_dat_ras_err),
       .ing_perf            (ing_perf)
   );
 
@@ -307,6 +315,7 @@ module tb_wf_fabric;
   typedef struct {
     int unsigned cyc;
     err_evt_t err;
+    int source;
   } err_ev_t;
   typedef struct {
     int unsigned cyc;
@@ -316,6 +325,10 @@ module tb_wf_fabric;
     int unsigned cyc;
     trk_id_t id;
   } sent_ev_t;
+  typedef struct {
+    int unsigned cyc;
+    req_pool_e   rpool;
+  } cancel_ev_t;
 
   port_req_ev_t port_req_log  [       $];
   trk_req_ev_t  trk_req_log   [       $];
@@ -332,6 +345,7 @@ module tb_wf_fabric;
   rsp_ev_t      out_rsp_log   [       $];
   dat_ev_t      out_dat_log   [       $];
   sent_ev_t     dat_sent_log  [       $];
+  cancel_ev_t   cancel_log    [       $];
   int unsigned  res_cyc_log   [       $];
   int unsigned  req_crd_total [ NUM_CLS];
   int unsigned  rsp_crd_total;
@@ -363,8 +377,11 @@ module tb_wf_fabric;
       if (ing_snp_rsp_valid) snp_rsp_log.push_back('{cyc, ing_snp_rsp});
       if (ing_buf_wr_valid && buf_ing_wr_ready) buf_wr_log.push_back('{cyc, ing_buf_wr});
       if (ing_dat_done_valid) dat_done_log.push_back('{cyc, ing_dat_done});
-      if (ing_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_ras_err});
-      if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err});
+      if (ing_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_ras_err, 0});
+      if (ing_rsp_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_rsp_ras_err, 1});
+      if (ing_dat_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_dat_ras_err, 2});
+      if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err, 0});
+      if (ing_trk_cancel_valid) cancel_log.push_back('{cyc, ing_trk_cancel_rpool});
       if (snp_trk_done_valid) done_log.push_back('{cyc, snp_trk_done});
       if (dir_res_valid) res_cyc_log.push_back(cyc);
       if (egr_trk_dat_sent_valid) dat_sent_log.push_back('{cyc, egr_trk_dat_sent_id});
@@ -459,6 +476,21 @@ module tb_wf_fabric;
     fab_home_retry_ready = retry_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
   end
 
+  // A resend that the home must refuse: every other one for another slice, the rest, where the
+  // class allows it, malformed atomics
+  int unsigned spoiled;
+
+  function automatic req_msg_t spoil(req_msg_t msg);
+    if (spoiled % 2 == 0 || ref_class(msg.opcode) != CLS_COH) begin
+      msg.addr[SLICE_LSB+:SLICE_W] = msg.addr[SLICE_LSB+:SLICE_W] ^ 4'h3;
+    end else begin
+      msg.opcode = REQ_ATOMIC;
+      msg.atomic_op = atomic_op_e'(3'd7);
+    end
+    spoiled++;
+    return msg;
+  endfunction
+
   // Agent model of the retry path: a RetryAck parks the request, a CreditGrant resends the
   // agent's oldest parked request of that class with granted set
   typedef struct {
@@ -467,6 +499,7 @@ module tb_wf_fabric;
   } regrant_t;
 
   bit          auto_grant;
+  bit          spoil_grants;
   int unsigned grant_delay_max;
   req_msg_t    req_by_key      [bit  [12:0]];
   req_msg_t    retried_q       [32]          [NUM_CLS] [$];
@@ -498,6 +531,7 @@ module tb_wf_fabric;
             req_msg_t msg;
             msg = retried_q[home_fab_retry.tgt][home_fab_retry.cls].pop_front();
             msg.granted = 1'b1;
+            if (spoil_grants) msg = spoil(msg);
             regrant_q.push_back('{cyc + $urandom_range(0, grant_delay_max), msg});
           end
         end
@@ -515,13 +549,64 @@ module tb_wf_fabric;
     end
   end
 
-  // Tracker model
+  // Tracker model. The room signal comes from the test, or from the tracker's own pool accounting
+  // with entries released by the test.
   logic [NUM_RPOOLS-1:0] room;
   bit trk_ok_tab[TRK_ENTRIES][32];
   rsp_msg_t trk_rsp_q[$];
   dat_rsp_req_t trk_dat_q[$];
 
-  assign trk_ing_room = room;
+  bit use_pool;
+  logic [NUM_RPOOLS-1:0] pool_room;
+  pool_e pool_alloc_pool;
+  logic pool_rel_valid;
+  pool_e pool_rel_pool;
+  logic [TRK_CNT_W-1:0] pool_used[NUM_POOLS];
+  logic [TRK_CNT_W-1:0] pool_grant_rsv[NUM_RPOOLS];
+  logic [TRK_CNT_W-1:0] pool_grant_shr[NUM_RPOOLS];
+  pool_e pool_entries[$];
+
+  wf_trk_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (ing_trk_req_valid),
+      .alloc_rpool  (ing_trk_req.rpool),
+      .alloc_granted(ing_trk_req.msg.granted),
+      .alloc_pool   (pool_alloc_pool),
+      .grant_valid  (ing_trk_grant_valid),
+      .grant_rpool  (ing_trk_grant_rpool),
+      .cancel_valid (ing_trk_cancel_valid),
+      .cancel_rpool (ing_trk_cancel_rpool),
+      .rel_valid    (pool_rel_valid),
+      .rel_pool     (pool_rel_pool),
+      .room         (pool_room),
+      .used         (pool_used),
+      .grant_rsv    (pool_grant_rsv),
+      .grant_shr    (pool_grant_shr)
+  );
+
+  assign trk_ing_room = use_pool ? pool_room : room;
+
+  always @(posedge clk) begin
+    if (rst_n && ing_trk_req_valid) pool_entries.push_back(pool_alloc_pool);
+  end
+
+  // Release one allocated entry of a pool
+  task automatic pool_release(pool_e pool);
+    int index;
+    index = -1;
+    foreach (pool_entries[i]) begin
+      if (index < 0 && pool_entries[i] == pool) index = i;
+    end
+    check(index >= 0, $sformatf("no entry of pool %0d to release", pool));
+    if (index < 0) return;
+    pool_entries.delete(index);
+    @(negedge clk);
+    pool_rel_valid = 1'b1;
+    pool_rel_pool  = pool;
+    @(negedge clk);
+    pool_rel_valid = 1'b0;
+  endtask
   assign trk_ing_datchk_ok = trk_ok_tab[ing_datchk_id][ing_datchk_src];
 
   bit trk_rsp_taken;
@@ -607,6 +692,7 @@ module tb_wf_fabric;
     out_rsp_log.delete();
     out_dat_log.delete();
     dat_sent_log.delete();
+    cancel_log.delete();
     res_cyc_log.delete();
   endtask
 
@@ -618,6 +704,10 @@ module tb_wf_fabric;
     dir_res_valid = 1'b0;
     dir_res = '0;
     room = '0;
+    use_pool = 1'b0;
+    pool_rel_valid = 1'b0;
+    pool_rel_pool = POOL_SHARED;
+    pool_entries.delete();
     req_tx_q.delete();
     rsp_tx_q.delete();
     dat_tx_q.delete();
@@ -642,6 +732,8 @@ module tb_wf_fabric;
     end
     clear_logs();
     auto_grant = 1'b0;
+    spoil_grants = 1'b0;
+    spoiled = 0;
     grant_delay_max = 0;
     req_by_key.delete();
     regrant_q.delete();
@@ -690,6 +782,8 @@ module tb_wf_fabric;
     dir_res_valid = 1'b0;
     dir_res = '0;
     room = '0;
+    use_pool = 1'b0;
+    pool_rel_valid = 1'b0;
     trk_egr_rsp_valid = 1'b0;
     trk_egr_dat_valid = 1'b0;
     for (int ch = 0; ch < 3; ch++) begin
@@ -707,6 +801,9 @@ module tb_wf_fabric;
     test_retry_grant_join();
     test_io_victim_pools();
     test_request_errors();
+    test_request_errors_same_cycle();
+    test_grant_cancel();
+    test_retry_turns();
     test_inbound_rsp();
     test_inbound_dat();
     test_egress_dat_back_to_back();
