@@ -5,7 +5,7 @@
 module wf_ras
   import wf_pkg::*;
 #(
-    parameter int unsigned NUM_ERR_SRC = 6,
+    parameter int unsigned NUM_ERR_SRC = 9,
     parameter int unsigned COUNT_W = 16
 ) (
     input logic clk,

@@ -6,7 +6,7 @@ module wf_regs
   import wf_pkg::*;
 #(
     parameter variant_e VARIANT = VAR_SF,
-    parameter int unsigned NUM_ERR_SRC = 6
+    parameter int unsigned NUM_ERR_SRC = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +22,7 @@ module wf_regs
     output logic                  home_apb_pslverr,
 
     output cfg_t cfg,
+    output logic regs_buf_inject,
     input logic dir_ing_init_done,
     input logic [TRK_CNT_W-1:0] trk_ras_active,
     input err_evt_t [NUM_ERR_SRC-1:0] ras_err,
@@ -63,6 +64,7 @@ module wf_regs
   localparam int unsigned CONTROL_MD_ENABLE_BIT = 0;
   localparam int unsigned INJECT_CE_BIT = 0;
   localparam int unsigned INJECT_UE_BIT = 1;
+  localparam int unsigned INJECT_BUF_BIT = 2;
   localparam int unsigned ERR_INFO_VALID_BIT = 31;
   localparam int unsigned ERR_INFO_OVERFLOW_BIT = 30;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -93,6 +95,7 @@ module wf_regs
   logic                                          md_enable_q;
   logic                                          inject_ce_q;
   logic                                          inject_ue_q;
+  logic                                          inject_buf_q;
   logic       [NUM_ERR_CLS-1:0]                  irq_enable_q;
   logic                                          irq_q;
   logic                                          req_credits;
@@ -241,18 +244,21 @@ module wf_regs
   // Injection pulses, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_ce_q <= 1'b0;
-      inject_ue_q <= 1'b0;
+      inject_ce_q  <= 1'b0;
+      inject_ue_q  <= 1'b0;
+      inject_buf_q <= 1'b0;
     end else begin
-      inject_ce_q <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
-      inject_ue_q <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
+      inject_ce_q  <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
+      inject_ue_q  <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
+      inject_buf_q <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
     end
   end
 
-  assign cfg.md_enable  = md_enable_q;
-  assign cfg.inject_ce  = inject_ce_q;
-  assign cfg.inject_ue  = inject_ue_q;
-  assign cfg.irq_enable = irq_enable_q;
+  assign cfg.md_enable   = md_enable_q;
+  assign cfg.inject_ce   = inject_ce_q;
+  assign cfg.inject_ue   = inject_ue_q;
+  assign cfg.irq_enable  = irq_enable_q;
+  assign regs_buf_inject = inject_buf_q;
 
   // Error logs
   wf_ras #(

@@ -19,6 +19,7 @@ module wf_regs_chk
     input logic                  home_apb_pslverr,
 
     input cfg_t                   cfg,
+    input logic                   regs_buf_inject,
     input logic                   home_irq,
     input logic [NUM_ERR_CLS-1:0] log_valid,
     input logic [NUM_ERR_CLS-1:0] log_overflow
@@ -37,7 +38,7 @@ module wf_regs_chk
   assert property (@(posedge clk) !rst_n |-> !home_apb_pready);
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue);
+      !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue && !regs_buf_inject);
 
   // Requester side of the protocol
   a_penable_needs_psel :
@@ -85,6 +86,8 @@ module wf_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_ce |=> !cfg.inject_ce);
   a_inject_ue_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_ue |=> !cfg.inject_ue);
+  a_inject_buf_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_buf_inject |=> !regs_buf_inject);
   a_md_enable_variant :
   assert property (@(posedge clk) disable iff (!rst_n) !(VARIANT == VAR_SF && cfg.md_enable));
   a_md_enable_sticky :
@@ -112,6 +115,7 @@ bind wf_regs wf_regs_chk #(
     .home_apb_pready (home_apb_pready),
     .home_apb_pslverr(home_apb_pslverr),
     .cfg             (cfg),
+    .regs_buf_inject (regs_buf_inject),
     .home_irq        (home_irq),
     .log_valid       (log_valid),
     .log_overflow    (log_overflow)

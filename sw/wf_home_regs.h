@@ -33,12 +33,15 @@
 #define WF_HOME_STATUS_ACTIVE_SHIFT    8u
 #define WF_HOME_STATUS_ACTIVE_MASK     0x0000ff00u
 
-/* INJECT: writing 1 arms one error in the next directory write. Reads 0. */
+/* INJECT: writing 1 arms one error, CE and UE in the next directory entry written, BUF in the
+ * next data buffer write with an enabled byte. Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
 #define WF_HOME_INJECT_UE_SHIFT        1u
 #define WF_HOME_INJECT_UE_MASK         0x00000002u
+#define WF_HOME_INJECT_BUF_SHIFT       2u
+#define WF_HOME_INJECT_BUF_MASK        0x00000004u
 
 /* IRQ_STATUS: one bit per error class, the log's valid bit. Write 1 to clear the log. */
 #define WF_HOME_IRQ_STATUS             0x010u

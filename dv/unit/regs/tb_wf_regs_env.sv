@@ -10,7 +10,7 @@ module tb_wf_regs_env
     output int failed
 );
 
-  localparam int unsigned NUM_ERR_SRC = 6;
+  localparam int unsigned NUM_ERR_SRC = 9;
   localparam int unsigned COUNT_MAX = 16'hFFFF;
   localparam string NAME = (VARIANT == VAR_MD) ? "md" : "sf";
 
@@ -34,6 +34,7 @@ module tb_wf_regs_env
   localparam int HDR_INJECT = 30;
   localparam int HDR_INJECT_CE = 31;
   localparam int HDR_INJECT_UE = 32;
+  localparam int HDR_INJECT_BUF = 33;
   localparam int HDR_IRQ_STATUS = 40;
   localparam int HDR_IRQ_STATUS_MASK = 41;
   localparam int HDR_IRQ_ENABLE = 42;
@@ -81,6 +82,7 @@ module tb_wf_regs_env
   logic                        pready;
   logic                        pslverr;
   cfg_t                        cfg;
+  logic                        buf_inject;
   logic                        init_done;
   logic      [  TRK_CNT_W-1:0] active;
   err_evt_t  [NUM_ERR_SRC-1:0] ras_err;
@@ -103,6 +105,7 @@ module tb_wf_regs_env
       .home_apb_pready  (pready),
       .home_apb_pslverr (pslverr),
       .cfg              (cfg),
+      .regs_buf_inject  (buf_inject),
       .dir_ing_init_done(init_done),
       .trk_ras_active   (active),
       .ras_err          (ras_err),
@@ -143,17 +146,19 @@ module tb_wf_regs_env
   bit                          m_irq;
   bit                          m_inject_ce;
   bit                          m_inject_ue;
+  bit                          m_inject_buf;
   err_evt_t  [NUM_ERR_SRC-1:0] m_err_seen;
   perf_vec_t                   m_perf_seen;
 
   function automatic void model_reset();
-    m           = '0;
-    m_ready     = 0;
-    m_irq       = 0;
-    m_inject_ce = 0;
-    m_inject_ue = 0;
-    m_err_seen  = '0;
-    m_perf_seen = '0;
+    m            = '0;
+    m_ready      = 0;
+    m_irq        = 0;
+    m_inject_ce  = 0;
+    m_inject_ue  = 0;
+    m_inject_buf = 0;
+    m_err_seen   = '0;
+    m_perf_seen  = '0;
   endfunction
 
   // One clock edge: a write ends its access phase here, then the events seen in the
@@ -172,14 +177,16 @@ module tb_wf_regs_env
     evt_clear   = '0;
     m_inject_ce = 0;
     m_inject_ue = 0;
+    m_inject_buf = 0;
 
     if (m_ready && psel && penable && pwrite) begin
       if (paddr == reg_at(HDR_CONTROL)) begin
         if (VARIANT == VAR_MD && (pwdata & hdr(HDR_CONTROL_MD_ENABLE)) != 0) m.md_enable = 1;
       end
       if (paddr == reg_at(HDR_INJECT)) begin
-        m_inject_ce = (pwdata & hdr(HDR_INJECT_CE)) != 0;
-        m_inject_ue = (pwdata & hdr(HDR_INJECT_UE)) != 0;
+        m_inject_ce  = (pwdata & hdr(HDR_INJECT_CE)) != 0;
+        m_inject_ue  = (pwdata & hdr(HDR_INJECT_UE)) != 0;
+        m_inject_buf = (pwdata & hdr(HDR_INJECT_BUF)) != 0;
       end
       if (paddr == reg_at(HDR_IRQ_STATUS))
         log_clear = NUM_ERR_CLS'(pwdata & hdr(HDR_IRQ_STATUS_MASK));
@@ -279,22 +286,23 @@ module tb_wf_regs_env
   // Outputs every cycle
   int inject_ce_pulses;
   int inject_ue_pulses;
+  int inject_buf_pulses;
 
   always @(negedge clk) begin
     checked_cycles++;
     if (!rst_n) begin
-      if (pready || irq || cfg.inject_ce || cfg.inject_ue) begin
+      if (pready || irq || cfg.inject_ce || cfg.inject_ue || buf_inject) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10) $display("FAIL %s: outputs active in reset at %0t", NAME, $time);
       end
     end else begin
       if (pready !== m_ready || irq !== m_irq || cfg.md_enable !== m.md_enable
           || cfg.irq_enable !== m.irq_enable || cfg.inject_ce !== m_inject_ce
-          || cfg.inject_ue !== m_inject_ue) begin
+          || cfg.inject_ue !== m_inject_ue || buf_inject !== m_inject_buf) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10)
           $display(
-              "FAIL %s: at %0t pready %b/%b irq %b/%b md %b/%b en %h/%h ce %b/%b ue %b/%b",
+              "FAIL %s: at %0t pready %b/%b irq %b/%b md %b/%b en %h/%h ce %b/%b ue %b/%b buf %b/%b",
               NAME,
               $time,
               pready,
@@ -308,11 +316,14 @@ module tb_wf_regs_env
               cfg.inject_ce,
               m_inject_ce,
               cfg.inject_ue,
-              m_inject_ue
+              m_inject_ue,
+              buf_inject,
+              m_inject_buf
           );
       end
       if (cfg.inject_ce) inject_ce_pulses++;
       if (cfg.inject_ue) inject_ue_pulses++;
+      if (buf_inject) inject_buf_pulses++;
     end
   end
 
@@ -488,6 +499,8 @@ module tb_wf_regs_env
           "header events follow the package");
     check(tb_hdr(HDR_SPAN, 0) == (1 << APB_ADDR_W), "header window matches the APB address width");
     check(tb_hdr(HDR_ID_IDENT_VALUE, 0) == 32'h5746, "identification value");
+    check(tb_hdr(HDR_INJECT_CE, 0) == 32'h1 && tb_hdr(HDR_INJECT_UE, 0) == 32'h2 && tb_hdr(
+          HDR_INJECT_BUF, 0) == 32'h4, "INJECT fields");
   endtask
 
   // No transfer is accepted in reset, and one started in the first cycle after it completes
@@ -524,7 +537,8 @@ module tb_wf_regs_env
     check(last_waits == 0, "transfer set up in the first cycle after reset has no wait state");
     check(data[31:16] == 16'h5746, "ID identification value");
     expect_reg(reg_at(HDR_IRQ_ENABLE), '0, "write presented in reset was not taken");
-    check(inject_ce_pulses == 0 && inject_ue_pulses == 0, "no injection from reset");
+    check(inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0,
+          "no injection from reset");
   endtask
 
   // Every register after reset, and the whole window for PSLVERR
@@ -594,8 +608,10 @@ module tb_wf_regs_env
   task automatic test_inject();
     int ce_before;
     int ue_before;
-    ce_before = inject_ce_pulses;
-    ue_before = inject_ue_pulses;
+    int buf_before;
+    ce_before  = inject_ce_pulses;
+    ue_before  = inject_ue_pulses;
+    buf_before = inject_buf_pulses;
     apb_write(reg_at(HDR_INJECT), hdr(HDR_INJECT_CE));
     idle(3);
     check(inject_ce_pulses == ce_before + 1 && inject_ue_pulses == ue_before,
@@ -611,6 +627,28 @@ module tb_wf_regs_env
     check(inject_ce_pulses == ce_before + 3 && inject_ue_pulses == ue_before + 3,
           "back-to-back injection writes give one pulse each");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero");
+    check(inject_buf_pulses == buf_before, "directory injections leave the data buffer alone");
+
+    // data buffer parity, bit 2, alone and with the directory bits
+    apb_write(reg_at(HDR_INJECT), 32'h4);
+    idle(3);
+    check(
+        inject_buf_pulses == buf_before + 1 && inject_ce_pulses == ce_before + 3 &&
+              inject_ue_pulses == ue_before + 3,
+        "one data buffer injection pulse");
+    apb_write(reg_at(HDR_INJECT), 32'h7);
+    idle(3);
+    check(
+        inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
+              inject_ue_pulses == ue_before + 4,
+        "all three injections from one write");
+    apb_write(reg_at(HDR_INJECT), 32'hFFFF_FFF8);
+    idle(3);
+    check(
+        inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
+              inject_ue_pulses == ue_before + 4,
+        "bits above 2 inject nothing");
+    expect_reg(reg_at(HDR_INJECT), '0, "INJECT still reads zero");
   endtask
 
   task automatic test_logs();
@@ -691,6 +729,45 @@ module tb_wf_regs_env
     check(irq, "interrupt from the highest class");
     apb_write(reg_at(HDR_IRQ_STATUS), 32'hFF);
     apb_write(reg_at(HDR_IRQ_ENABLE), 0);
+    for (int c = 0; c < NUM_ERR_CLS; c++) apb_write(reg_at(HDR_ERR_COUNT, c), 0);
+  endtask
+
+  // Sources of the slice as the interface numbers them: a read error and a write error of the
+  // memory interface in one cycle keep their own lines, and three protocol errors of the ingress
+  // in one cycle count three with the request's logged
+  task automatic test_sources();
+    err_evt_t [NUM_ERR_SRC-1:0] events;
+    logic [ADDR_W-1:0] pa_rd;
+    logic [ADDR_W-1:0] pa_wr;
+    logic [ADDR_W-1:0] pa_req;
+    events = '0;
+    events[4] = make_err(NUM_ERR_CLS'(1) << ERR_AXI_RD);
+    events[4].agent = HOME_ID;
+    events[8] = make_err(NUM_ERR_CLS'(1) << ERR_AXI_WR);
+    events[8].agent = HOME_ID;
+    pa_rd = {events[4].line_addr, 6'b0};
+    pa_wr = {events[8].line_addr, 6'b0};
+    post_err(events);
+    idle(2);
+    expect_reg(reg_at(HDR_ERR_ADDR_LO, ERR_AXI_RD), pa_rd[31:0], "read error keeps its line");
+    expect_reg(reg_at(HDR_ERR_ADDR_HI, ERR_AXI_RD), 32'(pa_rd[47:32]), "read error line high");
+    expect_reg(reg_at(HDR_ERR_ADDR_LO, ERR_AXI_WR), pa_wr[31:0], "write error keeps its line");
+    expect_reg(reg_at(HDR_ERR_ADDR_HI, ERR_AXI_WR), 32'(pa_wr[47:32]), "write error line high");
+    expect_reg(reg_at(HDR_ERR_INFO, ERR_AXI_RD), 32'h8000_001F, "read error log, no overflow");
+    expect_reg(reg_at(HDR_ERR_INFO, ERR_AXI_WR), 32'h8000_001F, "write error log, no overflow");
+
+    events = '0;
+    events[7] = make_err(NUM_ERR_CLS'(1) << ERR_PROTO);
+    events[6] = make_err(NUM_ERR_CLS'(1) << ERR_PROTO);
+    events[0] = make_err(NUM_ERR_CLS'(1) << ERR_PROTO);
+    pa_req = {events[0].line_addr, 6'b0};
+    post_err(events);
+    idle(2);
+    expect_reg(reg_at(HDR_ERR_ADDR_LO, ERR_PROTO), pa_req[31:0], "request error logged first");
+    expect_reg(reg_at(HDR_ERR_INFO, ERR_PROTO), 32'hC000_0000 | 32'(events[0].agent),
+               "three protocol errors set overflow");
+    expect_reg(reg_at(HDR_ERR_COUNT, ERR_PROTO), 32'd3, "three protocol errors count three");
+    apb_write(reg_at(HDR_IRQ_STATUS), 32'hFF);
     for (int c = 0; c < NUM_ERR_CLS; c++) apb_write(reg_at(HDR_ERR_COUNT, c), 0);
   endtask
 
@@ -882,6 +959,7 @@ module tb_wf_regs_env
     test_control_status();
     test_inject();
     test_logs();
+    test_sources();
     test_same_edge();
     test_saturation();
     test_events();
