@@ -85,7 +85,8 @@ module wf_home
     output logic                  home_irq
 );
 
-  localparam int unsigned NUM_ERR_SRC = 6;
+  // Error sources, in the order a log prefers them within one class
+  localparam int unsigned NUM_ERR_SRC = 9;
 
   logic rst_sync_n;
 
@@ -95,6 +96,8 @@ module wf_home
   logic [NUM_RPOOLS-1:0] trk_ing_room;
   logic                  ing_trk_grant_valid;
   req_pool_e             ing_trk_grant_rpool;
+  logic                  ing_trk_cancel_valid;
+  req_pool_e             ing_trk_cancel_rpool;
   logic                  ing_trk_rsp_valid;
   rsp_msg_t              ing_trk_rsp;
   trk_id_t               ing_datchk_id;
@@ -113,6 +116,8 @@ module wf_home
   logic                  egr_ing_rsp_ready;
 
   // Tracker and directory pipeline
+  logic                  trk_buf_alloc_valid;
+  trk_id_t               trk_buf_alloc_id;
   logic                  trk_dir_req_valid;
   dir_lookup_t           trk_dir_req;
   logic                  dir_trk_req_ready;
@@ -181,12 +186,16 @@ module wf_home
 
   // Registers and RAS
   cfg_t                  cfg;
+  logic                  regs_buf_inject;
   logic [ TRK_CNT_W-1:0] trk_ras_active;
   err_evt_t              ing_ras_err;
+  err_evt_t              ing_rsp_ras_err;
+  err_evt_t              ing_dat_ras_err;
   err_evt_t              trk_ras_err;
   err_evt_t              dir_ras_err;
   err_evt_t              snp_ras_err;
   err_evt_t              mem_ras_err;
+  err_evt_t              mem_wr_ras_err;
   err_evt_t              buf_ras_err;
   perf_vec_t             ing_perf;
   perf_vec_t             trk_perf;
@@ -234,6 +243,8 @@ module wf_home
       .trk_ing_room        (trk_ing_room),
       .ing_trk_grant_valid (ing_trk_grant_valid),
       .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_cancel_valid(ing_trk_cancel_valid),
+      .ing_trk_cancel_rpool(ing_trk_cancel_rpool),
       .ing_trk_rsp_valid   (ing_trk_rsp_valid),
       .ing_trk_rsp         (ing_trk_rsp),
       .ing_datchk_id       (ing_datchk_id),
@@ -251,6 +262,8 @@ module wf_home
       .ing_egr_rsp         (ing_egr_rsp),
       .egr_ing_rsp_ready   (egr_ing_rsp_ready),
       .ing_ras_err         (ing_ras_err),
+      .ing_rsp_ras_err     (ing_rsp_ras_err),
+      .ing_dat_ras_err     (ing_dat_ras_err),
       .ing_perf            (ing_perf)
   );
 
@@ -262,6 +275,8 @@ module wf_home
       .trk_ing_room          (trk_ing_room),
       .ing_trk_grant_valid   (ing_trk_grant_valid),
       .ing_trk_grant_rpool   (ing_trk_grant_rpool),
+      .ing_trk_cancel_valid  (ing_trk_cancel_valid),
+      .ing_trk_cancel_rpool  (ing_trk_cancel_rpool),
       .ing_trk_rsp_valid     (ing_trk_rsp_valid),
       .ing_trk_rsp           (ing_trk_rsp),
       .ing_datchk_id         (ing_datchk_id),
@@ -304,6 +319,8 @@ module wf_home
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
       .trk_egr_rsp           (trk_egr_rsp),
       .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .trk_buf_alloc_valid   (trk_buf_alloc_valid),
+      .trk_buf_alloc_id      (trk_buf_alloc_id),
       .trk_ras_active        (trk_ras_active),
       .trk_ras_err           (trk_ras_err),
       .trk_perf              (trk_perf)
@@ -423,12 +440,16 @@ module wf_home
       .axi_home_bid         (axi_home_bid),
       .axi_home_bresp       (axi_home_bresp),
       .mem_ras_err          (mem_ras_err),
+      .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
   );
 
   wf_data_buf u_data_buf (
       .clk             (clk),
       .rst_n           (rst_sync_n),
+      .trk_buf_alloc_valid(trk_buf_alloc_valid),
+      .trk_buf_alloc_id(trk_buf_alloc_id),
+      .regs_buf_inject(regs_buf_inject),
       .mem_buf_wr_valid(mem_buf_wr_valid),
       .mem_buf_wr      (mem_buf_wr),
       .buf_mem_wr_ready(buf_mem_wr_ready),
@@ -494,9 +515,20 @@ module wf_home
       .home_apb_pready  (home_apb_pready),
       .home_apb_pslverr (home_apb_pslverr),
       .cfg              (cfg),
+      .regs_buf_inject  (regs_buf_inject),
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
-      .ras_err          ({buf_ras_err, mem_ras_err, snp_ras_err, dir_ras_err, trk_ras_err, ing_ras_err}),
+      .ras_err          ({
+        mem_wr_ras_err,
+        ing_dat_ras_err,
+        ing_rsp_ras_err,
+        buf_ras_err,
+        mem_ras_err,
+        snp_ras_err,
+        dir_ras_err,
+        trk_ras_err,
+        ing_ras_err
+      }),
       .perf             (ing_perf | trk_perf | dir_perf | snp_perf | mem_perf),
       .home_irq         (home_irq)
   );

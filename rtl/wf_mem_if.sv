@@ -87,6 +87,7 @@ module wf_mem_if
     input  logic [             1:0] axi_home_bresp,
 
     output err_evt_t  mem_ras_err,
+    output err_evt_t  mem_wr_ras_err,
     output perf_vec_t mem_perf
 
 );
@@ -156,6 +157,7 @@ module wf_mem_if
   trk_id_t    wr_free_id_q;
   perf_vec_t  perf_q;
   err_evt_t   err_q;
+  err_evt_t   wr_err_q;
 
   // Nothing is accepted until the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,28 +380,36 @@ module wf_mem_if
   assign mem_trk_wr_free_valid = wr_free_valid_q;
   assign mem_trk_wr_free_id = wr_free_id_q;
 
-  // Counters and error log
+  // Counters and error logs, reads and write responses as separate sources so that both of one
+  // cycle keep their line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      perf_q <= '0;
-      err_q  <= '0;
+      perf_q   <= '0;
+      err_q    <= '0;
+      wr_err_q <= '0;
     end else begin
-      perf_q                 <= '0;
-      perf_q[PERF_MEM_READ]  <= home_axi_arvalid && axi_home_arready;
-      perf_q[PERF_MEM_WRITE] <= home_axi_awvalid && axi_home_awready;
-      perf_q[PERF_SPEC_DROP] <= trk_mem_drop_valid;
-      err_q.hit              <= '0;
-      err_q.hit[ERR_AXI_RD]  <= rd_err_valid;
-      err_q.hit[ERR_AXI_WR]  <= b_err_valid;
-      if (rd_err_valid || b_err_valid) begin
-        err_q.line_addr <= rd_err_valid ? rd_err_line : b_err_line;
+      perf_q                   <= '0;
+      perf_q[PERF_MEM_READ]    <= home_axi_arvalid && axi_home_arready;
+      perf_q[PERF_MEM_WRITE]   <= home_axi_awvalid && axi_home_awready;
+      perf_q[PERF_SPEC_DROP]   <= trk_mem_drop_valid;
+      err_q.hit                <= '0;
+      err_q.hit[ERR_AXI_RD]    <= rd_err_valid;
+      wr_err_q.hit             <= '0;
+      wr_err_q.hit[ERR_AXI_WR] <= b_err_valid;
+      if (rd_err_valid) begin
+        err_q.line_addr <= rd_err_line;
         err_q.agent     <= HOME_ID;
+      end
+      if (b_err_valid) begin
+        wr_err_q.line_addr <= b_err_line;
+        wr_err_q.agent     <= HOME_ID;
       end
     end
   end
 
   assign mem_perf = perf_q;
   assign mem_ras_err = err_q;
+  assign mem_wr_ras_err = wr_err_q;
 
   // Directory metadata on AXI user bits belongs to MD and is not built
   assign mem_dir_meta_valid = 1'b0;

@@ -307,14 +307,14 @@ always @(posedge clk or negedge rst_n) begin
       check(mem_ras_err.line_addr[LINE_ADDR_W-1-:4] == READ_ERR_TAG, $sformatf(
             "read error logged for line %h", mem_ras_err.line_addr));
     end
-    // A write error logged with a read error carries the read's line
-    if (mem_ras_err.hit[ERR_AXI_WR]) begin
+    // Write errors have their own source, so one in the same cycle as a read error keeps its line
+    if (mem_wr_ras_err.hit[ERR_AXI_WR]) begin
       seen_wr_err_events++;
-      check(write_err_line(mem_ras_err.line_addr) || mem_ras_err.hit[ERR_AXI_RD], $sformatf(
-            "write error logged for line %h", mem_ras_err.line_addr));
+      check(write_err_line(mem_wr_ras_err.line_addr), $sformatf(
+            "write error logged for line %h", mem_wr_ras_err.line_addr));
     end
-    check((mem_ras_err.hit & ~((1 << ERR_AXI_RD) | (1 << ERR_AXI_WR))) == '0,
-          "memory interface logs only AXI errors");
+    check((mem_ras_err.hit & ~(1 << ERR_AXI_RD)) == '0, "read source logs only read errors");
+    check((mem_wr_ras_err.hit & ~(1 << ERR_AXI_WR)) == '0, "write source logs only write errors");
     seen_perf_read += int'(mem_perf[PERF_MEM_READ]);
     seen_perf_write += int'(mem_perf[PERF_MEM_WRITE]);
     seen_perf_drop += int'(mem_perf[PERF_SPEC_DROP]);

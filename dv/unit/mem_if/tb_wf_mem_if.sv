@@ -51,6 +51,7 @@ module tb_wf_mem_if;
   logic                            buf_egr_rd_ready;
   buf_rdata_t                      buf_egr_rdata;
   err_evt_t                        mem_ras_err;
+  err_evt_t                        mem_wr_ras_err;
   perf_vec_t                       mem_perf;
   err_evt_t                        buf_ras_err;
 
@@ -180,6 +181,7 @@ module tb_wf_mem_if;
       .axi_home_bid         (bid),
       .axi_home_bresp       (bresp),
       .mem_ras_err          (mem_ras_err),
+      .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
   );
 
