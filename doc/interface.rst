@@ -750,6 +750,15 @@ spend the grant on any of its retried requests of that class. It resends that re
 of its queue. A request is never sent with ``granted`` set without an unspent grant, and a
 request sent with ``granted`` set is never retried.
 
+A granted request that the home refuses (another slice's address, or an opcode or source that
+is not allowed) is answered with RSP_ERR and spends its grant, and the entry reserved for it
+returns to its pool at once, where it serves the next waiting agent. A request with ``granted``
+set from an agent that holds no grant of its class is refused the same way and returns nothing.
+
+When a RETRY_ACK and a CREDIT_GRANT are both ready in one cycle they take turns on the retry
+path, so while an agent waits for a grant and its pool has room, two RETRY_ACKs are never sent
+back to back.
+
 While ``fab_home_retry_ready`` is low, a request that needs a RETRY_ACK waits at the head of its
 queue, so the fabric must take retry messages without waiting for anything the home sends.
 
@@ -889,7 +898,7 @@ bits. The C header ``sw/wf_home_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - INJECT
      - WO
-     - Directory error injection, reads 0
+     - Directory and data buffer error injection, reads 0
    * - 0x010
      - IRQ_STATUS
      - RW1C
@@ -957,6 +966,9 @@ Fields (every bit not listed reads 0):
    * - INJECT
      - 1
      - UE. Writing 1 corrupts two bits of the next directory entry written
+   * - INJECT
+     - 2
+     - BUF. Writing 1 corrupts the parity of the next data buffer write
    * - IRQ_STATUS
      - 7:0
      - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
@@ -1028,12 +1040,51 @@ Error classes (``err_class_e``) and what a log holds:
 Logs. The first error of a class after a clear sets VALID and stores its line address and
 agent. Any later error of that class sets OVERFLOW and leaves the stored fields alone. When
 several errors of one class arrive in the same cycle, the one from the lowest-numbered source
-is stored and OVERFLOW is set as well. The sources are numbered 0 ingress, 1 tracker, 2
-directory pipeline, 3 snoop engine, 4 memory interface, 5 data buffer. One event may name
-several classes, and each logs it. ERR_COUNT adds every error, so two in one cycle add two. A
-write that clears a log or a count and an error that reaches the registers on the same clock
-edge leave the error logged (a new log with VALID set and OVERFLOW clear) or counted (a count of
-one), so no error is lost to a clear. Event counters behave the same way toward a clearing
+is stored and OVERFLOW is set as well. One event may name several classes, and each logs it.
+Every error of a cycle reaches the log, because a unit that can find two errors in one cycle
+reports them as separate sources. The sources are numbered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Source
+     - Unit
+     - Errors
+   * - 0
+     - Ingress, REQ
+     - ERR_SLICE, ERR_PROTO of a request
+   * - 1
+     - Tracker
+     - ERR_PROTO of a COMP_ACK
+   * - 2
+     - Directory pipeline
+     - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner
+   * - 3
+     - Snoop engine
+     - ERR_PROTO of a snoop answer
+   * - 4
+     - Memory interface, R
+     - ERR_AXI_RD
+   * - 5
+     - Data buffer
+     - ERR_BUF_PAR
+   * - 6
+     - Ingress, RSP
+     - ERR_PROTO of a response
+   * - 7
+     - Ingress, DAT
+     - ERR_PROTO of a data beat
+   * - 8
+     - Memory interface, B
+     - ERR_AXI_WR
+
+ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
+error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
+their own lines, and an unexpected response and an unexpected data beat that the ingress finds
+in one cycle add two to the ERR_PROTO count. A write that clears a log or a count and an error
+that reaches the registers on the same clock edge leave the error logged (a new log with VALID
+set and OVERFLOW clear) or counted (a count of one), so no error is lost to a clear. Event counters behave the same way toward a clearing
 write.
 
 ``home_irq`` is high in the cycle after some class has both VALID and its IRQ_ENABLE bit set,
@@ -1092,6 +1143,13 @@ two for UE. The next lookup of that set then reports ERR_DIR_CE (and rewrites th
 corrected) or ERR_DIR_UE (and takes the broadcast flow). With both bits written at once the
 entry gets the double-bit error. Injection stays armed until a directory write takes it.
 
+A write of 1 to INJECT.BUF arms one parity error for the next data buffer write that enables at
+least one byte. That write stores every byte it enables with inverted parity. Each later read of
+the beat (for DAT or W) returns it poisoned and logs ERR_BUF_PAR, with {slot, beat} in the
+address field, until the bad bytes are overwritten. For example, with BUF armed on an otherwise
+idle slice, the first R beat of the next line read is stored with bad parity, and beat 0 of the
+COMP_DATA to the requester carries ``poison``.
+
 Errors and poison
 -----------------
 
@@ -1099,6 +1157,32 @@ Poison travels per beat: from an RRESP error or a data buffer parity error, thro
 buffer, on DAT ``poison`` and on WUSER, and back from memory on RUSER. Poisoned data is
 delivered, never dropped, and the agent decides what to do with it. Poison from memory (RUSER)
 is not logged again.
+
+The data buffer keeps one poison bit per slot and beat. The table gives what each event does to
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Poison of the beat
+   * - The tracker allocates the slot to a new transaction
+     - Cleared
+   * - R beat written (memory read)
+     - Set if RRESP is an error or RUSER bit 24 is set, else cleared
+   * - WR_DATA or SNP_RESP_DATA beat with ``poison`` and any byte enabled
+     - Set
+   * - Clean beat with all 32 bytes enabled
+     - Cleared
+   * - Clean beat with some bytes enabled, or a write with none
+     - Unchanged
+   * - Write combining copies a newer write into an older one
+     - As a write of the newer beat's poison with the newer byte enables
+
+So a partial I/O write over a poisoned beat stays poisoned and goes to memory with WUSER set,
+and a partial write into a slot whose previous transaction was poisoned is clean. The poison of
+each W beat is that of the slot's beat when W reads it.
 
 A double-bit directory error makes the holders of a line unknown. The transaction that found it
 drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all
@@ -1219,6 +1303,22 @@ queue, log, counter and register, and CONTROL.MD_ENABLE. After reset:
   sets STATUS.INIT_DONE. REQ credits follow in SF. In MD software must first zero memory (data
   and metadata), because the slice cannot tell old metadata from new, and then set
   CONTROL.MD_ENABLE.
+
+The port values in the table hold at every clock edge in reset, the first one included, and no
+clock is needed to reach them. Every flop behind the synchronizer has an asynchronous clear that
+acts on the level of the synchronized reset as soon as ``rst_n`` falls, so a flop that drives a
+port or decides whether a port accepts a transfer must not rely on a synchronous reset. The
+bound checkers check the table from the first clock edge of reset on.
+
+Simulation needs one accommodation. A two-state simulator started from random flop values, as
+in the random-initial-state tests, can begin with the synchronized reset already at 0. The flops
+model their clear with a falling-edge event, so none of them would fire, and they would keep
+their random values until their first clock edge, where the checks sample them. The simulation
+model of ``wf_rst_sync`` therefore holds its output high until ``rst_n`` is first seen low, which
+turns the first assertion into a falling edge for every flop, as a four-state simulator's drop
+from X to 0 does. The synthesized synchronizer has no such term. We chose this over starting the
+checks one edge later, because a later start would let a port flop with only a synchronous reset
+pass, and in silicon such a flop could offer a transfer at the first clock edge of reset.
 
 Outstanding transactions and cached ownership cannot survive a reset of one side alone. A reset
 of the slice must therefore also reset its AXI slave (so no R or B from before the reset

@@ -61,7 +61,7 @@ Built and tested in the SF variant:
 - Memory interface with speculative reads at allocation, 64 read slots, drops, read-after-write
   and write-after-write order per line, write combining and pending-write placeholders
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
-  parity and poison
+  parity, poison per beat that is cleared when a slot is allocated, and parity error injection
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
 
@@ -90,7 +90,7 @@ rumur from Debian's `rumur` package. `make elab` reads the ASAP7 macro libraries
 | --- | --- |
 | `rtl/` | The slice (`wf_home`), one module per file, file lists per variant, bound checkers |
 | `dv/tb/` | Top-level testbench: caching and I/O agents, fabric model, AXI memory, APB driver, reference model, monitor and coverage |
-| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, registers and SECDED |
+| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, data buffer poison and injection, fabric units with the snoop engine, registers and SECDED |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `model/` | Murphi models |
@@ -125,8 +125,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
-- `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
-- Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
+- Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25` and `M29` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M06` park load, `M19` merge read order) need a new directed test.
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
 - `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests, Victims or evictions, which are not built, so the case is blocked or waits on a full set until the watchdog ends it.
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
@@ -134,7 +133,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (Upgrade from the recorded owner, acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
 - The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
-- A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
-- A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
-- A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
+- The EVICT event counter stays at zero: the eviction engine and the directory-cache writeback that start evictions are not built.
+- The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
