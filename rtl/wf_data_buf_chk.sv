@@ -18,6 +18,10 @@ module wf_data_buf_chk
     input buf_rd_t mem_buf_rd,
     input logic    buf_mem_rd_ready,
 
+    input logic                            trk_buf_alloc_valid,
+    input trk_id_t                         trk_buf_alloc_id,
+    input logic    [TRK_ENTRIES*BEATS-1:0] poison_q,
+
     input logic       init_done,
     input logic [3:0] bank_wr_en,
     input logic [5:0] bank_wr_row[4],
@@ -100,6 +104,26 @@ module wf_data_buf_chk
       mem_rd_bank
   )) |-> buf_mem_rd_ready);
 
+  // An allocated slot starts clean unless a write lands on it in the same cycle
+  logic    alloc_check_q;
+  trk_id_t alloc_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_check_q <= 1'b0;
+      alloc_slot_q  <= '0;
+    end else begin
+      alloc_check_q <= trk_buf_alloc_valid &&
+          !(mem_wr_fire && (mem_buf_wr.slot == trk_buf_alloc_id)) &&
+          !(ing_wr_fire && (ing_buf_wr.slot == trk_buf_alloc_id));
+      alloc_slot_q <= trk_buf_alloc_id;
+    end
+  end
+
+  a_alloc_clears_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_check_q |-> poison_q[{alloc_slot_q, 1'b0}+:BEATS] == '0);
+
   // Clients never read a row in the cycle it is written, whose result the RAM leaves open
   a_no_row_collision :
   assert property (@(posedge clk) disable iff (!rst_n) row_collision == '0);
@@ -110,23 +134,26 @@ module wf_data_buf_chk
 endmodule
 
 bind wf_data_buf wf_data_buf_chk u_wf_data_buf_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .mem_buf_wr_valid(mem_buf_wr_valid),
-    .mem_buf_wr      (mem_buf_wr),
-    .buf_mem_wr_ready(buf_mem_wr_ready),
-    .ing_buf_wr_valid(ing_buf_wr_valid),
-    .ing_buf_wr      (ing_buf_wr),
-    .buf_ing_wr_ready(buf_ing_wr_ready),
-    .egr_buf_rd_valid(egr_buf_rd_valid),
-    .egr_buf_rd      (egr_buf_rd),
-    .buf_egr_rd_ready(buf_egr_rd_ready),
-    .mem_buf_rd_valid(mem_buf_rd_valid),
-    .mem_buf_rd      (mem_buf_rd),
-    .buf_mem_rd_ready(buf_mem_rd_ready),
-    .init_done       (init_done_q),
-    .bank_wr_en      (bank_wr_en),
-    .bank_wr_row     (bank_wr_row),
-    .bank_rd_en      (bank_rd_en),
-    .bank_rd_row     (bank_rd_row)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .mem_buf_wr_valid   (mem_buf_wr_valid),
+    .mem_buf_wr         (mem_buf_wr),
+    .buf_mem_wr_ready   (buf_mem_wr_ready),
+    .ing_buf_wr_valid   (ing_buf_wr_valid),
+    .ing_buf_wr         (ing_buf_wr),
+    .buf_ing_wr_ready   (buf_ing_wr_ready),
+    .egr_buf_rd_valid   (egr_buf_rd_valid),
+    .egr_buf_rd         (egr_buf_rd),
+    .buf_egr_rd_ready   (buf_egr_rd_ready),
+    .mem_buf_rd_valid   (mem_buf_rd_valid),
+    .mem_buf_rd         (mem_buf_rd),
+    .buf_mem_rd_ready   (buf_mem_rd_ready),
+    .trk_buf_alloc_valid(trk_buf_alloc_valid),
+    .trk_buf_alloc_id   (trk_buf_alloc_id),
+    .poison_q           (poison_q),
+    .init_done          (init_done_q),
+    .bank_wr_en         (bank_wr_en),
+    .bank_wr_row        (bank_wr_row),
+    .bank_rd_en         (bank_rd_en),
+    .bank_rd_row        (bank_rd_row)
 );
