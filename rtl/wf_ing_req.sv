@@ -189,6 +189,7 @@ module wf_ing_req
   logic                       head_retry_go;
   logic                       head_send;
   logic                       head_cancel;
+  logic                       grant_spent;
   req_pool_e                  grant_rpool;
   lane_t                      grant_lane;
   logic                       grant_go;
@@ -223,14 +224,13 @@ module wf_ing_req
         .LANES(LANES),
         .CNT_W(WAIT_CNT_W)
     ) u_grant (
-        .clk(clk),
-        .rst_n(rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .inc_valid(grant_go && (grant_rpool == req_pool_e'(pool))),
-        .inc_lane(POOL_LANE_W'(grant_lane)),
-        .dec_valid((head_send || head_cancel) && head.req.msg.granted &&
-                   (head_rpool == req_pool_e'(pool))),
-        .dec_lane(POOL_LANE_W'(head_lane)),
-        .nonzero(grant_nz)
+        .inc_lane (POOL_LANE_W'(grant_lane)),
+        .dec_valid(grant_spent && (head_rpool == req_pool_e'(pool))),
+        .dec_lane (POOL_LANE_W'(head_lane)),
+        .nonzero  (grant_nz)
     );
 
     assign grant_nonzero[pool] = lane_vec_t'(grant_nz);
@@ -328,6 +328,7 @@ module wf_ing_req
   // that may not use the class shares a lane with one that may
   assign head_cancel = head_err_go && head.req.msg.granted && head.src_ok &&
       grant_nonzero[head_rpool][head_lane];
+  assign grant_spent = (head_send || head_cancel) && head.req.msg.granted;
 
   // Head and grants take turns when both want the slot
   always_ff @(posedge clk or negedge rst_n) begin
