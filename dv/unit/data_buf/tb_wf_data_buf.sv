@@ -1,5 +1,4 @@
-// Data buffer testbench: poison of slots and beats, clearing at allocation and parity injection,
-// checked against a reference array of bytes, poison bits and bytes stored with bad parity
+// Data buffer testbench against a reference of bytes, poison bits and bytes with bad parity
 module tb_wf_data_buf;
   import wf_pkg::*;
 
