@@ -15,6 +15,9 @@ module wf_tracker
     output logic      [NUM_RPOOLS-1:0] trk_ing_room,
     input  logic                       ing_trk_grant_valid,
     input  req_pool_e                  ing_trk_grant_rpool,
+    // Tied off where a testbench has no ingress that cancels grants
+    input  logic                       ing_trk_cancel_valid = 1'b0,
+    input  req_pool_e                  ing_trk_cancel_rpool = RPOOL_VICTIM,
     input  logic                       ing_trk_rsp_valid,
     // A CompAck carries no state or count
     /* verilator lint_off UNUSEDSIGNAL */
@@ -82,6 +85,8 @@ module wf_tracker
     output rsp_msg_t     trk_egr_rsp,
     input  logic         egr_trk_rsp_ready,
 
+    output logic                      trk_buf_alloc_valid,
+    output trk_id_t                   trk_buf_alloc_id,
     output logic      [TRK_CNT_W-1:0] trk_ras_active,
     output err_evt_t                  trk_ras_err,
     output perf_vec_t                 trk_perf
@@ -278,6 +283,10 @@ module wf_tracker
     end
   end
 
+  // The data buffer clears the poison of an allocated slot
+  assign trk_buf_alloc_valid = ing_trk_req_valid;
+  assign trk_buf_alloc_id = free_id_q;
+
   // Eviction entries. A held entry is refilled from the top of the free entries, away from the
   // allocation's pick at the bottom. Both take the same entry only when it is the last free one,
   // and the pool accounting never lets a hold and an allocation share it.
@@ -350,6 +359,8 @@ module wf_tracker
       .alloc_pool   (alloc_pool),
       .grant_valid  (ing_trk_grant_valid),
       .grant_rpool  (ing_trk_grant_rpool),
+      .cancel_valid (ing_trk_cancel_valid),
+      .cancel_rpool (ing_trk_cancel_rpool),
       .rel_valid    (pool_rel_valid_q),
       .rel_pool     (pool_rel_pool_q),
       .hold_want    (hold_want),
