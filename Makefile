@@ -2,6 +2,7 @@
 SHELL     := /bin/bash
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
+TOP_JOBS  ?= $(JOBS)
 VARIANTS  := sf md
 VL        ?= verilator
 SLANG     ?= slang
@@ -15,18 +16,17 @@ ENUM_md    := wf_pkg::VAR_MD
 # Units with a testbench of their own
 UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker
 
-VL_SIM := $(VL) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique
+# Parallel recipes in make ci, each compiling with two jobs
+CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests top-tests targets model mutants synth pnr clean
+.PHONY: all ci lint elab test unit-tests top-tests targets model mutants mutants-run mutants-eqy synth synth-units clean
 
 all: lint elab test
 
-# Independent checks run side by side, then the top-level tests and the mutants
+# Everything side by side. The mutants start once the clean unit testbenches are built, because each
+# mutant recompiles only what its change touches in a copy of them.
 ci:
-	$(MAKE) -j4 lint elab unit-tests
-	$(MAKE) top-tests
-	$(MAKE) mutants
+	$(MAKE) -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=4 lint elab unit-tests top-tests mutants
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint: $(VARIANTS:%=lint-%)
@@ -48,27 +48,45 @@ test: unit-tests top-tests
 
 unit-tests: $(UNIT_TESTS:%=unit-%)
 
-unit-%:
+build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VL_SIM) --Mdir $(BUILD)/unit/$*/obj -f dv/unit/$*/$*.f \
-	  --top-module tb_wf_$* -o tb > $(BUILD)/unit/$*/build.log 2>&1 || \
-	  { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
-	$(BUILD)/unit/$*/obj/tb > $(BUILD)/unit/$*/run.log 2>&1; grep "^$*: [0-9]* passed" $(BUILD)/unit/$*/run.log
-	@grep -q "^$*: [0-9]* passed, 0 failed" $(BUILD)/unit/$*/run.log
+	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/unit/$*/obj -f dv/unit/$*/$*.f --top-module tb_wf_$* \
+	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
+
+define run-unit
+$(BUILD)/unit/$*/obj/tb > $(BUILD)/unit/$*/run.log 2>&1; grep "^$*: [0-9]* passed" $(BUILD)/unit/$*/run.log
+@grep -q "^$*: [0-9]* passed, 0 failed" $(BUILD)/unit/$*/run.log
+endef
+
+unit-%: build-unit-%
+	$(run-unit)
+
+run-unit-%:
+	$(run-unit)
 
 top-tests:
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh
+	BUILD=$(BUILD) JOBS=$(TOP_JOBS) dv/run_tests.sh
 
 # The four performance targets of the requirements, each a top-level test that fails when missed
 targets:
-	BUILD=$(BUILD) JOBS=$(JOBS) TESTS='target_.*' dv/run_tests.sh
+	BUILD=$(BUILD) JOBS=$(TOP_JOBS) TESTS='target_.*' dv/run_tests.sh
 
 # Protocol and pipeline models, run outside CI
 model:
 	$(MAKE) -C model
 
-mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh
+# Planted faults run against their tests, and the equivalence proofs of those that no test can kill
+mutants: mutants-run mutants-eqy
+
+mutants-run: $(UNIT_TESTS:%=build-unit-%)
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
+
+mutants-eqy:
+	BUILD=$(BUILD) dv/mutants/eqy.sh
+
+# Full-size synthesis of both variants and the timing before placement (outside CI)
+synth synth-units:
+	$(MAKE) --no-print-directory -f syn/synth.mk $@ BUILD=$(BUILD) JOBS=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)

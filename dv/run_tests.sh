@@ -1,43 +1,76 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench per variant and runs every test in dv/tests/tests.list.
-# A failing test named in the README's known-issues list is reported but does not fail the run.
+# Top-level tests of dv/tests/tests.list: one testbench build per variant, then the tests spread over the cores.
+# A failing test named in the README's known-issues list is reported but does not fail the run. A line
+# "@skip <variant> <reason>" in the list skips every test of that variant and prints the reason.
 set -u
-build=${BUILD:-build}/top
+build=$(realpath -m "${BUILD:-build}/top")
 jobs=${JOBS:-$(nproc)}
+test_jobs=${TEST_JOBS:-$(nproc)}
 list=dv/tests/tests.list
 mkdir -p "$build"
 
 known=$(sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`[a-z0-9_]*`' | tr -d '`' | sort -u)
 
-declare -A built
+# Selection
+declare -A skip_reason
+while read -r name variant reason; do
+  [[ "$name" == @skip ]] && skip_reason[$variant]=$reason
+done < "$list"
+
+selected=()
+skipped=0
+declare -A needed
+while read -r name variant args; do
+  [[ -z "$name" || "$name" == \#* || "$name" == @* ]] && continue
+  [[ -n "${TESTS:-}" && ! "$name" =~ ^(${TESTS})$ ]] && continue
+  if [[ -n "${skip_reason[$variant]:-}" ]]; then
+    echo "SKIP  $name (${skip_reason[$variant]})"
+    skipped=$((skipped + 1))
+    continue
+  fi
+  selected+=("$name $variant $args")
+  needed[$variant]=1
+done < "$list"
+if [[ ${#selected[@]} -eq 0 ]]; then
+  echo "no test to run: the list or TESTS='${TESTS:-}' selects none"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# One build per variant
+for variant in "${!needed[@]}"; do
+  param=0
+  [[ "$variant" == md ]] && param=1
+  if ! JOBS=$jobs dv/build_tb.sh "$build/$variant" --coverage-user -GVARIANT=$param \
+      -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1; then
+    tail -30 "$build/$variant.build.log"
+    echo "top-level testbench for $variant does not build"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+run_one() {
+  local name=$1 variant=$2
+  shift 2
+  timeout 600 "$build/$variant/tb" +test="$name" "$@" +verilator+rand+reset+2 > "$build/$name.log" 2>&1
+}
+export -f run_one
+export build
+
+printf '%s\n' "${selected[@]}" | xargs -P "$test_jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Results in list order
 passed=0
 failed=0
 known_failed=0
-while read -r name variant args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ -n "${TESTS:-}" && ! "$name" =~ ^(${TESTS})$ ]] && continue
-  if [[ -z "${built[$variant]:-}" ]]; then
-    param=0
-    [[ "$variant" == md ]] && param=1
-    if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique --coverage-user \
-        -GVARIANT=$param --Mdir "$build/$variant" -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f \
-        --top-module tb_top -o tb > "$build/$variant.build.log" 2>&1; then
-      tail -30 "$build/$variant.build.log"
-      echo "top-level testbench for $variant does not build"
-      echo "0 passed, 1 failed"
-      exit 1
-    fi
-    built[$variant]=1
-  fi
-  log="$build/$name.log"
-  # shellcheck disable=SC2086
-  timeout 600 "$build/$variant/tb" +test="$name" $args +verilator+rand+reset+2 > "$log" 2>&1
-  result=$(grep -m1 '^RESULT ' "$log")
+for line in "${selected[@]}"; do
+  name=${line%% *}
+  result=$(grep -m1 '^RESULT ' "$build/$name.log")
   if [[ "$result" == "RESULT $name PASS"* ]]; then
     passed=$((passed + 1))
     echo "PASS  $name"
-    grep '^MEASURE ' "$log" | sed 's/^/      /'
+    grep '^MEASURE ' "$build/$name.log" | sed 's/^/      /'
   elif grep -qx "$name" <<< "$known"; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $name (${result:-no result line})"
@@ -45,8 +78,9 @@ while read -r name variant args; do
     failed=$((failed + 1))
     echo "FAIL  $name (${result:-no result line})"
   fi
-done < "$list"
+done
 
 echo "known issues failing: $known_failed"
+echo "skipped: $skipped"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

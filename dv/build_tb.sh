@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# Verilates a testbench into <folder> and compiles only the C++ files that changed since the last build there.
+# Usage: dv/build_tb.sh <folder> <verilator arguments>
+set -eu
+obj=$1
+shift
+generated=$obj.gen
+
+rm -rf "$generated"
+verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --Mdir "$generated" "$@"
+
+# Keep the old time stamp of every unchanged file, so make recompiles only what the change touched. A
+# mutant copy starts from the clean build's folder and so costs one or two object files.
+mkdir -p "$obj"
+for file in "$generated"/*; do
+  cmp -s "$file" "$obj/${file##*/}" || cp "$file" "$obj/"
+done
+rm -rf "$generated"
+
+make -s -C "$obj" -f Vtb.mk -j "${JOBS:-2}"
