@@ -2,10 +2,12 @@
 # Applies each mutant of mutants.tsv to a copy of the tree and runs the test named in its row.
 # These are deliberate test bugs; the product RTL is never changed. A mutant is killed when
 # its test fails (a check, an assertion or the cycle watchdog); a build error or a wall-clock
-# time-out is no kill. Usage: dv/mutants/run.sh [unit ...] (default: dv/mutants/units.ci)
+# time-out is no kill. Rows whose test is <unit>:eqy are proved by eqy.sh instead.
+# Usage: dv/mutants/run.sh [unit ...] (default: dv/mutants/units.ci)
 set -u
 table=dv/mutants/mutants.tsv
-build=$(realpath -m "${BUILD:-build}/mutants")
+build_root=$(realpath -m "${BUILD:-build}")
+build=$build_root/mutants
 units=${*:-$(grep -v '^#' dv/mutants/units.ci)}
 parallel=${MUTANT_JOBS:-4}
 mkdir -p "$build"
@@ -13,10 +15,11 @@ mkdir -p "$build"
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$build/$id
-  local current indent target status
+  local current indent unit status
   rm -rf "$work"
-  mkdir -p "$work"
+  mkdir -p "$work/build"
   cp -r rtl dv syn Makefile README.md "$work"/
+
   # A line that moved is found again by its text, the nearest match to its drawn number
   current=$(sed -n "${line}p" "$file" | sed 's/^\s*//')
   if [[ "$current" != "$old" ]]; then
@@ -29,26 +32,46 @@ run_one() {
   fi
   indent=$(sed -n "${line}p" "$file" | grep -oP '^\s*')
   NEW="$indent$new" LINE=$line perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{LINE}' "$work/$file"
-  target=unit-$test
-  [[ "$test" == top:* ]] && target="top-tests TESTS=${test#top:}"
-  # shellcheck disable=SC2086
-  timeout 1800 make -C "$work" BUILD="$work/build" JOBS=2 $target > "$work/run.log" 2>&1
-  status=$?
+
+  # The clean build's objects seed the copy, so the mutant costs only the files its line reaches
+  unit=${test%%:*}
+  if [[ "$unit" == top ]]; then
+    mkdir -p "$work/build/top"
+    for variant in sf md; do
+      [[ -d "$build_root/top/$variant" ]] && cp -a "$build_root/top/$variant" "$work/build/top/"
+    done
+    timeout 1800 env BUILD="$work/build" JOBS=2 TEST_JOBS=2 TESTS="${test#top:}" \
+      bash -c "cd '$work' && dv/run_tests.sh" > "$work/run.log" 2>&1
+    status=$?
+    if grep -q 'does not build' "$work/run.log"; then
+      echo "NOBUILD  $id $file:$line"
+      return
+    fi
+  else
+    mkdir -p "$work/build/unit/$unit"
+    [[ -d "$build_root/unit/$unit/obj" ]] && cp -a "$build_root/unit/$unit/obj" "$work/build/unit/$unit/"
+    if ! timeout 1800 make -C "$work" BUILD="$work/build" JOBS=2 "build-unit-$unit" > "$work/build.log" 2>&1; then
+      echo "NOBUILD  $id $file:$line"
+      return
+    fi
+    timeout 600 make -C "$work" BUILD="$work/build" "run-unit-$unit" > "$work/run.log" 2>&1
+    status=$?
+  fi
+
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT  $id $file:$line"
-  elif grep -q -e 'does not build' -e '^%Error' "$work/run.log" &&
-    ! grep -q -e '[1-9][0-9]* failed' -e '%Fatal' -e 'Assertion failed' "$work/run.log"; then
-    echo "NOBUILD  $id $file:$line"
   elif [[ $status -ne 0 ]]; then
     echo "KILLED   $id $file:$line by $test"
   else
     echo "SURVIVED $id $file:$line by $test"
   fi
+  rm -rf "$work/build"
 }
 export -f run_one
-export build
+export build build_root
 
 results=$(grep '^M' "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  [[ "$test" == *:eqy ]] && continue
   grep -qw -- "${test%%:*}" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
 sort <<< "$results"
