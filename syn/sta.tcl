@@ -21,12 +21,17 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 set flops [llength [all_registers -cells -edge_triggered]]
+if {$cells == 0} {
+  error "no standard cell in the synthesized netlist"
+}
 
 # Slack at each corner
 set wns [dict create]
+set tns [dict create]
 foreach corner $::env(CORNERS) {
   foreach min_max {max min} {
     dict set wns $corner $min_max [sta::worst_slack -$min_max -scene $corner]
+    dict set tns $corner $min_max [sta::total_negative_slack -$min_max -scene $corner]
   }
 }
 
@@ -46,6 +51,8 @@ puts [format "%-26s %d" "Macros" $macros]
 foreach corner $::env(CORNERS) {
   puts [format "%-26s setup %8.1f ps   hold %8.1f ps" "Worst slack $corner" \
     [dict get $wns $corner max] [dict get $wns $corner min]]
+  puts [format "%-26s setup %8.1f ps   hold %8.1f ps" "Total negative slack $corner" \
+    [dict get $tns $corner max] [dict get $tns $corner min]]
 }
 
 foreach limit [list 0 [expr {0.1 * $period}]] {
