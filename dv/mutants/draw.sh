@@ -1,10 +1,27 @@
 #!/usr/bin/env bash
 # Draws mutant lines with shuf across the RTL units and appends them to mutants.tsv.
-# Usage: dv/mutants/draw.sh <count> <seed>. Half the rows come from control lines.
+# Usage: dv/mutants/draw.sh <count> <seed> [file ...]. Half the rows come from control lines.
+# Without files the draw covers every source of the SF build. With files it covers only those, which
+# must be in a build list and have no row yet, so a later draw adds rows for new units only.
 set -eu
 count=$1
 seed=$2
+shift 2
 table=dv/mutants/mutants.tsv
+
+if [ $# -eq 0 ]; then
+  sources=$(grep -v -e _pkg -e '^#' rtl/wf_sf.f)
+else
+  sources="$*"
+  for file in $sources; do
+    [ -f "$file" ] || { echo "draw: $file does not exist"; exit 1; }
+    grep -qx -- "$file" rtl/wf_sf.f rtl/wf_md.f || { echo "draw: $file is in no build list"; exit 1; }
+    if [ -f "$table" ] && cut -f2 "$table" | grep -qx -- "$file"; then
+      echo "draw: $file already has rows"
+      exit 1
+    fi
+  done
+fi
 
 # Fault operators: perl pattern, replacement
 operators=(
@@ -25,6 +42,11 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt < /dev/zero 2
 
 unit_test() {
   case $(basename "$1" .sv) in
+    wf_evict*) echo evict ;;
+    wf_atomic*) echo atomic ;;
+    wf_io_order*) echo io_order ;;
+    wf_dcache_wb*) echo dcache_wb ;;
+    wf_dir_pipe_md*) echo dir_pipe_md ;;
     wf_tracker* | wf_trk_*) echo tracker ;;
     wf_dir_* | wf_sram_*) echo dir_pipe ;;
     wf_mem_* | wf_data_buf* | wf_buf_* | wf_rf_*) echo mem_if ;;
@@ -36,7 +58,7 @@ unit_test() {
 }
 
 candidates=$(mktemp)
-for file in $(grep -v -e _pkg -e '^#' rtl/wf_sf.f); do
+for file in $sources; do
   for ((i = 0; i < ${#operators[@]}; i += 2)); do
     grep -nP -- "${operators[i]}" "$file" | grep -vP '^\d+:\s*(//|assert|assume|cover)' |
       grep -vP '\$|always_ff|localparam|parameter' | cut -d: -f1
