@@ -74,14 +74,26 @@ variant are specified but not built yet (see the known issues).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the SF and MD builds (`rtl/wf_sf.f`, `rtl/wf_md.f`, with the bound checkers of `rtl/wf_chk.f`); waivers with their reasons are in `rtl/lint.vlt` |
 | `make elab` | Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list` |
+| `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci` |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
-| `make ci` | What `.ci/run` runs: lint, elab, test and mutants |
+| `make ci` | What `.ci/run` runs: lint, elab, test and mutants, side by side |
+| `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
+| `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 
-The tools are Verilator 5.052, slang, Yosys with its slang front end, and, for `make model`,
-rumur from Debian's `rumur` package. `make elab` reads the ASAP7 macro libraries from
+A testbench is built once per run and variant. `dv/build_tb.sh` recompiles only the C++ files that
+changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
+build and costs one or two object files. `make synth` needs `FLOW_HOME`, takes `NUM_CORES` and
+`SYNTH_VARIANTS`, and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
+(`synth_sta_*.rpt` for the paths, `synth_units.txt` for the counts). The per-unit counts come from a
+second mapping of the same elaborated design with each unit kept as a block and ABC run without the
+delay target. Flop and macro counts match the flat netlist, but the cell counts leave out the buffers
+and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
+
+The tools are Verilator 5.052, slang, Yosys with its slang front end, eqy with SymbiYosys for the
+mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur from Debian's
+`rumur` package. `make elab` reads the ASAP7 macro libraries from
 `$FLOW_HOME`.
 
 ## Repository
