@@ -11,6 +11,10 @@ build=$build_root/mutants
 units=${*:-$(grep -v '^#' dv/mutants/units.ci)}
 parallel=${MUTANT_JOBS:-4}
 mkdir -p "$build"
+if [[ $(grep -c '^M' dv/mutants/waivers.tsv) -gt 2 ]]; then
+  echo "mutants: more than two waivers in dv/mutants/waivers.tsv"
+  exit 1
+fi
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -77,8 +81,12 @@ done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
 sort <<< "$results"
 killed=$(grep -c '^KILLED' <<< "$results")
 other=$(grep -vc -e '^KILLED' -e '^$' <<< "$results")
-# Survivors named in the README's known-issues list are reported but do not fail the run
-known=$(sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`M[0-9]*`' | tr -d '`')
+# Survivors named in the README's known-issues list or waived in waivers.tsv are reported but do not
+# fail the run
+known=$({
+  sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`M[0-9]*`' | tr -d '`'
+  grep -o '^M[0-9]*' dv/mutants/waivers.tsv
+})
 unknown=$(grep -v -e '^KILLED' -e '^$' <<< "$results" | awk '{print $2}' | grep -vxF -f <(echo "${known:-none}") | wc -l)
 echo "mutants: $killed killed, $other not killed, $((other - unknown)) of them known issues"
 [[ $unknown -eq 0 && $killed -gt 0 ]]

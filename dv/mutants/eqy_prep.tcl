@@ -1,0 +1,59 @@
+# Reads the SF build of one tree and writes every instance of one module as a flat design of its own
+yosys -import
+
+set flow $::env(FLOW_HOME)
+foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64} {
+  read_liberty -lib $flow/platforms/asap7/lib/NLDM/$macro.lib
+}
+
+set tree $::env(TREE)
+set files {}
+set fh [open $tree/rtl/wf_sf.f r]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend files $tree/$line
+  }
+}
+close $fh
+
+read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top wf_home {*}$files
+hierarchy -top wf_home
+
+# Instances of the module, flattened
+set module $::env(MODULE)
+set instances [tee -q -s result.string select -list-mod "$module\$*"]
+if {[llength $instances] == 0} {
+  error "no instance of $module in wf_home"
+}
+flatten "$module\$*"
+delete "$module\$*" %n
+delete =A:blackbox
+
+# The partitioner of eqy does not take memories, so arrays become registers
+memory_map
+opt_clean
+design -save reduced
+
+# One design per instance, each with its own top. Ports and registers are the names that eqy matches
+# between gold and gate, and the dollar sign goes because the make files of eqy would expand it.
+set index 0
+foreach instance $instances {
+  design -load reduced
+  delete $instance %n
+  regsub -all {[$.\[\]]} [string trimleft $instance \\] _ name
+  yosys rename $instance $name
+  hierarchy -top $name
+  write_rtlil $::env(OUT).$index.il
+
+  set fh [open $::env(OUT).$index.match w]
+  foreach wire [lsort -unique [tee -q -s result.string select -list "$name/i:*" "$name/o:*" "$name/w:*_q"]] {
+    puts $fh "gold-match [lindex [split $wire /] end]"
+  }
+  close $fh
+  incr index
+}
+
+set fh [open $::env(OUT).count w]
+puts $fh $index
+close $fh
