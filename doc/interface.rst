@@ -652,7 +652,12 @@ Grants of state I (IO_READ, atomics) are not acknowledged.
      - COMP_ACK
      - E(req)
    * - Upgrade
-     - anything else
+     - E(req)
+     - UPG_ACK with ack 0 (a protocol error, see below)
+     - COMP_ACK
+     - E(req)
+   * - Upgrade
+     - I, S(v) without req, E(X)
      - UPG_FAIL
      - nothing
      - unchanged
@@ -673,7 +678,7 @@ Grants of state I (IO_READ, atomics) are not acknowledged.
      - nothing
      - S(v - req), I if empty
    * - Victim
-     - anything else
+     - I, S(v) without req, E(X)
      - VIC_ACK (a stale Victim, its data is not pulled)
      - nothing
      - unchanged
@@ -709,15 +714,40 @@ A few rules complete the table:
   the write's byte enables as WSTRB.
 * A read from the line's recorded owner (E(req)) is a protocol error. It is logged as
   ERR_PROTO, served as from I with a grant of E, and the line stays E(req). An Upgrade from the
-  recorded owner gets UPG_FAIL and is logged the same way.
+  recorded owner is logged the same way and answered with UPG_ACK and an ack count of zero, and
+  the line stays E(req).
 * A request from a caching agent with an IO opcode, or from an I/O agent with a VICTIM or COH
   opcode, is consumed, answered with RSP_ERR and logged as ERR_PROTO.
 * A request whose PA[9:6] differs from ``slice_id`` is consumed, answered with RSP_ERR and
   logged as ERR_SLICE, with no directory lookup.
 
-In SF a miss in a set whose 12 ways are all in use evicts another line of the set. Its holders
-get INV_WB exactly as for an atomic, answer the home, and a dirty answer is written to memory.
-An agent sees this as an INV_WB it did not ask for. In MD a directory-cache eviction writes the
+In SF a miss in a set whose 12 ways are all in use evicts another line of the set, one whose
+own transaction, if any, has completed. Its holders get INV_WB, answer the home, and a dirty
+answer is written to memory. An agent sees this as an INV_WB it did not ask for, with these
+fields:
+
+.. list-table:: Eviction INV_WB
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``tgt``
+     - Every agent in the evicted entry's sharer set or its owner, one INV_WB each
+   * - ``line_addr``
+     - The evicted line
+   * - ``home_txn``
+     - A tracker entry lent to the eviction. The agent copies it into ``txn`` of its SNP_RESP
+       or SNP_RESP_DATA, and the dirty line lands in that entry's data buffer slot
+   * - ``req_agent``, ``req_txn``
+     - 31 (``HOME_ID``) and 0
+   * - ``state``, ``ack_cnt``
+     - I and 0
+
+Forwards are never held behind an eviction's INV_WB. A dirty line is written as one ordinary
+line write (full strobes) once every holder has answered. A clean eviction writes nothing. The
+eviction's ``home_txn`` is not used by any request until the eviction is over and its data
+buffer slot has been read for the write. In MD a directory-cache eviction writes the
 entry's state to memory metadata and sends no snoops.
 
 The agents keep these rules, which the home relies on:
@@ -1105,7 +1135,9 @@ drops its speculative read, sends INV_WB to all 16 caching agents and grants not
 16 have answered. Dirty data from an answer becomes the line's data and is written back,
 otherwise memory is read after the last answer. The set stays degraded until reset, and every
 later miss in it takes the same broadcast flow, because the lost entry's line may still be
-cached. In MD the same flow serves a state-supplying read with a read error or uncorrectable
+cached. An Upgrade or Victim in this flow is answered as on an invalid line (UPG_FAIL, or
+VIC_ACK without a pull) after all 16 answers and after any dirty answer is held by the memory
+interface. In MD the same flow serves a state-supplying read with a read error or uncorrectable
 metadata, and a lookup of a line in the holders-unknown table. That table holds 8 lines whose
 metadata write failed twice. A line leaves it at its next lookup. If a ninth line must be
 entered, the table's sticky overflow flag is set (logged as ERR_META) and from then on, until
@@ -1134,8 +1166,14 @@ When requests meet
        VIC_ACK only. FWD_UNIQUE or INV_WB: it answers state I, and the Victim finds itself stale
        and gets VIC_ACK without a pull
    * - A request to a line being evicted (SF)
-     - The request waits until the eviction has collected every answer and written any dirty
-       data, and is then served from I
+     - The request waits until the eviction has collected every answer and its dirty line, if
+       any, is held by the memory interface, and is then served from I. If the line was dirty,
+       the request's AXI read of it is issued after the eviction write's B
+   * - A miss in a full set (SF)
+     - It takes the way at once and the eviction runs beside it. It waits only when every way
+       of the set belongs to a transaction in progress, when 16 evictions are in flight, or when
+       no tracker entry is free for the eviction, and then only later misses of that set queue
+       behind it. A line whose transaction is in progress is never evicted
    * - An eviction's INV_WB meeting the holder's Victim
      - Answered from the victim buffer (state I, data if dirty). The Victim is stale and gets
        VIC_ACK without a pull
