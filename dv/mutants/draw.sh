@@ -42,7 +42,7 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt < /dev/zero 2
 
 unit_test() {
   case $(basename "$1" .sv) in
-    wf_evict*) echo evict ;;
+    wf_evict*) echo dir_pipe ;;
     wf_atomic*) echo atomic ;;
     wf_io_order*) echo io_order ;;
     wf_dcache_wb*) echo dcache_wb ;;
