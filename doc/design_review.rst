@@ -37,8 +37,9 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - Every forward is answered by a snoop response to the home. FwdShared to a dirty owner
        completes only when the memory interface holds the writeback. Upgrade ends with CompAck.
      - ``make model`` (FWD_SHARED_WAITS_OWNER), ``rs_dir_e_dirty`` (a third reader after the
-       forward gets the written-back line from memory), planned with Upgrade: a winning Upgrade
-       must be acknowledged before a later forward reaches the new owner
+       forward gets the written-back line from memory), ``case_model_fwd_shared_writeback``,
+       ``upgrade_ack_before_fwd`` (the UPG_ACK or the InvAck of a winning Upgrade held in the
+       fabric while a read of the line waits for its forward)
    * - 3
      - A new head's speculative read of line V passes the memory interface before V's eviction
        or directory-cache writeback is entered, and returns data or metadata older than the
@@ -48,8 +49,10 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        tracker search port marks speculative data for V unusable. MD's D2 also takes state from
        the writeback queue.
      - ``make model`` (MARK_SPECULATIVE_ON_EVICT), ``mem_if`` (placeholders hold reads),
-       ``tracker`` (kills of speculative data), planned with eviction: a read racing the
-       eviction of its line
+       ``tracker`` (kills of speculative data), ``evict_collide`` (a read or Victim of the
+       evicted line sent from 6 cycles before to 30 cycles after the miss that evicts it, with
+       the InvWb held in some rounds), ``case_model_eviction_held_read``,
+       ``case_model_eviction_marks_speculative``
    * - 4
      - An MD directory-cache miss parks before its read returns, drops the read on replay and
        reads again, so it can loop and every miss costs two reads.
@@ -105,7 +108,9 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - The busy mask and eviction compare cover every transaction and eviction that passed D3
        before the lookup's D2.
      - ``make model`` (pipeline model, D3_FORWARD_TO_BUSY and D3_FORWARD_TO_EVICT_COMPARE), ``dir_pipe`` (the last free
-       way taken in D3 while a miss is in D1 or D2), planned with eviction
+       way taken in D3 while a miss is in D1 or D2), ``evict_compare_pipe`` (a lookup of the
+       evicted line one, two and three cycles behind the miss), ``case_model_pipe_evict_forward``,
+       ``case_model_pipe_busy_forward``
    * - 11
      - With two beat banks in the data buffer every port is fully loaded at the full memory
        rate, and atomic results and write-combining merges have no write port.
@@ -137,7 +142,9 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        way with no tracker entry for its data.
      - M
      - D2 reserves the eviction slot and its tracker entry before committing, or parks.
-     - Planned with eviction: 17 evictions in flight at once
+     - ``evict_full_tracker`` (20 misses in full sets while reads with 400-cycle memory fill
+       the tracker and snoop answers take 150 cycles more, with at most 16 evictions in flight
+       and no request retried twice)
    * - 16
      - An eviction's line search on the allocation port delays a read captured in the same
        cycle to ARVALID in cycle 4.
@@ -157,7 +164,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - Parked lookups replay oldest first, new misses in a set with parked lookups park behind
        them, and no wake-up is lost in D2 or D3.
      - ``make model`` (pipeline model, WAKE_IN_FLIGHT), ``dir_pipe`` (parking, replay
-       order and the wake-up window)
+       order and the wake-up window), ``case_model_pipe_wake_in_flight``, ``park_no_starve``
+       (60 misses to a set whose ways free one by one commit in arrival order)
    * - 19
      - A duplicate ack from one agent closes a count while another agent still holds the line,
        and a stale CompAck completes a reused entry.

@@ -140,6 +140,7 @@ module wf_tb_cache_agent
     rec.data_src = -1;
     rec.service_index = -1;
     rec.service_cycle = -1;
+    rec.commit_cycle = -1;
     req_log.push_back(rec);
     pend[t].rec = req_log.size() - 1;
     req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
@@ -406,19 +407,23 @@ module wf_tb_cache_agent
           send_line(HOME_ID, DAT_WR_DATA, agent_txn_t'(pend[t].home_txn), pend[t].home_txn, GS_I,
                     '0, operand);
         end else begin
-          tb_check(pend[t].opcode == REQ_VICTIM_DIRTY && state_of(AGENT, pend[t].line_addr) == GS_M,
+          tb_check(pend[t].opcode == REQ_VICTIM_DIRTY && victim_state[AGENT].exists(
+                   pend[t].line_addr) && victim_state[AGENT][pend[t].line_addr] == GS_M,
                    $sformatf(
-                   "agent %0d: DataPull for %s of line %h held %s",
+                   "agent %0d: DataPull for %s of line %h, victim buffer holds %s",
                    AGENT,
                    pend[t].opcode.name(),
                    pend[t].line_addr,
-                   state_of(
+                   copy_of(
                        AGENT, pend[t].line_addr
                    ).name()
                    ));
           send_line(HOME_ID, DAT_WR_DATA, agent_txn_t'(pend[t].home_txn), pend[t].home_txn, GS_I,
-                    '0, agent_data[AGENT].exists(pend[t].line_addr
-                    ) ? agent_data[AGENT][pend[t].line_addr] : '0);
+                    '0, victim_data[AGENT].exists(pend[t].line_addr
+                    ) ? victim_data[AGENT][pend[t].line_addr] : '0);
+          // the home has the data now and may grant the line elsewhere, so the copy is clean
+          if (victim_state[AGENT].exists(pend[t].line_addr))
+            victim_state[AGENT][pend[t].line_addr] = GS_E;
         end
       end
       RSP_VIC_ACK: begin
@@ -426,7 +431,10 @@ module wf_tb_cache_agent
           tb_error($sformatf("agent %0d: VicAck for txn %0d without a Victim", AGENT, t));
           return;
         end
-        set_agent_state(AGENT, pend[t].line_addr, GS_I, '0);
+        tb_check(!agent_state[AGENT].exists(pend[t].line_addr), $sformatf(
+                 "agent %0d: line %h is cached while its Victim is out", AGENT, pend[t].line_addr));
+        victim_state[AGENT].delete(pend[t].line_addr);
+        victim_data[AGENT].delete(pend[t].line_addr);
         pend[t].data_src = int'(HOME_ID);
         finish(t, GS_I);
       end
@@ -488,14 +496,31 @@ module wf_tb_cache_agent
     end
   endfunction
 
+  // A snoop changes the copy wherever it is, in the cache or in the victim buffer
+  function automatic void set_copy(line_addr_t line_addr, grant_state_e state, line_data_t data);
+    if (victim_state[AGENT].exists(line_addr)) begin
+      if (state == GS_I) begin
+        victim_state[AGENT].delete(line_addr);
+        victim_data[AGENT].delete(line_addr);
+      end else begin
+        victim_state[AGENT][line_addr] = state;
+        victim_data[AGENT][line_addr]  = data;
+      end
+    end else begin
+      set_agent_state(AGENT, line_addr, state, data);
+    end
+  endfunction
+
   // Snoops are answered from the cache or the victim buffer
   function automatic void take_snp(snp_msg_t s);
     grant_state_e state;
     line_data_t data;
     agent_txn_t home_txn;
     int key;
-    state = state_of(AGENT, s.line_addr);
-    data = agent_data[AGENT].exists(s.line_addr) ? agent_data[AGENT][s.line_addr] : '0;
+    state = copy_of(AGENT, s.line_addr);
+    if (agent_data[AGENT].exists(s.line_addr)) data = agent_data[AGENT][s.line_addr];
+    else if (victim_data[AGENT].exists(s.line_addr)) data = victim_data[AGENT][s.line_addr];
+    else data = '0;
     home_txn = agent_txn_t'(s.home_txn);
     if (s.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
       if (!(state inside {GS_E, GS_M})) begin
@@ -522,10 +547,10 @@ module wf_tb_cache_agent
         if (state == GS_M)
           send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_S, '0, data);
         else send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_S);
-        set_agent_state(AGENT, s.line_addr, GS_S, data);
+        set_copy(s.line_addr, GS_S, data);
       end
       SNP_FWD_UNIQUE: begin
-        set_agent_state(AGENT, s.line_addr, GS_I, '0);
+        set_copy(s.line_addr, GS_I, '0);
         send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, (state == GS_M) ? GS_M : GS_E,
                   s.ack_cnt, data);
         send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_I);
@@ -537,11 +562,11 @@ module wf_tb_cache_agent
       SNP_INV: begin
         tb_check(state inside {GS_I, GS_S}, $sformatf(
                  "agent %0d: Inv for line %h held %s", AGENT, s.line_addr, state.name()));
-        set_agent_state(AGENT, s.line_addr, GS_I, '0);
+        set_copy(s.line_addr, GS_I, '0);
         send_rsp(s.req_agent, RSP_INV_ACK, s.req_txn, s.home_txn, GS_I);
       end
       SNP_INV_WB: begin
-        set_agent_state(AGENT, s.line_addr, GS_I, '0);
+        set_copy(s.line_addr, GS_I, '0);
         if (state == GS_M)
           send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_I, '0, data);
         else send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_I);
@@ -569,10 +594,24 @@ module wf_tb_cache_agent
 
   function automatic bit evict(line_addr_t line_addr);
     grant_state_e state;
+    line_data_t   data;
     state = state_of(AGENT, line_addr);
     if (state == GS_I) return 1;
     if (line_txn.exists(line_addr)) return 0;
-    return issue((state == GS_M) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN, line_addr);
+    data = agent_data[AGENT][line_addr];
+    if (!issue((state == GS_M) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN, line_addr)) return 0;
+    set_agent_state(AGENT, line_addr, GS_I, '0);
+    victim_state[AGENT][line_addr] = state;
+    victim_data[AGENT][line_addr]  = data;
+    return 1;
+  endfunction
+
+  // Capacity eviction of a random cached line that has no request in flight
+  function automatic void evict_random();
+    line_addr_t held[$];
+    foreach (agent_state[AGENT][l]) if (!line_txn.exists(l)) held.push_back(l);
+    if (held.size() == 0) return;
+    void'(evict(held[$urandom_range(held.size()-1)]));
   endfunction
 
   // Commands from the test, in order
@@ -585,7 +624,17 @@ module wf_tb_cache_agent
     done = 0;
     case (c.kind)
       CMD_REQ:   done = issue(c.opcode, c.line_addr, c.atomic_op);
-      CMD_STORE: done = store(c.line_addr, c.value);
+      CMD_STORE: begin
+        // a store waits for the agent's own request; a line it holds neither E nor M is skipped
+        if (!line_txn.exists(c.line_addr) && !(state_of(AGENT, c.line_addr) inside {GS_E, GS_M}))
+        begin
+          $display("[%0t] agent %0d skips a store to line %h held %s", $time, AGENT, c.line_addr,
+                   state_of(AGENT, c.line_addr).name());
+          done = 1;
+        end else begin
+          done = store(c.line_addr, c.value);
+        end
+      end
       CMD_DROP: begin
         // silent drop of a shared copy; the directory keeps listing us
         if (!line_txn.exists(c.line_addr)) begin
@@ -607,8 +656,13 @@ module wf_tb_cache_agent
     if (AGENT >= knob_rnd_agents || issued_random >= knob_rnd_reqs) return;
     if (tb_cycle < next_random || agent_outstanding[AGENT] >= knob_rnd_max_out) return;
     n = issued_random * NUM_CACHE_AGENTS + AGENT;
+    if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[AGENT].size() >= knob_rnd_capacity) begin
+      evict_random();
+      next_random = tb_cycle + $urandom_range(knob_rnd_gap_max);
+      return;
+    end
     if (knob_rnd_fresh != 0) line_addr = make_line(n % SF_SETS, 100 + n / SF_SETS);
-    else line_addr = make_line($urandom_range(knob_rnd_lines - 1) * 5, 3);
+    else line_addr = random_line($urandom_range(knob_rnd_lines - 1));
     if (line_txn.exists(line_addr)) return;
     state = state_of(AGENT, line_addr);
     case (state)

@@ -10,7 +10,10 @@ module wf_tb_cases
   typedef enum int {
     CC_REQ,
     CC_EVICT,
+    CC_STORE,
     CC_DELAY,
+    CC_DELAY_TO,
+    CC_INJECT,
     CC_WAIT_IDLE
   } case_kind_e;
 
@@ -23,6 +26,7 @@ module wf_tb_cases
     atomic_op_e  atomic_op;
     tb_chan_e    ch;
     int          cycles;
+    logic [63:0] value;
     int          line_no;
   } case_cmd_t;
 
@@ -162,6 +166,34 @@ module wf_tb_cases
           c.agent = int'(number);
           c.addr  = addr_t'(addr);
         end
+        "store": begin
+          if (words.size() < 4 || words.size() > 5 || !parse_int(words[2], number) ||
+              !parse_hex(words[3], addr))
+            return $sformatf("%s:%0d: store needs agent, address and an optional value", path,
+                             line_no);
+          c.kind  = CC_STORE;
+          c.agent = int'(number);
+          c.addr  = addr_t'(addr);
+          c.value = '0;
+          if (words.size() == 5 && !parse_hex(words[4], c.value))
+            return $sformatf("%s:%0d: store value %s is not hex", path, line_no, words[4]);
+        end
+        "inject": begin
+          if (words.size() != 3 || !(words[2] inside {"CE", "UE"}))
+            return $sformatf("%s:%0d: inject needs CE or UE", path, line_no);
+          c.kind  = CC_INJECT;
+          c.value = (words[2] == "UE") ? 64'h2 : 64'h1;
+        end
+        "delay_to": begin
+          if (words.size() != 5 || !parse_int(words[3], number) || !parse_channel(words[2], c.ch) ||
+              c.ch == CH_REQ)
+            return $sformatf("%s:%0d: delay_to needs channel, agent and cycles", path, line_no);
+          c.kind  = CC_DELAY_TO;
+          c.agent = int'(number);
+          if (!parse_int(words[4], number))
+            return $sformatf("%s:%0d: delay_to needs a cycle count", path, line_no);
+          c.cycles = int'(number);
+        end
         "delay": begin
           if (words.size() != 5 || !parse_int(words[3], number) || !parse_channel(words[2], c.ch))
             return $sformatf("%s:%0d: delay needs channel, agent and cycles", path, line_no);
@@ -174,7 +206,7 @@ module wf_tb_cases
         "wait_idle": c.kind = CC_WAIT_IDLE;
         default: return $sformatf("%s:%0d: unknown command %s", path, line_no, words[1]);
       endcase
-      if (c.kind != CC_WAIT_IDLE && (c.agent < 0 || c.agent >= NUM_AGENTS))
+      if (!(c.kind inside {CC_WAIT_IDLE, CC_INJECT}) && (c.agent < 0 || c.agent >= NUM_AGENTS))
         return $sformatf("%s:%0d: agent %0d out of range", path, line_no, c.agent);
       cmds.push_back(c);
     end
@@ -188,6 +220,8 @@ module wf_tb_cases
     foreach (cmds[i]) begin
       if (cmds[i].kind == CC_EVICT && knob_en_victim == 0)
         return $sformatf("blocked: line %0d evicts, Victim not built", cmds[i].line_no);
+      if (cmds[i].kind == CC_STORE && cmds[i].agent >= NUM_CACHE_AGENTS)
+        return $sformatf("line %0d: I/O agent %0d stores", cmds[i].line_no, cmds[i].agent);
       if (cmds[i].kind == CC_REQ) begin
         case (cmds[i].opcode)
           REQ_READ_SHARED, REQ_READ_UNIQUE: ;
@@ -227,7 +261,7 @@ module wf_tb_cases
     if (reason != "") return;
     remap = 0;
     foreach (cmds[i])
-      if (cmds[i].kind inside {CC_REQ, CC_EVICT} && slice_of(
+      if (cmds[i].kind inside {CC_REQ, CC_EVICT, CC_STORE} && slice_of(
               cmds[i].addr[ADDR_W-1:LINE_OFS_W]
           ) != slice_id_t'(knob_slice))
         remap = 1;
@@ -242,7 +276,16 @@ module wf_tb_cases
           else push_req(cmds[i].agent, cmds[i].opcode, map_line(cmds[i].addr, remap), tb_cycle);
         end
         CC_EVICT: push_cmd(cmds[i].agent, CMD_EVICT, map_line(cmds[i].addr, remap), tb_cycle);
+        // a store waits in the agent's queue until the line is held E or M
+        CC_STORE:
+        push_cmd(cmds[i].agent, CMD_STORE, map_line(cmds[i].addr, remap), tb_cycle, cmds[i].value);
         CC_DELAY: fab_hold_next[cmds[i].agent][cmds[i].ch] += cmds[i].cycles;
+        CC_DELAY_TO: fab_hold_to[cmds[i].agent][cmds[i].ch] += cmds[i].cycles;
+        CC_INJECT: begin
+          bit err;
+          tb_top.u_apb.apb_write(12'h00c, 32'(cmds[i].value), err);
+          if (err) tb_error("case: PSLVERR on the write of INJECT");
+        end
         CC_WAIT_IDLE: begin
           @(posedge clk);
           while (!tb_idle()) @(posedge clk);

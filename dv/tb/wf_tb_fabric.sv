@@ -43,6 +43,7 @@ module wf_tb_fabric
   localparam int OUT_DAT = 2;
 
   flit_t to_home[3][$];
+  int hold_to_beats[NUM_AGENTS];
   flit_t to_agent[$];
   longint path_last[int];
 
@@ -83,6 +84,25 @@ module wf_tb_fabric
     return extra;
   endfunction
 
+  // Held messages to an agent: the two beats of a data message wait together
+  function automatic int hold_to(int agent, int ch);
+    int extra;
+    extra = fab_hold_to[agent][ch];
+    if (ch != int'(CH_DAT) || hold_to_beats[agent] == 1) begin
+      fab_hold_to[agent][ch] = 0;
+      hold_to_beats[agent]   = 0;
+    end else if (extra != 0) begin
+      hold_to_beats[agent] = 1;
+    end
+    return extra;
+  endfunction
+
+  function automatic int snp_resp_delay(tb_msg_t m);
+    if (m.ch == CH_RSP && m.rsp.opcode == RSP_SNP_RESP) return knob_fab_snp_resp_delay;
+    if (m.ch == CH_DAT && m.dat.opcode == DAT_SNP_RESP_DATA) return knob_fab_snp_resp_delay;
+    return 0;
+  endfunction
+
   function automatic longint pick_ready(int src, int dst, int ch, int extra);
     longint ready;
     int key;
@@ -115,7 +135,7 @@ module wf_tb_fabric
         f.msg = m;
         f.src = a;
         f.dst = dst;
-        f.ready = pick_ready(a, dst, int'(m.ch), chan_hold(a, int'(m.ch)));
+        f.ready = pick_ready(a, dst, int'(m.ch), chan_hold(a, int'(m.ch)) + snp_resp_delay(m));
         fab_inflight++;
         if (dst == int'(HOME_ID)) begin
           case (m.ch)
@@ -149,8 +169,8 @@ module wf_tb_fabric
     f.msg = m;
     f.src = int'(HOME_ID);
     f.dst = dst;
-    f.ready =
-        pick_ready(int'(HOME_ID), dst, int'(m.ch), (m.ch == CH_SNP) ? chan_hold(dst, CH_SNP) : 0);
+    f.ready = pick_ready(int'(HOME_ID), dst, int'(m.ch),
+                         (m.ch == CH_SNP) ? chan_hold(dst, CH_SNP) : hold_to(dst, int'(m.ch)));
     fab_inflight++;
     to_agent.push_back(f);
   endfunction
@@ -225,6 +245,7 @@ module wf_tb_fabric
     end
     to_agent.delete();
     path_last.delete();
+    foreach (hold_to_beats[a]) hold_to_beats[a] = 0;
     for (int c = 0; c < NUM_CLS; c++) req_crd[c] = 0;
     rsp_crd = 0;
     dat_crd = 0;

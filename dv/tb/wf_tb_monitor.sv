@@ -606,6 +606,7 @@ module wf_tb_monitor
 
       EV_COMMIT: begin
         commits_before = model.commits;
+        note_commit(ev.res);
         model.on_commit(ev.res);
         if (model.commits != commits_before)
           u_cov.sample_commit(model.last_depth, model.last_occupancy, model.last_hit,
@@ -614,7 +615,7 @@ module wf_tb_monitor
 
       EV_SNP: begin
         if (ev.snp.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE})
-          mon_check(int'(ev.snp.tgt) < NUM_CACHE_AGENTS && wf_tb_pkg::state_of(
+          mon_check(int'(ev.snp.tgt) < NUM_CACHE_AGENTS && wf_tb_pkg::copy_of(
                     int'(ev.snp.tgt), ev.snp.line_addr) != GS_I, $sformatf(
                     "%s to agent %0d, which holds no copy of line %h",
                     ev.snp.opcode.name(),
@@ -736,7 +737,7 @@ module wf_tb_monitor
     grant_state_e held;
     model.dir_of(line_addr, state, vec);
     for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
-      held = wf_tb_pkg::state_of(a, line_addr);
+      held = wf_tb_pkg::copy_of(a, line_addr);
       if (held == GS_I) continue;
       if (!strict && model.victim_exempt(a, line_addr)) continue;
       mon_check(state != DIR_I && vec[a] && (held == GS_S || state == DIR_E), $sformatf(
@@ -750,9 +751,23 @@ module wf_tb_monitor
     end
   endfunction
 
+  // At a commit the line's last transaction has completed, so the directory must already
+  // cover every copy and at most one agent may write
+  function automatic void note_commit(dir_result_t res);
+    int key;
+    key = wf_tb_pkg::rec_key(int'(res.req_agent), res.req_txn);
+    if (wf_tb_pkg::req_open.exists(key))
+      wf_tb_pkg::req_log[wf_tb_pkg::req_open[key]].commit_cycle = cycle;
+    if (model.line_idle(res.line_addr) || (model.lines[res.line_addr].evict == null &&
+                                           model.lines[res.line_addr].active == null)) begin
+      check_holders(res.line_addr, 1'b0);
+      wf_tb_pkg::check_swmr(res.line_addr);
+    end
+  endfunction
+
   function automatic void prune_victim_exemptions();
     for (int i = model.vic_acked_agent.size() - 1; i >= 0; i--) begin
-      if (wf_tb_pkg::state_of(model.vic_acked_agent[i], model.vic_acked_line[i]) == GS_I)
+      if (wf_tb_pkg::copy_of(model.vic_acked_agent[i], model.vic_acked_line[i]) == GS_I)
         model.victim_exempt_clear(model.vic_acked_agent[i], model.vic_acked_line[i]);
     end
   endfunction
@@ -781,6 +796,8 @@ module wf_tb_monitor
     foreach (model.lines[l]) seen[l] = 1'b1;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
       held = wf_tb_pkg::agent_state[a];
+      foreach (held[l]) seen[l] = 1'b1;
+      held = wf_tb_pkg::victim_state[a];
       foreach (held[l]) seen[l] = 1'b1;
     end
     foreach (seen[l]) if (model.line_idle(l)) check_holders(l, 1'b1);

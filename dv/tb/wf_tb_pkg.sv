@@ -81,6 +81,12 @@ package wf_tb_pkg;
   int knob_rnd_upgrade_pct = 50;
   int knob_rnd_atomic_pct = 0;
   int knob_rnd_io_reqs = 0;
+  // lines spread over this many sets, many per set, so the directory must evict (0: one per set)
+  int knob_rnd_sets = 0;
+  // an agent that caches this many lines evicts one before its next random request (0: never)
+  int knob_rnd_capacity = 0;
+  // extra fabric delay of every SNP_RESP and SNP_RESP_DATA, to keep evictions in flight
+  int knob_fab_snp_resp_delay = 0;
 
   // Cycle count: at a posedge, sampled DUT outputs belong to cycle tb_cycle
   // and values driven with a nonblocking assignment appear in tb_cycle + 1.
@@ -92,6 +98,10 @@ package wf_tb_pkg;
   line_data_t golden_mem[line_addr_t];
   grant_state_e agent_state[NUM_CACHE_AGENTS][line_addr_t];
   line_data_t agent_data[NUM_CACHE_AGENTS][line_addr_t];
+
+  // Victim buffers: a line leaves the cache when its Victim is sent and stays here until VIC_ACK
+  grant_state_e victim_state[NUM_CACHE_AGENTS][line_addr_t];
+  line_data_t victim_data[NUM_CACHE_AGENTS][line_addr_t];
 
   // AXI memory contents, shared so reset can resynchronize golden_mem
   line_data_t mem_store[line_addr_t];
@@ -126,7 +136,15 @@ package wf_tb_pkg;
     return GS_I;
   endfunction
 
-  // One writer or many readers
+  // The copy snoops are served from: the cache, or the victim buffer while a Victim is out
+  function automatic grant_state_e copy_of(int agent, line_addr_t line_addr);
+    if (agent_state[agent].exists(line_addr)) return agent_state[agent][line_addr];
+    if (victim_state[agent].exists(line_addr)) return victim_state[agent][line_addr];
+    return GS_I;
+  endfunction
+
+  // One writer or many readers among the cached copies. A victim buffer copy can be neither read
+  // nor written by its agent, so it is left to the directory coverage check.
   function automatic void check_swmr(line_addr_t line_addr);
     int owners;
     int sharers;
@@ -171,6 +189,12 @@ package wf_tb_pkg;
     return pa[ADDR_W-1:LINE_OFS_W];
   endfunction
 
+  // Line n of a random working set: one line per set, or knob_rnd_sets sets of many lines each
+  function automatic line_addr_t random_line(int n);
+    if (knob_rnd_sets == 0) return make_line(n * 5, 3);
+    return make_line((n % knob_rnd_sets) * 37 + 600, 3 + n / knob_rnd_sets);
+  endfunction
+
   function automatic req_class_e class_of(req_opcode_e opcode);
     case (opcode)
       REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY: return CLS_VICTIM;
@@ -204,6 +228,8 @@ package wf_tb_pkg;
 
   // One-shot extra delay for an agent's next message on a channel
   int fab_hold_next[NUM_AGENTS][NUM_CH];
+  // The same for the next RSP or DAT message the home sends to an agent
+  int fab_hold_to[NUM_AGENTS][NUM_CH];
 
   function automatic void agent_send(int agent, tb_msg_t msg);
     agent_to_fab_q[agent].push_back(msg);
@@ -341,6 +367,7 @@ package wf_tb_pkg;
     line_data_t   snapshot;
     bit           have_old;
     logic [63:0]  expected_old;
+    longint       commit_cycle;
   } tb_rec_t;
 
   tb_rec_t req_log[$];
@@ -385,7 +412,7 @@ package wf_tb_pkg;
   endfunction
 
   function automatic bit line_held(line_addr_t line_addr);
-    for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (state_of(a, line_addr) != GS_I) return 1;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (copy_of(a, line_addr) != GS_I) return 1;
     return 0;
   endfunction
 
@@ -441,11 +468,16 @@ package wf_tb_pkg;
       fab_to_agent_q[a].delete();
       agent_cmd_q[a].delete();
       agent_outstanding[a] = 0;
-      for (int c = 0; c < NUM_CH; c++) fab_hold_next[a][c] = 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        fab_hold_next[a][c] = 0;
+        fab_hold_to[a][c]   = 0;
+      end
     end
     for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
       agent_state[a].delete();
       agent_data[a].delete();
+      victim_state[a].delete();
+      victim_data[a].delete();
     end
     fab_inflight = 0;
     req_open.delete();

@@ -309,10 +309,11 @@ package wf_tb_ref_model;
         end
       end
 
-      // Upgrade, from a sharer or the recorded owner; the grant is checked on UPG_ACK itself
+      // Upgrade from a sharer; from anyone else, the recorded owner included, it fails. The
+      // grant is checked on UPG_ACK itself.
       REQ_UPGRADE: begin
         e.value.rsp = 1'b1;
-        if ((state == DIR_S && (vec & req_bit) != '0) || owner_is_req) begin
+        if (state == DIR_S && (vec & req_bit) != '0) begin
           e.row = ROW_UPG_ACK;
           e.value.rsp_opcode = RSP_UPG_ACK;
           e.value.inv_vec = others;
@@ -420,6 +421,8 @@ package wf_tb_ref_model;
     line_data_t data;
     logic [BEATS-1:0] err;
     int owner;
+    // presented before dirty data for the line reached the home, so it may miss that data
+    bit stale;
 
     function new(line_addr_t line_addr, longint cycle);
       line = line_addr;
@@ -428,6 +431,7 @@ package wf_tb_ref_model;
       data = '0;
       err = '0;
       owner = -1;
+      stale = 1'b0;
     endfunction
   endclass
 
@@ -607,6 +611,11 @@ package wf_tb_ref_model;
     line_addr_t vic_acked_line[$];
     int row_hits[NUM_ROWS];
 
+    // evictions seen at the ports, from the first INV_WB to the last answer
+    int evictions_started;
+    int evictions_open;
+    int evictions_peak;
+
     // the transaction of the last message, for coverage
     bit last_msg_valid;
     dir_state_e last_msg_state;
@@ -628,6 +637,8 @@ package wf_tb_ref_model;
       now = 0;
       next_id = 0;
       commits = 0;
+      evictions_started = 0;
+      evictions_peak = 0;
       last_msg_valid = 1'b0;
       foreach (row_hits[i]) row_hits[i] = 0;
       reset();
@@ -657,6 +668,7 @@ package wf_tb_ref_model;
       end
       for (int i = 0; i < NUM_IO_AGENTS; i++) next_comp_seq[i] = '0;
       outstanding = 0;
+      evictions_open = 0;
       idle_lines.delete();
       vic_acked_agent.delete();
       vic_acked_line.delete();
@@ -1045,6 +1057,9 @@ package wf_tb_ref_model;
       l.evict = t;
       by_trk[s.home_txn] = t;
       outstanding++;
+      evictions_started++;
+      evictions_open++;
+      if (evictions_open > evictions_peak) evictions_peak = evictions_open;
       // speculative data of requests for this line may need a second read
       foreach (l.chain[i]) begin
         if (reads_at_alloc(l.chain[i].req.opcode)) l.spares.push_back(l.chain[i]);
@@ -1229,7 +1244,7 @@ package wf_tb_ref_model;
     // and after the last snoop answer when the data may only come from memory once the holders
     // have answered
     function bit read_usable(wf_ref_txn t, wf_ref_read rd);
-      if (!rd.done || rd.issue_cycle <= t.arrive_cycle) return 1'b0;
+      if (!rd.done || rd.stale || rd.issue_cycle <= t.arrive_cycle) return 1'b0;
       if (t.exp.value.holders_unknown || (t.exp.row == ROW_ATOMIC && t.exp.value.prev_state == DIR_E))
         return t.all_resp_in() && rd.issue_cycle >= t.resp_done_cycle;
       return 1'b1;
@@ -1438,6 +1453,7 @@ package wf_tb_ref_model;
           if (t.all_resp_in()) t.resp_done_cycle = now;
           t.have_dirty = 1'b1;
           t.dirty_data = d.data;
+          mark_reads_stale(t.line);
           // the line goes to memory as it is, or as the base of a merge
           if (t.evict || t.exp.row == ROW_RS_FWD || (t.exp.value.holders_unknown &&
                                                      t.exp.row != ROW_ATOMIC && t.exp.row != ROW_IOWR))
@@ -1457,6 +1473,7 @@ package wf_tb_ref_model;
           t.have_wr = 1'b1;
           t.wr_data = d.data;
           t.wr_be   = d.be;
+          if (t.exp.row == ROW_VIC_OWNER) mark_reads_stale(t.line);
           make_writes(t);
           try_complete(t);
         end
@@ -1465,6 +1482,14 @@ package wf_tb_ref_model;
           stray($sformatf("%s from agent %0d reached the home", d.opcode.name(), d.src));
         end
       endcase
+    endfunction
+
+    // Dirty data for a line reached the home: reads already presented may return the line as
+    // it was before, so no later transaction may use them
+    function void mark_reads_stale(line_addr_t line_addr);
+      wf_ref_line l;
+      l = line_of(line_addr);
+      foreach (l.reads[i]) l.reads[i].stale = 1'b1;
     endfunction
 
     function void stray(string msg);
@@ -1544,6 +1569,7 @@ package wf_tb_ref_model;
       by_trk[t.trk_id] = null;
       if (t.evict) begin
         l.evict = null;
+        evictions_open--;
       end else begin
         if (by_key.exists(
                 key_of(t.req.src, t.req.txn)
@@ -1571,6 +1597,7 @@ package wf_tb_ref_model;
       rd = new(line_addr, now);
       check(l.axi_writes == 0, $sformatf(
             "read of line %h presented while its write is outstanding on AXI", line_addr));
+      if (l.wq_data.size() != 0) rd.stale = 1'b1;
       l.reads.push_back(rd);
       return rd;
     endfunction

@@ -12,6 +12,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_race_tests u_races (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
 
   // Helpers
@@ -890,7 +895,7 @@ module wf_tb_tests
       end
       "credit_zero_dat": knob_fab_dat_depth = 4;
       "random_small", "random_bp", "random_init", "reset_mid", "random_upgrade", "random_victim",
-      "random_atomic", "random_io", "random_all": begin
+      "random_atomic", "random_io", "random_all", "random_caching": begin
         knob_rnd_reqs = 60;
         knob_rnd_lines = 12;
         knob_rnd_store_pct = 10;
@@ -928,6 +933,7 @@ module wf_tb_tests
           knob_rnd_io_reqs = 40;
         end
         if (name == "reset_mid") knob_rnd_reqs = 200;
+        u_races.tune_random(name);
       end
       "first_cycle": begin
         knob_chk_reset_edge = 1;
@@ -970,7 +976,13 @@ module wf_tb_tests
         knob_fab_delay_max = 4;
       end
       default: begin
-        if (name.len() > 5 && name.substr(0, 4) == "case_") return 1;
+        if (u_races.configure(name)) return 1;
+        if (name.len() > 5 && name.substr(0, 4) == "case_") begin
+          // cases run with every caching request type the slice builds
+          knob_en_upgrade = 1;
+          knob_en_victim  = 1;
+          return 1;
+        end
         return 0;
       end
     endcase
@@ -1003,9 +1015,12 @@ module wf_tb_tests
       "credit_zero_rsp": t_credit_zero(1, reason);
       "credit_zero_dat": t_credit_zero(2, reason);
       "wrong_slice": t_wrong_slice(reason);
-      "random_small", "random_bp", "random_init", "random_upgrade", "random_victim", "random_atomic",
-      "random_io", "random_all":
+      "random_small", "random_bp", "random_init", "random_atomic", "random_io", "random_all":
       t_random(reason);
+      "random_upgrade", "random_victim", "random_caching": begin
+        t_random(reason);
+        u_races.random_summary(name);
+      end
       "reset_mid": t_reset_mid(reason);
       "first_cycle": t_first_cycle(reason);
       "axi_read_error": t_axi_read_error(reason);
@@ -1019,6 +1034,10 @@ module wf_tb_tests
       "dir_single_bit_error": t_dir_error(0, reason);
       "dir_double_bit_error": t_dir_error(1, reason);
       default: begin
+        if (u_races.owns(name)) begin
+          u_races.run(name, reason);
+          return;
+        end
         if (!$value$plusargs("cases_dir=%s", dir)) dir = "dv/tests/cases";
         u_cases.run_case({dir, "/", name.substr(5, name.len() - 1), ".txt"}, reason);
       end

@@ -1,0 +1,671 @@
+// Top-level tests of Upgrade, Victim, SF evictions and their races
+module wf_tb_race_tests
+  import wf_pkg::*;
+  import wf_tb_pkg::*;
+  import wf_tb_ref_model::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int HOME = int'(HOME_ID);
+
+  // Agents of the eviction scenes: 0 owns the busy lines, 3 to 13 keep them busy
+  localparam int BUSY_OWNER = 0;
+  localparam int BUSY_FIRST = 3;
+  localparam int BUSY_WAYS = SF_WAYS - 1;
+  localparam int BUSY_HOLD = 300;
+
+  // Helpers
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    @(posedge clk);
+    while (!tb_idle()) @(posedge clk);
+  endtask
+
+  function automatic int last_rec(int agent, line_addr_t line_addr, req_opcode_e opcode,
+                                  int first);
+    for (int i = req_log.size() - 1; i >= first; i--)
+    if (req_log[i].agent == agent && req_log[i].line_addr == line_addr &&
+        req_log[i].opcode == opcode)
+      return i;
+    return -1;
+  endfunction
+
+  task automatic run_req(int agent, req_opcode_e opcode, line_addr_t line_addr, output int idx);
+    int first;
+    first = req_log.size();
+    push_req(agent, opcode, line_addr, tb_cycle);
+    idx = -1;
+    while (idx < 0 || !req_log[idx].done) begin
+      @(posedge clk);
+      idx = last_rec(agent, line_addr, opcode, first);
+    end
+  endtask
+
+  task automatic store_now(int agent, line_addr_t line_addr);
+    push_cmd(agent, CMD_STORE, line_addr, tb_cycle);
+    while (agent_cmd_q[agent].size() != 0) @(posedge clk);
+  endtask
+
+  function automatic int rows(row_e row);
+    return tb_top.u_mon.model.row_hits[row];
+  endfunction
+
+  function automatic int evictions();
+    return tb_top.u_mon.model.evictions_started;
+  endfunction
+
+  function automatic void expect_rec(int idx, grant_state_e grant, int src, int ack_cnt,
+                                     string what);
+    if (idx < 0) begin
+      tb_error($sformatf("%s: request not found", what));
+      return;
+    end
+    tb_check(
+        req_log[idx].done && req_log[idx].grant == grant && req_log[idx].data_src == src &&
+             req_log[idx].ack_cnt == ack_cnt,
+        $sformatf(
+        "%s: agent %0d %s line %h got %s from %0d with %0d acks, expected %s from %0d with %0d",
+        what,
+        req_log[idx].agent,
+        req_log[idx].opcode.name(),
+        req_log[idx].line_addr,
+        req_log[idx].grant.name(),
+        req_log[idx].data_src,
+        req_log[idx].ack_cnt,
+        grant.name(),
+        src,
+        ack_cnt
+        ));
+  endfunction
+
+  function automatic void expect_copy(int agent, line_addr_t line_addr, grant_state_e state,
+                                      string what);
+    tb_check(copy_of(agent, line_addr) == state, $sformatf(
+             "%s: agent %0d holds line %h %s, expected %s",
+             what,
+             agent,
+             line_addr,
+             copy_of(
+                 agent, line_addr
+             ).name(),
+             state.name()
+             ));
+  endfunction
+
+  // Requests of one agent leave it one per cycle; a hold delays the agent's next REQ
+  task automatic hold_req(int agent, int cycles);
+    fab_hold_next[agent][CH_REQ] += cycles;
+  endtask
+
+  // Full SF set: line tag 1 owned by victim_owner, tags 2 to 12 by BUSY_OWNER
+  task automatic fill_set(int set, int victim_owner);
+    push_req(victim_owner, REQ_READ_UNIQUE, make_line(set, 1), tb_cycle);
+    for (int w = 0; w < BUSY_WAYS; w++)
+      push_req(BUSY_OWNER, REQ_READ_UNIQUE, make_line(set, 2 + w), tb_cycle);
+    wait_idle();
+  endtask
+
+  // Ways 2 to 12 busy: each gets a ReadShared whose CompAck the fabric holds back
+  task automatic make_busy(int set, int hold);
+    int first;
+    int waited;
+    bit all_done;
+    first = req_log.size();
+    for (int w = 0; w < BUSY_WAYS; w++) begin
+      fab_hold_next[BUSY_FIRST+w][CH_RSP] += hold;
+      push_req(BUSY_FIRST + w, REQ_READ_SHARED, make_line(set, 2 + w), tb_cycle);
+    end
+    waited = 0;
+    all_done = 0;
+    while (!all_done && waited < hold / 2) begin
+      @(posedge clk);
+      waited++;
+      all_done = req_log.size() >= first + BUSY_WAYS;
+      for (int i = first; i < req_log.size(); i++) if (!req_log[i].done) all_done = 0;
+    end
+    tb_check(all_done, $sformatf("set %0d: the ways were not all granted within %0d cycles", set,
+                                 hold / 2));
+  endtask
+
+  // Upgrade wins: it must be acknowledged (CompAck) before a later forward reaches the new owner
+  task automatic t_upgrade_ack_before_fwd(output string reason);
+    int idx;
+    int upg;
+    int rd;
+    int first;
+    line_addr_t l;
+    reason = "";
+    for (int round = 0; round < 4; round++) begin
+      l = make_line(700 + round, 1);
+      run_req(1, REQ_READ_SHARED, l, idx);
+      run_req(2, REQ_READ_SHARED, l, idx);
+      first = req_log.size();
+      // hold the UPG_ACK (even rounds) or the sharer's INV_ACK (odd rounds)
+      if (round % 2 == 0) fab_hold_to[1][CH_RSP] += 120;
+      else fab_hold_next[2][CH_RSP] += 120;
+      push_req(1, REQ_UPGRADE, l, tb_cycle);
+      wait_cycles(20);
+      push_req(3, (round < 2) ? REQ_READ_SHARED : REQ_READ_UNIQUE, l, tb_cycle);
+      wait_idle();
+      upg = last_rec(1, l, REQ_UPGRADE, first);
+      rd  = last_rec(3, l, (round < 2) ? REQ_READ_SHARED : REQ_READ_UNIQUE, first);
+      expect_rec(upg, GS_E, HOME, 1, "winning Upgrade");
+      if (round < 2) expect_rec(rd, GS_S, 1, 0, "ReadShared after the Upgrade");
+      else expect_rec(rd, GS_E, 1, 0, "ReadUnique after the Upgrade");
+      if (upg >= 0 && rd >= 0)
+        tb_check(req_log[rd].service_cycle > req_log[upg].complete_cycle, $sformatf(
+                 "forward for agent 3 at cycle %0d, before the Upgrade's CompAck left at %0d",
+                 req_log[rd].service_cycle,
+                 req_log[upg].complete_cycle
+                 ));
+      expect_copy(2, l, GS_I, "sharer after the Upgrade");
+    end
+  endtask
+
+  // A Victim crossing a forward to the same agent, in both arrival orders and in the same cycle
+  task automatic t_victim_fwd(bit for_unique, output string reason);
+    int idx;
+    int vic;
+    int rd;
+    int first;
+    int owner_rows;
+    int sharer_rows;
+    int stale_rows;
+    bit victim_first;
+    req_opcode_e opcode;
+    line_addr_t l;
+    reason = "";
+    opcode = for_unique ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+    for (int round = 0; round < 12; round++) begin
+      l = make_line(720 + round, 1);
+      run_req(1, REQ_READ_UNIQUE, l, idx);
+      if (round % 4 != 3) store_now(1, l);
+      first = req_log.size();
+      owner_rows = rows(ROW_VIC_OWNER);
+      sharer_rows = rows(ROW_VIC_SHARER);
+      stale_rows = rows(ROW_VIC_STALE);
+      case (round % 3)
+        0: hold_req(1, 25);
+        1: hold_req(2, 25);
+        default: ;
+      endcase
+      push_cmd(1, CMD_EVICT, l, tb_cycle);
+      push_req(2, opcode, l, tb_cycle);
+      wait_idle();
+      vic = last_rec(1, l, (round % 4 != 3) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN, first);
+      rd  = last_rec(2, l, opcode, first);
+      tb_check(vic >= 0 && req_log[vic].done, "Victim crossing a forward: Victim not answered");
+      victim_first = rows(ROW_VIC_OWNER) != owner_rows;
+      if (round % 3 == 0)
+        tb_check(!victim_first, "read first: the Victim was served ahead of the read");
+      if (round % 3 == 1)
+        tb_check(victim_first, "Victim first: the read was served ahead of the Victim");
+      if (victim_first) begin
+        expect_rec(rd, GS_E, HOME, 0, "read after the Victim");
+      end else begin
+        expect_rec(rd, for_unique ? ((round % 4 != 3) ? GS_M : GS_E) : GS_S, 1, 0,
+                   "read forwarded to the agent with the Victim");
+        if (for_unique)
+          tb_check(rows(ROW_VIC_STALE) == stale_rows + 1, "Victim after FwdUnique is not stale");
+        else
+          tb_check(rows(ROW_VIC_SHARER) == sharer_rows + 1,
+                   "Victim after FwdShared is not answered as from a sharer");
+      end
+      expect_copy(1, l, GS_I, "agent with the Victim");
+      // the line is where the home thinks it is
+      run_req(3, REQ_READ_UNIQUE, l, idx);
+      if (!for_unique && !victim_first) expect_rec(idx, GS_E, HOME, 1, "ReadUnique after both");
+      else expect_rec(idx, (round % 4 != 3 && !victim_first) ? GS_M : GS_E, 2, 0,
+                      "ReadUnique after both");
+    end
+  endtask
+
+  // An Upgrade losing to another agent's ReadUnique or Upgrade, both orders and the same cycle
+  task automatic t_upgrade_loses(output string reason);
+    int idx;
+    int upg;
+    int other;
+    int retry;
+    int first;
+    int acks;
+    int fails;
+    req_opcode_e other_op;
+    line_addr_t l;
+    reason = "";
+    for (int round = 0; round < 12; round++) begin
+      l = make_line(740 + round, 1);
+      run_req(1, REQ_READ_SHARED, l, idx);
+      run_req(2, REQ_READ_SHARED, l, idx);
+      if (round >= 6) run_req(4, REQ_READ_SHARED, l, idx);
+      other_op = (round % 2 == 0) ? REQ_READ_UNIQUE : REQ_UPGRADE;
+      first = req_log.size();
+      acks = rows(ROW_UPG_ACK);
+      fails = rows(ROW_UPG_FAIL);
+      case ((round / 2) % 3)
+        0: hold_req(1, 25);
+        1: hold_req(2, 25);
+        default: ;
+      endcase
+      push_req(1, REQ_UPGRADE, l, tb_cycle);
+      push_req(2, other_op, l, tb_cycle);
+      wait_idle();
+      upg = last_rec(1, l, REQ_UPGRADE, first);
+      other = last_rec(2, l, other_op, first);
+      tb_check(upg >= 0 && other >= 0 && req_log[upg].done && req_log[other].done,
+               "Upgrade race: a request was not answered");
+      if (upg < 0 || other < 0) continue;
+      if (req_log[upg].grant == GS_E) begin
+        // agent 1 won; agent 2 lost its copy to the Inv and is then served by a forward
+        tb_check((round / 2) % 3 != 0, "Upgrade held back won anyway");
+        expect_rec(upg, GS_E, HOME, (round >= 6) ? 2 : 1, "winning Upgrade");
+        if (other_op == REQ_READ_UNIQUE) begin
+          expect_rec(other, GS_E, 1, 0, "ReadUnique after the winning Upgrade");
+        end else begin
+          expect_rec(other, GS_I, HOME, 0, "losing Upgrade");
+          retry = last_rec(2, l, REQ_READ_UNIQUE, first);
+          expect_rec(retry, GS_E, 1, 0, "ReadUnique reissued after UPG_FAIL");
+        end
+      end else begin
+        tb_check((round / 2) % 3 != 1, "Upgrade sent first lost anyway");
+        expect_rec(upg, GS_I, HOME, 0, "losing Upgrade");
+        expect_rec(other, GS_E, HOME, (round >= 6) ? 2 : 1, "winner over the Upgrade");
+        retry = last_rec(1, l, REQ_READ_UNIQUE, first);
+        expect_rec(retry, GS_E, 2, 0, "ReadUnique reissued after UPG_FAIL");
+      end
+      tb_check(rows(ROW_UPG_ACK) - acks == ((other_op == REQ_UPGRADE) ? 1 : int'(
+               req_log[upg].grant == GS_E)) && rows(ROW_UPG_FAIL) - fails == ((other_op ==
+               REQ_UPGRADE) ? 1 : int'(req_log[upg].grant != GS_E)), $sformatf(
+               "Upgrade race: %0d acknowledged and %0d failed",
+               rows(
+                   ROW_UPG_ACK
+               ) - acks,
+               rows(
+                   ROW_UPG_FAIL
+               ) - fails
+               ));
+    end
+  endtask
+
+  // Back-invalidation of V meeting a request or a Victim for V. Negative offsets send the V
+  // request first; zero and small positive ones reach the home while the miss that evicts V is
+  // allocated or in the pipeline, so V's speculative read is issued before the eviction exists.
+  task automatic collide_round(int set, int offset, int kind, bit hold_invwb, bit dirty);
+    int idx;
+    int evictions_before;
+    int first;
+    longint start;
+    line_addr_t v;
+    line_addr_t b;
+    v = make_line(set, 1);
+    b = make_line(set, 2 + BUSY_WAYS);
+    fill_set(set, 2);
+    if (dirty) store_now(2, v);
+    make_busy(set, BUSY_HOLD);
+    evictions_before = evictions();
+    first = req_log.size();
+    if (hold_invwb) fab_hold_next[2][CH_SNP] += 40;
+    start = tb_cycle + 2;
+    push_req(1, REQ_READ_SHARED, b, start + ((offset < 0) ? -offset : 0));
+    case (kind)
+      0: push_req(14, REQ_READ_SHARED, v, start + ((offset > 0) ? offset : 0));
+      1: push_req(14, REQ_READ_UNIQUE, v, start + ((offset > 0) ? offset : 0));
+      default: push_cmd(2, CMD_EVICT, v, start + ((offset > 0) ? offset : 0));
+    endcase
+    wait_idle();
+    idx = last_rec(1, b, REQ_READ_SHARED, first);
+    expect_rec(idx, GS_E, HOME, 0, $sformatf("miss in full set %0d", set));
+    if (kind == 2)
+      tb_check(evictions() - evictions_before <= 1, $sformatf(
+               "set %0d: %0d evictions for one miss", set, evictions() - evictions_before));
+    else
+      tb_check(evictions() - evictions_before == 1, $sformatf(
+               "set %0d (offset %0d, kind %0d): %0d evictions for one miss in a full set",
+               set,
+               offset,
+               kind,
+               evictions() - evictions_before
+               ));
+    // the line as last written, whoever holds it now
+    run_req(15, REQ_READ_SHARED, v, idx);
+    tb_check(req_log[idx].done && req_log[idx].data_src != -2, "read of the evicted line failed");
+  endtask
+
+  task automatic t_evict_collide(output string reason);
+    int offsets[] = '{-6, -2, -1, 0, 1, 2, 3, 6, 12, 30};
+    int set;
+    reason = "";
+    set = 800;
+    for (int kind = 0; kind < 3; kind++) begin
+      foreach (offsets[i]) begin
+        collide_round(set, offsets[i], kind, i % 2 == 1, (i + kind) % 4 != 3);
+        set++;
+      end
+    end
+  endtask
+
+  // A lookup of V one, two or three cycles behind the miss that evicts V, so it is in D2, D1 or
+  // D0 when the eviction is in D3
+  task automatic t_evict_compare_pipe(output string reason);
+    int idx;
+    int miss;
+    int evictions_before;
+    int first;
+    longint start;
+    line_addr_t v;
+    line_addr_t b;
+    reason = "";
+    for (int round = 0; round < 6; round++) begin
+      v = make_line(860 + round, 1);
+      b = make_line(860 + round, 2 + BUSY_WAYS);
+      fill_set(860 + round, 2);
+      if (round < 3) store_now(2, v);
+      make_busy(860 + round, BUSY_HOLD);
+      evictions_before = evictions();
+      first = req_log.size();
+      start = tb_cycle + 2;
+      push_req(1, REQ_READ_SHARED, b, start);
+      push_req(14, (round % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, v,
+               start + 1 + round % 3);
+      wait_idle();
+      expect_rec(last_rec(1, b, REQ_READ_SHARED, first), GS_E, HOME, 0, "miss that evicts");
+      idx = last_rec(14, v, (round % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, first);
+      expect_rec(idx, GS_E, HOME, 0, "lookup of the line being evicted");
+      tb_check(evictions() - evictions_before == 1, $sformatf("%0d evictions for one miss",
+                                                    evictions() - evictions_before));
+      miss = last_rec(1, b, REQ_READ_SHARED, first);
+      if (idx >= 0 && miss >= 0 && req_log[idx].send_cycle - req_log[miss].send_cycle != 1 + round % 3)
+        tb_error($sformatf(
+                 "lookup of the evicted line reached the home %0d cycles after the miss, not %0d",
+                 req_log[idx].send_cycle - req_log[miss].send_cycle,
+                 1 + round % 3
+                 ));
+    end
+  endtask
+
+  // More evictions than eviction slots while the tracker is full and snoop answers are slow
+  localparam int FULL_SETS = EVICT_SLOTS + 4;
+
+  task automatic t_evict_full_tracker(output string reason);
+    int first;
+    int evictions_before;
+    int worst_retries;
+    reason = "";
+    for (int s = 0; s < FULL_SETS; s++) begin
+      for (int w = 0; w < SF_WAYS; w++)
+        push_req((s + w) % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(900 + s, 1 + w),
+                 tb_cycle);
+    end
+    wait_idle();
+    for (int s = 0; s < FULL_SETS; s += 2) store_now(s % NUM_CACHE_AGENTS, make_line(900 + s, 1));
+    knob_axi_fixed_lat = 400;
+    knob_fab_snp_resp_delay = 150;
+    first = req_log.size();
+    evictions_before = evictions();
+    for (int i = 0; i < 112; i++)
+      push_req(i % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(1200 + i, 1), tb_cycle);
+    wait_cycles(40);
+    for (int s = 0; s < FULL_SETS; s++)
+      push_req((s + 5) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(900 + s, 20), tb_cycle);
+    wait_idle();
+    worst_retries = 0;
+    for (int i = first; i < req_log.size(); i++)
+      if (req_log[i].retries > worst_retries) worst_retries = req_log[i].retries;
+    $display("evict_full_tracker: %0d evictions, at most %0d in flight, worst %0d retries",
+             evictions() - evictions_before, tb_top.u_mon.model.evictions_peak, worst_retries);
+    tb_check(evictions() - evictions_before == FULL_SETS, $sformatf(
+             "%0d evictions for %0d misses in full sets", evictions() - evictions_before, FULL_SETS));
+    tb_check(tb_top.u_mon.model.evictions_peak <= EVICT_SLOTS, $sformatf(
+             "%0d evictions in flight, more than the %0d slots",
+             tb_top.u_mon.model.evictions_peak,
+             EVICT_SLOTS
+             ));
+    tb_check(tb_top.u_mon.model.evictions_peak > 1, "evictions never overlapped");
+    tb_check(worst_retries <= 1, $sformatf("a request was retried %0d times", worst_retries));
+    knob_axi_fixed_lat = 0;
+    knob_fab_snp_resp_delay = 0;
+  endtask
+
+  // Every way of a set busy and released one by one while new misses to the set keep coming.
+  // Parked lookups replay oldest first, so the misses commit in the order they arrived.
+  task automatic t_park_no_starve(output string reason);
+    int first;
+    int misses[$];
+    int agent;
+    int out_of_order;
+    longint last_commit;
+    line_addr_t l;
+    reason = "";
+    for (int w = 0; w < SF_WAYS; w++)
+      push_req(BUSY_OWNER, REQ_READ_UNIQUE, make_line(880, 1 + w), tb_cycle);
+    wait_idle();
+    // the twelfth way is kept busy by agent 15 with the others
+    for (int w = 0; w < SF_WAYS; w++) begin
+      agent = (w < BUSY_WAYS) ? BUSY_FIRST + w : 15;
+      fab_hold_next[agent][CH_RSP] += 120 + 9 * w;
+      push_req(agent, REQ_READ_SHARED, make_line(880, 1 + w), tb_cycle);
+    end
+    wait_cycles(60);
+    first = req_log.size();
+    for (int i = 0; i < 60; i++) begin
+      agent = (i % 3 == 0) ? 1 : ((i % 3 == 1) ? 2 : 14);
+      push_req(agent, REQ_READ_SHARED, make_line(880, 20 + i), tb_cycle + 3 * i);
+    end
+    wait_idle();
+    for (int i = first; i < req_log.size(); i++)
+      if (req_log[i].opcode == REQ_READ_SHARED && sf_set_of(req_log[i].line_addr) == sf_set_t'(880))
+        misses.push_back(i);
+    misses.sort() with (req_log[item].send_cycle);
+    out_of_order = 0;
+    last_commit = -1;
+    foreach (misses[i]) begin
+      tb_check(req_log[misses[i]].done && req_log[misses[i]].retries == 0 &&
+               req_log[misses[i]].commit_cycle >= 0, $sformatf(
+               "miss %0d of the set was not served once", i));
+      if (req_log[misses[i]].commit_cycle < last_commit) out_of_order++;
+      last_commit = req_log[misses[i]].commit_cycle;
+    end
+    $display("park_no_starve: %0d misses to one set, %0d committed ahead of an older one",
+             misses.size(), out_of_order);
+    tb_check(misses.size() == 60, $sformatf("%0d misses found, 60 sent", misses.size()));
+    tb_check(out_of_order == 0, $sformatf(
+             "%0d misses committed ahead of an older parked miss of their set", out_of_order));
+  endtask
+
+  // One request accepted and looked up per cycle while every lookup creates an eviction
+  localparam int RATE_SETS = 100;
+  localparam int RATE_WINDOW = 64;
+
+  task automatic t_target_evict_rate(output string reason);
+    int first;
+    int evictions_before;
+    longint first_commit;
+    int accepted;
+    int looked_up;
+    int evicted;
+    int ev_start;
+    real accept_rate;
+    real lookup_rate;
+    real evict_rate;
+    reason = "";
+    for (int s = 0; s < RATE_SETS; s++)
+      for (int w = 0; w < SF_WAYS; w++)
+        push_req((s * SF_WAYS + w) % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(1000 + s, 1 + w),
+                 tb_cycle);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    first = req_log.size();
+    evictions_before = evictions();
+    for (int s = 0; s < RATE_SETS; s++)
+      push_req(s % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(1000 + s, 20), tb_cycle);
+
+    // the window opens a few lookups into the stream
+    first_commit = -1;
+    while (first_commit < 0) begin
+      @(posedge clk);
+      if (tb_top.u_dut.dir_res_valid) first_commit = tb_cycle;
+    end
+    wait_cycles(8);
+    accepted = 0;
+    looked_up = 0;
+    ev_start = evictions();
+    for (int c = 0; c < RATE_WINDOW; c++) begin
+      @(posedge clk);
+      if (tb_top.fab_home_req_valid) accepted++;
+      if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
+          tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
+        accepted--;
+      if (tb_top.u_dut.dir_res_valid) looked_up++;
+    end
+    evicted = evictions() - ev_start;
+    accept_rate = real'(accepted) / real'(RATE_WINDOW);
+    lookup_rate = real'(looked_up) / real'(RATE_WINDOW);
+    evict_rate = real'(evicted) / real'(RATE_WINDOW);
+    $display(
+        "MEASURE target_evict_rate %0.2f requests accepted, %0.2f lookups and %0.2f evictions per cycle over %0d cycles (target 1)",
+        accept_rate, lookup_rate, evict_rate, RATE_WINDOW);
+    wait_idle();
+    tb_check(evictions() - evictions_before == RATE_SETS, $sformatf(
+             "target_evict_rate: %0d evictions for %0d misses in full sets",
+             evictions() - evictions_before,
+             RATE_SETS
+             ));
+    tb_check(accept_rate >= 1.0 && lookup_rate >= 1.0 && evict_rate >= 1.0, $sformatf(
+             "target_evict_rate missed: %0.2f accepted, %0.2f looked up, %0.2f evicted per cycle",
+             accept_rate,
+             lookup_rate,
+             evict_rate
+             ));
+    if (accept_rate < 1.0 || lookup_rate < 1.0 || evict_rate < 1.0)
+      reason = $sformatf(
+          "target missed: %0.2f accepted, %0.2f lookups, %0.2f evictions per cycle, target 1",
+          accept_rate,
+          lookup_rate,
+          evict_rate
+      );
+  endtask
+
+  // The random tests of these features must have exercised them
+  function automatic void random_summary(string name);
+    int won;
+    int lost;
+    int victims;
+    won = 0;
+    lost = 0;
+    victims = 0;
+    foreach (req_log[i]) begin
+      if (!req_log[i].done) continue;
+      if (req_log[i].opcode == REQ_UPGRADE && req_log[i].grant == GS_E) won++;
+      if (req_log[i].opcode == REQ_UPGRADE && req_log[i].grant == GS_I) lost++;
+      if (req_log[i].opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY}) victims++;
+    end
+    $display("%s: %0d Upgrades won, %0d lost, %0d Victims, %0d evictions (%0d stale Victims)",
+             name, won, lost, victims, evictions(), rows(ROW_VIC_STALE));
+    if (knob_en_upgrade != 0)
+      tb_check(won > 0 && lost > 0, $sformatf("%s: %0d Upgrades won and %0d lost", name, won, lost
+               ));
+    if (knob_en_victim != 0) begin
+      tb_check(victims > 0, $sformatf("%s: no Victim was sent", name));
+      if (knob_rnd_sets != 0) tb_check(evictions() > 0, $sformatf("%s: no eviction", name));
+    end
+  endfunction
+
+  // Settings
+  function automatic void tune_random(string name);
+    case (name)
+      "random_upgrade": begin
+        knob_rnd_reqs = 150;
+        knob_rnd_lines = 16;
+        knob_rnd_ru_pct = 60;
+        knob_rnd_upgrade_pct = 70;
+        knob_rnd_store_pct = 20;
+      end
+      "random_victim": begin
+        knob_rnd_reqs = 150;
+        knob_rnd_sets = 4;
+        knob_rnd_lines = 4 * 40;
+        knob_rnd_capacity = 24;
+        knob_rnd_evict_pct = 25;
+        knob_rnd_store_pct = 20;
+      end
+      "random_caching": begin
+        knob_en_upgrade = 1;
+        knob_en_victim = 1;
+        knob_rnd_reqs = 200;
+        knob_rnd_sets = 3;
+        knob_rnd_lines = 3 * 48;
+        knob_rnd_capacity = 20;
+        knob_rnd_evict_pct = 15;
+        knob_rnd_ru_pct = 50;
+        knob_rnd_upgrade_pct = 60;
+        knob_rnd_store_pct = 20;
+        knob_fab_delay_max = 25;
+        knob_fab_idle_pct = 30;
+        knob_fab_retry_ready_pct = 50;
+        knob_fab_crd_ret_max = 3;
+        knob_fab_snp_depth = 3;
+        knob_fab_rsp_depth = 2;
+        knob_fab_dat_depth = 4;
+        knob_axi_lat_min = 2;
+        knob_axi_lat_max = 120;
+        knob_axi_arready_pct = 60;
+        knob_axi_awready_pct = 50;
+        knob_axi_wready_pct = 60;
+        knob_axi_rvalid_pct = 70;
+        knob_axi_bvalid_pct = 60;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit owns(string name);
+    return name inside {"upgrade_ack_before_fwd", "victim_fwd_shared", "victim_fwd_unique",
+                        "upgrade_loses", "evict_collide", "evict_compare_pipe",
+                        "evict_full_tracker", "park_no_starve", "target_evict_rate"};
+  endfunction
+
+  function automatic bit configure(string name);
+    if (!owns(name)) return 0;
+    case (name)
+      "evict_compare_pipe": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder   = 0;
+      end
+      "target_evict_rate": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_snp_depth = 32;
+        knob_fab_rsp_depth = 32;
+        knob_fab_dat_depth = 63;
+        knob_axi_lat_min   = 10;
+        knob_axi_lat_max   = 10;
+      end
+      default: ;
+    endcase
+    knob_en_upgrade = 1;
+    knob_en_victim  = 1;
+    return 1;
+  endfunction
+
+  task automatic run(string name, output string reason);
+    reason = "";
+    case (name)
+      "upgrade_ack_before_fwd": t_upgrade_ack_before_fwd(reason);
+      "victim_fwd_shared": t_victim_fwd(0, reason);
+      "victim_fwd_unique": t_victim_fwd(1, reason);
+      "upgrade_loses": t_upgrade_loses(reason);
+      "evict_collide": t_evict_collide(reason);
+      "evict_compare_pipe": t_evict_compare_pipe(reason);
+      "evict_full_tracker": t_evict_full_tracker(reason);
+      "park_no_starve": t_park_no_starve(reason);
+      "target_evict_rate": t_target_evict_rate(reason);
+      default: reason = $sformatf("unknown test %s", name);
+    endcase
+  endtask
+
+endmodule

@@ -121,18 +121,21 @@ exist yet.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`, `random_atomic`, `random_io`) hang and are not in the list.
+- Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
+- `random_upgrade`, `upgrade_ack_before_fwd` and `upgrade_loses`: an Upgrade commits with no UPG_ACK or UPG_FAIL and the directory unchanged, so it never completes.
+- `random_victim`, `victim_fwd_shared`, `victim_fwd_unique` and `case_model_victim_buffer_after_pull`: a Victim commits with no VIC_ACK or DATA_PULL and the directory unchanged, so it never completes.
+- `random_caching`, `random_caching__2`, `random_caching__3`, `evict_collide`, `evict_compare_pipe`, `evict_full_tracker`, `park_no_starve` and `target_evict_rate`: they need SF evictions (and the random ones Upgrade and Victim), so a miss in a full set parks until the watchdog ends the test.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
-- `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
-- `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests, Victims or evictions, which are not built, so the case is blocked or waits on a full set until the watchdog ends it.
+- `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need SF evictions, so the case waits on a full set until the watchdog ends it.
+- `case_model_io_link_order`: the counterexample needs I/O writes, which are not built, so the case is blocked.
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (Upgrade from the recorded owner, acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
+- `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
 - The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
 - A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
