@@ -744,48 +744,30 @@ module tb_ref_model_selftest;
     rsp_in(1, RSP_COMP_ACK, 3);
   endfunction
 
-  // Upgrade from the recorded owner fails and leaves the line with its owner
-  function automatic void upgrade_from_owner(bit wrongly_acked);
+  // Upgrade from the recorded owner is acknowledged with no invalidation
+  function automatic void upgrade_from_owner();
     read_shared_miss(0, 0, 0);
     at(40);
     req(1, REQ_UPGRADE, LINE_A, 7);
     at(45);
-    if (wrongly_acked) begin
-      model.on_commit(result(
-                      12,
-                      REQ_UPGRADE,
-                      1,
-                      7,
-                      LINE_A,
-                      DIR_E,
-                      16'h0002,
-                      DIR_E,
-                      16'h0002,
-                      .rsp(1),
-                      .rsp_opcode(RSP_UPG_ACK),
-                      .compack(1)
-                      ));
-      at(46);
-      rsp_out(1, RSP_UPG_ACK, 7, 12, 0, GS_E);
-      at(50);
-      rsp_in(1, RSP_COMP_ACK, 12);
-    end else begin
-      model.on_commit(result(
-                      12,
-                      REQ_UPGRADE,
-                      1,
-                      7,
-                      LINE_A,
-                      DIR_E,
-                      16'h0002,
-                      DIR_E,
-                      16'h0002,
-                      .rsp(1),
-                      .rsp_opcode(RSP_UPG_FAIL)
-                      ));
-      at(46);
-      rsp_out(1, RSP_UPG_FAIL, 7, 12);
-    end
+    model.on_commit(result(
+                    12,
+                    REQ_UPGRADE,
+                    1,
+                    7,
+                    LINE_A,
+                    DIR_E,
+                    16'h0002,
+                    DIR_E,
+                    16'h0002,
+                    .rsp(1),
+                    .rsp_opcode(RSP_UPG_ACK),
+                    .compack(1)
+                    ));
+    at(46);
+    rsp_out(1, RSP_UPG_ACK, 7, 12, 0, GS_E);
+    at(50);
+    rsp_in(1, RSP_COMP_ACK, 12);
   endfunction
 
   // I/O writes of one agent to two lines complete in sequence order
@@ -1075,10 +1057,8 @@ module tb_ref_model_selftest;
     txn_reuse(1);
     expect_errors("txn id reused before its previous request has its data", 7, "reuses txn 5");
 
-    upgrade_from_owner(0);
+    upgrade_from_owner();
     expect_errors("Upgrade from the recorded owner", 0);
-    upgrade_from_owner(1);
-    expect_errors("Upgrade from the recorded owner acknowledged", 4, "row ROW_UPG_FAIL");
 
     if (scenario_failures == 0)
       $display("RESULT ref_model_selftest PASS (%0d scenarios)", scenarios);

@@ -309,11 +309,10 @@ package wf_tb_ref_model;
         end
       end
 
-      // Upgrade from a sharer; from anyone else, the recorded owner included, it fails. The
-      // grant is checked on UPG_ACK itself.
+      // Upgrade, from a sharer or the recorded owner; the grant is checked on UPG_ACK itself
       REQ_UPGRADE: begin
         e.value.rsp = 1'b1;
-        if (state == DIR_S && (vec & req_bit) != '0) begin
+        if ((state == DIR_S && (vec & req_bit) != '0) || owner_is_req) begin
           e.row = ROW_UPG_ACK;
           e.value.rsp_opcode = RSP_UPG_ACK;
           e.value.inv_vec = others;
@@ -1196,6 +1195,9 @@ package wf_tb_ref_model;
           if (r.opcode inside {RSP_VIC_ACK, RSP_COMP})
             check(!t.wr_due && !t.pull_due, $sformatf(
                   "%s for %s before its data was pulled", r.opcode.name(), t.name()));
+          if (r.opcode inside {RSP_UPG_FAIL, RSP_VIC_ACK} && t.exp.value.holders_unknown)
+            check(t.all_resp_in(), $sformatf(
+                  "%s for %s before every holder answered", r.opcode.name(), t.name()));
           if (r.opcode == RSP_COMP) begin
             check(t.all_resp_in(), $sformatf("COMP for %s before every holder answered", t.name()));
             if (int'(r.tgt) >= IO_AGENT_BASE && int'(r.tgt) < NUM_AGENTS) begin
