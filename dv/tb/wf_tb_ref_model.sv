@@ -1101,7 +1101,18 @@ package wf_tb_ref_model;
       check(s.opcode == t.snp_op[a], $sformatf(
             "%s to agent %0d for %s, expected %s", s.opcode.name(), a, t.name(), t.snp_op[a].name()
             ));
-      if (!t.evict) begin
+      if (t.evict) begin
+        check(s.req_agent == HOME_ID && s.req_txn == '0 && s.state == GS_I && s.ack_cnt == '0,
+              $sformatf(
+              "INV_WB to agent %0d for the %s names requester %0d txn %0d %s ack %0d",
+              a,
+              t.name(),
+              s.req_agent,
+              s.req_txn,
+              s.state.name(),
+              s.ack_cnt
+              ));
+      end else begin
         check(s.req_agent == t.req.src && s.req_txn == t.req.txn, $sformatf(
               "%s to agent %0d names requester %0d txn %0d for %s",
               s.opcode.name(),
