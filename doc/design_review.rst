@@ -150,8 +150,9 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        cycle to ARVALID in cycle 4.
      - M
      - The eviction search has its own tracker port.
-     - ``tracker`` (kills on their own port), ``target_ar_latency``, planned with eviction:
-       the same latency while evictions run
+     - ``tracker`` (kills on their own port), ``target_ar_latency``,
+       ``target_ar_latency_evict`` (reads to uncached lines captured 2 to 7 cycles after misses
+       that evict)
    * - 17
      - A forward queued behind a 15-target invalidation goes out 20 cycles after acceptance.
      - M

@@ -549,6 +549,52 @@ module wf_tb_race_tests
       );
   endtask
 
+  // A read of an uncached line issues its AXI read within 3 cycles even when it is captured
+  // while an eviction is being created, whose line search has its own tracker port
+  task automatic t_target_ar_latency_evict(output string reason);
+    int first;
+    int evictions_before;
+    int idx;
+    longint start;
+    longint lat;
+    longint worst;
+    line_addr_t probe;
+    reason = "";
+    for (int s = 0; s < 32; s++)
+      for (int w = 0; w < SF_WAYS; w++)
+        push_req((s + w) % 14, REQ_READ_UNIQUE, make_line(1000 + s, 1 + w), tb_cycle);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    first = req_log.size();
+    evictions_before = evictions();
+    start = tb_cycle + 4;
+    for (int s = 0; s < 32; s++) begin
+      push_req(s % 14, REQ_READ_SHARED, make_line(1000 + s, 20), start + 12 * s);
+      push_req(15, REQ_READ_SHARED, make_line(1400 + s, 1), start + 12 * s + 2 + s % 6);
+    end
+    wait_idle();
+    worst = 0;
+    for (int s = 0; s < 32; s++) begin
+      probe = make_line(1400 + s, 1);
+      idx = last_rec(15, probe, REQ_READ_SHARED, first);
+      if (idx < 0 || !tb_top.u_mem.first_ar_cycle.exists(probe)) begin
+        tb_error($sformatf("target_ar_latency_evict: no AXI read for line %h", probe));
+        continue;
+      end
+      lat = tb_top.u_mem.first_ar_cycle[probe] - req_log[idx].first_send_cycle;
+      if (lat > worst) worst = lat;
+    end
+    $display(
+        "MEASURE target_ar_latency_evict worst %0d cycles from REQ to ARVALID while evictions are created (target 3)",
+        worst);
+    tb_check(evictions() - evictions_before == 32, $sformatf(
+             "target_ar_latency_evict: %0d evictions for 32 misses in full sets",
+             evictions() - evictions_before
+             ));
+    tb_check(worst <= 3, $sformatf("target_ar_latency_evict missed: %0d cycles", worst));
+    if (worst > 3) reason = $sformatf("target missed: AR after %0d cycles, target 3", worst);
+  endtask
+
   // The random tests of these features must have exercised them
   function automatic void random_summary(string name);
     int won;
@@ -625,7 +671,8 @@ module wf_tb_race_tests
   function automatic bit owns(string name);
     return name inside {"upgrade_ack_before_fwd", "victim_fwd_shared", "victim_fwd_unique",
                         "upgrade_loses", "evict_collide", "evict_compare_pipe",
-                        "evict_full_tracker", "park_no_starve", "target_evict_rate"};
+                        "evict_full_tracker", "park_no_starve", "target_evict_rate",
+                        "target_ar_latency_evict"};
   endfunction
 
   function automatic bit configure(string name);
@@ -635,6 +682,12 @@ module wf_tb_race_tests
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
         knob_fab_reorder   = 0;
+      end
+      "target_ar_latency_evict": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_axi_lat_min   = 10;
+        knob_axi_lat_max   = 10;
       end
       "target_evict_rate": begin
         knob_fab_delay_min = 1;
@@ -664,6 +717,7 @@ module wf_tb_race_tests
       "evict_full_tracker": t_evict_full_tracker(reason);
       "park_no_starve": t_park_no_starve(reason);
       "target_evict_rate": t_target_evict_rate(reason);
+      "target_ar_latency_evict": t_target_ar_latency_evict(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask

@@ -124,7 +124,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
 - `random_upgrade`, `upgrade_ack_before_fwd` and `upgrade_loses`: an Upgrade commits with no UPG_ACK or UPG_FAIL and the directory unchanged, so it never completes.
 - `random_victim`, `victim_fwd_shared`, `victim_fwd_unique` and `case_model_victim_buffer_after_pull`: a Victim commits with no VIC_ACK or DATA_PULL and the directory unchanged, so it never completes.
-- `random_caching`, `random_caching__2`, `random_caching__3`, `evict_collide`, `evict_compare_pipe`, `evict_full_tracker`, `park_no_starve` and `target_evict_rate`: they need SF evictions (and the random ones Upgrade and Victim), so a miss in a full set parks until the watchdog ends the test.
+- `random_caching`, `random_caching__2`, `random_caching__3`, `evict_collide`, `evict_compare_pipe`, `evict_full_tracker`, `park_no_starve`, `target_evict_rate` and `target_ar_latency_evict`: they need SF evictions (and the random ones Upgrade and Victim), so a miss in a full set parks until the watchdog ends the test.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
