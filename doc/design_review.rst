@@ -108,8 +108,9 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - The busy mask and eviction compare cover every transaction and eviction that passed D3
        before the lookup's D2.
      - ``make model`` (pipeline model, D3_FORWARD_TO_BUSY and D3_FORWARD_TO_EVICT_COMPARE), ``dir_pipe`` (the last free
-       way taken in D3 while a miss is in D1 or D2), ``evict_compare_pipe`` (a lookup of the
-       evicted line one, two and three cycles behind the miss), ``case_model_pipe_evict_forward``,
+       way taken in D3 while a miss is in D1 or D2, and an eviction created in D3 while the
+       lookup of its line is in D1 or D2), ``evict_compare_pipe`` (a lookup of the evicted line
+       one, two and three cycles behind the miss), ``case_model_pipe_evict_forward``,
        ``case_model_pipe_busy_forward``
    * - 11
      - With two beat banks in the data buffer every port is fully loaded at the full memory
@@ -142,9 +143,10 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        way with no tracker entry for its data.
      - M
      - D2 reserves the eviction slot and its tracker entry before committing, or parks.
-     - ``evict_full_tracker`` (20 misses in full sets while reads with 400-cycle memory fill
-       the tracker and snoop answers take 150 cycles more, with at most 16 evictions in flight
-       and no request retried twice)
+     - ``dir_pipe`` (a miss parks with no held tracker entry, and a seventeenth eviction parks
+       until a slot frees), ``evict_full_tracker`` (20 misses in full sets while reads with
+       400-cycle memory fill the tracker and snoop answers take 150 cycles more, with at most 16
+       evictions in flight and no request retried twice)
    * - 16
      - An eviction's line search on the allocation port delays a read captured in the same
        cycle to ARVALID in cycle 4.
@@ -165,8 +167,10 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - Parked lookups replay oldest first, new misses in a set with parked lookups park behind
        them, and no wake-up is lost in D2 or D3.
      - ``make model`` (pipeline model, WAKE_IN_FLIGHT), ``dir_pipe`` (parking, replay
-       order and the wake-up window), ``case_model_pipe_wake_in_flight``, ``park_no_starve``
-       (60 misses to a set whose ways free one by one commit in arrival order)
+       order and the wake-up window, misses of a set in arrival order under continuous traffic,
+       eviction completions across the window, and two sets woken in consecutive cycles),
+       ``case_model_pipe_wake_in_flight``, ``park_no_starve`` (60 misses to a set whose ways
+       free one by one commit in arrival order)
    * - 19
      - A duplicate ack from one agent closes a count while another agent still holds the line,
        and a stale CompAck completes a reused entry.
