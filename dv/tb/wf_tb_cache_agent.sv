@@ -35,6 +35,8 @@ module wf_tb_cache_agent
   } pending_t;
 
   pending_t pend[256];
+  // CREDIT_GRANTs that overtook their RETRY_ACK in the fabric, per class
+  int early_grants[NUM_CLS];
   int line_txn[line_addr_t];
   int free_txn[$];
   int issued_random;
@@ -48,6 +50,7 @@ module wf_tb_cache_agent
     for (int t = 0; t < 256; t++) free_txn.push_back(t);
     issued_random = 0;
     next_random   = 0;
+    foreach (early_grants[c]) early_grants[c] = 0;
   endfunction
 
   initial begin
@@ -477,6 +480,11 @@ module wf_tb_cache_agent
       pend[t].waiting_grant = 1;
       pend[t].retry_cycle   = tb_cycle;
       req_log[pend[t].rec].retries++;
+      if (early_grants[m.cls] > 0) begin
+        early_grants[m.cls]--;
+        pend[t].waiting_grant = 0;
+        send_req(t, 1'b1);
+      end
     end else begin
       tb_check(m.txn == '0, "CreditGrant with a nonzero txn");
       oldest = -1;
@@ -486,9 +494,9 @@ module wf_tb_cache_agent
             ) == m.cls && (oldest < 0 || pend[i].retry_cycle < pend[oldest].retry_cycle))
           oldest = i;
       end
+      // the fabric keeps no order, so the grant may come before its RETRY_ACK
       if (oldest < 0) begin
-        tb_error($sformatf("agent %0d: CreditGrant class %0d with no retried request", AGENT, m.cls
-                 ));
+        early_grants[m.cls]++;
         return;
       end
       pend[oldest].waiting_grant = 0;
@@ -606,6 +614,12 @@ module wf_tb_cache_agent
     return 1;
   endfunction
 
+  function automatic line_addr_t held_line();
+    line_addr_t held[$];
+    foreach (agent_state[AGENT][l]) held.push_back(l);
+    return held[$urandom_range(held.size()-1)];
+  endfunction
+
   // Capacity eviction of a random cached line that has no request in flight
   function automatic void evict_random();
     line_addr_t held[$];
@@ -662,6 +676,9 @@ module wf_tb_cache_agent
       return;
     end
     if (knob_rnd_fresh != 0) line_addr = make_line(n % SF_SETS, 100 + n / SF_SETS);
+    else if (knob_rnd_reuse_pct != 0 && agent_state[AGENT].size() != 0 &&
+             $urandom_range(99) < knob_rnd_reuse_pct)
+      line_addr = held_line();
     else line_addr = random_line($urandom_range(knob_rnd_lines - 1));
     if (line_txn.exists(line_addr)) return;
     state = state_of(AGENT, line_addr);

@@ -85,6 +85,9 @@ package wf_tb_pkg;
   int knob_rnd_sets = 0;
   // an agent that caches this many lines evicts one before its next random request (0: never)
   int knob_rnd_capacity = 0;
+  // share of random requests that pick a line the agent already caches, so that Upgrades, stores
+  // and Victims still happen in working sets much larger than the caches
+  int knob_rnd_reuse_pct = 0;
   // extra fabric delay of every SNP_RESP and SNP_RESP_DATA, to keep evictions in flight
   int knob_fab_snp_resp_delay = 0;
 

@@ -296,6 +296,9 @@ module wf_tb_race_tests
   // allocated or in the pipeline, so V's speculative read is issued before the eviction exists.
   task automatic collide_round(int set, int offset, int kind, bit hold_invwb, bit dirty);
     int idx;
+    int vreq;
+    int expected;
+    int owner_rows;
     int evictions_before;
     int first;
     longint start;
@@ -307,6 +310,7 @@ module wf_tb_race_tests
     if (dirty) store_now(2, v);
     make_busy(set, BUSY_HOLD);
     evictions_before = evictions();
+    owner_rows = rows(ROW_VIC_OWNER);
     first = req_log.size();
     if (hold_invwb) fab_hold_next[2][CH_SNP] += 40;
     start = tb_cycle + 2;
@@ -319,17 +323,22 @@ module wf_tb_race_tests
     wait_idle();
     idx = last_rec(1, b, REQ_READ_SHARED, first);
     expect_rec(idx, GS_E, HOME, 0, $sformatf("miss in full set %0d", set));
-    if (kind == 2)
-      tb_check(evictions() - evictions_before <= 1, $sformatf(
-               "set %0d: %0d evictions for one miss", set, evictions() - evictions_before));
-    else
-      tb_check(evictions() - evictions_before == 1, $sformatf(
-               "set %0d (offset %0d, kind %0d): %0d evictions for one miss in a full set",
-               set,
-               offset,
-               kind,
-               evictions() - evictions_before
-               ));
+    // A Victim served first frees V's way, so nothing is evicted. A request for V served after
+    // V's eviction is itself a miss in the full set and evicts another line.
+    if (kind == 2) begin
+      expected = 1 - int'(rows(ROW_VIC_OWNER) != owner_rows);
+    end else begin
+      vreq = last_rec(14, v, (kind == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, first);
+      expected = (vreq >= 0 && req_log[vreq].data_src == HOME) ? 2 : 1;
+    end
+    tb_check(evictions() - evictions_before == expected, $sformatf(
+             "set %0d (offset %0d, kind %0d): %0d evictions, expected %0d",
+             set,
+             offset,
+             kind,
+             evictions() - evictions_before,
+             expected
+             ));
     // the line as last written, whoever holds it now
     run_req(15, REQ_READ_SHARED, v, idx);
     tb_check(req_log[idx].done && req_log[idx].data_src != -2, "read of the evicted line failed");
@@ -375,8 +384,11 @@ module wf_tb_race_tests
       expect_rec(last_rec(1, b, REQ_READ_SHARED, first), GS_E, HOME, 0, "miss that evicts");
       idx = last_rec(14, v, (round % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, first);
       expect_rec(idx, GS_E, HOME, 0, "lookup of the line being evicted");
-      tb_check(evictions() - evictions_before == 1, $sformatf("%0d evictions for one miss",
-                                                    evictions() - evictions_before));
+      // the lookup of V replays as a miss in the full set and evicts another line
+      tb_check(evictions() - evictions_before == 2, $sformatf(
+               "%0d evictions for the miss and the replayed lookup, expected 2",
+               evictions() - evictions_before
+               ));
       miss = last_rec(1, b, REQ_READ_SHARED, first);
       if (idx >= 0 && miss >= 0 && req_log[idx].send_cycle - req_log[miss].send_cycle != 1 + round % 3)
         tb_error($sformatf(
@@ -480,7 +492,15 @@ module wf_tb_race_tests
   localparam int RATE_SETS = 100;
   localparam int RATE_WINDOW = 64;
 
+  task automatic read_evt(perf_event_e event_id, output logic [31:0] value);
+    bit err;
+    tb_top.u_apb.apb_read(APB_ADDR_W'(12'h200 + 4 * int'(event_id)), value, err);
+    if (err) tb_error("apb: PSLVERR on a read of EVT_COUNT");
+  endtask
+
   task automatic t_target_evict_rate(output string reason);
+    logic [31:0] parks;
+    logic [31:0] parks_after;
     int first;
     int evictions_before;
     longint first_commit;
@@ -500,6 +520,7 @@ module wf_tb_race_tests
     tb_top.wait_axi_quiet();
     first = req_log.size();
     evictions_before = evictions();
+    read_evt(PERF_DIR_PARK, parks);
     for (int s = 0; s < RATE_SETS; s++)
       push_req(s % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(1000 + s, 20), tb_cycle);
 
@@ -525,10 +546,11 @@ module wf_tb_race_tests
     accept_rate = real'(accepted) / real'(RATE_WINDOW);
     lookup_rate = real'(looked_up) / real'(RATE_WINDOW);
     evict_rate = real'(evicted) / real'(RATE_WINDOW);
-    $display(
-        "MEASURE target_evict_rate %0.2f requests accepted, %0.2f lookups and %0.2f evictions per cycle over %0d cycles (target 1)",
-        accept_rate, lookup_rate, evict_rate, RATE_WINDOW);
     wait_idle();
+    read_evt(PERF_DIR_PARK, parks_after);
+    $display(
+        "MEASURE target_evict_rate %0.2f requests accepted, %0.2f lookups and %0.2f evictions per cycle over %0d cycles (target 1), %0d parks in the stream of %0d",
+        accept_rate, lookup_rate, evict_rate, RATE_WINDOW, parks_after - parks, RATE_SETS);
     tb_check(evictions() - evictions_before == RATE_SETS, $sformatf(
              "target_evict_rate: %0d evictions for %0d misses in full sets",
              evictions() - evictions_before,
@@ -635,6 +657,7 @@ module wf_tb_race_tests
         knob_rnd_sets = 4;
         knob_rnd_lines = 4 * 40;
         knob_rnd_capacity = 24;
+        knob_rnd_reuse_pct = 30;
         knob_rnd_evict_pct = 25;
         knob_rnd_store_pct = 20;
       end
@@ -645,6 +668,7 @@ module wf_tb_race_tests
         knob_rnd_sets = 3;
         knob_rnd_lines = 3 * 48;
         knob_rnd_capacity = 20;
+        knob_rnd_reuse_pct = 50;
         knob_rnd_evict_pct = 15;
         knob_rnd_ru_pct = 50;
         knob_rnd_upgrade_pct = 60;

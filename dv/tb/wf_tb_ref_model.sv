@@ -24,6 +24,9 @@ package wf_tb_ref_model;
     line_data_t       data;
   } dat_line_t;
 
+  // Cycles after an eviction's last answer in which the home may still count it in flight
+  localparam int EVICT_TAIL = 8;
+
   // Decision table rows
   typedef enum int {
     ROW_RS_MISS    = 0,
@@ -558,6 +561,7 @@ package wf_tb_ref_model;
     int same_data_credit;
     int axi_writes;
     bit axi_error;
+    longint evict_end;
 
     function new(line_addr_t line_addr);
       line = line_addr;
@@ -568,6 +572,7 @@ package wf_tb_ref_model;
       same_data_credit = 0;
       axi_writes = 0;
       axi_error = 1'b0;
+      evict_end = -1;
     endfunction
 
     function bit idle();
@@ -771,8 +776,13 @@ package wf_tb_ref_model;
       l.chain.push_back(t);
       outstanding++;
 
-      // it parks on the eviction, drops its speculative read and reads again from D3
-      if (l.evict != null && reads_at_alloc(msg.opcode)) l.spares.push_back(t);
+      // It parks on the eviction, drops its speculative read and reads again from D3. The
+      // eviction is over for the model at its last answer, but for the home only once that
+      // answer has passed the ingress and any dirty line is held, so a request that arrives
+      // within EVICT_TAIL cycles of the last answer or meets the write still owed may do the same.
+      if ((l.evict != null || l.wq_data.size() != 0 || l.axi_writes != 0 ||
+           (l.evict_end >= 0 && now - l.evict_end <= EVICT_TAIL)) && reads_at_alloc(msg.opcode))
+        l.spares.push_back(t);
     endfunction
 
     // Retry path
@@ -1582,6 +1592,7 @@ package wf_tb_ref_model;
       by_trk[t.trk_id] = null;
       if (t.evict) begin
         l.evict = null;
+        l.evict_end = now;
         evictions_open--;
       end else begin
         if (by_key.exists(
