@@ -1043,7 +1043,7 @@ module tb_ref_model_selftest;
     evict_owner(0);
     expect_errors("eviction of a dirty line", 0);
     evict_owner(1);
-    expect_errors("request served while its line is being evicted", 1,
+    expect_errors("request served while its line is being evicted", 2,
                   "still owes response from 1");
 
     atomic_on_owned(0);

@@ -24,6 +24,9 @@ package wf_tb_ref_model;
     line_data_t       data;
   } dat_line_t;
 
+  // Cycles after an eviction's last answer in which the home may still count it in flight
+  localparam int EVICT_TAIL = 8;
+
   // Decision table rows
   typedef enum int {
     ROW_RS_MISS    = 0,
@@ -420,6 +423,8 @@ package wf_tb_ref_model;
     line_data_t data;
     logic [BEATS-1:0] err;
     int owner;
+    // presented before dirty data for the line reached the home, so it may miss that data
+    bit stale;
 
     function new(line_addr_t line_addr, longint cycle);
       line = line_addr;
@@ -428,6 +433,7 @@ package wf_tb_ref_model;
       data = '0;
       err = '0;
       owner = -1;
+      stale = 1'b0;
     endfunction
   endclass
 
@@ -555,6 +561,7 @@ package wf_tb_ref_model;
     int same_data_credit;
     int axi_writes;
     bit axi_error;
+    longint evict_end;
 
     function new(line_addr_t line_addr);
       line = line_addr;
@@ -565,6 +572,7 @@ package wf_tb_ref_model;
       same_data_credit = 0;
       axi_writes = 0;
       axi_error = 1'b0;
+      evict_end = -1;
     endfunction
 
     function bit idle();
@@ -607,6 +615,11 @@ package wf_tb_ref_model;
     line_addr_t vic_acked_line[$];
     int row_hits[NUM_ROWS];
 
+    // evictions seen at the ports, from the first INV_WB to the last answer
+    int evictions_started;
+    int evictions_open;
+    int evictions_peak;
+
     // the transaction of the last message, for coverage
     bit last_msg_valid;
     dir_state_e last_msg_state;
@@ -628,6 +641,8 @@ package wf_tb_ref_model;
       now = 0;
       next_id = 0;
       commits = 0;
+      evictions_started = 0;
+      evictions_peak = 0;
       last_msg_valid = 1'b0;
       foreach (row_hits[i]) row_hits[i] = 0;
       reset();
@@ -657,6 +672,7 @@ package wf_tb_ref_model;
       end
       for (int i = 0; i < NUM_IO_AGENTS; i++) next_comp_seq[i] = '0;
       outstanding = 0;
+      evictions_open = 0;
       idle_lines.delete();
       vic_acked_agent.delete();
       vic_acked_line.delete();
@@ -760,8 +776,13 @@ package wf_tb_ref_model;
       l.chain.push_back(t);
       outstanding++;
 
-      // it parks on the eviction, drops its speculative read and reads again from D3
-      if (l.evict != null && reads_at_alloc(msg.opcode)) l.spares.push_back(t);
+      // It parks on the eviction, drops its speculative read and reads again from D3. The
+      // eviction is over for the model at its last answer, but for the home only once that
+      // answer has passed the ingress and any dirty line is held, so a request that arrives
+      // within EVICT_TAIL cycles of the last answer or meets the write still owed may do the same.
+      if ((l.evict != null || l.wq_data.size() != 0 || l.axi_writes != 0 ||
+           (l.evict_end >= 0 && now - l.evict_end <= EVICT_TAIL)) && reads_at_alloc(msg.opcode))
+        l.spares.push_back(t);
     endfunction
 
     // Retry path
@@ -1045,6 +1066,9 @@ package wf_tb_ref_model;
       l.evict = t;
       by_trk[s.home_txn] = t;
       outstanding++;
+      evictions_started++;
+      evictions_open++;
+      if (evictions_open > evictions_peak) evictions_peak = evictions_open;
       // speculative data of requests for this line may need a second read
       foreach (l.chain[i]) begin
         if (reads_at_alloc(l.chain[i].req.opcode)) l.spares.push_back(l.chain[i]);
@@ -1087,7 +1111,18 @@ package wf_tb_ref_model;
       check(s.opcode == t.snp_op[a], $sformatf(
             "%s to agent %0d for %s, expected %s", s.opcode.name(), a, t.name(), t.snp_op[a].name()
             ));
-      if (!t.evict) begin
+      if (t.evict) begin
+        check(s.req_agent == HOME_ID && s.req_txn == '0 && s.state == GS_I && s.ack_cnt == '0,
+              $sformatf(
+              "INV_WB to agent %0d for the %s names requester %0d txn %0d %s ack %0d",
+              a,
+              t.name(),
+              s.req_agent,
+              s.req_txn,
+              s.state.name(),
+              s.ack_cnt
+              ));
+      end else begin
         check(s.req_agent == t.req.src && s.req_txn == t.req.txn, $sformatf(
               "%s to agent %0d names requester %0d txn %0d for %s",
               s.opcode.name(),
@@ -1181,6 +1216,9 @@ package wf_tb_ref_model;
           if (r.opcode inside {RSP_VIC_ACK, RSP_COMP})
             check(!t.wr_due && !t.pull_due, $sformatf(
                   "%s for %s before its data was pulled", r.opcode.name(), t.name()));
+          if (r.opcode inside {RSP_UPG_FAIL, RSP_VIC_ACK} && t.exp.value.holders_unknown)
+            check(t.all_resp_in(), $sformatf(
+                  "%s for %s before every holder answered", r.opcode.name(), t.name()));
           if (r.opcode == RSP_COMP) begin
             check(t.all_resp_in(), $sformatf("COMP for %s before every holder answered", t.name()));
             if (int'(r.tgt) >= IO_AGENT_BASE && int'(r.tgt) < NUM_AGENTS) begin
@@ -1229,7 +1267,7 @@ package wf_tb_ref_model;
     // and after the last snoop answer when the data may only come from memory once the holders
     // have answered
     function bit read_usable(wf_ref_txn t, wf_ref_read rd);
-      if (!rd.done || rd.issue_cycle <= t.arrive_cycle) return 1'b0;
+      if (!rd.done || rd.stale || rd.issue_cycle <= t.arrive_cycle) return 1'b0;
       if (t.exp.value.holders_unknown || (t.exp.row == ROW_ATOMIC && t.exp.value.prev_state == DIR_E))
         return t.all_resp_in() && rd.issue_cycle >= t.resp_done_cycle;
       return 1'b1;
@@ -1438,6 +1476,7 @@ package wf_tb_ref_model;
           if (t.all_resp_in()) t.resp_done_cycle = now;
           t.have_dirty = 1'b1;
           t.dirty_data = d.data;
+          mark_reads_stale(t.line);
           // the line goes to memory as it is, or as the base of a merge
           if (t.evict || t.exp.row == ROW_RS_FWD || (t.exp.value.holders_unknown &&
                                                      t.exp.row != ROW_ATOMIC && t.exp.row != ROW_IOWR))
@@ -1457,6 +1496,7 @@ package wf_tb_ref_model;
           t.have_wr = 1'b1;
           t.wr_data = d.data;
           t.wr_be   = d.be;
+          if (t.exp.row == ROW_VIC_OWNER) mark_reads_stale(t.line);
           make_writes(t);
           try_complete(t);
         end
@@ -1465,6 +1505,14 @@ package wf_tb_ref_model;
           stray($sformatf("%s from agent %0d reached the home", d.opcode.name(), d.src));
         end
       endcase
+    endfunction
+
+    // Dirty data for a line reached the home: reads already presented may return the line as
+    // it was before, so no later transaction may use them
+    function void mark_reads_stale(line_addr_t line_addr);
+      wf_ref_line l;
+      l = line_of(line_addr);
+      foreach (l.reads[i]) l.reads[i].stale = 1'b1;
     endfunction
 
     function void stray(string msg);
@@ -1544,6 +1592,8 @@ package wf_tb_ref_model;
       by_trk[t.trk_id] = null;
       if (t.evict) begin
         l.evict = null;
+        l.evict_end = now;
+        evictions_open--;
       end else begin
         if (by_key.exists(
                 key_of(t.req.src, t.req.txn)
@@ -1571,6 +1621,7 @@ package wf_tb_ref_model;
       rd = new(line_addr, now);
       check(l.axi_writes == 0, $sformatf(
             "read of line %h presented while its write is outstanding on AXI", line_addr));
+      if (l.wq_data.size() != 0) rd.stale = 1'b1;
       l.reads.push_back(rd);
       return rd;
     endfunction

@@ -144,8 +144,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - Mutants `M17`, `M18`, `M19`, `M24`, `M25` and `M29` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and one (`M19` merge read order) needs a new directed test.
-- `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
-- `case_model_chain_compack_in_flight` and `case_model_io_link_order`: the counterexamples need I/O requests, which are not built, or Victims, which the case reader still reports as not built, so the case is blocked until the watchdog ends it.
+- `case_model_io_link_order`: the counterexample needs I/O writes, which are not built, so the case is blocked.
 - Mutant row `M09` left the table because its line in `wf_home`, the tied-off eviction kill, is gone now that the eviction engine drives it, and `M32` was drawn in its place.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
