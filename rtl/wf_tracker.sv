@@ -196,8 +196,6 @@ module wf_tracker
   trk_id_t cmpl_succ;
   logic cmpl_succ_valid;
   logic rel_valid;
-  logic pool_rel_valid_q;
-  pool_e pool_rel_pool_q;
   trk_id_t rel_id;
   pool_e rel_pool;
 
@@ -350,8 +348,8 @@ module wf_tracker
       .alloc_pool   (alloc_pool),
       .grant_valid  (ing_trk_grant_valid),
       .grant_rpool  (ing_trk_grant_rpool),
-      .rel_valid    (pool_rel_valid_q),
-      .rel_pool     (pool_rel_pool_q),
+      .rel_valid    (rel_valid),
+      .rel_pool     (rel_pool),
       .hold_want    (hold_want),
       .hold_take    (hold_take),
       .hold_pool    (hold_pool),
@@ -694,18 +692,6 @@ module wf_tracker
   );
 
   assign rel_pool = ent_pool[rel_id];
-
-  // The pool counts a release a cycle late, which only holds room back for that cycle, to keep
-  // the release pick over 128 entries off the room path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_rel_valid_q <= 1'b0;
-      pool_rel_pool_q  <= POOL_SHARED;
-    end else begin
-      pool_rel_valid_q <= rel_valid;
-      pool_rel_pool_q  <= rel_pool;
-    end
-  end
 
   // Active entries, errors and events
   always_ff @(posedge clk or negedge rst_n) begin

@@ -68,13 +68,13 @@ module wf_tracker_chk
     input trk_vec_t                    ent_succ_valid,
     input trk_vec_t                    ent_rd_busy,
     input trk_vec_t                    ent_evc,
-    input req_opcode_e                 ent_opcode      [TRK_ENTRIES],
+    input req_opcode_e                 ent_opcode    [TRK_ENTRIES],
     input trk_vec_t                    held_vec_q,
-    input trk_id_t                     held_id_q       [   EVC_HELD],
+    input trk_id_t                     held_id_q     [   EVC_HELD],
     input trk_vec_t                    hold_vec,
     input logic                        hold_take,
-    input trk_id_t                     ent_succ        [TRK_ENTRIES],
-    input line_addr_t                  ent_line        [TRK_ENTRIES],
+    input trk_id_t                     ent_succ      [TRK_ENTRIES],
+    input line_addr_t                  ent_line      [TRK_ENTRIES],
     input trk_id_t                     free_id_q,
     input logic                        free_any_q,
     input logic                        alloc_head,
@@ -84,10 +84,9 @@ module wf_tracker_chk
     input trk_vec_t                    cmpl_take,
     input logic                        rel_valid,
     input trk_id_t                     rel_id,
-    input logic                        pool_rel_valid_q,
-    input logic        [TRK_CNT_W-1:0] pool_used       [  NUM_POOLS],
-    input logic        [TRK_CNT_W-1:0] pool_grant_rsv  [ NUM_RPOOLS],
-    input logic        [TRK_CNT_W-1:0] pool_grant_shr  [ NUM_RPOOLS]
+    input logic        [TRK_CNT_W-1:0] pool_used     [  NUM_POOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_rsv[ NUM_RPOOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS]
 );
 
   localparam int unsigned N = TRK_ENTRIES;
@@ -319,7 +318,7 @@ module wf_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) shared_claim <= SUM_W'(POOL_SHARED_SIZE));
   a_pool_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      used_total == SUM_W'(valid_count) + SUM_W'(held_count) + SUM_W'(pool_rel_valid_q)
+      used_total == SUM_W'(valid_count) + SUM_W'(held_count)
       && trk_ras_active == TRK_CNT_W'(valid_count));
 
   // Chains
@@ -571,7 +570,6 @@ bind wf_tracker wf_tracker_chk u_chk (
     .cmpl_take             (cmpl_take),
     .rel_valid             (rel_valid),
     .rel_id                (rel_id),
-    .pool_rel_valid_q      (pool_rel_valid_q),
     .pool_used             (pool_used),
     .pool_grant_rsv        (pool_grant_rsv),
     .pool_grant_shr        (pool_grant_shr)

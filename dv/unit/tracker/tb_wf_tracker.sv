@@ -296,7 +296,6 @@ module tb_wf_tracker;
   int m_gr[NUM_RPOOLS];
   int m_gs[NUM_RPOOLS];
   int m_held;
-  int m_rel_late;
   pool_e m_held_pool[$];
   bit held_exp_valid;
   int held_exp;
@@ -641,7 +640,6 @@ module tb_wf_tracker;
     kill_plan_q.delete();
     evc_rel_q.delete();
     m_held = 0;
-    m_rel_late = -1;
     m_held_pool.delete();
     held_exp_valid = 1'b0;
     held_exp = 0;
@@ -1399,7 +1397,7 @@ module tb_wf_tracker;
     r.rel_cyc = cyc;
     progress_cyc = cyc;
     occupant[id] = null;
-    m_rel_late = int'(r.pool);
+    m_used[r.pool]--;
     if (!r.evc && agent_line_busy.exists(int'(r.src))) begin
       agent_line_busy[int'(r.src)].delete(r.line);
     end
@@ -1685,11 +1683,7 @@ module tb_wf_tracker;
       evc_streak = 0;
     end
 
-    // Release, then the pool model for the next cycle. The pool sees a release a cycle late.
-    if (m_rel_late >= 0) begin
-      m_used[m_rel_late]--;
-      m_rel_late = -1;
-    end
+    // Release, then the pool model for the next cycle
     if (u_dut.rel_valid) begin
       on_release(int'(u_dut.rel_id));
     end
