@@ -143,4 +143,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
 - A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
 - A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
+- `wf_tracker` synthesized alone (`make -f syn/synth.mk synth SYNTH_TOP=wf_tracker`, before placement, slow corner) misses 2.5 ns: -223 ps from an entry's valid flag through the 128-entry release pick to the pool's room flags, and up to -530 ps from the unit's inputs through the drop pick and the free-entry pick under the slice's 30% input delay. The run predates taking the eviction hold off the allocation path. Counting releases in the pool a cycle later shortens the first path but made the contention test with a full tracker fail, so it is not in.
 - Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
