@@ -174,6 +174,7 @@ module wf_dir_pipe
   logic                            park_d3;
   logic                            write_d3;
   logic                            took_way_d3;
+  logic                            busy_way_d3;
   logic                            frees_way_d3;
   logic                            replay_d3;
   logic                            woken_d3;
@@ -309,7 +310,7 @@ module wf_dir_pipe
   wf_dir_busy u_busy (
       .clk       (clk),
       .rst_n     (rst_n),
-      .take_valid(valid_d3 && took_way_d3),
+      .take_valid(valid_d3 && busy_way_d3),
       .take_id   (res_d3.trk_id),
       .take_set  (res_d3.set),
       .take_way  (res_d3.way),
@@ -328,9 +329,13 @@ module wf_dir_pipe
   assign entry_d1 = wq_look_hit ? queued_entry_d1 : ram_entry_d1;
   assign meta_d1 = wq_look_hit ? queued_meta_d1 : ram_meta_d1;
 
+  // A hit marks its way busy even when it leaves the entry alone (a failed Upgrade or a stale
+  // Victim), because the line must not be back-invalidated before the transaction completes
+  assign busy_way_d3 = took_way_d3 || (res_d3.hit && !park_d3);
+
   // Busy ways and parked lookups include what D3 records in this cycle
   assign busy_d1 = table_busy_d1
-      | ((valid_d3 && took_way_d3 && (res_d3.set == set_d1)) ? sf_way_vec_t'(1) << res_d3.way : '0);
+      | ((valid_d3 && busy_way_d3 && (res_d3.set == set_d1)) ? sf_way_vec_t'(1) << res_d3.way : '0);
   assign parked_d1 = table_parked_d1 || (valid_d3 && park_d3 && (res_d3.set == set_d1));
   assign ahead_same_set_d1 = valid_d2 && (set_d2 == set_d1);
   assign evc_done_d1 = evc_dir_done_valid && (evc_dir_done_set == set_d1);
@@ -409,7 +414,7 @@ module wf_dir_pipe
 
   // Busy ways include the way the lookup just ahead takes in D3 now
   assign busy_all_d2 = busy_d2
-      | ((ahead_same_set_d2 && took_way_d3) ? sf_way_vec_t'(1) << res_d3.way : '0);
+      | ((ahead_same_set_d2 && busy_way_d3) ? sf_way_vec_t'(1) << res_d3.way : '0);
 
   // A lost row metadata restarts the replacement order
   assign plru_base_d2 = ue_meta_d2 ? '0 : row_meta_d2.plru;
