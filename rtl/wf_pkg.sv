@@ -448,6 +448,37 @@ package wf_pkg;
     ack_cnt_t ack_cnt;
   } dat_rsp_req_t;
 
+  // Atomics unit. Rows of the operand table are taken when an atomic's DATA_PULL goes out and
+  // freed when its transaction completes.
+  localparam int unsigned ATM_ROWS = 16;
+  localparam int unsigned ATM_ROW_W = 4;
+  localparam int unsigned ATM_WORD_W = 64;
+  localparam int unsigned ATM_OP_W = 3;
+  typedef logic [ATM_WORD_W-1:0] atm_word_t;
+
+  typedef struct packed {
+    trk_id_t trk_id;
+    logic [ATM_OP_W-1:0] op;
+    logic [LINE_OFS_W-1:0] offset;
+    line_addr_t line_addr;
+    agent_id_t agent;
+  } atm_alloc_t;
+
+  typedef struct packed {
+    trk_id_t trk_id;
+    logic err;
+  } atm_done_t;
+
+  // I/O write ordering, io_agent is the agent number less IO_AGENT_BASE
+  localparam int unsigned IO_AGENT_W = 1;
+  typedef logic [IO_AGENT_W-1:0] io_agent_t;
+
+  typedef struct packed {
+    trk_id_t trk_id;
+    io_agent_t io_agent;
+    io_seq_t seq;
+  } io_arrive_t;
+
   // Errors
   typedef enum logic [2:0] {
     ERR_SLICE = 3'd0,
