@@ -1,0 +1,550 @@
+// I/O ordering unit testbench. Two I/O agents number their writes, a fabric model delivers them
+// in any order, and a tracker model keeps line chains with coherent requests mixed in. The
+// expected links, turns and completions come from the sequence rules of the protocol
+// specification, kept in this testbench's own counters.
+module tb_wf_io_order;
+  import wf_pkg::*;
+
+  localparam int unsigned LINES = 3;
+  localparam int unsigned HANG_CYCLES = 400000;
+  localparam int unsigned LIVE_BOUND = 3000;
+
+  typedef struct {
+    bit valid;
+    bit io;
+    int agent;
+    io_seq_t seq;
+    int line;
+    bit ordered;
+    bit linked;
+    int ready_cycle;
+    int arrive_cycle;
+  } entry_t;
+
+  typedef struct {
+    int agent;
+    io_seq_t seq;
+    int line;
+  } write_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int cycle = 0;
+
+  logic trk_io_arrive_valid;
+  io_arrive_t trk_io_arrive;
+  line_addr_t trk_io_arrive_line;
+  logic io_trk_link_now;
+  logic io_trk_ordered;
+  logic io_trk_link_valid;
+  trk_id_t io_trk_link_id;
+  logic trk_io_link_ready;
+  trk_vec_t io_trk_turn;
+  logic trk_io_done_valid;
+  trk_id_t trk_io_done_id;
+  err_evt_t io_ras_err;
+
+  wf_io_order u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .trk_io_arrive_valid(trk_io_arrive_valid),
+      .trk_io_arrive      (trk_io_arrive),
+      .trk_io_arrive_line (trk_io_arrive_line),
+      .io_trk_link_now    (io_trk_link_now),
+      .io_trk_ordered     (io_trk_ordered),
+      .io_trk_link_valid  (io_trk_link_valid),
+      .io_trk_link_id     (io_trk_link_id),
+      .trk_io_link_ready  (trk_io_link_ready),
+      .io_trk_turn        (io_trk_turn),
+      .trk_io_done_valid  (trk_io_done_valid),
+      .trk_io_done_id     (trk_io_done_id),
+      .io_ras_err         (io_ras_err)
+  );
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > HANG_CYCLES) begin
+      $display("io_order: %0d passed, %0d failed (timeout)", passed, failed + 1);
+      $fatal(1, "io_order testbench hung");
+    end
+  end
+
+  // Tracker model
+  entry_t ent[TRK_ENTRIES];
+  int chain[LINES][$];
+  io_seq_t model_link_next[NUM_IO_AGENTS];
+  io_seq_t model_done_next[NUM_IO_AGENTS];
+  int outstanding[NUM_IO_AGENTS];
+  io_seq_t issue_seq[NUM_IO_AGENTS];
+  write_t in_fabric[$];
+  int completed_io = 0;
+  int last_progress = 0;
+  int err_logs = 0;
+  line_addr_t err_line;
+  agent_id_t err_agent;
+  string completion_log[$];
+
+  function automatic line_addr_t line_of(int line);
+    return line_addr_t'(64'h1234_0000 + line * 16);
+  endfunction
+
+  function automatic void model_reset();
+    foreach (ent[i]) begin
+      ent[i].valid = 0;
+    end
+    for (int l = 0; l < LINES; l++) begin
+      chain[l].delete();
+    end
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      model_link_next[a] = '0;
+      model_done_next[a] = '0;
+      outstanding[a] = 0;
+      issue_seq[a] = '0;
+    end
+    in_fabric.delete();
+    completion_log.delete();
+  endfunction
+
+  function automatic void model_link(int id);
+    ent[id].linked = 1;
+    if (chain[ent[id].line].size() == 0) begin
+      ent[id].ready_cycle = cycle + $urandom_range(0, 8);
+    end
+    chain[ent[id].line].push_back(id);
+    if (ent[id].io && ent[id].ordered) begin
+      check(ent[id].seq == model_link_next[ent[id].agent],
+            $sformatf("agent %0d links seq %0d in order (next %0d)", ent[id].agent, ent[id].seq,
+                      model_link_next[ent[id].agent]));
+      model_link_next[ent[id].agent]++;
+    end
+  endfunction
+
+  // The write of an agent that may link next: arrived, unlinked, next in sequence
+  function automatic int link_candidate(int agent);
+    foreach (ent[i]) begin
+      if (ent[i].valid && ent[i].io && ent[i].ordered && !ent[i].linked &&
+          (ent[i].agent == agent) && (ent[i].seq == model_link_next[agent]) &&
+          (ent[i].arrive_cycle < cycle)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic trk_vec_t expected_turn();
+    trk_vec_t turn;
+    turn = '0;
+    foreach (ent[i]) begin
+      if (ent[i].valid && ent[i].io && ent[i].ordered && ent[i].linked &&
+          (ent[i].seq == model_done_next[ent[i].agent])) begin
+        turn[i] = 1'b1;
+      end
+    end
+    return turn;
+  endfunction
+
+  // Monitor: every event of the cycle against the model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      trk_vec_t turn;
+      int cand[NUM_IO_AGENTS];
+      turn = expected_turn();
+      check(io_trk_turn == turn, $sformatf("turn %h expected %h", io_trk_turn, turn));
+      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+        cand[a] = link_candidate(a);
+      end
+      check(io_trk_link_valid == ((cand[0] >= 0) || (cand[1] >= 0)), "deferred link offered");
+      if (io_trk_link_valid) begin
+        check((int'(io_trk_link_id) == cand[0]) || (int'(io_trk_link_id) == cand[1]),
+              $sformatf("deferred link of entry %0d", io_trk_link_id));
+      end
+
+      if (trk_io_arrive_valid) begin
+        int id;
+        int agent;
+        io_seq_t distance;
+        bit in_order;
+        id = trk_io_arrive.trk_id;
+        agent = trk_io_arrive.io_agent;
+        distance = trk_io_arrive.seq - model_done_next[agent];
+        in_order = (distance < 8);
+        foreach (ent[i]) begin
+          if (ent[i].valid && ent[i].io && ent[i].ordered && ent[i].agent == agent &&
+              ent[i].seq[2:0] == trk_io_arrive.seq[2:0]) begin
+            in_order = 0;
+          end
+        end
+        check(io_trk_ordered == in_order, $sformatf("agent %0d seq %0d ordered %0d", agent,
+                                                    trk_io_arrive.seq, io_trk_ordered));
+        check(io_trk_link_now == (!in_order || (trk_io_arrive.seq == model_link_next[agent])),
+              $sformatf("agent %0d seq %0d links at arrival: %0d", agent, trk_io_arrive.seq,
+                        io_trk_link_now));
+        ent[id].ordered = io_trk_ordered;
+        if (io_trk_link_now) begin
+          model_link(id);
+        end
+      end
+
+      if (io_trk_link_valid && trk_io_link_ready) begin
+        model_link(io_trk_link_id);
+      end
+
+      if (trk_io_done_valid) begin
+        int id;
+        int line;
+        id = trk_io_done_id;
+        line = ent[id].line;
+        check(chain[line].size() > 0 && chain[line][0] == id, "completion at the chain head");
+        void'(chain[line].pop_front());
+        if (chain[line].size() > 0) begin
+          ent[chain[line][0]].ready_cycle = cycle + $urandom_range(0, 8);
+        end
+        if (ent[id].io) begin
+          completion_log.push_back($sformatf("%0d.%0d", ent[id].agent, ent[id].seq));
+          outstanding[ent[id].agent]--;
+          completed_io++;
+          last_progress = cycle;
+          if (ent[id].ordered) begin
+            check(ent[id].seq == model_done_next[ent[id].agent],
+                  $sformatf("agent %0d completes seq %0d in order", ent[id].agent, ent[id].seq));
+            model_done_next[ent[id].agent]++;
+          end
+        end
+        ent[id].valid = 0;
+      end
+
+      if (io_ras_err.hit != '0) begin
+        check(io_ras_err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO), "only protocol errors logged");
+        err_logs++;
+        err_line = io_ras_err.line_addr;
+        err_agent = io_ras_err.agent;
+      end
+    end
+  end
+
+  // Driver
+  int coherent_percent = 20;
+  int arrive_percent = 50;
+  int link_percent = 70;
+  int done_percent = 70;
+  bit issue_on = 1;
+  bit allow_gap_hold = 0;
+  io_seq_t held_seq;
+  int held_agent;
+
+  function automatic int free_entry();
+    int free_ids[$];
+    foreach (ent[i]) begin
+      if (!ent[i].valid) begin
+        free_ids.push_back(i);
+      end
+    end
+    if (free_ids.size() == 0) begin
+      return -1;
+    end
+    return free_ids[$urandom_range(free_ids.size() - 1)];
+  endfunction
+
+  task automatic drive_cycle();
+    int coherent_live;
+    @(negedge clk);
+    trk_io_arrive_valid = 1'b0;
+    trk_io_link_ready = 1'b0;
+    trk_io_done_valid = 1'b0;
+
+    // Agents issue while under their limit of eight
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      if (issue_on && (outstanding[a] < 8) && ($urandom_range(99) < 40)) begin
+        in_fabric.push_back('{agent: a, seq: issue_seq[a], line: $urandom_range(LINES - 1)});
+        issue_seq[a]++;
+        outstanding[a]++;
+      end
+    end
+
+    // One use of the search port: a deferred link, which goes ahead of new requests when the
+    // tracker takes it, an I/O arrival or a coherent request
+    coherent_live = 0;
+    foreach (ent[i]) begin
+      coherent_live += (ent[i].valid && !ent[i].io);
+    end
+    trk_io_link_ready = ($urandom_range(99) < link_percent);
+    if (io_trk_link_valid && trk_io_link_ready) begin
+      // search port taken by the link
+    end else if ((in_fabric.size() > 0) && ($urandom_range(99) < arrive_percent)) begin
+      int pick;
+      int id;
+      pick = $urandom_range(in_fabric.size() - 1);
+      if (allow_gap_hold && (in_fabric[pick].agent == held_agent) &&
+          (in_fabric[pick].seq == held_seq)) begin
+        pick = -1;
+      end
+      id = free_entry();
+      if (pick >= 0 && id >= 0) begin
+        ent[id] = '{
+            valid: 1,
+            io: 1,
+            agent: in_fabric[pick].agent,
+            seq: in_fabric[pick].seq,
+            line: in_fabric[pick].line,
+            ordered: 0,
+            linked: 0,
+            ready_cycle: 0,
+            arrive_cycle: cycle
+        };
+        trk_io_arrive_valid = 1'b1;
+        trk_io_arrive = '{
+            trk_id: trk_id_t'(id),
+            io_agent: io_agent_t'(in_fabric[pick].agent),
+            seq: in_fabric[pick].seq
+        };
+        trk_io_arrive_line = line_of(in_fabric[pick].line);
+        in_fabric.delete(pick);
+      end
+    end
+    if (!trk_io_arrive_valid && !(io_trk_link_valid && trk_io_link_ready) && (coherent_live < 12)
+        && ($urandom_range(99) < coherent_percent)) begin
+      int id;
+      id = free_entry();
+      if (id >= 0) begin
+        ent[id] = '{
+            valid: 1,
+            io: 0,
+            agent: 0,
+            seq: '0,
+            line: $urandom_range(LINES - 1),
+            ordered: 0,
+            linked: 0,
+            ready_cycle: 0,
+            arrive_cycle: cycle
+        };
+        model_link(id);
+      end
+    end
+    if (trk_io_arrive_valid) begin
+      trk_io_link_ready = 1'b0;
+    end
+
+    // One completion: a chain head whose work is done and, for an ordered write, whose turn it is
+    if ($urandom_range(99) < done_percent) begin
+      int heads[$];
+      for (int l = 0; l < LINES; l++) begin
+        if (chain[l].size() > 0) begin
+          int id;
+          id = chain[l][0];
+          if ((ent[id].ready_cycle <= cycle) &&
+              (!ent[id].io || !ent[id].ordered || io_trk_turn[id])) begin
+            heads.push_back(id);
+          end
+        end
+      end
+      if (heads.size() > 0) begin
+        trk_io_done_valid = 1'b1;
+        trk_io_done_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+      end
+    end
+  endtask
+
+  task automatic drain(input string name);
+    int start;
+    start = cycle;
+    issue_on = 0;
+    while ((outstanding[0] + outstanding[1] > 0) && (cycle - last_progress < LIVE_BOUND)) begin
+      drive_cycle();
+    end
+    check(outstanding[0] + outstanding[1] == 0,
+          $sformatf("%s: every write completes (%0d left)", name, outstanding[0] + outstanding[1]));
+    issue_on = 1;
+  endtask
+
+  task automatic idle();
+    @(negedge clk);
+    trk_io_arrive_valid = 1'b0;
+    trk_io_link_ready = 1'b0;
+    trk_io_done_valid = 1'b0;
+  endtask
+
+  task automatic run_random(input int cycles, input string name);
+    last_progress = cycle;
+    repeat (cycles) begin
+      drive_cycle();
+      check(cycle - last_progress < LIVE_BOUND || outstanding[0] + outstanding[1] == 0,
+            $sformatf("%s: writes keep completing", name));
+      if (cycle - last_progress >= LIVE_BOUND) begin
+        break;
+      end
+    end
+    drain(name);
+    idle();
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    trk_io_arrive_valid = 1'b0;
+    trk_io_link_ready = 1'b0;
+    trk_io_done_valid = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Directed arrival of one write, after any deferred link the tracker would take first
+  task automatic arrive(input int agent, input io_seq_t seq, input int line, output int id);
+    @(negedge clk);
+    trk_io_done_valid = 1'b0;
+    trk_io_link_ready = 1'b1;
+    while (io_trk_link_valid) begin
+      @(negedge clk);
+    end
+    trk_io_link_ready = 1'b0;
+    id = free_entry();
+    ent[id] = '{
+        valid: 1,
+        io: 1,
+        agent: agent,
+        seq: seq,
+        line: line,
+        ordered: 0,
+        linked: 0,
+        ready_cycle: 0,
+        arrive_cycle: cycle
+    };
+    outstanding[agent]++;
+    trk_io_arrive_valid = 1'b1;
+    trk_io_arrive = '{trk_id: trk_id_t'(id), io_agent: io_agent_t'(agent), seq: seq};
+    trk_io_arrive_line = line_of(line);
+    @(negedge clk);
+    trk_io_arrive_valid = 1'b0;
+  endtask
+
+  // Two agents write lines A and B in opposite orders, second writes first
+  task automatic two_agents_two_lines();
+    string expect_order[$] = '{"0.0", "0.1", "1.0", "1.1"};
+    int id;
+    issue_on = 0;
+    completion_log.delete();
+    arrive(0, 8'd1, 1, id);
+    arrive(1, 8'd1, 0, id);
+    arrive(0, 8'd0, 0, id);
+    arrive(1, 8'd0, 1, id);
+    drain("two agents, two lines");
+    idle();
+    check(completion_log.size() == 4, $sformatf("four writes complete (%p)", completion_log));
+    foreach (expect_order[i]) begin
+      check(completion_log.size() > i && completion_log[i] == expect_order[i],
+            $sformatf("completion %0d is %s", i, expect_order[i]));
+    end
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      issue_seq[a] = 8'd2;
+    end
+  endtask
+
+  // Eight writes of one agent in reverse order: nothing links until the first arrives
+  task automatic reverse_eight(input int agent);
+    io_seq_t base;
+    int id;
+    base = issue_seq[agent];
+    issue_on = 0;
+    for (int k = 7; k >= 1; k--) begin
+      arrive(agent, base + io_seq_t'(k), k % LINES, id);
+      check(!io_trk_link_valid, "no deferred link while the first write is missing");
+    end
+    repeat (10) begin
+      @(negedge clk);
+      trk_io_link_ready = 1'b1;
+      check(!io_trk_link_valid, "gap holds every later write");
+    end
+    trk_io_link_ready = 1'b0;
+    arrive(agent, base, 0, id);
+    issue_seq[agent] = base + 8'd8;
+    drain("eight in reverse order");
+    idle();
+  endtask
+
+  // A ninth write breaks the limit and is logged and served without order
+  task automatic ninth_write(input int agent);
+    io_seq_t base;
+    int logs;
+    int id;
+    int ninth;
+    base = issue_seq[agent];
+    logs = err_logs;
+    issue_on = 0;
+    for (int k = 1; k < 8; k++) begin
+      arrive(agent, base + io_seq_t'(k), 1, id);
+    end
+    check(err_logs == logs, "eight writes in flight are within the limit");
+    arrive(agent, base + 8'd8, 2, ninth);
+    @(negedge clk);
+    check(err_logs == logs + 1, "the ninth write is logged");
+    check(err_line == line_of(2) && err_agent == agent_id_t'(IO_AGENT_BASE + agent),
+          "log names the line and the agent");
+    check(ent[ninth].linked && !ent[ninth].ordered, "the ninth write links at once without order");
+    arrive(agent, base, 0, id);
+    drain("ninth write");
+    idle();
+    // The ninth write took no place in the order, so the count goes on from its number
+    issue_seq[agent] = base + 8'd8;
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    trk_io_arrive_valid = 1'b0;
+    trk_io_arrive = '0;
+    trk_io_arrive_line = '0;
+    trk_io_link_ready = 1'b0;
+    trk_io_done_valid = 1'b0;
+    trk_io_done_id = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    two_agents_two_lines();
+    reverse_eight(0);
+    reverse_eight(1);
+    run_random(20000, "random");
+    coherent_percent = 60;
+    done_percent = 30;
+    run_random(20000, "busy chains");
+    coherent_percent = 5;
+    link_percent = 20;
+    arrive_percent = 90;
+    run_random(20000, "slow links");
+
+    // Reset in mid-traffic, then numbering from zero again
+    coherent_percent = 20;
+    link_percent = 70;
+    arrive_percent = 50;
+    done_percent = 70;
+    repeat (300) drive_cycle();
+    do_reset();
+    two_agents_two_lines();
+    run_random(10000, "after reset");
+
+    ninth_write(1);
+    run_random(5000, "after the ninth write");
+
+    $display("io_order: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "io_order failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,177 @@
+// I/O write ordering: each I/O agent's writes link into their line chains and complete in io_seq
+// order. We keep eight places per agent indexed by the low bits of io_seq, a count of the next
+// write to link and of the next write to complete. A write that arrives in turn links at its
+// allocation, a later one waits and is offered to the tracker once its predecessor has linked.
+// The turn to hand data to memory, wake the chain and send COMP passes at each completion.
+module wf_io_order
+  import wf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation of an I/O write
+    input  logic       trk_io_arrive_valid,
+    input  io_arrive_t trk_io_arrive,
+    input  line_addr_t trk_io_arrive_line,
+    output logic       io_trk_link_now,
+    output logic       io_trk_ordered,
+
+    // Deferred links
+    output logic    io_trk_link_valid,
+    output trk_id_t io_trk_link_id,
+    input  logic    trk_io_link_ready,
+
+    // Completion turn
+    output trk_vec_t io_trk_turn,
+    input  logic     trk_io_done_valid,
+    input  trk_id_t  trk_io_done_id,
+
+    output err_evt_t io_ras_err
+);
+
+  localparam int unsigned PLACES = IO_MAX_OUTSTANDING;
+  localparam int unsigned PLACE_W = $clog2(PLACES);
+
+  typedef logic [PLACE_W-1:0] place_t;
+  typedef logic [PLACES-1:0] place_vec_t;
+
+  // Places per agent
+  place_vec_t                     place_valid_q       [NUM_IO_AGENTS];
+  place_vec_t                     place_linked_q      [NUM_IO_AGENTS];
+  trk_id_t                        place_trk_q         [NUM_IO_AGENTS] [PLACES];
+  io_seq_t                        link_next_q         [NUM_IO_AGENTS];
+  io_seq_t                        done_next_q         [NUM_IO_AGENTS];
+
+  // Arrival
+  io_seq_t                        arrive_distance;
+  place_t                         arrive_place;
+  logic                           arrive_in_window;
+  logic                           arrive_ok;
+  logic                           arrive_bad;
+
+  // Links and turns
+  logic       [NUM_IO_AGENTS-1:0] link_cand;
+  logic       [NUM_IO_AGENTS-1:0] link_grant;
+  logic                           link_fire;
+  io_agent_t                      link_agent;
+  logic                           link_second_first_q;
+  logic                           link_hold_q;
+  io_agent_t                      link_hold_agent_q;
+  logic       [NUM_IO_AGENTS-1:0] turn_valid;
+  trk_id_t                        turn_trk            [NUM_IO_AGENTS];
+  logic       [NUM_IO_AGENTS-1:0] done_hit;
+
+  err_evt_t                       err_q;
+
+  // A write is taken in order only inside the agent's window of eight, in a free place
+  assign arrive_distance = trk_io_arrive.seq - done_next_q[trk_io_arrive.io_agent];
+  assign arrive_place = trk_io_arrive.seq[PLACE_W-1:0];
+  assign arrive_in_window = (arrive_distance < io_seq_t'(PLACES));
+  assign arrive_ok = arrive_in_window && !place_valid_q[trk_io_arrive.io_agent][arrive_place];
+  assign arrive_bad = trk_io_arrive_valid && !arrive_ok;
+
+  // An out-of-window write is served without order, so it links at once
+  assign io_trk_ordered = arrive_ok;
+  assign io_trk_link_now = !arrive_ok || (trk_io_arrive.seq == link_next_q[trk_io_arrive.io_agent]);
+
+  // Deferred link candidates, the agents taking turns
+  always_comb begin
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      link_cand[a] = place_valid_q[a][link_next_q[a][PLACE_W-1:0]] &&
+          !place_linked_q[a][link_next_q[a][PLACE_W-1:0]];
+    end
+  end
+
+  // An offer not taken stays with its agent, so the link id holds until taken
+  assign link_grant[1] = link_cand[1] &&
+      (link_hold_q ? link_hold_agent_q : (link_second_first_q || !link_cand[0]));
+  assign link_grant[0] = link_cand[0] && !link_grant[1];
+  assign link_agent = io_agent_t'(link_grant[1]);
+  assign io_trk_link_valid = (link_cand != '0);
+  assign io_trk_link_id = place_trk_q[link_agent][link_next_q[link_agent][PLACE_W-1:0]];
+  assign link_fire = io_trk_link_valid && trk_io_link_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_second_first_q <= 1'b0;
+      link_hold_q         <= 1'b0;
+      link_hold_agent_q   <= '0;
+    end else begin
+      link_hold_q <= io_trk_link_valid && !trk_io_link_ready;
+      if (io_trk_link_valid) begin
+        link_hold_agent_q <= link_agent;
+      end
+      if (link_fire) begin
+        link_second_first_q <= !link_grant[1];
+      end
+    end
+  end
+
+  // Completion turn: the oldest write of each agent, once it has linked
+  always_comb begin
+    io_trk_turn = '0;
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      turn_valid[a] = place_valid_q[a][done_next_q[a][PLACE_W-1:0]] &&
+          place_linked_q[a][done_next_q[a][PLACE_W-1:0]];
+      turn_trk[a] = place_trk_q[a][done_next_q[a][PLACE_W-1:0]];
+      done_hit[a] = trk_io_done_valid && turn_valid[a] && (turn_trk[a] == trk_io_done_id);
+      if (turn_valid[a]) begin
+        io_trk_turn[turn_trk[a]] = 1'b1;
+      end
+    end
+  end
+
+  // Places and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+        place_valid_q[a]  <= '0;
+        place_linked_q[a] <= '0;
+        link_next_q[a]    <= '0;
+        done_next_q[a]    <= '0;
+      end
+    end else begin
+      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+        if (trk_io_arrive_valid && arrive_ok && (trk_io_arrive.io_agent == io_agent_t'(a))) begin
+          place_valid_q[a][arrive_place]  <= 1'b1;
+          place_linked_q[a][arrive_place] <= io_trk_link_now;
+          if (io_trk_link_now) begin
+            link_next_q[a] <= link_next_q[a] + 1'b1;
+          end
+        end
+        if (link_fire && link_grant[a]) begin
+          place_linked_q[a][link_next_q[a][PLACE_W-1:0]] <= 1'b1;
+          link_next_q[a] <= link_next_q[a] + 1'b1;
+        end
+        if (done_hit[a]) begin
+          place_valid_q[a][done_next_q[a][PLACE_W-1:0]] <= 1'b0;
+          place_linked_q[a][done_next_q[a][PLACE_W-1:0]] <= 1'b0;
+          done_next_q[a] <= done_next_q[a] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_io_arrive_valid && arrive_ok) begin
+      place_trk_q[trk_io_arrive.io_agent][arrive_place] <= trk_io_arrive.trk_id;
+    end
+  end
+
+  // A write outside the window or on a taken place breaks the agent's limit of eight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= '0;
+    end else begin
+      err_q.hit <= '0;
+      if (arrive_bad) begin
+        err_q.hit[ERR_PROTO] <= 1'b1;
+        err_q.line_addr      <= trk_io_arrive_line;
+        err_q.agent          <= AGENT_W'(IO_AGENT_BASE) + AGENT_W'(trk_io_arrive.io_agent);
+      end
+    end
+  end
+
+  assign io_ras_err = err_q;
+
+endmodule

@@ -1,0 +1,75 @@
+// I/O ordering assertions: links and completions in sequence, deferred links held, reset
+module wf_io_order_chk
+  import wf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       trk_io_arrive_valid,
+    input io_arrive_t trk_io_arrive,
+    input logic       io_trk_link_now,
+    input logic       io_trk_ordered,
+    input logic       io_trk_link_valid,
+    input trk_id_t    io_trk_link_id,
+    input logic       trk_io_link_ready,
+    input trk_vec_t   io_trk_turn,
+    input io_seq_t    link_next          [NUM_IO_AGENTS],
+    input io_seq_t    done_next          [NUM_IO_AGENTS]
+);
+
+  io_seq_t outstanding[NUM_IO_AGENTS];
+
+  always_comb begin
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      outstanding[a] = link_next[a] - done_next[a];
+    end
+  end
+
+  // Quiet in reset
+  // The reset check samples rst_n on the clock on purpose
+  // verilator lint_off SYNCASYNCNET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !io_trk_link_valid && io_trk_turn == '0);
+  // verilator lint_on SYNCASYNCNET
+
+  // An agent never has more than eight writes linked and not completed
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding[0] <= io_seq_t'(IO_MAX_OUTSTANDING) &&
+      outstanding[1] <= io_seq_t'(IO_MAX_OUTSTANDING));
+
+  // At most one turn per agent
+  a_turns :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(io_trk_turn) <= NUM_IO_AGENTS);
+
+  // A write that is not ordered links at once
+  a_unordered_links :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_io_arrive_valid && !io_trk_ordered |-> io_trk_link_now);
+
+  // A deferred link stays offered until taken
+  a_link_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      io_trk_link_valid && !trk_io_link_ready |=> io_trk_link_valid && $stable(
+      io_trk_link_id
+  ));
+
+  logic unused_chk;
+  assign unused_chk = ^trk_io_arrive;
+
+endmodule
+
+bind wf_io_order wf_io_order_chk u_wf_io_order_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .trk_io_arrive_valid(trk_io_arrive_valid),
+    .trk_io_arrive      (trk_io_arrive),
+    .io_trk_link_now    (io_trk_link_now),
+    .io_trk_ordered     (io_trk_ordered),
+    .io_trk_link_valid  (io_trk_link_valid),
+    .io_trk_link_id     (io_trk_link_id),
+    .trk_io_link_ready  (trk_io_link_ready),
+    .io_trk_turn        (io_trk_turn),
+    .link_next          (link_next_q),
+    .done_next          (done_next_q)
+);
