@@ -3,6 +3,8 @@
 // write to link and of the next write to complete. A write that arrives in turn links at its
 // allocation, a later one waits and is offered to the tracker once its predecessor has linked.
 // The turn to hand data to memory, wake the chain and send COMP passes at each completion.
+// Each place also collects the byte enables of a partial write, which become its WSTRB unless a
+// holder returned the line dirty and the pulled bytes were merged over it.
 module wf_io_order
   import wf_pkg::*;
 (
@@ -26,6 +28,19 @@ module wf_io_order
     input  logic     trk_io_done_valid,
     input  trk_id_t  trk_io_done_id,
 
+    // Inbound beats, for the byte enables of partial writes
+    input logic        ing_buf_wr_valid,
+    // Only the slot, beat and byte enables matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input buf_wr_t     ing_buf_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input dat_opcode_e ing_buf_wr_opcode,
+    input logic        buf_ing_wr_ready,
+
+    // Byte enables of the memory write being issued
+    input  trk_id_t  trk_io_wr_id,
+    output line_be_t io_mem_wr_be,
+
     output err_evt_t io_ras_err
 );
 
@@ -36,32 +51,40 @@ module wf_io_order
   typedef logic [PLACES-1:0] place_vec_t;
 
   // Places per agent
-  place_vec_t                     place_valid_q       [NUM_IO_AGENTS];
-  place_vec_t                     place_linked_q      [NUM_IO_AGENTS];
-  trk_id_t                        place_trk_q         [NUM_IO_AGENTS] [PLACES];
-  io_seq_t                        link_next_q         [NUM_IO_AGENTS];
-  io_seq_t                        done_next_q         [NUM_IO_AGENTS];
+  place_vec_t                                 place_valid_q       [NUM_IO_AGENTS];
+  place_vec_t                                 place_linked_q      [NUM_IO_AGENTS];
+  trk_id_t                                    place_trk_q         [NUM_IO_AGENTS] [PLACES];
+  io_seq_t                                    link_next_q         [NUM_IO_AGENTS];
+  io_seq_t                                    done_next_q         [NUM_IO_AGENTS];
 
   // Arrival
-  io_seq_t                        arrive_distance;
-  place_t                         arrive_place;
-  logic                           arrive_in_window;
-  logic                           arrive_ok;
-  logic                           arrive_bad;
+  io_seq_t                                    arrive_distance;
+  place_t                                     arrive_place;
+  logic                                       arrive_in_window;
+  logic                                       arrive_ok;
+  logic                                       arrive_bad;
 
   // Links and turns
-  logic       [NUM_IO_AGENTS-1:0] link_cand;
-  logic       [NUM_IO_AGENTS-1:0] link_grant;
-  logic                           link_fire;
-  io_agent_t                      link_agent;
-  logic                           link_second_first_q;
-  logic                           link_hold_q;
-  io_agent_t                      link_hold_agent_q;
-  logic       [NUM_IO_AGENTS-1:0] turn_valid;
-  trk_id_t                        turn_trk            [NUM_IO_AGENTS];
-  logic       [NUM_IO_AGENTS-1:0] done_hit;
+  logic       [NUM_IO_AGENTS-1:0]             link_cand;
+  logic       [NUM_IO_AGENTS-1:0]             link_grant;
+  logic                                       link_fire;
+  io_agent_t                                  link_agent;
+  logic                                       link_second_first_q;
+  logic                                       link_hold_q;
+  io_agent_t                                  link_hold_agent_q;
+  logic       [NUM_IO_AGENTS-1:0]             turn_valid;
+  trk_id_t                                    turn_trk            [NUM_IO_AGENTS];
+  logic       [NUM_IO_AGENTS-1:0]             done_hit;
 
-  err_evt_t                       err_q;
+  // Byte enables
+  line_be_t                                   place_be_q          [NUM_IO_AGENTS] [PLACES];
+  place_vec_t                                 place_partial_q     [NUM_IO_AGENTS];
+  place_vec_t                                 place_dirty_q       [NUM_IO_AGENTS];
+  logic                                       beat_fire;
+  logic       [NUM_IO_AGENTS-1:0][PLACES-1:0] beat_match;
+  logic       [NUM_IO_AGENTS-1:0][PLACES-1:0] wr_match;
+
+  err_evt_t                                   err_q;
 
   // A write is taken in order only inside the agent's window of eight, in a free place
   assign arrive_distance = trk_io_arrive.seq - done_next_q[trk_io_arrive.io_agent];
@@ -155,6 +178,56 @@ module wf_io_order
   always_ff @(posedge clk) begin
     if (trk_io_arrive_valid && arrive_ok) begin
       place_trk_q[trk_io_arrive.io_agent][arrive_place] <= trk_io_arrive.trk_id;
+    end
+  end
+
+  // Byte enables of pulled beats, and whether a holder sent the line dirty
+  assign beat_fire = ing_buf_wr_valid && buf_ing_wr_ready;
+
+  always_comb begin
+    io_mem_wr_be = '1;
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      for (int p = 0; p < PLACES; p++) begin
+        beat_match[a][p] = beat_fire && place_valid_q[a][p] && (place_trk_q[a][p] == ing_buf_wr.slot);
+        wr_match[a][p] = place_valid_q[a][p] && (place_trk_q[a][p] == trk_io_wr_id);
+        if (wr_match[a][p] && place_partial_q[a][p] && !place_dirty_q[a][p]) begin
+          io_mem_wr_be = place_be_q[a][p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+        place_partial_q[a] <= '0;
+        place_dirty_q[a]   <= '0;
+      end
+    end else begin
+      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+        for (int p = 0; p < PLACES; p++) begin
+          if (beat_match[a][p] && (ing_buf_wr_opcode == DAT_SNP_RESP_DATA)) begin
+            place_dirty_q[a][p] <= 1'b1;
+          end
+        end
+        if (trk_io_arrive_valid && arrive_ok && (trk_io_arrive.io_agent == io_agent_t'(a))) begin
+          place_partial_q[a][arrive_place] <= trk_io_arrive.partial;
+          place_dirty_q[a][arrive_place]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      for (int p = 0; p < PLACES; p++) begin
+        if (trk_io_arrive_valid && arrive_ok && (trk_io_arrive.io_agent == io_agent_t'(a))
+            && (arrive_place == place_t'(p))) begin
+          place_be_q[a][p] <= '0;
+        end else if (beat_match[a][p] && (ing_buf_wr_opcode == DAT_WR_DATA)) begin
+          place_be_q[a][p][BE_W*ing_buf_wr.beat+:BE_W] <= ing_buf_wr.be;
+        end
+      end
     end
   end
 

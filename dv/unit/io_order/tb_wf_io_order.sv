@@ -45,6 +45,12 @@ module tb_wf_io_order;
   logic trk_io_done_valid;
   trk_id_t trk_io_done_id;
   err_evt_t io_ras_err;
+  logic ing_buf_wr_valid;
+  buf_wr_t ing_buf_wr;
+  dat_opcode_e ing_buf_wr_opcode;
+  logic buf_ing_wr_ready;
+  trk_id_t trk_io_wr_id;
+  line_be_t io_mem_wr_be;
 
   wf_io_order u_dut (
       .clk                (clk),
@@ -60,6 +66,12 @@ module tb_wf_io_order;
       .io_trk_turn        (io_trk_turn),
       .trk_io_done_valid  (trk_io_done_valid),
       .trk_io_done_id     (trk_io_done_id),
+      .ing_buf_wr_valid   (ing_buf_wr_valid),
+      .ing_buf_wr         (ing_buf_wr),
+      .ing_buf_wr_opcode  (ing_buf_wr_opcode),
+      .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .trk_io_wr_id       (trk_io_wr_id),
+      .io_mem_wr_be       (io_mem_wr_be),
       .io_ras_err         (io_ras_err)
   );
 
@@ -311,7 +323,8 @@ module tb_wf_io_order;
         trk_io_arrive = '{
             trk_id: trk_id_t'(id),
             io_agent: io_agent_t'(in_fabric[pick].agent),
-            seq: in_fabric[pick].seq
+            seq: in_fabric[pick].seq,
+            partial: 1'($urandom)
         };
         trk_io_arrive_line = line_of(in_fabric[pick].line);
         in_fabric.delete(pick);
@@ -405,7 +418,8 @@ module tb_wf_io_order;
   endtask
 
   // Directed arrival of one write, after any deferred link the tracker would take first
-  task automatic arrive(input int agent, input io_seq_t seq, input int line, output int id);
+  task automatic arrive(input int agent, input io_seq_t seq, input int line, output int id,
+                        input bit partial = 0);
     @(negedge clk);
     trk_io_done_valid = 1'b0;
     trk_io_link_ready = 1'b1;
@@ -427,7 +441,7 @@ module tb_wf_io_order;
     };
     outstanding[agent]++;
     trk_io_arrive_valid = 1'b1;
-    trk_io_arrive = '{trk_id: trk_id_t'(id), io_agent: io_agent_t'(agent), seq: seq};
+    trk_io_arrive = '{trk_id: trk_id_t'(id), io_agent: io_agent_t'(agent), seq: seq, partial: partial};
     trk_io_arrive_line = line_of(line);
     @(negedge clk);
     trk_io_arrive_valid = 1'b0;
@@ -503,8 +517,72 @@ module tb_wf_io_order;
     issue_seq[agent] = base + 8'd8;
   endtask
 
+  // Byte enables of partial writes: pulled beats give the strobes, dirty snoop data or a full
+  // write gives a whole line, and an entry that is not an I/O write gets a whole line
+  task automatic beat_in(input int id, input logic beat, input dat_opcode_e opcode,
+                         input beat_be_t be, input bit stall);
+    @(negedge clk);
+    ing_buf_wr_valid = 1'b1;
+    ing_buf_wr = '{slot: trk_id_t'(id), beat: beat, be: be, poison: 1'b0, data: {8{$urandom}}};
+    ing_buf_wr_opcode = opcode;
+    buf_ing_wr_ready = !stall;
+    if (stall) begin
+      @(negedge clk);
+      buf_ing_wr_ready = 1'b1;
+    end
+    @(negedge clk);
+    ing_buf_wr_valid = 1'b0;
+  endtask
+
+  task automatic strobes(input int agent);
+    int id_partial;
+    int id_dirty;
+    int id_full;
+    int id_other;
+    beat_be_t be0;
+    beat_be_t be1;
+    io_seq_t base;
+    base = issue_seq[agent];
+    issue_on = 0;
+    be0 = beat_be_t'($urandom);
+    be1 = beat_be_t'($urandom);
+    arrive(agent, base, 0, id_partial, 1);
+    arrive(agent, base + 8'd1, 1, id_dirty, 1);
+    arrive(agent, base + 8'd2, 2, id_full, 0);
+    id_other = free_entry();
+    beat_in(id_partial, 1'b1, DAT_WR_DATA, be1, 1);
+    beat_in(id_partial, 1'b0, DAT_WR_DATA, be0, 0);
+    beat_in(id_dirty, 1'b0, DAT_SNP_RESP_DATA, '1, 0);
+    beat_in(id_dirty, 1'b0, DAT_WR_DATA, be0, 0);
+    beat_in(id_dirty, 1'b1, DAT_WR_DATA, be1, 0);
+    beat_in(id_full, 1'b0, DAT_WR_DATA, be0, 0);
+    beat_in(id_full, 1'b1, DAT_WR_DATA, be1, 0);
+    beat_in(id_other, 1'b0, DAT_WR_DATA, be0, 0);
+    @(negedge clk);
+    trk_io_wr_id = trk_id_t'(id_partial);
+    #1;
+    check(io_mem_wr_be == {be1, be0}, $sformatf("partial write strobes %h", io_mem_wr_be));
+    trk_io_wr_id = trk_id_t'(id_dirty);
+    #1;
+    check(io_mem_wr_be == '1, "partial write over a dirty line writes the whole line");
+    trk_io_wr_id = trk_id_t'(id_full);
+    #1;
+    check(io_mem_wr_be == '1, "full write writes the whole line");
+    trk_io_wr_id = trk_id_t'(id_other);
+    #1;
+    check(io_mem_wr_be == '1, "other entries write whole lines");
+    issue_seq[agent] = base + 8'd3;
+    drain("strobes");
+    idle();
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    ing_buf_wr_valid = 1'b0;
+    ing_buf_wr = '0;
+    ing_buf_wr_opcode = DAT_WR_DATA;
+    buf_ing_wr_ready = 1'b1;
+    trk_io_wr_id = '0;
     trk_io_arrive_valid = 1'b0;
     trk_io_arrive = '0;
     trk_io_arrive_line = '0;
@@ -537,6 +615,8 @@ module tb_wf_io_order;
     two_agents_two_lines();
     run_random(10000, "after reset");
 
+    strobes(0);
+    strobes(1);
     ninth_write(1);
     run_random(5000, "after the ninth write");
 
