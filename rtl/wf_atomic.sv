@@ -19,8 +19,8 @@ module wf_atomic
     output logic       atm_trk_start_ready,
     output logic       atm_trk_done_valid,
     output atm_done_t  atm_trk_done,
-    input  logic       trk_atm_free_valid,
-    input  trk_id_t    trk_atm_free_id,
+    input  logic       trk_atm_cmpl_valid,
+    input  trk_id_t    trk_atm_cmpl_id,
 
     // Inbound beats on their way to the buffer
     input  logic        ing_buf_wr_valid,
@@ -169,11 +169,11 @@ module wf_atomic
 
   always_comb begin
     for (int i = 0; i < ATM_ROWS; i++) begin
-      free_match[i] = row_valid_q[i] && (row_trk_q[i] == trk_atm_free_id);
+      free_match[i] = row_valid_q[i] && (row_trk_q[i] == trk_atm_cmpl_id);
     end
   end
 
-  assign row_clear = trk_atm_free_valid ? free_match : '0;
+  assign row_clear = trk_atm_cmpl_valid ? free_match : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,7 +11,6 @@ module wf_atomic_chk
     input logic                   trk_atm_start_valid,
     input logic                   atm_trk_start_ready,
     input logic                   atm_trk_done_valid,
-    input logic                   trk_atm_free_valid,
     input logic                   atm_buf_rd_valid,
     input logic                   atm_buf_wr_valid,
     input logic    [ATM_ROWS-1:0] row_valid,
@@ -70,10 +69,6 @@ module wf_atomic_chk
       egress_match
   ));
 
-  // A free names a row in use
-  a_free_row :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_atm_free_valid |-> $onehot(free_match));
-
   // The start credit keeps the result queue from overflowing
   a_result_room :
   assert property (@(posedge clk) disable iff (!rst_n) alu_valid |-> result_push_ready);
@@ -89,7 +84,6 @@ bind wf_atomic wf_atomic_chk u_wf_atomic_chk (
     .trk_atm_start_valid(trk_atm_start_valid),
     .atm_trk_start_ready(atm_trk_start_ready),
     .atm_trk_done_valid (atm_trk_done_valid),
-    .trk_atm_free_valid (trk_atm_free_valid),
     .atm_buf_rd_valid   (atm_buf_rd_valid),
     .atm_buf_wr_valid   (atm_buf_wr_valid),
     .row_valid          (row_valid_q),

@@ -39,8 +39,8 @@ module tb_wf_atomic;
   logic atm_trk_start_ready;
   logic atm_trk_done_valid;
   atm_done_t atm_trk_done;
-  logic trk_atm_free_valid;
-  trk_id_t trk_atm_free_id;
+  logic trk_atm_cmpl_valid;
+  trk_id_t trk_atm_cmpl_id;
 
   // Buffer clients
   logic ing_buf_wr_valid;
@@ -80,8 +80,8 @@ module tb_wf_atomic;
       .atm_trk_start_ready(atm_trk_start_ready),
       .atm_trk_done_valid (atm_trk_done_valid),
       .atm_trk_done       (atm_trk_done),
-      .trk_atm_free_valid (trk_atm_free_valid),
-      .trk_atm_free_id    (trk_atm_free_id),
+      .trk_atm_cmpl_valid (trk_atm_cmpl_valid),
+      .trk_atm_cmpl_id    (trk_atm_cmpl_id),
       .ing_buf_wr_valid   (ing_buf_wr_valid),
       .ing_buf_wr         (ing_buf_wr),
       .ing_buf_wr_opcode  (ing_buf_wr_opcode),
@@ -580,11 +580,11 @@ module tb_wf_atomic;
     batch.shuffle();
     foreach (batch[i]) begin
       @(negedge clk);
-      trk_atm_free_valid = 1'b1;
-      trk_atm_free_id = batch[i].slot;
+      trk_atm_cmpl_valid = 1'b1;
+      trk_atm_cmpl_id = batch[i].slot;
     end
     @(negedge clk);
-    trk_atm_free_valid = 1'b0;
+    trk_atm_cmpl_valid = 1'b0;
     @(negedge clk);
     check(atm_trk_room, $sformatf("%s: room after every row is freed", name));
   endtask
@@ -608,21 +608,21 @@ module tb_wf_atomic;
     check(!atm_trk_room, "no room with sixteen atomics in flight");
     repeat (3) @(negedge clk);
     check(!atm_trk_room, "still no room");
-    trk_atm_free_valid = 1'b1;
-    trk_atm_free_id = trk_id_t'(35);
+    trk_atm_cmpl_valid = 1'b1;
+    trk_atm_cmpl_id = trk_id_t'(35);
     @(negedge clk);
-    trk_atm_free_valid = 1'b0;
+    trk_atm_cmpl_valid = 1'b0;
     @(negedge clk);
     check(atm_trk_room, "room once one row is freed");
     for (int i = 0; i < ATM_ROWS; i++) begin
       if (i != 7) begin
         @(negedge clk);
-        trk_atm_free_valid = 1'b1;
-        trk_atm_free_id = trk_id_t'(i * 5);
+        trk_atm_cmpl_valid = 1'b1;
+        trk_atm_cmpl_id = trk_id_t'(i * 5);
       end
     end
     @(negedge clk);
-    trk_atm_free_valid = 1'b0;
+    trk_atm_cmpl_valid = 1'b0;
   endtask
 
   initial begin
@@ -631,8 +631,8 @@ module tb_wf_atomic;
     trk_atm_alloc = '0;
     trk_atm_start_valid = 1'b0;
     trk_atm_start_id = '0;
-    trk_atm_free_valid = 1'b0;
-    trk_atm_free_id = '0;
+    trk_atm_cmpl_valid = 1'b0;
+    trk_atm_cmpl_id = '0;
     ing_buf_wr_valid = 1'b0;
     ing_buf_wr = '0;
     ing_buf_wr_opcode = DAT_WR_DATA;
