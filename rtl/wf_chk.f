@@ -6,3 +6,5 @@ rtl/wf_snoop_chk.sv
 rtl/wf_mem_if_chk.sv
 rtl/wf_data_buf_chk.sv
 rtl/wf_regs_chk.sv
+rtl/wf_atomic_chk.sv
+rtl/wf_io_order_chk.sv

@@ -1,7 +1,7 @@
 // Directory decision table for one lookup.
 // It maps the request and the line's previous directory state to the next state and to the
-// flags the tracker, snoop engine and memory interface act on. Only ReadShared and ReadUnique
-// from caching agents are decided here so far; every other request leaves the entry as it is
+// flags the tracker, snoop engine and memory interface act on. ReadShared, ReadUnique, atomics
+// and I/O requests are decided here so far; every other request leaves the entry as it is
 // and raises no flag.
 module wf_dir_decide
   import wf_pkg::*;
@@ -43,6 +43,9 @@ module wf_dir_decide
   logic                     owner_is_req;
   logic       [OWNER_W-1:0] owner_index;
   agent_vec_t               sharers_other;
+  logic                     atomic_req;
+  logic                     io_read_req;
+  logic                     io_write_req;
 
   // Requester
   assign cache_req  = (req_agent < agent_id_t'(NUM_CACHE_AGENTS));
@@ -50,6 +53,11 @@ module wf_dir_decide
   assign unique_req = (req_opcode == REQ_READ_UNIQUE);
   assign req_bit    = cache_req ? agent_vec_t'(1) << req_agent[OWNER_W-1:0] : '0;
   assign supported  = read_req && cache_req;
+
+  // Atomics and I/O requests, whose sources the ingress has already checked
+  assign atomic_req   = (req_opcode == REQ_ATOMIC);
+  assign io_read_req  = (req_opcode == REQ_IO_READ);
+  assign io_write_req = (req_opcode == REQ_IO_WRITE) || (req_opcode == REQ_IO_WRITE_PARTIAL);
 
   // Owner and other sharers
   assign owner_is_req  = (prev_state == DIR_E) && ((prev_vec & req_bit) != '0);
@@ -125,6 +133,46 @@ module wf_dir_decide
         grant_state = GS_E;
         next_state = DIR_E;
         next_vec = req_bit;
+      end
+    end
+
+    // Atomics and I/O writes invalidate every holder with writeback and leave the line I. An
+    // owner may be dirty, so an atomic reads memory only after the owner answers clean, which
+    // the tracker does on its own from the previous state. The way is written only on a hit.
+    if (atomic_req || io_write_req) begin
+      take_way   = (prev_state != DIR_I);
+      next_state = DIR_I;
+      next_vec   = '0;
+      invwb_vec  = holders_unknown ? '1 : prev_vec;
+      unknown    = holders_unknown;
+      pull       = 1'b1;
+      mem_write  = 1'b1;
+      if (atomic_req) begin
+        mem_data = holders_unknown || (prev_state != DIR_E);
+        data_rsp = 1'b1;
+      end else begin
+        rsp        = 1'b1;
+        rsp_opcode = RSP_COMP;
+      end
+    end
+
+    // I/O reads leave the directory as it is. An owner forwards once and keeps its state.
+    if (io_read_req) begin
+      data_rsp = 1'b1;
+      if (holders_unknown) begin
+        take_way   = (prev_state != DIR_I);
+        unknown    = 1'b1;
+        invwb_vec  = '1;
+        mem_data   = 1'b1;
+        next_state = DIR_I;
+        next_vec   = '0;
+      end else if (prev_state == DIR_E) begin
+        fwd        = 1'b1;
+        fwd_tgt    = agent_id_t'(owner_index);
+        fwd_opcode = SNP_FWD_ONCE;
+        data_rsp   = 1'b0;
+      end else begin
+        mem_data = 1'b1;
       end
     end
   end

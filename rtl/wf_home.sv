@@ -85,7 +85,7 @@ module wf_home
     output logic                  home_irq
 );
 
-  localparam int unsigned NUM_ERR_SRC = 6;
+  localparam int unsigned NUM_ERR_SRC = 8;
 
   logic rst_sync_n;
 
@@ -178,6 +178,37 @@ module wf_home
   line_addr_t            evc_mem_hold_line;
   logic                  evc_mem_cancel_valid;
   line_addr_t            evc_mem_cancel_line;
+
+  // Atomics and I/O write ordering
+  logic                  trk_io_arrive_valid;
+  io_arrive_t            trk_io_arrive;
+  line_addr_t            trk_io_arrive_line;
+  logic                  io_trk_link_now;
+  logic                  io_trk_ordered;
+  logic                  io_trk_link_valid;
+  trk_id_t               io_trk_link_id;
+  logic                  trk_io_link_ready;
+  trk_vec_t              io_trk_turn;
+  line_be_t              io_mem_wr_be;
+  mem_wr_req_t           trk_mem_wr_be;
+  logic                  trk_atm_alloc_valid;
+  atm_alloc_t            trk_atm_alloc;
+  logic                  atm_trk_room;
+  logic                  trk_atm_start_valid;
+  trk_id_t               trk_atm_start_id;
+  logic                  atm_trk_start_ready;
+  logic                  atm_trk_done_valid;
+  atm_done_t             atm_trk_done;
+  buf_wr_t               atm_buf_ing_wr;
+  logic                  atm_buf_rd_valid;
+  buf_rd_t               atm_buf_rd;
+  logic                  buf_atm_rd_ready;
+  logic                  atm_buf_wr_valid;
+  buf_wr_t               atm_buf_wr;
+  logic                  buf_atm_wr_ready;
+  buf_rdata_t            atm_egr_rdata;
+  err_evt_t              atm_ras_err;
+  err_evt_t              io_ras_err;
 
   // Registers and RAS
   cfg_t                  cfg;
@@ -296,6 +327,23 @@ module wf_home
       .mem_trk_wr_free_id    (mem_trk_wr_free_id),
       .evc_trk_kill_valid    (evc_trk_kill_valid),
       .evc_trk_kill_line     (evc_trk_kill_line),
+      .trk_io_arrive_valid   (trk_io_arrive_valid),
+      .trk_io_arrive         (trk_io_arrive),
+      .trk_io_arrive_line    (trk_io_arrive_line),
+      .io_trk_link_now       (io_trk_link_now),
+      .io_trk_ordered        (io_trk_ordered),
+      .io_trk_link_valid     (io_trk_link_valid),
+      .io_trk_link_id        (io_trk_link_id),
+      .trk_io_link_ready     (trk_io_link_ready),
+      .io_trk_turn           (io_trk_turn),
+      .trk_atm_alloc_valid   (trk_atm_alloc_valid),
+      .trk_atm_alloc         (trk_atm_alloc),
+      .atm_trk_room          (atm_trk_room),
+      .trk_atm_start_valid   (trk_atm_start_valid),
+      .trk_atm_start_id      (trk_atm_start_id),
+      .atm_trk_start_ready   (atm_trk_start_ready),
+      .atm_trk_done_valid    (atm_trk_done_valid),
+      .atm_trk_done          (atm_trk_done),
       .trk_egr_dat_valid     (trk_egr_dat_valid),
       .trk_egr_dat           (trk_egr_dat),
       .egr_trk_dat_ready     (egr_trk_dat_ready),
@@ -363,7 +411,7 @@ module wf_home
       .trk_mem_drop_valid   (trk_mem_drop_valid),
       .trk_mem_drop_id      (trk_mem_drop_id),
       .trk_mem_wr_valid     (trk_mem_wr_valid),
-      .trk_mem_wr           (trk_mem_wr),
+      .trk_mem_wr           (trk_mem_wr_be),
       .mem_trk_wr_ready     (mem_trk_wr_ready),
       .mem_trk_rdata_valid  (mem_trk_rdata_valid),
       .mem_trk_rdata        (mem_trk_rdata),
@@ -426,22 +474,92 @@ module wf_home
       .mem_perf             (mem_perf)
   );
 
+  // Atomics sit between the memory interface and its data buffer port, catch atomic operands
+  // on the inbound port and put the old word back into COMP_DATA
+  wf_atomic u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .trk_atm_alloc_valid(trk_atm_alloc_valid),
+      .trk_atm_alloc      (trk_atm_alloc),
+      .atm_trk_room       (atm_trk_room),
+      .trk_atm_start_valid(trk_atm_start_valid),
+      .trk_atm_start_id   (trk_atm_start_id),
+      .atm_trk_start_ready(atm_trk_start_ready),
+      .atm_trk_done_valid (atm_trk_done_valid),
+      .atm_trk_done       (atm_trk_done),
+      .trk_atm_cmpl_valid (trk_dir_cmpl_valid),
+      .trk_atm_cmpl_id    (trk_dir_cmpl_id),
+      .ing_buf_wr_valid   (ing_buf_wr_valid),
+      .ing_buf_wr         (ing_buf_wr),
+      .ing_buf_wr_opcode  (ing_dat_done.opcode),
+      .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .atm_buf_ing_wr     (atm_buf_ing_wr),
+      .mem_buf_rd_valid   (mem_buf_rd_valid),
+      .mem_buf_rd         (mem_buf_rd),
+      .buf_mem_rd_ready   (buf_mem_rd_ready),
+      .mem_buf_wr_valid   (mem_buf_wr_valid),
+      .mem_buf_wr         (mem_buf_wr),
+      .buf_mem_wr_ready   (buf_mem_wr_ready),
+      .atm_buf_rd_valid   (atm_buf_rd_valid),
+      .atm_buf_rd         (atm_buf_rd),
+      .buf_atm_rd_ready   (buf_atm_rd_ready),
+      .buf_atm_rdata      (buf_mem_rdata),
+      .atm_buf_wr_valid   (atm_buf_wr_valid),
+      .atm_buf_wr         (atm_buf_wr),
+      .buf_atm_wr_ready   (buf_atm_wr_ready),
+      .egr_buf_rd_valid   (egr_buf_rd_valid),
+      .egr_buf_rd         (egr_buf_rd),
+      .buf_egr_rd_ready   (buf_egr_rd_ready),
+      .buf_egr_rdata      (buf_egr_rdata),
+      .atm_egr_rdata      (atm_egr_rdata),
+      .atm_ras_err        (atm_ras_err)
+  );
+
+  wf_io_order u_io_order (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .trk_io_arrive_valid(trk_io_arrive_valid),
+      .trk_io_arrive      (trk_io_arrive),
+      .trk_io_arrive_line (trk_io_arrive_line),
+      .io_trk_link_now    (io_trk_link_now),
+      .io_trk_ordered     (io_trk_ordered),
+      .io_trk_link_valid  (io_trk_link_valid),
+      .io_trk_link_id     (io_trk_link_id),
+      .trk_io_link_ready  (trk_io_link_ready),
+      .io_trk_turn        (io_trk_turn),
+      .trk_io_done_valid  (trk_dir_cmpl_valid),
+      .trk_io_done_id     (trk_dir_cmpl_id),
+      .ing_buf_wr_valid   (ing_buf_wr_valid),
+      .ing_buf_wr         (ing_buf_wr),
+      .ing_buf_wr_opcode  (ing_dat_done.opcode),
+      .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .trk_io_wr_id       (trk_mem_wr.trk_id),
+      .io_mem_wr_be       (io_mem_wr_be),
+      .io_ras_err         (io_ras_err)
+  );
+
+  // A partial I/O write over memory is written with its own byte enables
+  always_comb begin
+    trk_mem_wr_be    = trk_mem_wr;
+    trk_mem_wr_be.be = io_mem_wr_be;
+  end
+
   wf_data_buf u_data_buf (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .mem_buf_wr_valid(mem_buf_wr_valid),
-      .mem_buf_wr      (mem_buf_wr),
-      .buf_mem_wr_ready(buf_mem_wr_ready),
+      .mem_buf_wr_valid(atm_buf_wr_valid),
+      .mem_buf_wr      (atm_buf_wr),
+      .buf_mem_wr_ready(buf_atm_wr_ready),
       .ing_buf_wr_valid(ing_buf_wr_valid),
-      .ing_buf_wr      (ing_buf_wr),
+      .ing_buf_wr      (atm_buf_ing_wr),
       .buf_ing_wr_ready(buf_ing_wr_ready),
       .egr_buf_rd_valid(egr_buf_rd_valid),
       .egr_buf_rd      (egr_buf_rd),
       .buf_egr_rd_ready(buf_egr_rd_ready),
       .buf_egr_rdata   (buf_egr_rdata),
-      .mem_buf_rd_valid(mem_buf_rd_valid),
-      .mem_buf_rd      (mem_buf_rd),
-      .buf_mem_rd_ready(buf_mem_rd_ready),
+      .mem_buf_rd_valid(atm_buf_rd_valid),
+      .mem_buf_rd      (atm_buf_rd),
+      .buf_mem_rd_ready(buf_atm_rd_ready),
       .buf_mem_rdata   (buf_mem_rdata),
       .buf_ras_err     (buf_ras_err)
   );
@@ -472,7 +590,7 @@ module wf_home
       .egr_buf_rd_valid      (egr_buf_rd_valid),
       .egr_buf_rd            (egr_buf_rd),
       .buf_egr_rd_ready      (buf_egr_rd_ready),
-      .buf_egr_rdata         (buf_egr_rdata),
+      .buf_egr_rdata         (atm_egr_rdata),
       .home_fab_dat_valid    (home_fab_dat_valid),
       .home_fab_dat          (home_fab_dat),
       .fab_home_dat_crd      (fab_home_dat_crd)
@@ -496,7 +614,16 @@ module wf_home
       .cfg              (cfg),
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
-      .ras_err          ({buf_ras_err, mem_ras_err, snp_ras_err, dir_ras_err, trk_ras_err, ing_ras_err}),
+      .ras_err          ({
+        io_ras_err,
+        atm_ras_err,
+        buf_ras_err,
+        mem_ras_err,
+        snp_ras_err,
+        dir_ras_err,
+        trk_ras_err,
+        ing_ras_err
+      }),
       .perf             (ing_perf | trk_perf | dir_perf | snp_perf | mem_perf),
       .home_irq         (home_irq)
   );

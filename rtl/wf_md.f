@@ -42,6 +42,10 @@ rtl/wf_mem_merge.sv
 rtl/wf_mem_if.sv
 rtl/wf_buf_bank.sv
 rtl/wf_data_buf.sv
+rtl/wf_atm_alu.sv
+rtl/wf_atm_buf_port.sv
+rtl/wf_atomic.sv
+rtl/wf_io_order.sv
 rtl/wf_ras.sv
 rtl/wf_regs.sv
 rtl/wf_home.sv

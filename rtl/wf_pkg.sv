@@ -455,11 +455,13 @@ package wf_pkg;
   localparam int unsigned ATM_WORD_W = 64;
   localparam int unsigned ATM_OP_W = 3;
   typedef logic [ATM_WORD_W-1:0] atm_word_t;
+  typedef logic [ATM_OP_W-1:0] atm_op_t;
+  typedef logic [LINE_OFS_W-1:0] line_ofs_t;
 
   typedef struct packed {
     trk_id_t trk_id;
-    logic [ATM_OP_W-1:0] op;
-    logic [LINE_OFS_W-1:0] offset;
+    atm_op_t op;
+    line_ofs_t offset;
     line_addr_t line_addr;
     agent_id_t agent;
   } atm_alloc_t;
@@ -477,6 +479,7 @@ package wf_pkg;
     trk_id_t trk_id;
     io_agent_t io_agent;
     io_seq_t seq;
+    logic partial;
   } io_arrive_t;
 
   // Errors

@@ -62,6 +62,25 @@ module wf_tracker
     input logic       evc_trk_kill_valid,
     input line_addr_t evc_trk_kill_line,
 
+    output logic       trk_io_arrive_valid,
+    output io_arrive_t trk_io_arrive,
+    output line_addr_t trk_io_arrive_line,
+    input  logic       io_trk_link_now,
+    input  logic       io_trk_ordered,
+    input  logic       io_trk_link_valid,
+    input  trk_id_t    io_trk_link_id,
+    output logic       trk_io_link_ready,
+    input  trk_vec_t   io_trk_turn,
+
+    output logic       trk_atm_alloc_valid,
+    output atm_alloc_t trk_atm_alloc,
+    input  logic       atm_trk_room,
+    output logic       trk_atm_start_valid,
+    output trk_id_t    trk_atm_start_id,
+    input  logic       atm_trk_start_ready,
+    input  logic       atm_trk_done_valid,
+    input  atm_done_t  atm_trk_done,
+
     output logic         trk_egr_dat_valid,
     output dat_rsp_req_t trk_egr_dat,
     input  logic         egr_trk_dat_ready,
@@ -106,6 +125,9 @@ module wf_tracker
   trk_vec_t cand_rsp;
   trk_vec_t cand_cmpl;
   trk_vec_t cand_rel;
+  trk_vec_t cand_atm;
+  trk_vec_t atm_take;
+  trk_vec_t atm_done_vec;
   trk_vec_t lk_take;
   trk_vec_t rd_take;
   trk_vec_t drop_take;
@@ -120,6 +142,8 @@ module wf_tracker
   // Port events per entry
   trk_vec_t alloc_vec;
   trk_vec_t link_vec;
+  trk_vec_t alloc_link_vec;
+  trk_vec_t defer_link_vec;
   trk_vec_t wake_vec;
   trk_vec_t res_vec;
   trk_vec_t rd_acc_vec;
@@ -152,6 +176,21 @@ module wf_tracker
   trk_vec_t alloc_match;
   logic alloc_head;
   logic alloc_read;
+  logic alloc_io_write;
+  logic alloc_linked;
+
+  // Late links of I/O writes, on a search port of their own
+  trk_vec_t ent_defer_match;
+  trk_vec_t defer_match;
+  line_addr_t defer_line;
+  logic defer_head;
+  logic defer_same_line;
+
+  // Atomics
+  trk_vec_t ent_atomic;
+  atm_op_t ent_atm_op[N];
+  line_ofs_t ent_atm_offset[N];
+  trk_vec_t atm_alloc_vec;
   logic alloc_kill;
   logic alloc_spec;
   pool_e alloc_pool;
@@ -184,6 +223,7 @@ module wf_tracker
   trk_vec_t ent_completed;
   trk_vec_t ent_kill_hit;
   trk_vec_t ent_rd_busy;
+  trk_vec_t ent_unlinked;
   logic free_any_q;
   logic [TRK_CNT_W-1:0] pool_used[NUM_POOLS];
   logic [TRK_CNT_W-1:0] pool_grant_rsv[NUM_RPOOLS];
@@ -200,11 +240,38 @@ module wf_tracker
   // Allocation and chain search
   assign alloc_line = ing_trk_req.msg.addr[ADDR_W-1:LINE_OFS_W];
   assign alloc_match = ent_match & ~cmpl_take;
-  assign alloc_head = (alloc_match == '0);
   assign alloc_vec = id_decode(ing_trk_req_valid, free_id_q);
-  assign link_vec = ing_trk_req_valid ? (alloc_match & ent_tail) : '0;
   assign alloc_read = (ing_trk_req.msg.opcode == REQ_READ_SHARED)
-      || (ing_trk_req.msg.opcode == REQ_READ_UNIQUE) || (ing_trk_req.msg.opcode == REQ_IO_READ);
+      || (ing_trk_req.msg.opcode == REQ_READ_UNIQUE) || (ing_trk_req.msg.opcode == REQ_IO_READ)
+      || (ing_trk_req.msg.opcode == REQ_ATOMIC);
+
+  // An I/O write takes its entry at once and links when wf_io_order says so
+  assign alloc_io_write = (ing_trk_req.msg.opcode == REQ_IO_WRITE)
+      || (ing_trk_req.msg.opcode == REQ_IO_WRITE_PARTIAL);
+  assign alloc_linked = !alloc_io_write || io_trk_link_now;
+  assign trk_io_arrive_valid = ing_trk_req_valid && alloc_io_write;
+  assign trk_io_arrive = '{
+          trk_id: free_id_q,
+          io_agent: io_agent_t'(ing_trk_req.msg.src - AGENT_W'(IO_AGENT_BASE)),
+          seq: ing_trk_req.msg.io_seq,
+          partial: (ing_trk_req.msg.opcode == REQ_IO_WRITE_PARTIAL)
+      };
+  assign trk_io_arrive_line = alloc_line;
+
+  // A late link goes ahead of this cycle's allocation, so a new request for the same line
+  // links behind the late one
+  assign trk_io_link_ready = 1'b1;
+  assign defer_line = ent_line[io_trk_link_id];
+  assign defer_match = ent_defer_match & ~cmpl_take;
+  assign defer_head = (defer_match == '0);
+  assign defer_link_vec = io_trk_link_valid ? (defer_match & ent_tail) : '0;
+  assign defer_same_line = io_trk_link_valid && (defer_line == alloc_line);
+
+  assign alloc_head = alloc_linked && (alloc_match == '0) && !defer_same_line;
+  assign alloc_link_vec = defer_same_line ? id_decode(
+      1'b1, io_trk_link_id
+  ) : (alloc_match & ent_tail);
+  assign link_vec = (ing_trk_req_valid && alloc_linked) ? alloc_link_vec : '0;
   assign alloc_kill = evc_trk_kill_valid && (evc_trk_kill_line == alloc_line);
   assign alloc_spec = ing_trk_req_valid && alloc_head && alloc_read && !alloc_kill;
 
@@ -290,6 +357,22 @@ module wf_tracker
   assign ack_bad = ing_trk_rsp_valid && !ack_ok;
   assign ack_vec = id_decode(ack_ok, ack_id);
 
+  // Atomics: a row of the operand table is taken with the DATA_PULL
+  assign atm_done_vec = id_decode(atm_trk_done_valid, atm_trk_done.trk_id);
+  assign atm_alloc_vec = rsp_take & ent_rsp_pull & ent_atomic;
+  assign trk_atm_alloc_valid = (atm_alloc_vec != '0);
+
+  always_comb begin
+    trk_atm_alloc = '0;
+    for (int i = 0; i < N; i++) begin
+      trk_atm_alloc.trk_id    = trk_atm_alloc.trk_id | (atm_alloc_vec[i] ? TRK_ID_W'(i) : '0);
+      trk_atm_alloc.op        = trk_atm_alloc.op | (atm_alloc_vec[i] ? ent_atm_op[i] : '0);
+      trk_atm_alloc.offset    = trk_atm_alloc.offset | (atm_alloc_vec[i] ? ent_atm_offset[i] : '0);
+      trk_atm_alloc.line_addr = trk_atm_alloc.line_addr | (atm_alloc_vec[i] ? ent_line[i] : '0);
+      trk_atm_alloc.agent     = trk_atm_alloc.agent | (atm_alloc_vec[i] ? ent_agent[i] : '0);
+    end
+  end
+
   // Pulled data is expected once the DATA_PULL has gone out
   assign trk_ing_datchk_ok = ent_valid[ing_datchk_id] && ent_pull_open[ing_datchk_id]
       && (ent_agent[ing_datchk_id] == ing_datchk_src);
@@ -303,14 +386,21 @@ module wf_tracker
         .alloc_req     (ing_trk_req),
         .alloc_pool    (alloc_pool),
         .alloc_head    (alloc_head),
+        .alloc_linked  (alloc_linked),
+        .alloc_ordered (alloc_io_write && io_trk_ordered),
         .alloc_spec    (alloc_spec),
         .alloc_lk_taken(alloc_lk_taken),
         .alloc_rd_taken(alloc_rd_taken),
         .search_line   (alloc_line),
         .search_match  (ent_match[i]),
-        .link          (link_vec[i]),
-        .link_id       (free_id_q),
+        .link          (link_vec[i] || defer_link_vec[i]),
+        .link_id       (defer_link_vec[i] ? io_trk_link_id : free_id_q),
         .wake          (wake_vec[i]),
+        .defer_link    (io_trk_link_valid && (io_trk_link_id == TRK_ID_W'(i))),
+        .defer_head    (defer_head),
+        .defer_line    (defer_line),
+        .defer_match   (ent_defer_match[i]),
+        .io_turn       (io_trk_turn[i]),
         .kill_valid    (evc_trk_kill_valid),
         .kill_line     (evc_trk_kill_line),
         .kill_hit      (ent_kill_hit[i]),
@@ -337,6 +427,10 @@ module wf_tracker
         .snp_dirty     (snp_trk_done.dirty),
         .pull_valid    (pull_vec[i]),
         .pull_beat     (ing_dat_done.beat),
+        .atm_room      (atm_trk_room),
+        .atm_take      (atm_take[i]),
+        .atm_done      (atm_done_vec[i]),
+        .atm_err       (atm_trk_done.err),
         .valid         (ent_valid[i]),
         .head          (ent_head[i]),
         .tail          (ent_tail[i]),
@@ -357,12 +451,16 @@ module wf_tracker
         .pull_open     (ent_pull_open[i]),
         .rsp_pull      (ent_rsp_pull[i]),
         .rd_busy       (ent_rd_busy[i]),
+        .unlinked      (ent_unlinked[i]),
+        .atm_op        (ent_atm_op[i]),
+        .atm_offset    (ent_atm_offset[i]),
         .cand_lk       (cand_lk[i]),
         .cand_rd       (cand_rd[i]),
         .cand_drop     (cand_drop[i]),
         .cand_wr       (cand_wr[i]),
         .cand_dat      (cand_dat[i]),
         .cand_rsp      (cand_rsp[i]),
+        .cand_atm      (cand_atm[i]),
         .cand_cmpl     (cand_cmpl[i]),
         .cand_rel      (cand_rel[i])
     );
@@ -381,6 +479,7 @@ module wf_tracker
             meta_only: 1'b0
         };
     assign id_data[i] = TRK_ID_W'(i);
+    assign ent_atomic[i] = (ent_opcode[i] == REQ_ATOMIC);
     assign wr_data[i] = '{
             trk_id: TRK_ID_W'(i),
             line_addr: ent_line[i],
@@ -560,6 +659,26 @@ module wf_tracker
       .out_data (trk_dir_cmpl_id),
       .out_id   (),
       .out_ready(1'b1)
+  );
+
+  // Atomic operations, started once the operand and the old line are in the slot
+  wf_trk_sched #(
+      .T(trk_id_t),
+      .N(N)
+  ) u_atm_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand_atm),
+      .cand_data(id_data),
+      .byp_valid(1'b0),
+      .byp_data ('0),
+      .byp_id   ('0),
+      .take     (atm_take),
+      .byp_take (),
+      .out_valid(trk_atm_start_valid),
+      .out_data (trk_atm_start_id),
+      .out_id   (),
+      .out_ready(atm_trk_start_ready)
   );
 
   /* verilator lint_on PINCONNECTEMPTY */

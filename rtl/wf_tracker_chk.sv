@@ -72,7 +72,12 @@ module wf_tracker_chk
     input trk_id_t                    rel_id,
     input logic       [TRK_CNT_W-1:0] pool_used     [  NUM_POOLS],
     input logic       [TRK_CNT_W-1:0] pool_grant_rsv[ NUM_RPOOLS],
-    input logic       [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS]
+    input logic       [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS],
+    input trk_vec_t                   ent_unlinked,
+    input logic                       defer_valid,
+    input trk_id_t                    defer_id,
+    input line_addr_t                 defer_line,
+    input trk_vec_t                   defer_link_vec
 );
 
   localparam int unsigned N = TRK_ENTRIES;
@@ -96,15 +101,25 @@ module wf_tracker_chk
   logic [2:0] link_count;
   trk_id_t wake_id;
 
+  // Order is the order of linking. An I/O write linked late takes its number then, ahead of
+  // the allocation in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_count_q <= '0;
       seq_q <= '{default: '0};
       pred_q <= '{default: '0};
     end else begin
+      alloc_count_q <= alloc_count_q + 32'(defer_valid) + 32'(ing_trk_req_valid);
+      if (defer_valid) begin
+        seq_q[defer_id] <= alloc_count_q;
+        for (int i = 0; i < N; i++) begin
+          if (defer_link_vec[i]) begin
+            pred_q[defer_id] <= TRK_ID_W'(i);
+          end
+        end
+      end
       if (ing_trk_req_valid) begin
-        alloc_count_q <= alloc_count_q + 1;
-        seq_q[free_id_q] <= alloc_count_q;
+        seq_q[free_id_q] <= alloc_count_q + 32'(defer_valid);
         for (int i = 0; i < N; i++) begin
           if (link_vec[i]) begin
             pred_q[free_id_q] <= TRK_ID_W'(i);
@@ -146,14 +161,26 @@ module wf_tracker_chk
       end
       // The woken entry must be the oldest uncompleted entry of its line
       if (wake_vec != '0 && j != int'(wake_id) && ent_valid[j] && !ent_completed[j]
-          && !cmpl_take[j] && ent_line[j] == ent_line[wake_id] && seq_q[j] < seq_q[wake_id]) begin
+          && !ent_unlinked[j] && !cmpl_take[j] && ent_line[j] == ent_line[wake_id]
+          && seq_q[j] < seq_q[wake_id]) begin
         wake_not_oldest = 1'b1;
       end
       // A new entry links behind the youngest uncompleted entry of its line
+      // Behind a late link of the same line, a_chain_linked checks the new entry instead
       if (link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cmpl_take[j]
-          && ent_line[j] == alloc_line) begin
+          && !ent_unlinked[j] && ent_line[j] == alloc_line
+          && !(defer_valid && defer_line == alloc_line)) begin
         for (int t = 0; t < N; t++) begin
           if (link_vec[t] && (seq_q[j] > seq_q[t] || ent_line[t] != alloc_line)) begin
+            link_not_youngest = 1'b1;
+          end
+        end
+      end
+      // A late link also goes behind the youngest
+      if (defer_link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cmpl_take[j]
+          && !ent_unlinked[j] && ent_line[j] == defer_line) begin
+        for (int t = 0; t < N; t++) begin
+          if (defer_link_vec[t] && (seq_q[j] > seq_q[t] || ent_line[t] != defer_line)) begin
             link_not_youngest = 1'b1;
           end
         end
@@ -164,7 +191,7 @@ module wf_tracker_chk
         kill_committed = 1'b1;
       end
       // A waiting entry hangs off a live predecessor that points back at it
-      if (ent_valid[j] && !ent_head[j] && !wake_vec[j]) begin
+      if (ent_valid[j] && !ent_head[j] && !ent_unlinked[j] && !wake_vec[j]) begin
         if (!ent_valid[pred_q[j]] || ent_completed[pred_q[j]] || !ent_succ_valid[pred_q[j]]
             || ent_succ[pred_q[j]] != TRK_ID_W'(j) || ent_line[pred_q[j]] != ent_line[j]) begin
           chain_broken = 1'b1;
@@ -386,5 +413,10 @@ bind wf_tracker wf_tracker_chk u_chk (
     .rel_id                (rel_id),
     .pool_used             (pool_used),
     .pool_grant_rsv        (pool_grant_rsv),
-    .pool_grant_shr        (pool_grant_shr)
+    .pool_grant_shr        (pool_grant_shr),
+    .ent_unlinked          (ent_unlinked),
+    .defer_valid           (io_trk_link_valid),
+    .defer_id              (io_trk_link_id),
+    .defer_line            (defer_line),
+    .defer_link_vec        (defer_link_vec)
 );

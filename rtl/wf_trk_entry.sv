@@ -16,6 +16,8 @@ module wf_trk_entry
     /* verilator lint_on UNUSEDSIGNAL */
     input  pool_e      alloc_pool,
     input  logic       alloc_head,
+    input  logic       alloc_linked,
+    input  logic       alloc_ordered,
     input  logic       alloc_spec,
     input  logic       alloc_lk_taken,
     input  logic       alloc_rd_taken,
@@ -24,6 +26,11 @@ module wf_trk_entry
     input  logic       link,
     input  trk_id_t    link_id,
     input  logic       wake,
+    input  logic       defer_link,
+    input  logic       defer_head,
+    input  line_addr_t defer_line,
+    output logic       defer_match,
+    input  logic       io_turn,
     input  logic       kill_valid,
     input  line_addr_t kill_line,
     output logic       kill_hit,
@@ -57,6 +64,10 @@ module wf_trk_entry
     input logic snp_dirty,
     input logic pull_valid,
     input logic pull_beat,
+    input logic atm_room,
+    input logic atm_take,
+    input logic atm_done,
+    input logic atm_err,
 
     // State
     output logic         valid,
@@ -79,6 +90,9 @@ module wf_trk_entry
     output logic         pull_open,
     output logic         rsp_pull,
     output logic         rd_busy,
+    output logic         unlinked,
+    output atm_op_t      atm_op,
+    output line_ofs_t    atm_offset,
 
     // Scheduler candidates
     output logic cand_lk,
@@ -87,6 +101,7 @@ module wf_trk_entry
     output logic cand_wr,
     output logic cand_dat,
     output logic cand_rsp,
+    output logic cand_atm,
     output logic cand_cmpl,
     output logic cand_rel
 );
@@ -124,6 +139,13 @@ module wf_trk_entry
     logic             wr_want;
     logic             wr_held;
     logic             wr_free;
+    logic             unlinked;
+    logic             io_ordered;
+    logic             pull_late;
+    logic             atm_pend;
+    logic             atm_wait;
+    logic             atm_err;
+    logic             dat_after_wr;
   } entry_flags_t;
 
   entry_flags_t flags_q;
@@ -139,23 +161,42 @@ module wf_trk_entry
   ack_cnt_t ack_cnt_q;
   rsp_opcode_e rsp_opcode_q;
   trk_id_t succ_q;
+  atm_op_t atm_op_q;
+  line_ofs_t atm_offset_q;
+  logic atomic_res;
+  logic io_write_res;
 
   logic rd_unwanted;
   logic rsp_final;
 
-  assign search_match = flags_q.valid && !flags_q.completed && (line_q == search_line);
+  assign search_match = flags_q.valid && !flags_q.completed && !flags_q.unlinked &&
+      (line_q == search_line);
+  assign defer_match = flags_q.valid && !flags_q.completed && !flags_q.unlinked &&
+      (line_q == defer_line);
   assign kill_hit = kill_valid && flags_q.valid && !flags_q.committed && (line_q == kill_line);
 
   // The pull goes out at commit. The final response waits for the pulled data, the snoop
   // answers and a held write, and a final DATA_PULL would only repeat the pull.
   assign rsp_final = res_data.rsp && (res_data.rsp_opcode != RSP_DATA_PULL);
 
+  assign atomic_res = (res_data.opcode == REQ_ATOMIC);
+  assign io_write_res = (res_data.opcode == REQ_IO_WRITE) ||
+      (res_data.opcode == REQ_IO_WRITE_PARTIAL);
+
   assign rd_unwanted = kill_hit || (res && (!res_data.mem_data || res_data.holders_unknown));
 
   always_comb begin
     flags_n = flags_q;
 
-    // Chain
+    // Chain. An I/O write linked late joins as the tail, and as head when its line is idle.
+    if (defer_link) begin
+      flags_n.unlinked = 1'b0;
+      flags_n.tail     = 1'b1;
+      if (defer_head) begin
+        flags_n.head    = 1'b1;
+        flags_n.lk_pend = 1'b1;
+      end
+    end
     if (link) begin
       flags_n.tail       = 1'b0;
       flags_n.succ_valid = 1'b1;
@@ -183,6 +224,31 @@ module wf_trk_entry
       flags_n.pull_beats = '0;
       flags_n.wr_want = res_data.mem_write;
       flags_n.hu_read = res_data.holders_unknown && res_data.mem_data;
+
+      // An atomic reads memory after an owner's clean answer. An I/O write pulls its data only
+      // once every holder has answered, so pulled bytes land over a dirty line, never under it.
+      if (atomic_res && !res_data.holders_unknown && (res_data.prev_state == DIR_E)) begin
+        flags_n.hu_read = 1'b1;
+      end
+      flags_n.pull_late    = io_write_res;
+      flags_n.atm_pend     = atomic_res;
+      flags_n.atm_wait     = atomic_res;
+      flags_n.dat_after_wr = atomic_res;
+    end
+
+    // Atomic operation; a malformed one answers RSP_ERR instead of COMP_DATA
+    if (atm_take) begin
+      flags_n.atm_pend = 1'b0;
+    end
+    if (atm_done) begin
+      flags_n.atm_wait = 1'b0;
+      if (atm_err) begin
+        flags_n.atm_err  = 1'b1;
+        flags_n.dat_pend = 1'b0;
+        flags_n.dat_wait = 1'b0;
+        flags_n.rsp_pend = 1'b1;
+        flags_n.rsp_wait = 1'b1;
+      end
     end
 
     // Memory read port and returns
@@ -300,15 +366,17 @@ module wf_trk_entry
 
     // Allocation
     if (alloc) begin
-      flags_n         = '0;
-      flags_n.valid   = 1'b1;
-      flags_n.head    = alloc_head;
-      flags_n.tail    = 1'b1;
-      flags_n.lk_pend = alloc_head && !alloc_lk_taken;
-      flags_n.rd_pend = alloc_spec && !alloc_rd_taken;
-      flags_n.rd_spec = alloc_spec;
-      flags_n.rd_busy = alloc_spec && alloc_rd_taken;
-      flags_n.rd_live = alloc_spec;
+      flags_n            = '0;
+      flags_n.valid      = 1'b1;
+      flags_n.unlinked   = !alloc_linked;
+      flags_n.io_ordered = alloc_ordered;
+      flags_n.head       = alloc_linked && alloc_head;
+      flags_n.tail       = alloc_linked;
+      flags_n.lk_pend    = alloc_linked && alloc_head && !alloc_lk_taken;
+      flags_n.rd_pend    = alloc_spec && !alloc_rd_taken;
+      flags_n.rd_spec    = alloc_spec;
+      flags_n.rd_busy    = alloc_spec && alloc_rd_taken;
+      flags_n.rd_live    = alloc_spec;
     end
   end
 
@@ -344,6 +412,14 @@ module wf_trk_entry
     end
   end
 
+  // Atomic operation and word, for the operand table
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      atm_op_q     <= alloc_req.msg.atomic_op;
+      atm_offset_q <= alloc_req.msg.addr[LINE_OFS_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (res) begin
       grant_q      <= res_data.grant_state;
@@ -367,27 +443,38 @@ module wf_trk_entry
   assign pool = pool_q;
   assign grant = grant_q;
   assign ack_cnt = ack_cnt_q;
-  assign rsp_opcode = rsp_opcode_q;
+  assign rsp_opcode = flags_q.atm_err ? RSP_ERR : rsp_opcode_q;
   assign rd_spec = flags_q.rd_spec;
   assign ack_wait = flags_q.ack_wait;
   assign pull_open = flags_q.pull_wait && !flags_q.pull_rsp_wait;
   assign rsp_pull = flags_q.pull_rsp_pend;
   assign rd_busy = flags_q.rd_busy;
+  assign unlinked = flags_q.unlinked;
+  assign atm_op = atm_op_q;
+  assign atm_offset = atm_offset_q;
 
   // Candidates; a drop is withheld once the read data has landed
   assign cand_lk = flags_q.lk_pend;
   assign cand_rd = flags_q.rd_pend;
   assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen && !rd_data;
-  assign cand_wr = flags_q.wr_want && !flags_q.pull_wait && !flags_q.snp_wait;
+  // An ordered I/O write hands its data over only in its agent's turn. An atomic writes memory
+  // once its result is in the slot, and answers once that write is held.
+  assign cand_wr = flags_q.wr_want && !flags_q.pull_wait && !flags_q.snp_wait
+      && !flags_q.atm_wait && (!flags_q.io_ordered || io_turn);
   assign cand_dat = flags_q.dat_pend && (!flags_q.mem_need || flags_q.dat_in)
-      && !flags_q.pull_wait && !flags_q.snp_wait;
-  assign cand_rsp = flags_q.pull_rsp_pend || (flags_q.rsp_pend && !flags_q.pull_wait
-      && !flags_q.snp_wait && !flags_q.wr_want && !flags_q.wr_held);
+      && !flags_q.pull_wait && !flags_q.snp_wait && !flags_q.atm_wait
+      && !(flags_q.dat_after_wr && (flags_q.wr_want || flags_q.wr_held));
+  assign cand_rsp = (flags_q.pull_rsp_pend && !(flags_q.pull_late && flags_q.snp_wait)
+      && !(flags_q.atm_wait && !atm_room)) || (flags_q.rsp_pend && !flags_q.pull_rsp_pend
+      && !flags_q.pull_wait && !flags_q.snp_wait && !flags_q.wr_want && !flags_q.wr_held);
+  assign cand_atm = flags_q.atm_pend && !flags_q.pull_wait && !flags_q.snp_wait
+      && !(flags_q.mem_need && !flags_q.dat_in);
 
   // A read still wanted or pending leaves mem_need set without data, so completion covers it
   assign cand_cmpl = flags_q.committed && !flags_q.completed && !flags_q.dat_wait
       && !flags_q.ack_wait && !flags_q.snp_wait && !flags_q.rsp_wait && !flags_q.pull_wait
-      && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in);
+      && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in)
+      && !flags_q.atm_wait;
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free;
 
 endmodule
