@@ -90,7 +90,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - S
      - I/O writes carry a sequence number and complete in its order. At most 8 are outstanding
        per I/O agent, with 8 tracker entries reserved for each.
-     - Planned with I/O: payload and flag writes reordered by the fabric, flag read by a core
+     - ``io_order`` (writes out of order, with gaps and eight in flight, completing in
+       sequence), planned: payload and flag writes reordered by the fabric, flag read by a core
    * - 9
      - A forwarded read completes but is released only when its dropped read returns. A request
        that links behind it in between is never woken.
@@ -112,7 +113,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - S
      - Four banks by beat and slot parity, with every reader and writer assigned a port, each
        about half loaded.
-     - ``target_dat_busy``, planned: the same with dirty writebacks streaming at once
+     - ``target_dat_busy``, ``atomic`` (atomics sharing the memory interface's ports with its
+       own and inbound traffic), planned: the same with dirty writebacks streaming at once
    * - 12
      - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
        metadata, about 107 cycles against the 6-cycle target.
@@ -199,7 +201,8 @@ A second review of the plan added four rows.
      - S
      - An I/O write is linked into its line's chain only after the same agent's preceding
        write has been linked.
-     - Planned with I/O: the crossed writes of two agents to two lines under fabric reordering
+     - ``io_order`` (the crossed writes of two agents to two lines, second writes first),
+       ``case_model_io_link_order``
    * - 23
      - A sequence number counted per agent across all slices has gaps at each slice, so a slice
        waits forever for a number that went elsewhere.

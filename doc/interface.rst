@@ -464,7 +464,7 @@ RSP (both ways)
      - 8
      - home to agent
      - The request was consumed without service (wrong slice, or an opcode its source may not
-       send). ``home_txn`` is zero.
+       send), or an atomic was malformed. ``home_txn`` is zero.
 
 DAT (both ways)
 ~~~~~~~~~~~~~~~
@@ -694,7 +694,8 @@ Grants of state I (IO_READ, atomics) are not acknowledged.
      - unchanged
    * - IoWrite, IoWritePartial
      - any
-     - INV_WB to every holder, DATA_PULL, then COMP in sequence order
+     - INV_WB to every holder, DATA_PULL once every holder has answered, then COMP in sequence
+       order
      - SNP_RESP or SNP_RESP_DATA from each holder, WR_DATA
      - I
 
@@ -703,10 +704,18 @@ A few rules complete the table:
 * A dirty line returned by SNP_RESP_DATA is written to memory. A FWD_SHARED to a dirty owner
   completes only when that write is held by the memory interface, so a later request sees it.
 * The atomic takes the old line from a holder's SNP_RESP_DATA if one was dirty, and from
-  memory otherwise. Memory then holds the line with the new word merged.
+  memory otherwise. Memory then holds the line with the new word merged. If the beat holding
+  the word or the operand's beat is poisoned, that beat is written to memory poisoned, and
+  COMP_DATA carries the old word with the poison of the beat it was read from.
+* An atomic with ``atomic_op`` 7 or a nonzero PA[2:0] is malformed. It is logged as ERR_PROTO,
+  invalidates and pulls as in the table, leaves the word unchanged (memory gets the old line)
+  and is answered with RSP_ERR instead of COMP_DATA once that write is held.
+* The home takes up to 16 atomics at a time. The DATA_PULL of a further atomic waits until
+  one of them completes.
 * A full I/O write replaces the line. A partial write to a line that a holder returned dirty is
   merged over the holder's data and the whole line is written. Otherwise memory is written with
-  the write's byte enables as WSTRB.
+  the write's byte enables as WSTRB. The DATA_PULL of an I/O write goes out only after every
+  INV_WB has been answered.
 * A read from the line's recorded owner (E(req)) is a protocol error. It is logged as
   ERR_PROTO, served as from I with a grant of E, and the line stays E(req). An Upgrade from the
   recorded owner gets UPG_FAIL and is logged the same way.
@@ -997,7 +1006,8 @@ Error classes (``err_class_e``) and what a log holds:
      - ERR_PROTO
      - A message the home does not expect: COMP_ACK, SNP_RESP or DAT for an entry not waiting for
        it or from the wrong agent, a duplicate snoop answer, an opcode its source may not send,
-       a read or Upgrade from the recorded owner
+       a read or Upgrade from the recorded owner, a malformed atomic, an I/O write beyond the
+       agent's limit of eight
      - Line of the entry (0 if none), sender
    * - 2
      - ERR_DIR_CE
@@ -1029,7 +1039,8 @@ Logs. The first error of a class after a clear sets VALID and stores its line ad
 agent. Any later error of that class sets OVERFLOW and leaves the stored fields alone. When
 several errors of one class arrive in the same cycle, the one from the lowest-numbered source
 is stored and OVERFLOW is set as well. The sources are numbered 0 ingress, 1 tracker, 2
-directory pipeline, 3 snoop engine, 4 memory interface, 5 data buffer. One event may name
+directory pipeline, 3 snoop engine, 4 memory interface, 5 data buffer, 6 atomics unit, 7 I/O
+ordering. One event may name
 several classes, and each logs it. ERR_COUNT adds every error, so two in one cycle add two. A
 write that clears a log or a count and an error that reaches the registers on the same clock
 edge leave the error logged (a new log with VALID set and OVERFLOW clear) or counted (a count of
@@ -1155,13 +1166,16 @@ When requests meet
    * - ``io_seq``
      - Counted per I/O agent and per slice, from 0 after reset, one per IO_WRITE or
        IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.
-       IO_READ does not use it
+       IO_READ does not use it. A write numbered eight or more ahead of the agent's oldest write
+       without COMP, or with the number of a write still in flight, is logged as ERR_PROTO and
+       served without order (a partial one as a whole line)
    * - I/O writes to different slices
      - Unordered. An agent that needs them in order waits for COMP of the first before issuing
        the second
    * - I/O reads
-     - Unordered against the agent's own writes to other lines. A read of a line with an
-       earlier write of the same agent is served after that write
+     - Unordered against the agent's own writes, also to the same line, because the home cannot
+       tell whether a read was sent before a write that has not arrived. An agent that needs a
+       read to see its write waits for that write's COMP
    * - Full tracker pool
      - RETRY_ACK, then CREDIT_GRANT in round-robin order. Victims, each I/O agent and evictions
        have entries no other pool can take

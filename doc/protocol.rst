@@ -243,6 +243,35 @@ For E the speculative read is dropped at D3 because the owner may be dirty.
 COMP_DATA is sent only after every InvWb has been answered and the result
 is held, so no stale copy survives once the requester has its result.
 
+The old line is kept in the transaction's data buffer slot, and the
+operand does not share it. The atomics unit holds up to 16 atomics in an
+operand table. A row is taken when the DATA_PULL goes out, so the pull of a
+17th atomic waits until a row frees. The WR_DATA beats are written into the
+slot with no byte enabled, and the operand and compare value of beat 0 go
+into the row. Once the pulled data, every InvWb answer and any memory read
+are in, the unit reads the word's beat from the slot, computes the new word
+and writes it back with its 8 byte enables, and the memory write carries
+the whole line. The old word stays in the row and takes the new word's
+place when the egress reads that beat for COMP_DATA. The row is freed when
+the transaction completes. The unit starts one operation per cycle, so
+atomics to different lines overlap.
+
+For example, agent 2 sends ADD with PA[5:0] = 0x28 to a line that agent 1
+holds in M. Word 5 is in beat 1, bits 127:64. Agent 1's SNP_RESP_DATA fills
+the slot, agent 2's operand goes into a row, and the unit writes old + x
+into bits 127:64 of beat 1. Memory gets the dirty line with that word
+replaced, and agent 2 gets COMP_DATA whose beat 1 carries the old word in
+bits 127:64.
+
+If the word's beat or the operand's beat is poisoned, the result beat is
+written poisoned and reaches memory with WUSER set. COMP_DATA carries the
+old word with the poison of the beat it was read from.
+
+An atomic is malformed when atomic_op is 7 or PA[2:0] is not zero. It is
+logged as ERR_PROTO when its row is taken and otherwise runs like any
+atomic (InvWb, pull, line I), but it leaves the word unchanged and is
+answered with RSP_ERR instead of COMP_DATA once its memory write is held.
+
 I/O requests
 ~~~~~~~~~~~~
 
@@ -260,9 +289,11 @@ IO_WRITE_PARTIAL    E(X)           INV_WB to X, DATA_PULL to R   I         pulle
                                                                            line, or over memory if clean
 =================== ============== ============================= ========= ================================ ==================================================
 
-An I/O write hands its data to the memory interface only after every InvWb
-is answered. A partial write over memory is a byte-strobed write. A partial
-write to a dirty line is merged in the data buffer and written whole.
+An I/O write sends its DATA_PULL only after every InvWb is answered, so
+pulled bytes always land on a dirty line already in the data buffer, and a
+full write simply replaces it. The home keeps the byte enables of a partial
+write's pulled beats. Memory is written with them as WSTRB, unless a holder
+returned the line dirty, and then the merged line is written whole.
 
 Caching agents send the VICTIM and COH opcodes (reads, Upgrade, atomics)
 and I/O agents the IO opcodes. Any other request, and a request to the
@@ -381,6 +412,16 @@ wait unlinked. 16.1 links as head of A and 16.2 then links as head of B.
 17.1 links behind 16.2 and 17.2 behind 16.1. Every wait now points at an
 entry linked earlier, so none can form a cycle, and the four writes
 complete as 16.1, 16.2, 17.1, 17.2.
+
+The home keeps eight places per agent, indexed by the low three bits of
+io_seq, with a count of the next write to link and of the next to
+complete. A write takes its turn to hand over data, wake its chain and send
+COMP when its predecessor completes, so one agent's writes reach memory one
+at a time. A write whose io_seq is eight or more ahead of the agent's
+oldest incomplete write, or whose place is taken, breaks the limit of
+eight. It is logged as ERR_PROTO and served without order: it links at
+once, completes on its own, and a partial one is written as a whole line.
+The agent's counts do not move past it.
 
 The home orders only one agent's writes to one slice. An agent that needs a
 write to one slice to follow a write to another waits for the first COMP

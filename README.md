@@ -64,9 +64,13 @@ Built and tested in the SF variant:
   parity and poison
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
+- Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
+  with an operand table of 16 rows and one operation started per cycle
+- I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
+  into their line chains in that order so that two agents cannot deadlock
 
-The other request types, the eviction engine, the atomics unit, I/O ordering and the MD
-variant are specified but not built yet (see the known issues).
+Upgrade, Victim, the eviction engine and the MD variant are specified but not built yet (see
+the known issues).
 
 ## Using it
 
@@ -90,7 +94,7 @@ rumur from Debian's `rumur` package. `make elab` reads the ASAP7 macro libraries
 | --- | --- |
 | `rtl/` | The slice (`wf_home`), one module per file, file lists per variant, bound checkers |
 | `dv/tb/` | Top-level testbench: caching and I/O agents, fabric model, AXI memory, APB driver, reference model, monitor and coverage |
-| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, registers and SECDED |
+| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `model/` | Murphi models |
@@ -121,7 +125,8 @@ exist yet.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`, `random_atomic`, `random_io`) hang and are not in the list.
+- Upgrade and Victim are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`) hang and are not in the list.
+- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` is not in the list until they follow the specification.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
@@ -132,7 +137,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (Upgrade from the recorded owner, acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
+- `doc/protocol.rst` and `doc/interface.rst` still differ on Upgrade from the recorded owner, which is not built, and the reference model follows the protocol document.
 - The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
 - A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
