@@ -31,6 +31,8 @@ unit_test() {
     wf_fab_* | wf_ing_* | wf_egr_* | wf_snoop* | wf_snp_* | wf_fifo | wf_rr_arb | wf_credit_cnt) echo fabric ;;
     wf_regs* | wf_ras*) echo regs ;;
     wf_secded_*) echo secded ;;
+    wf_atomic* | wf_atm_*) echo atomic ;;
+    wf_io_*) echo io_order ;;
     *) echo top ;;
   esac
 }
