@@ -126,7 +126,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - Upgrade and Victim are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`) hang and are not in the list.
-- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` is not in the list until they follow the specification.
+- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` is not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
