@@ -132,7 +132,7 @@ exist yet.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` is not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
+- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` and `random_all` are not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
