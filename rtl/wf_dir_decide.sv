@@ -170,7 +170,39 @@ module wf_dir_decide
         end
       end
 
-      // Atomics and I/O requests are not decided here yet and leave the entry as it is
+      // Atomics and I/O writes write back and invalidate every holder and leave the line I. An
+      // owner may be dirty, so an atomic reads memory only after the owner answers clean, which
+      // the tracker does on its own from the previous state.
+      REQ_ATOMIC, REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL: begin
+        row_known  = 1'b1;
+        take_way   = hit;
+        next_state = DIR_I;
+        next_vec   = '0;
+        invwb_vec  = vec;
+        pull       = 1'b1;
+        mem_write  = 1'b1;
+        if (req_opcode == REQ_ATOMIC) begin
+          mem_data = (state != DIR_E);
+          data_rsp = 1'b1;
+        end else begin
+          rsp        = 1'b1;
+          rsp_opcode = RSP_COMP;
+        end
+      end
+
+      // I/O reads leave the directory as it is. An owner forwards once and keeps its state.
+      REQ_IO_READ: begin
+        row_known = 1'b1;
+        if (state == DIR_E) begin
+          fwd        = 1'b1;
+          fwd_tgt    = agent_id_t'(owner_index);
+          fwd_opcode = SNP_FWD_ONCE;
+        end else begin
+          mem_data = 1'b1;
+          data_rsp = 1'b1;
+        end
+      end
+
       default: begin
       end
     endcase

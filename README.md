@@ -72,9 +72,12 @@ Built and tested in the SF variant:
   parity, poison per beat that is cleared when a slot is allocated, and parity error injection
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
+- Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
+  with an operand table of 16 rows and one operation started per cycle
+- I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
+  into their line chains in that order so that two agents cannot deadlock
 
-Atomics, I/O requests, I/O ordering and the MD variant are specified but not built yet (see
-the known issues).
+The MD variant is specified but not built yet (see the known issues).
 
 ## Using it
 
@@ -110,7 +113,7 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | --- | --- |
 | `rtl/` | The slice (`wf_home`), one module per file, file lists per variant, bound checkers |
 | `dv/tb/` | Top-level testbench: caching and I/O agents, fabric model, AXI memory, APB driver, reference model, monitor and coverage |
-| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, data buffer poison and injection, fabric units with the snoop engine, registers and SECDED |
+| `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `model/` | Murphi models |
@@ -141,22 +144,15 @@ exist yet.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- Atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
+- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` and `random_all` are not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - Mutants `M17`, `M18`, `M19`, `M24`, `M25` and `M29` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and one (`M19` merge read order) needs a new directed test.
-- `case_model_io_link_order`: the counterexample needs I/O writes, which are not built, so the case is blocked.
+- `case_model_io_link_order`: the case reader does not issue I/O requests yet, so the case is blocked.
 - Mutant row `M09` left the table because its line in `wf_home`, the tied-off eviction kill, is gone now that the eviction engine drives it, and `M32` was drawn in its place.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
 - The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
-<<<<<<< HEAD
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not built.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
-=======
-- A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
-- A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
-- A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
 - `wf_tracker` synthesized alone (`make -f syn/synth.mk synth SYNTH_TOP=wf_tracker`, before placement, slow corner) misses 2.5 ns: -223 ps from an entry's valid flag through the 128-entry release pick to the pool's room flags, and up to -530 ps from the unit's inputs through the drop pick and the free-entry pick under the slice's 30% input delay. The run predates taking the eviction hold off the allocation path. Counting releases in the pool a cycle later shortens the first path but made the contention test with a full tracker fail, so it is not in.
->>>>>>> proto
 - Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
