@@ -75,8 +75,14 @@ prove_one() {
 export -f prove_one
 export build tree
 
+# Waived rows are listed but not run
+waived=$(grep -o '^M[0-9]*' dv/mutants/waivers.tsv)
 results=$(grep '^M' "$table" | while IFS=$'\t' read -r id file line class old new test; do
   [[ "$test" == *:eqy ]] || continue
+  if grep -qx "$id" <<< "$waived"; then
+    echo "WAIVED   $id $file:$line" >&2
+    continue
+  fi
   grep -qw -- "${test%%:*}" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new"
 done | xargs -0 -n 5 -P "$parallel" bash -c 'prove_one "$@"' _)
 if [[ -z "$results" ]]; then
@@ -86,7 +92,5 @@ fi
 sort <<< "$results"
 proved=$(grep -c '^PROVED' <<< "$results")
 other=$(grep -vc -e '^PROVED' -e '^$' <<< "$results")
-waived=$(grep -v -e '^PROVED' -e '^$' <<< "$results" | awk '{print $2}' |
-  grep -xF -f <(grep -o '^M[0-9]*' dv/mutants/waivers.tsv) | wc -l)
-echo "mutants-eqy: $proved proved equivalent, $other not proved, $waived of them waived"
-[[ $other -eq $waived ]]
+echo "mutants-eqy: $proved proved equivalent, $other not proved"
+[[ $other -eq 0 ]]

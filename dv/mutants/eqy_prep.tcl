@@ -29,14 +29,10 @@ if {[llength $instances] == 0} {
 flatten "$module\$*"
 delete "$module\$*" %n
 delete =A:blackbox
-
-# The partitioner of eqy does not take memories, so arrays become registers
-memory_map
-opt_clean
 design -save reduced
 
-# One design per instance, each with its own top. Ports and registers are the names that eqy matches
-# between gold and gate, and the dollar sign goes because the make files of eqy would expand it.
+# One design per instance, each with its own top. The dollar sign goes because the make files of eqy
+# would expand it.
 set index 0
 foreach instance $instances {
   design -load reduced
@@ -46,9 +42,23 @@ foreach instance $instances {
   hierarchy -top $name
   write_rtlil $::env(OUT).$index.il
 
+  # Registers by name, and the ports of a module that has no register, because eqy wants one match
+  set matched {}
+  set registers 0
+  foreach wire [tee -q -s result.string select -list "$name/w:*"] {
+    if {[regexp {_q$} $wire]} {
+      incr registers
+    }
+  }
+  if {$registers == 0} {
+    foreach wire [tee -q -s result.string select -list "$name/i:*" "$name/o:*"] {
+      lappend matched [lindex [split $wire /] end]
+    }
+  }
   set fh [open $::env(OUT).$index.match w]
-  foreach wire [lsort -unique [tee -q -s result.string select -list "$name/i:*" "$name/o:*" "$name/w:*_q"]] {
-    puts $fh "gold-match [lindex [split $wire /] end]"
+  puts $fh "gold-match *_q"
+  foreach wire [lsort -unique $matched] {
+    puts $fh "gold-match $wire"
   }
   close $fh
   incr index

@@ -99,6 +99,12 @@ second mapping of the same elaborated design with each unit kept as a block and 
 delay target. Flop and macro counts match the flat netlist, but the cell counts leave out the buffers
 and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
 
+The mutant table holds 30 rows, split by the testbench that runs them: fabric 6, memory interface 11,
+directory pipeline 8 (one of them in `wf_evict`), tracker 4 and top level 1. Rows leave only when they
+do not build, so each unit that lands later adds one row of its own, drawn over its file alone with
+`dv/mutants/draw.sh 1 <seed> <file>` before any run (`wf_atomic`, `wf_io_order`, `wf_dcache_wb` and
+`wf_dir_pipe_md`, four rows).
+
 The tools are Verilator 5.052, slang, Yosys with its slang front end, eqy with SymbiYosys for the
 mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur from Debian's
 `rumur` package. `make elab` reads the ASAP7 macro libraries from
@@ -131,10 +137,10 @@ Each figure comes from a top-level test of the SF build that fails when its targ
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
 
-The MD build runs the same tests (`__md` names) with the SF array standing in for its directory
-cache, so its figures say nothing about MD yet. Timing at 400 MHz has not been measured on the
-slice: no synthesis or layout of `wf_home` has been run, and `make synth` and `make pnr` do not
-exist yet.
+The MD tests (`__md` names) stay in the list but are skipped, with the reason printed, until the MD
+directory cache is built, because the MD build still uses the SF array and its figures would say
+nothing about MD. Timing at 400 MHz has not been measured on the slice yet, and no layout has been
+run.
 
 ## Known issues
 
@@ -144,14 +150,14 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_atomic`, `random_io`) hang and are not in the list.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
-- Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
+- Mutants `M19` and `M31` survive their unit tests and need new directed tests (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT). Of the five that widen a loop bound past the last element, eqy proves `M24` and `M29` equivalent, `M17` left the table, and `M18` and `M25` are waived in `dv/mutants/waivers.tsv`, which uses up the allowance of two.
 - `case_model_eviction_held_read`, `case_model_eviction_marks_speculative`, `case_model_fwd_shared_writeback` and `case_model_victim_buffer_after_pull`: the Murphi counterexamples use a `store` command that the case reader does not have yet.
 - `case_model_chain_compack_in_flight`, `case_model_io_link_order`, `case_model_pipe_busy_forward`, `case_model_pipe_evict_forward` and `case_model_pipe_wake_in_flight`: the counterexamples need I/O requests or evictions, which are not built, or Victims, which the case reader still reports as not built, so the case is blocked or waits on a full set until the watchdog ends it.
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
-- Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
+- Mutant rows `M01` and `M17` left the table because they do not build (`M17` indexes past an array, which slang rejects), and `M31` and `M32` were drawn in their places.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `doc/protocol.rst` and `doc/interface.rst` still differ on rows of features not built (acknowledgement of atomic results, I/O reads after the agent's own write), and the reference model follows the protocol document.
-- The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
+- The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
 - A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
 - A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
