@@ -161,4 +161,4 @@ Every item is one line and its reason. A top-level test named here may fail with
 - A granted request that turns out to be for another slice or malformed is answered with an error, but its reserved tracker entry is not returned to the pool.
 - A read error and a write error logged by the memory interface in one cycle share one event, so the write's line is lost from the log.
 - A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
-- Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
+- Coverage, formal proofs and `make pnr` are not run, and no full-size `make synth` has finished yet: ABC's timing-driven mapping of the flat SF slice ran for more than two hours on a shared machine without ending. CI runs lint, elab, test and the mutants of units whose own tests pass; its parts add up to about 55 CPU-minutes, which is about seven minutes on eight free cores, but one whole run of `make ci` has not been timed.
