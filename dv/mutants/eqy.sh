@@ -67,7 +67,7 @@ prove_one() {
     fi
   done
   if [[ $failed -eq 0 ]]; then
-    echo "PROVED   $id $file:$line ($count instances)"
+    echo "PROVED   $id $file:$line, instances: $count"
   else
     echo "UNPROVED $id $file:$line (see $work/eqy-$index.log)"
   fi
