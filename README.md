@@ -102,6 +102,12 @@ second mapping of the same elaborated design with each unit kept as a block and 
 delay target. Flop and macro counts match the flat netlist, but the cell counts leave out the buffers
 and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
 
+The mutant table holds 30 rows, split by the testbench that runs them: fabric 6, memory interface 11,
+directory pipeline 8 (one of them in `wf_evict`), tracker 4 and top level 1. Rows leave only when they
+do not build, so each unit that lands later adds one row of its own, drawn over its file alone with
+`dv/mutants/draw.sh 1 <seed> <file>` before any run (`wf_atomic`, `wf_io_order`, `wf_dcache_wb` and
+`wf_dir_pipe_md`, four rows).
+
 The tools are Verilator 5.052, slang, Yosys with its slang front end, eqy with SymbiYosys for the
 mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur from Debian's
 `rumur` package. `make elab` reads the ASAP7 macro libraries from
@@ -134,10 +140,10 @@ Each figure comes from a top-level test of the SF build that fails when its targ
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
 
-The MD build runs the same tests (`__md` names) with the SF array standing in for its directory
-cache, so its figures say nothing about MD yet. Timing at 400 MHz has not been measured on the
-slice: no synthesis or layout of `wf_home` has been run, and `make synth` and `make pnr` do not
-exist yet.
+The MD tests (`__md` names) stay in the list but are skipped, with the reason printed, until the MD
+directory cache is built, because the MD build still uses the SF array and its figures would say
+nothing about MD. Timing at 400 MHz has not been measured on the slice yet, and no layout has been
+run.
 
 ## Known issues
 
@@ -146,13 +152,12 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` and `random_all` are not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
 - The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
-- Mutants `M17`, `M18`, `M19`, `M24`, `M25` and `M29` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and one (`M19` merge read order) needs a new directed test.
+- Mutant `M19` (merge read order in the memory interface) survives its unit test and needs a new directed test. Of the five mutants that widen a loop bound past the last element, eqy proves `M24` and `M29` equivalent, `M17` left the table, and `M18` and `M25` are waived in `dv/mutants/waivers.tsv`, which uses up the allowance of two.
 - `case_model_io_link_order`: the case reader does not issue I/O requests yet, so the case is blocked.
-- Mutant row `M09` left the table because its line in `wf_home`, the tied-off eviction kill, is gone now that the eviction engine drives it, and `M32` was drawn in its place.
-- Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
+- Mutant rows `M01`, `M09` and `M17` left the table (`M01` and `M17` do not build, and the line of `M09` in `wf_home`, the tied-off eviction kill, is gone), and `M31`, `M32` and `M33` were drawn in their places.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- The snoop engine keeps a 16-target response record per tracker entry in flops (about 8,000 flops), and the directory park table is in flops; both should move to RAM behind a wrapper.
+- The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not built.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - `wf_tracker` synthesized alone (`make -f syn/synth.mk synth SYNTH_TOP=wf_tracker`, before placement, slow corner) misses 2.5 ns: -223 ps from an entry's valid flag through the 128-entry release pick to the pool's room flags, and up to -530 ps from the unit's inputs through the drop pick and the free-entry pick under the slice's 30% input delay. The run predates taking the eviction hold off the allocation path. Counting releases in the pool a cycle later shortens the first path but made the contention test with a full tracker fail, so it is not in.
-- Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
+- Coverage, formal proofs and `make pnr` are not run, and no full-size `make synth` has finished yet: ABC's timing-driven mapping of the flat SF slice ran for more than two hours on a shared machine without ending. CI runs lint, elab, test and the mutants of units whose own tests pass; its parts add up to about 55 CPU-minutes, which is about seven minutes on eight free cores, but one whole run of `make ci` has not been timed.
