@@ -302,6 +302,40 @@ package wf_pkg;
     agent_vec_t vec;
   } md_meta_t;
 
+  localparam int unsigned MD_ROW_ADDR_W = 6;
+  localparam int unsigned MD_ENTRY_W = MD_ENTRY_DATA_W + MD_ENTRY_ECC_W;
+  localparam int unsigned MD_ROW_USED_W = MD_WAYS * MD_ENTRY_W + SF_ROWMETA_W;
+  localparam int unsigned MD_INIT_CYCLES = MD_ROWS;
+  localparam int unsigned MD_WB_IDX_W = 6;
+  localparam int unsigned MD_HU_ENTRIES = 8;
+
+  typedef logic [MD_SET_W-1:0] md_set_t;
+  typedef logic [MD_TAG_W-1:0] md_tag_t;
+  typedef logic [MD_WAY_W-1:0] md_way_t;
+  typedef logic [MD_WAYS-1:0] md_way_vec_t;
+  typedef logic [MD_WB_IDX_W-1:0] md_wb_idx_t;
+
+  // Metadata write of one writeback entry finished: B okay, failed after its retry, or
+  // combined into a newer write of the line
+  typedef struct packed {
+    md_wb_idx_t idx;
+    logic       failed;
+  } md_wb_done_t;
+
+  // The line's slice bits are the same for every lookup, so the set folds bits above them
+  function automatic md_set_t md_set_of(line_addr_t line_addr);
+    return line_addr[12:4] ^ line_addr[21:13];
+  endfunction
+
+  function automatic md_tag_t md_tag_of(line_addr_t line_addr);
+    return line_addr[41:13];
+  endfunction
+
+  // Line of a cached entry, with the slice bits taken from any line of this slice
+  function automatic line_addr_t md_line_of(md_tag_t tag, md_set_t set, line_addr_t slice_line);
+    return {tag, set ^ tag[8:0], slice_line[3:0]};
+  endfunction
+
   // SF set index folds upper address bits in so power-of-two strides spread over banks
   function automatic sf_set_t sf_set_of(line_addr_t line_addr);
     return line_addr[14:4] ^ line_addr[25:15];
@@ -384,9 +418,12 @@ package wf_pkg;
     logic err;
   } mem_trk_evt_t;
 
+  // A stale read was overtaken by a metadata write of its line created after it was issued
   typedef struct packed {
     trk_id_t trk_id;
     logic err;
+    logic stale;
+    logic meta_only;
     logic [META_W-1:0] meta;
   } mem_meta_t;
 
