@@ -9,10 +9,7 @@ module wf_mem_if
   import wf_pkg::*;
   import wf_mem_pkg::*;
 #(
-    // MD metadata is not built yet, so both variants share this body
-    // verilator lint_off UNUSEDPARAM
     parameter variant_e VARIANT = VAR_SF
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +32,19 @@ module wf_mem_if
     output trk_id_t      mem_trk_wr_free_id,
     output logic         mem_dir_meta_valid,
     output mem_meta_t    mem_dir_meta,
+
+    // MD metadata-only reads of the directory pipeline and metadata writebacks
+    input  logic        dir_mem_rd_valid,
+    input  mem_rd_req_t dir_mem_rd,
+    output logic        mem_dir_rd_ready,
+    input  logic        wb_mem_wr_valid,
+    input  mem_wr_req_t wb_mem_wr,
+    input  md_wb_idx_t  wb_mem_wr_idx,
+    output logic        mem_wb_wr_ready,
+    output logic        mem_wb_done_valid,
+    output md_wb_done_t mem_wb_done,
+    output logic        mem_wb_merged_valid,
+    output md_wb_idx_t  mem_wb_merged_idx,
 
     input logic       evc_mem_hold_valid,
     input line_addr_t evc_mem_hold_line,
@@ -113,6 +123,7 @@ module wf_mem_if
   pwt_idx_t   wseq_idx;
   trk_id_t    wseq_slot;
   line_be_t   wseq_be;
+  logic       wseq_meta_only;
   logic       b_err_valid;
   line_addr_t b_err_line;
 
@@ -128,6 +139,9 @@ module wf_mem_if
   logic       head_err;
   line_addr_t head_line;
   logic       head_done;
+  logic       head_spec;
+  logic       head_meta_only;
+  logic       head_stale;
   logic       rd_err_valid;
   line_addr_t rd_err_line;
 
@@ -166,8 +180,27 @@ module wf_mem_if
     end
   end
 
-  assign mem_trk_wr_ready = run_q && wr_room && merge_room;
+  // Read port: the directory pipeline's metadata reads go ahead of the tracker's
+  logic        rd_valid;
+  mem_rd_req_t rd_req;
+  logic        rd_ready;
+  logic        md_fire;
+  logic        md_room;
+  logic        meta_valid;
+
+  // A metadata writeback is entered in the cycle it arrives, so tracker writes give way to it
+  assign mem_trk_wr_ready = run_q && wr_room && merge_room && !wb_mem_wr_valid;
   assign wr_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign mem_wb_wr_ready = run_q && md_room;
+  assign md_fire = wb_mem_wr_valid && mem_wb_wr_ready;
+
+  assign rd_valid = dir_mem_rd_valid || trk_mem_rd_valid;
+  assign rd_req = dir_mem_rd_valid ? dir_mem_rd : trk_mem_rd;
+  assign mem_dir_rd_ready = rd_ready;
+  assign mem_trk_rd_ready = rd_ready && !dir_mem_rd_valid;
+
+  // Only MD takes state from RUSER
+  assign mem_dir_meta_valid = (VARIANT == VAR_MD) && meta_valid;
 
   wf_mem_pwt u_pwt (
       .clk             (clk),
@@ -177,12 +210,23 @@ module wf_mem_if
       .wr_line         (trk_mem_wr.line_addr),
       .wr_slot         (trk_mem_wr.trk_id),
       .wr_be           (trk_mem_wr.be),
+      .wr_meta_valid   (trk_mem_wr.meta_valid),
+      .wr_meta         (trk_mem_wr.meta),
       .wr_room         (wr_room),
+      .md_fire         (md_fire),
+      .md_line         (wb_mem_wr.line_addr),
+      .md_meta         (wb_mem_wr.meta),
+      .md_idx          (wb_mem_wr_idx),
+      .md_room         (md_room),
+      .md_done_valid   (mem_wb_done_valid),
+      .md_done         (mem_wb_done),
+      .md_merged_valid (mem_wb_merged_valid),
+      .md_merged_idx   (mem_wb_merged_idx),
       .hold_valid      (evc_mem_hold_valid),
       .hold_line       (evc_mem_hold_line),
       .cancel_valid    (evc_mem_cancel_valid),
       .cancel_line     (evc_mem_cancel_line),
-      .rd_line         (trk_mem_rd.line_addr),
+      .rd_line         (rd_req.line_addr),
       .rd_hit          (pwt_rd_hit),
       .rd_wait_idx     (pwt_rd_wait_idx),
       .rd_same_cycle   (pwt_rd_same_cycle),
@@ -209,6 +253,7 @@ module wf_mem_if
       .wseq_idx        (wseq_idx),
       .wseq_slot       (wseq_slot),
       .wseq_be         (wseq_be),
+      .wseq_meta_only  (wseq_meta_only),
       .axi_home_bvalid (axi_home_bvalid),
       .home_axi_bready (home_axi_bready),
       .axi_home_bid    (axi_home_bid),
@@ -221,11 +266,13 @@ module wf_mem_if
       .clk                 (clk),
       .rst_n               (rst_n),
       .run                 (run_q),
-      .trk_mem_rd_valid    (trk_mem_rd_valid),
-      .trk_mem_rd          (trk_mem_rd),
-      .mem_trk_rd_ready    (mem_trk_rd_ready),
+      .trk_mem_rd_valid    (rd_valid),
+      .trk_mem_rd          (rd_req),
+      .mem_trk_rd_ready    (rd_ready),
       .trk_mem_drop_valid  (trk_mem_drop_valid),
       .trk_mem_drop_id     (trk_mem_drop_id),
+      .stale_valid         (md_fire),
+      .stale_line          (wb_mem_wr.line_addr),
       .pwt_rd_hit          (pwt_rd_hit),
       .pwt_rd_wait_idx     (pwt_rd_wait_idx),
       .pwt_rd_same_cycle   (pwt_rd_same_cycle),
@@ -252,6 +299,9 @@ module wf_mem_if
       .head_dropped        (head_dropped),
       .head_err            (head_err),
       .head_line           (head_line),
+      .head_spec           (head_spec),
+      .head_meta_only      (head_meta_only),
+      .head_stale          (head_stale),
       .head_done           (head_done)
   );
 
@@ -275,6 +325,9 @@ module wf_mem_if
       .head_dropped         (head_dropped),
       .head_err             (head_err),
       .head_line            (head_line),
+      .head_spec            (head_spec),
+      .head_meta_only       (head_meta_only),
+      .head_stale           (head_stale),
       .head_done            (head_done),
       .rdata_wr_valid       (rdata_wr_valid),
       .rdata_wr             (rdata_wr),
@@ -283,6 +336,8 @@ module wf_mem_if
       .mem_trk_rdata        (mem_trk_rdata),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
       .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+      .mem_dir_meta_valid   (meta_valid),
+      .mem_dir_meta         (mem_dir_meta),
       .rd_err_valid         (rd_err_valid),
       .rd_err_line          (rd_err_line)
   );
@@ -295,6 +350,7 @@ module wf_mem_if
       .wseq_idx       (wseq_idx),
       .wseq_slot      (wseq_slot),
       .wseq_be        (wseq_be),
+      .wseq_meta_only (wseq_meta_only),
       .rd_valid       (wseq_rd_valid),
       .rd             (wseq_rd),
       .rd_ready       (wseq_rd_ready),
@@ -401,11 +457,11 @@ module wf_mem_if
   assign mem_perf = perf_q;
   assign mem_ras_err = err_q;
 
-  // Directory metadata on AXI user bits belongs to MD and is not built
-  assign mem_dir_meta_valid = 1'b0;
-  assign mem_dir_meta = '0;
-
+  // A tracker write always carries data, and a writeback's slot and strobes are not used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_md;
-  assign unused_md = trk_mem_wr.meta_valid ^ trk_mem_wr.meta_only ^ (^trk_mem_wr.meta);
+  assign unused_md = trk_mem_wr.meta_only ^ wb_mem_wr.meta_only ^ wb_mem_wr.meta_valid
+      ^ (^wb_mem_wr.trk_id) ^ (^wb_mem_wr.be);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -71,7 +71,8 @@ module wf_mem_if_chk
     input logic         w_fifo_push,
     input logic         w_fifo_ready,
     input logic         merge_push,
-    input logic         merge_room
+    input logic         merge_room,
+    input pwt_vec_t     pwt_md_entry
 );
 
   localparam int unsigned AXI_IDS = 1 << AXI_ID_W;
@@ -89,6 +90,7 @@ module wf_mem_if_chk
   int unsigned                   reads_out_q;
   logic            [AXI_IDS-1:0] ar_busy_q;
   logic            [AXI_IDS-1:0] r_second_q;
+  logic            [AXI_IDS-1:0] r_single_q;
   logic            [AXI_IDS-1:0] aw_busy_q;
   line_addr_t                    aw_line_q            [    AXI_IDS];
   logic                          w_second_q;
@@ -148,9 +150,10 @@ module wf_mem_if_chk
       {home_axi_wdata, home_axi_wstrb, home_axi_wlast, home_axi_wuser}
   ));
 
+  // Lines are two beats, MD metadata-only accesses one
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n) home_axi_arvalid |->
-      home_axi_arlen == 8'(BEATS - 1) && home_axi_arburst == 2'b01 &&
+      (home_axi_arlen == 8'(BEATS - 1) || home_axi_arlen == 8'd0) && home_axi_arburst == 2'b01 &&
       home_axi_araddr[LINE_OFS_W-1:0] == '0);
 
   // Outstanding reads, IDs and beats
@@ -159,27 +162,31 @@ module wf_mem_if_chk
       reads_out_q <= 0;
       ar_busy_q   <= '0;
       r_second_q  <= '0;
+      r_single_q  <= '0;
       aw_busy_q   <= '0;
       w_second_q  <= 1'b0;
     end else begin
       reads_out_q <= reads_out_q + 32'(ar_fire) - 32'(r_fire && axi_home_rlast);
       if (ar_fire) begin
-        ar_busy_q[home_axi_arid] <= 1'b1;
+        ar_busy_q[home_axi_arid]  <= 1'b1;
+        r_single_q[home_axi_arid] <= (home_axi_arlen == 8'd0);
+      end
+      if (r_fire && !r_single_q[axi_home_rid]) begin
+        r_second_q[axi_home_rid] <= !r_second_q[axi_home_rid];
       end
       if (r_fire) begin
-        r_second_q[axi_home_rid] <= !r_second_q[axi_home_rid];
         if (axi_home_rlast) begin
           ar_busy_q[axi_home_rid] <= 1'b0;
         end
       end
       if (aw_fire) begin
-        aw_busy_q[home_axi_awid] <= 1'b1;
-        aw_line_q[home_axi_awid] <= aw_line;
+        aw_busy_q[home_axi_awid]   <= 1'b1;
+        aw_line_q[home_axi_awid]   <= aw_line;
       end
       if (b_fire) begin
         aw_busy_q[axi_home_bid] <= 1'b0;
       end
-      if (w_fire) begin
+      if (w_fire && !(home_axi_wlast && !w_second_q)) begin
         w_second_q <= !w_second_q;
       end
     end
@@ -196,10 +203,12 @@ module wf_mem_if_chk
 
   a_rlast_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire |-> axi_home_rlast == r_second_q[axi_home_rid]);
+      r_fire |-> axi_home_rlast == (r_second_q[axi_home_rid] || r_single_q[axi_home_rid]));
 
+  // A single W beat is a metadata-only write, with no strobe
   a_wlast_second :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> home_axi_wlast == w_second_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire && home_axi_wlast && !w_second_q |-> home_axi_wstrb == '0);
 
   // One write per line on AXI, unique write IDs
   always_comb begin
@@ -285,7 +294,8 @@ module wf_mem_if_chk
           (pwt_line[e] == evc_mem_hold_line)) begin
         hold_again = 1'b1;
       end
-      write_entries += 32'((pwt_state[e] == PWT_QUEUED) || (pwt_state[e] == PWT_ISSUED));
+      write_entries += 32'(((pwt_state[e] == PWT_QUEUED) || (pwt_state[e] == PWT_ISSUED)) &&
+          !pwt_md_entry[e]);
       for (int f = e + 1; f < PWT_ENTRIES; f++) begin
         if ((pwt_state[e] == pwt_state[f]) && (pwt_line[e] == pwt_line[f]) &&
             ((pwt_state[e] == PWT_QUEUED) || (pwt_state[e] == PWT_ISSUED))) begin
@@ -360,9 +370,9 @@ endmodule
 bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .trk_mem_rd_valid     (trk_mem_rd_valid),
-    .trk_mem_rd           (trk_mem_rd),
-    .mem_trk_rd_ready     (mem_trk_rd_ready),
+    .trk_mem_rd_valid     (rd_valid),
+    .trk_mem_rd           (rd_req),
+    .mem_trk_rd_ready     (rd_ready),
     .trk_mem_drop_valid   (trk_mem_drop_valid),
     .trk_mem_drop_id      (trk_mem_drop_id),
     .trk_mem_wr_valid     (trk_mem_wr_valid),
@@ -418,8 +428,9 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .r_fifo_ready         (u_rdata.fifo_in_ready),
     .order_push           (wseq_push),
     .order_ready          (u_wseq.order_in_ready),
-    .w_fifo_push          (u_wseq.inflight_q),
+    .w_fifo_push          (u_wseq.inflight_q || u_wseq.meta_push),
     .w_fifo_ready         (u_wseq.w_in_ready),
     .merge_push           (merge_push),
-    .merge_room           (merge_room)
+    .merge_room           (merge_room),
+    .pwt_md_entry         (u_pwt.md_entry_q)
 );

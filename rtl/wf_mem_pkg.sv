@@ -2,8 +2,11 @@
 package wf_mem_pkg;
   import wf_pkg::*;
 
-  // Pending-write table: one entry per queued or issued write and per placeholder
-  localparam int unsigned PWT_ENTRIES = MEM_WQ_ENTRIES + EVICT_SLOTS;
+  // Pending-write table: one entry per queued or issued write and per placeholder. Beyond the
+  // tracker's writes it holds SF eviction placeholders or MD metadata writebacks, the larger.
+  localparam int unsigned PWT_ENTRIES = MEM_WQ_ENTRIES +
+      ((MD_WB_ENTRIES > EVICT_SLOTS) ? MD_WB_ENTRIES : EVICT_SLOTS);
+  localparam int unsigned MD_CNT_W = $clog2(MD_WB_ENTRIES + 1);
   localparam int unsigned PWT_IDX_W = $clog2(PWT_ENTRIES);
   localparam int unsigned WQ_CNT_W = $clog2(MEM_WQ_ENTRIES + 1);
   localparam int unsigned MERGE_Q_DEPTH = 4;
@@ -45,11 +48,12 @@ package wf_mem_pkg;
 
   // R beat waiting for its buffer write
   typedef struct packed {
-    rd_slot_t   slot;
-    logic       beat;
-    logic       last;
-    logic       poison;
-    beat_data_t data;
+    rd_slot_t          slot;
+    logic              beat;
+    logic              last;
+    logic              poison;
+    logic [META_W-1:0] meta;
+    beat_data_t        data;
   } r_beat_t;
 
   // W beat ready for the channel

@@ -1,6 +1,8 @@
 // Pending-write table: every line with a write queued for AW, a write on AXI awaiting B, or a
 // placeholder. A new write combines into the line's queued write, takes over its placeholder,
 // or waits behind its issued write. Reads look the table up and wait for an entry to free.
+// An MD metadata writeback is a write without a slot: it is sent as one beat, hands its
+// metadata to a queued write of its line, and is sent once more after an error response.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -10,11 +12,24 @@ module wf_mem_pwt
     input logic run,
 
     // Accepted write and its room
-    input  logic       wr_fire,
-    input  line_addr_t wr_line,
-    input  trk_id_t    wr_slot,
-    input  line_be_t   wr_be,
-    output logic       wr_room,
+    input  logic                    wr_fire,
+    input  line_addr_t              wr_line,
+    input  trk_id_t                 wr_slot,
+    input  line_be_t                wr_be,
+    input  logic                    wr_meta_valid,
+    input  logic       [META_W-1:0] wr_meta,
+    output logic                    wr_room,
+
+    // MD metadata writebacks, never in the same cycle as a tracker write
+    input  logic                     md_fire,
+    input  line_addr_t               md_line,
+    input  logic        [META_W-1:0] md_meta,
+    input  md_wb_idx_t               md_idx,
+    output logic                     md_room,
+    output logic                     md_done_valid,
+    output md_wb_done_t              md_done,
+    output logic                     md_merged_valid,
+    output md_wb_idx_t               md_merged_idx,
 
     // Placeholders
     input logic       hold_valid,
@@ -59,6 +74,7 @@ module wf_mem_pwt
     input  pwt_idx_t wseq_idx,
     output trk_id_t  wseq_slot,
     output line_be_t wseq_be,
+    output logic     wseq_meta_only,
 
     // B channel
     input  logic                axi_home_bvalid,
@@ -70,71 +86,99 @@ module wf_mem_pwt
     output line_addr_t b_err_line
 );
 
-  localparam int unsigned ID_PAD_W = AXI_ID_W - PWT_IDX_W;
+  pwt_state_e                 state_q           [PWT_ENTRIES];
+  line_addr_t                 line_q            [PWT_ENTRIES];
+  trk_id_t                    slot_q            [PWT_ENTRIES];
+  line_be_t                   be_q              [PWT_ENTRIES];
+  pwt_vec_t                   pred_pending_q;
+  pwt_idx_t                   pred_idx_q        [PWT_ENTRIES];
+  merge_cnt_t                 merge_cnt_q       [PWT_ENTRIES];
+  logic        [WQ_CNT_W-1:0] write_cnt_q;
+  logic        [MD_CNT_W-1:0] md_cnt_q;
+  pwt_vec_t                   meta_only_q;
+  pwt_vec_t                   md_entry_q;
+  pwt_vec_t                   wb_valid_q;
+  pwt_vec_t                   retried_q;
+  pwt_vec_t                   reissue_q;
+  md_wb_idx_t                 wb_idx_q          [PWT_ENTRIES];
+  logic        [  META_W-1:0] meta_q            [PWT_ENTRIES];
+  logic                       aw_meta_only_q;
+  logic        [  META_W-1:0] aw_meta_q;
 
-  pwt_state_e                state_q        [PWT_ENTRIES];
-  line_addr_t                line_q         [PWT_ENTRIES];
-  trk_id_t                   slot_q         [PWT_ENTRIES];
-  line_be_t                  be_q           [PWT_ENTRIES];
-  pwt_vec_t                  pred_pending_q;
-  pwt_idx_t                  pred_idx_q     [PWT_ENTRIES];
-  merge_cnt_t                merge_cnt_q    [PWT_ENTRIES];
-  logic       [WQ_CNT_W-1:0] write_cnt_q;
+  pwt_vec_t                   is_free;
+  pwt_vec_t                   is_hold;
+  pwt_vec_t                   is_queued;
+  pwt_vec_t                   is_issued;
+  pwt_vec_t                   wr_match;
+  pwt_vec_t                   rd_match;
+  pwt_vec_t                   recheck_match;
+  pwt_vec_t                   cancel_match;
 
-  pwt_vec_t                  is_free;
-  pwt_vec_t                  is_hold;
-  pwt_vec_t                  is_queued;
-  pwt_vec_t                  is_issued;
-  pwt_vec_t                  wr_match;
-  pwt_vec_t                  rd_match;
-  pwt_vec_t                  recheck_match;
-  pwt_vec_t                  cancel_match;
+  pwt_vec_t                   aw_eligible;
+  pwt_vec_t                   aw_grant;
+  logic                       aw_grant_valid;
+  logic                       aw_load;
+  pwt_vec_t                   aw_load_vec;
+  pwt_idx_t                   aw_load_idx;
+  logic                       awvalid_q;
+  pwt_idx_t                   aw_idx_q;
+  line_addr_t                 aw_line_q;
 
-  pwt_vec_t                  aw_eligible;
-  pwt_vec_t                  aw_grant;
-  logic                      aw_grant_valid;
-  logic                      aw_load;
-  pwt_vec_t                  aw_load_vec;
-  pwt_idx_t                  aw_load_idx;
-  logic                      awvalid_q;
-  pwt_idx_t                  aw_idx_q;
-  line_addr_t                aw_line_q;
+  logic                       b_fire;
+  pwt_idx_t                   b_idx;
+  logic                       b_hit;
+  logic                       b_err;
+  logic                       b_retry;
+  pwt_vec_t                   free_b;
+  pwt_vec_t                   retry_b;
+  logic                       md_done_valid_q;
+  md_wb_done_t                md_done_q;
+  logic                       md_merged_valid_q;
+  md_wb_idx_t                 md_merged_idx_q;
 
-  logic                      b_fire;
-  pwt_idx_t                  b_idx;
-  logic                      b_hit;
-  pwt_vec_t                  free_b;
+  logic                       in_fire;
+  line_addr_t                 in_line;
+  logic                       in_meta_valid;
+  logic        [  META_W-1:0] in_meta;
 
-  pwt_vec_t                  wr_queued_vec;
-  pwt_vec_t                  wr_hold_vec;
-  pwt_vec_t                  wr_pred_vec;
-  logic                      wr_combine;
-  logic                      wr_convert;
-  logic                      wr_alloc;
-  pwt_idx_t                  wr_queued_idx;
-  pwt_idx_t                  wr_hold_idx;
-  pwt_idx_t                  wr_new_idx;
-  pwt_vec_t                  wr_load_vec;
-  pwt_vec_t                  combine_vec;
-  pwt_vec_t                  consume_vec;
-  pwt_idx_t                  hold_idx;
-  pwt_vec_t                  hold_vec;
-  pwt_vec_t                  cancel_vec;
-  pwt_vec_t                  rd_live;
-  pwt_vec_t                  recheck_live;
+  pwt_vec_t                   wr_queued_vec;
+  pwt_vec_t                   wr_hold_vec;
+  pwt_vec_t                   wr_pred_vec;
+  logic                       wr_combine;
+  logic                       wr_convert;
+  logic                       wr_alloc;
+  pwt_idx_t                   wr_queued_idx;
+  pwt_idx_t                   wr_hold_idx;
+  pwt_idx_t                   wr_new_idx;
+  pwt_idx_t                   wr_pred_idx;
+  pwt_vec_t                   wr_load_vec;
+  pwt_vec_t                   combine_vec;
+  pwt_vec_t                   consume_vec;
+  pwt_idx_t                   hold_idx;
+  pwt_vec_t                   hold_vec;
+  pwt_vec_t                   cancel_vec;
+  pwt_vec_t                   rd_live;
+  pwt_vec_t                   recheck_live;
+
+  // The incoming write: from the tracker or a metadata writeback
+  assign in_fire       = wr_fire || md_fire;
+  assign in_line       = md_fire ? md_line : wr_line;
+  assign in_meta_valid = md_fire || wr_meta_valid;
+  assign in_meta       = md_fire ? md_meta : wr_meta;
 
   // State decode and line compares
   always_comb begin
     for (int e = 0; e < PWT_ENTRIES; e++) begin
-      is_free[e]       = (state_q[e] == PWT_FREE);
-      is_hold[e]       = (state_q[e] == PWT_HOLD);
-      is_queued[e]     = (state_q[e] == PWT_QUEUED);
-      is_issued[e]     = (state_q[e] == PWT_ISSUED);
-      wr_match[e]      = !is_free[e] && (line_q[e] == wr_line);
-      rd_match[e]      = !is_free[e] && (line_q[e] == rd_line);
+      is_free[e] = (state_q[e] == PWT_FREE);
+      is_hold[e] = (state_q[e] == PWT_HOLD);
+      is_queued[e] = (state_q[e] == PWT_QUEUED);
+      is_issued[e] = (state_q[e] == PWT_ISSUED);
+      wr_match[e] = !is_free[e] && (line_q[e] == in_line);
+      rd_match[e] = !is_free[e] && (line_q[e] == rd_line);
       recheck_match[e] = !is_free[e] && (line_q[e] == recheck_line);
-      cancel_match[e]  = is_hold[e] && (line_q[e] == cancel_line);
-      aw_eligible[e]   = is_queued[e] && !pred_pending_q[e] && (merge_cnt_q[e] == '0);
+      cancel_match[e] = is_hold[e] && (line_q[e] == cancel_line);
+      aw_eligible[e]   = (is_queued[e] && !pred_pending_q[e] && (merge_cnt_q[e] == '0))
+          || (is_issued[e] && reissue_q[e]);
     end
   end
 
@@ -150,27 +194,34 @@ module wf_mem_pwt
       .advance    (aw_load)
   );
 
-  assign aw_load       = aw_grant_valid && (!awvalid_q || axi_home_awready);
-  assign aw_load_vec   = aw_load ? aw_grant : '0;
-  assign aw_load_idx   = pwt_onehot_idx(aw_grant);
+  assign aw_load = aw_grant_valid && (!awvalid_q || axi_home_awready);
+  assign aw_load_vec = aw_load ? aw_grant : '0;
+  assign aw_load_idx = pwt_onehot_idx(aw_grant);
 
   // B frees an issued entry
-  assign b_fire        = axi_home_bvalid && home_axi_bready;
-  assign b_idx         = axi_home_bid[PWT_IDX_W-1:0];
-  assign b_hit         = b_fire && (axi_home_bid[AXI_ID_W-1:PWT_IDX_W] == '0) && is_issued[b_idx];
-  assign free_b        = b_hit ? (pwt_vec_t'(1) << b_idx) : '0;
+  assign b_fire = axi_home_bvalid && home_axi_bready;
+  assign b_idx = axi_home_bid[PWT_IDX_W-1:0];
+  assign b_hit         = b_fire && (AXI_ID_W'(b_idx) == axi_home_bid)
+      && (b_idx < PWT_IDX_W'(PWT_ENTRIES)) && is_issued[b_idx] && !reissue_q[b_idx];
+  assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
+
+  // A failed metadata-only writeback is sent once more and keeps holding its line's reads
+  assign b_retry = b_hit && b_err && meta_only_q[b_idx] && wb_valid_q[b_idx] && !retried_q[b_idx];
+  assign free_b = (b_hit && !b_retry) ? (pwt_vec_t'(1) << b_idx) : '0;
+  assign retry_b = b_retry ? (pwt_vec_t'(1) << b_idx) : '0;
 
   // A write combines with the queued write of its line, else takes over the placeholder, else
   // gets a new entry. An entry loading into AW this cycle counts as issued.
   assign wr_queued_vec = wr_match & is_queued & ~aw_load_vec;
-  assign wr_hold_vec   = wr_match & is_hold;
-  assign wr_pred_vec   = wr_match & (is_issued | (is_queued & aw_load_vec)) & ~free_b;
-  assign wr_combine    = wr_fire && (wr_queued_vec != '0);
-  assign wr_convert    = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec != '0);
-  assign wr_alloc      = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
+  assign wr_hold_vec = wr_fire ? (wr_match & is_hold) : '0;
+  assign wr_pred_vec = wr_match & (is_issued | (is_queued & aw_load_vec)) & ~free_b;
+  assign wr_combine = in_fire && (wr_queued_vec != '0);
+  assign wr_convert = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec != '0);
+  assign wr_alloc = in_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
   assign wr_queued_idx = pwt_onehot_idx(wr_queued_vec);
-  assign wr_hold_idx   = pwt_lowest(wr_hold_vec);
-  assign wr_new_idx    = pwt_lowest(is_free);
+  assign wr_hold_idx = pwt_lowest(wr_hold_vec);
+  assign wr_new_idx = pwt_lowest(is_free);
+  assign wr_pred_idx = pwt_onehot_idx(wr_pred_vec);
 
   always_comb begin
     wr_load_vec = '0;
@@ -183,7 +234,7 @@ module wf_mem_pwt
   end
 
   assign combine_vec = wr_combine ? wr_queued_vec : '0;
-  assign consume_vec = wr_combine ? wr_hold_vec : '0;
+  assign consume_vec = (wr_combine && wr_fire) ? wr_hold_vec : '0;
 
   // Placeholders take free entries from the top, writes from the bottom
   assign hold_idx = pwt_highest(is_free);
@@ -196,7 +247,7 @@ module wf_mem_pwt
   assign rd_live = rd_match & ~free_vec;
   assign rd_hit = (rd_live != '0);
   assign rd_wait_idx = pwt_lowest(rd_live);
-  assign rd_same_cycle = (wr_fire && (wr_line == rd_line)) ||
+  assign rd_same_cycle = (in_fire && (in_line == rd_line)) ||
       (hold_valid && (hold_line == rd_line));
 
   assign recheck_live = recheck_match & ~free_vec;
@@ -215,6 +266,8 @@ module wf_mem_pwt
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (free_vec[e]) begin
           state_q[e] <= PWT_FREE;
+        end else if (retry_b[e]) begin
+          state_q[e] <= PWT_ISSUED;
         end else if (wr_load_vec[e]) begin
           state_q[e] <= PWT_QUEUED;
         end else if (hold_vec[e]) begin
@@ -229,9 +282,57 @@ module wf_mem_pwt
           pred_pending_q[e] <= 1'b0;
         end
 
-        if (combine_vec[e] != (merge_done_valid && (merge_done_idx == pwt_idx_t'(e)))) begin
-          merge_cnt_q[e] <= combine_vec[e] ? merge_cnt_q[e] + 1'b1 : merge_cnt_q[e] - 1'b1;
+        if ((combine_vec[e] && !meta_only_q[e] && wr_fire)
+            != (merge_done_valid && (merge_done_idx == pwt_idx_t'(e)))) begin
+          merge_cnt_q[e] <= (combine_vec[e] && wr_fire) ? merge_cnt_q[e] + 1'b1
+              : merge_cnt_q[e] - 1'b1;
         end
+      end
+    end
+  end
+
+  // Writeback flags: a tracker write that meets a queued metadata-only write gives it a slot,
+  // and a writeback that meets a queued write takes the entry over from an older writeback
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_only_q <= '0;
+      md_entry_q  <= '0;
+      wb_valid_q  <= '0;
+      retried_q   <= '0;
+      reissue_q   <= '0;
+    end else begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        if (wr_load_vec[e]) begin
+          meta_only_q[e] <= md_fire;
+          md_entry_q[e]  <= md_fire;
+          wb_valid_q[e]  <= md_fire;
+          retried_q[e]   <= 1'b0;
+        end else if (combine_vec[e]) begin
+          if (wr_fire) begin
+            meta_only_q[e] <= 1'b0;
+          end
+          if (md_fire) begin
+            wb_valid_q[e] <= 1'b1;
+          end
+        end else if (retry_b[e]) begin
+          retried_q[e] <= 1'b1;
+        end
+        if (retry_b[e]) begin
+          reissue_q[e] <= 1'b1;
+        end else if (aw_load_vec[e] || free_vec[e]) begin
+          reissue_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < PWT_ENTRIES; e++) begin
+      if (wr_load_vec[e] || (combine_vec[e] && in_meta_valid)) begin
+        meta_q[e] <= in_meta_valid ? in_meta : '0;
+      end
+      if ((wr_load_vec[e] || combine_vec[e]) && md_fire) begin
+        wb_idx_q[e] <= md_idx;
       end
     end
   end
@@ -246,26 +347,60 @@ module wf_mem_pwt
       end
       if (wr_load_vec[e]) begin
         slot_q[e]     <= wr_slot;
-        be_q[e]       <= wr_be;
-        pred_idx_q[e] <= pwt_onehot_idx(wr_pred_vec);
-      end else if (combine_vec[e]) begin
-        be_q[e] <= be_q[e] | wr_be;
+        be_q[e]       <= md_fire ? '0 : wr_be;
+        pred_idx_q[e] <= wr_pred_idx;
+      end else if (combine_vec[e] && wr_fire) begin
+        slot_q[e] <= meta_only_q[e] ? wr_slot : slot_q[e];
+        be_q[e]   <= be_q[e] | wr_be;
       end
     end
   end
 
-  // Writes held, against the write queue size
+  // Writes held, against the write queue size, and writebacks against their reservation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_cnt_q <= '0;
-    end else if ((wr_convert || wr_alloc) != b_hit) begin
-      write_cnt_q <= b_hit ? write_cnt_q - 1'b1 : write_cnt_q + 1'b1;
+      md_cnt_q    <= '0;
+    end else begin
+      if ((wr_convert || (wr_alloc && wr_fire)) != (free_b != '0 && !md_entry_q[b_idx])) begin
+        write_cnt_q <= (free_b != '0 && !md_entry_q[b_idx]) ? write_cnt_q - 1'b1
+            : write_cnt_q + 1'b1;
+      end
+      if ((wr_alloc && md_fire) != (free_b != '0 && md_entry_q[b_idx])) begin
+        md_cnt_q <= (free_b != '0 && md_entry_q[b_idx]) ? md_cnt_q - 1'b1 : md_cnt_q + 1'b1;
+      end
     end
   end
 
   assign wr_room = (write_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
+  assign md_room = (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
 
-  assign merge_push = wr_combine;
+  // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_done_valid_q   <= 1'b0;
+      md_merged_valid_q <= 1'b0;
+    end else begin
+      md_done_valid_q   <= (free_b != '0) && wb_valid_q[b_idx];
+      md_merged_valid_q <= md_fire && wr_combine && wb_valid_q[wr_queued_idx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_hit) begin
+      md_done_q <= '{idx: wb_idx_q[b_idx], failed: b_err};
+    end
+    if (md_fire) begin
+      md_merged_idx_q <= wb_idx_q[wr_queued_idx];
+    end
+  end
+
+  assign md_done_valid = md_done_valid_q;
+  assign md_done = md_done_q;
+  assign md_merged_valid = md_merged_valid_q;
+  assign md_merged_idx = md_merged_idx_q;
+
+  assign merge_push = wr_combine && wr_fire && !meta_only_q[wr_queued_idx];
   assign merge_op = '{
           src_slot: wr_slot,
           dst_slot: slot_q[wr_queued_idx],
@@ -284,29 +419,31 @@ module wf_mem_pwt
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw_idx_q  <= aw_load_idx;
-      aw_line_q <= line_q[aw_load_idx];
+      aw_idx_q       <= aw_load_idx;
+      aw_line_q      <= line_q[aw_load_idx];
+      aw_meta_only_q <= meta_only_q[aw_load_idx];
+      aw_meta_q      <= meta_q[aw_load_idx];
     end
   end
 
   assign home_axi_awvalid = awvalid_q;
-  assign home_axi_awid = {{ID_PAD_W{1'b0}}, aw_idx_q};
+  assign home_axi_awid = AXI_ID_W'(aw_idx_q);
   assign home_axi_awaddr = {aw_line_q, {LINE_OFS_W{1'b0}}};
-  assign home_axi_awlen = 8'(BEATS - 1);
+  assign home_axi_awlen = aw_meta_only_q ? 8'd0 : 8'(BEATS - 1);
   assign home_axi_awsize = 3'($clog2(AXI_STRB_W));
   assign home_axi_awburst = 2'b01;
   assign home_axi_awcache = 4'b0011;
   assign home_axi_awprot = 3'b000;
-  assign home_axi_awuser = '0;
+  assign home_axi_awuser = aw_meta_q;
 
   assign wseq_push = aw_load;
   assign wseq_push_idx = aw_load_idx;
   assign wseq_slot = slot_q[wseq_idx];
   assign wseq_be = be_q[wseq_idx];
+  assign wseq_meta_only = meta_only_q[wseq_idx];
 
   assign home_axi_bready = run;
-  assign b_err_valid      = b_hit && ((axi_home_bresp == AXI_RESP_SLVERR) ||
-      (axi_home_bresp == AXI_RESP_DECERR));
+  assign b_err_valid = b_hit && b_err;
   assign b_err_line = line_q[b_idx];
 
 endmodule

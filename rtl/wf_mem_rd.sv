@@ -4,6 +4,9 @@
 // goes straight to the AR register when nothing is queued ahead of it, so ARVALID follows the
 // request by one cycle. The read ID is the slot, and beats are counted per slot. A drop applies to
 // the reads of its entry accepted in earlier cycles, so a drop and a re-read may share a cycle.
+// An MD metadata-only read is a single beat and belongs to the directory pipeline, so tracker
+// drops pass it by. A read already past its write lookup when a metadata write of its line
+// arrives is marked stale, because its metadata may be older than that write.
 module wf_mem_rd
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -17,6 +20,9 @@ module wf_mem_rd
     output logic        mem_trk_rd_ready,
     input  logic        trk_mem_drop_valid,
     input  trk_id_t     trk_mem_drop_id,
+
+    input logic       stale_valid,
+    input line_addr_t stale_line,
 
     // Pending-write lookups
     input  logic       pwt_rd_hit,
@@ -51,6 +57,9 @@ module wf_mem_rd
     output logic       head_dropped,
     output logic       head_err,
     output line_addr_t head_line,
+    output logic       head_spec,
+    output logic       head_meta_only,
+    output logic       head_stale,
     input  logic       head_done
 );
 
@@ -63,6 +72,10 @@ module wf_mem_rd
   rd_slot_vec_t dropped_q;
   rd_slot_vec_t beat_q;
   rd_slot_vec_t err_q;
+  rd_slot_vec_t spec_q;
+  rd_slot_vec_t meta_only_q;
+  rd_slot_vec_t stale_q;
+  rd_slot_vec_t stale_match;
 
   rd_slot_vec_t is_free;
   rd_slot_vec_t is_recheck;
@@ -91,14 +104,18 @@ module wf_mem_rd
   logic         arvalid_q;
   rd_slot_t     ar_slot_q;
   line_addr_t   ar_line_q;
+  logic         ar_meta_only_q;
 
   always_comb begin
     for (int s = 0; s < READ_SLOTS; s++) begin
-      is_free[s]    = (state_q[s] == RS_FREE);
+      is_free[s] = (state_q[s] == RS_FREE);
       is_recheck[s] = (state_q[s] == RS_RECHECK);
-      is_arq[s]     = (state_q[s] == RS_ARQ);
-      released[s]   = (state_q[s] == RS_WAIT) && pwt_free_vec[wait_idx_q[s]];
-      drop_match[s] = !is_free[s] && trk_mem_drop_valid && (trk_id_q[s] == trk_mem_drop_id);
+      is_arq[s] = (state_q[s] == RS_ARQ);
+      released[s] = (state_q[s] == RS_WAIT) && pwt_free_vec[wait_idx_q[s]];
+      drop_match[s] = !is_free[s] && !meta_only_q[s] && trk_mem_drop_valid
+          && (trk_id_q[s] == trk_mem_drop_id);
+      stale_match[s] = stale_valid && (line_q[s] == stale_line) && ((state_q[s] == RS_LOOKUP)
+          || (state_q[s] == RS_ARQ) || (state_q[s] == RS_AR) || (state_q[s] == RS_DATA));
     end
   end
 
@@ -176,6 +193,7 @@ module wf_mem_rd
       dropped_q <= '0;
       beat_q    <= '0;
       err_q     <= '0;
+      stale_q   <= '0;
     end else begin
       for (int s = 0; s < READ_SLOTS; s++) begin
         unique case (state_q[s])
@@ -223,9 +241,13 @@ module wf_mem_rd
           dropped_q[s] <= 1'b0;
           beat_q[s]    <= 1'b0;
           err_q[s]     <= 1'b0;
+          stale_q[s]   <= 1'b0;
         end else begin
           if (drop_match[s]) begin
             dropped_q[s] <= 1'b1;
+          end
+          if (stale_match[s]) begin
+            stale_q[s] <= 1'b1;
           end
           if (r_fire && (r_slot == rd_slot_t'(s)) && (state_q[s] == RS_DATA)) begin
             beat_q[s] <= !beat_q[s];
@@ -240,8 +262,10 @@ module wf_mem_rd
   always_ff @(posedge clk) begin
     for (int s = 0; s < READ_SLOTS; s++) begin
       if (rd_fire && is_free[s] && (alloc_slot == rd_slot_t'(s))) begin
-        trk_id_q[s] <= trk_mem_rd.trk_id;
-        line_q[s]   <= trk_mem_rd.line_addr;
+        trk_id_q[s]    <= trk_mem_rd.trk_id;
+        line_q[s]      <= trk_mem_rd.line_addr;
+        spec_q[s]      <= trk_mem_rd.spec;
+        meta_only_q[s] <= trk_mem_rd.meta_only;
       end
       if (rd_fire && is_free[s] && (alloc_slot == rd_slot_t'(s)) && pwt_rd_hit) begin
         wait_idx_q[s] <= pwt_rd_wait_idx;
@@ -262,18 +286,20 @@ module wf_mem_rd
 
   always_ff @(posedge clk) begin
     if (fresh_bypass) begin
-      ar_slot_q <= alloc_slot;
-      ar_line_q <= trk_mem_rd.line_addr;
+      ar_slot_q      <= alloc_slot;
+      ar_line_q      <= trk_mem_rd.line_addr;
+      ar_meta_only_q <= trk_mem_rd.meta_only;
     end else if (arq_load) begin
-      ar_slot_q <= arq_slot;
-      ar_line_q <= line_q[arq_slot];
+      ar_slot_q      <= arq_slot;
+      ar_line_q      <= line_q[arq_slot];
+      ar_meta_only_q <= meta_only_q[arq_slot];
     end
   end
 
   assign home_axi_arvalid = arvalid_q;
   assign home_axi_arid = {{ID_PAD_W{1'b0}}, ar_slot_q};
   assign home_axi_araddr = {ar_line_q, {LINE_OFS_W{1'b0}}};
-  assign home_axi_arlen = 8'(BEATS - 1);
+  assign home_axi_arlen = ar_meta_only_q ? 8'd0 : 8'(BEATS - 1);
   assign home_axi_arsize = 3'($clog2(AXI_STRB_W));
   assign home_axi_arburst = 2'b01;
   assign home_axi_arcache = 4'b0011;
@@ -287,9 +313,8 @@ module wf_mem_rd
       (trk_mem_drop_valid && (trk_mem_drop_id == trk_id_q[head_slot]));
   assign head_err = err_q[head_slot];
   assign head_line = line_q[head_slot];
-
-  // The spec and meta-only flags matter only for MD
-  logic unused_rd_flags;
-  assign unused_rd_flags = trk_mem_rd.spec ^ trk_mem_rd.meta_only;
+  assign head_spec = spec_q[head_slot];
+  assign head_meta_only = meta_only_q[head_slot];
+  assign head_stale = stale_q[head_slot];
 
 endmodule

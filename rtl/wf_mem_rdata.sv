@@ -25,6 +25,9 @@ module wf_mem_rdata
     input  logic       head_dropped,
     input  logic       head_err,
     input  line_addr_t head_line,
+    input  logic       head_spec,
+    input  logic       head_meta_only,
+    input  logic       head_stale,
     output logic       head_done,
 
     // Buffer write
@@ -36,6 +39,8 @@ module wf_mem_rdata
     output mem_trk_evt_t mem_trk_rdata,
     output logic         mem_trk_rd_done_valid,
     output trk_id_t      mem_trk_rd_done_id,
+    output logic         mem_dir_meta_valid,
+    output mem_meta_t    mem_dir_meta,
     output logic         rd_err_valid,
     output line_addr_t   rd_err_line
 );
@@ -70,6 +75,7 @@ module wf_mem_rdata
           beat: r_beat,
           last: axi_home_rlast,
           poison: r_err || axi_home_ruser[META_W],
+          meta: axi_home_ruser[META_W-1:0],
           data: axi_home_rdata
       };
 
@@ -88,9 +94,9 @@ module wf_mem_rdata
       .count    (fifo_count)
   );
 
-  // Dropped reads and beats of no live read are discarded here
+  // Dropped reads, metadata-only reads and beats of no live read never reach the buffer
   assign head_slot = head.slot;
-  assign head_write = head_valid && head_live && !head_dropped;
+  assign head_write = head_valid && head_live && !head_dropped && !head_meta_only;
   assign head_pop = head_valid && (!head_write || rdata_wr_ready);
   assign head_done = head_pop && head.last && head_live;
 
@@ -105,14 +111,23 @@ module wf_mem_rdata
 
   assign mem_trk_rdata_valid = head_done && head_write;
   assign mem_trk_rdata = '{trk_id: head_trk_id, err: head_err};
-  assign mem_trk_rd_done_valid = head_done;
+  assign mem_trk_rd_done_valid = head_done && !head_meta_only;
   assign mem_trk_rd_done_id = head_trk_id;
   assign rd_err_valid = head_done && head_err;
   assign rd_err_line = head_line;
 
-  // The upper ID bit is never issued; RUSER metadata is for MD only
+  // Metadata from the last beat of every speculative or metadata-only read that is still wanted
+  assign mem_dir_meta_valid = head_done && (head_spec || head_meta_only) && !head_dropped;
+  assign mem_dir_meta = '{
+          trk_id: head_trk_id,
+          err: head_err,
+          stale: head_stale,
+          meta_only: head_meta_only,
+          meta: head.meta
+      };
+
+  // The upper ID bit is never issued
   logic unused_r;
-  assign unused_r = fifo_in_ready ^ (^axi_home_rid[AXI_ID_W-1:READ_SLOT_W]) ^
-      (^axi_home_ruser[META_W-1:0]);
+  assign unused_r = fifo_in_ready ^ (^axi_home_rid[AXI_ID_W-1:READ_SLOT_W]);
 
 endmodule

@@ -1,4 +1,5 @@
-// W sequencer: reads each issued write's slot, beat by beat in AW order, into the W queue
+// W sequencer: reads each issued write's slot, beat by beat in AW order, into the W queue.
+// A metadata-only write has no slot and gets its single zero-strobe beat without a read.
 module wf_mem_wseq
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -11,6 +12,7 @@ module wf_mem_wseq
     output pwt_idx_t wseq_idx,
     input  trk_id_t  wseq_slot,
     input  line_be_t wseq_be,
+    input  logic     wseq_meta_only,
 
     output logic       rd_valid,
     output buf_rd_t    rd,
@@ -26,7 +28,7 @@ module wf_mem_wseq
 );
 
   localparam int unsigned W_CNT_W = $clog2(W_Q_DEPTH + 1);
-  localparam int unsigned ORDER_CNT_W = $clog2(MEM_WQ_ENTRIES + 1);
+  localparam int unsigned ORDER_CNT_W = $clog2(PWT_ENTRIES + 1);
 
   logic                       order_in_ready;
   logic                       order_valid;
@@ -34,6 +36,9 @@ module wf_mem_wseq
   logic     [ORDER_CNT_W-1:0] order_count;
   logic                       beat_q;
   logic                       rd_fire;
+  logic                       w_room;
+  logic                       meta_push;
+  w_beat_t                    meta_beat;
   logic                       inflight_q;
   logic                       inflight_last_q;
   beat_be_t                   inflight_strb_q;
@@ -45,7 +50,7 @@ module wf_mem_wseq
 
   wf_fifo #(
       .T    (pwt_idx_t),
-      .DEPTH(MEM_WQ_ENTRIES)
+      .DEPTH(PWT_ENTRIES)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -59,10 +64,13 @@ module wf_mem_wseq
   );
 
   // A read goes out only when the W queue has room for its data
-  assign rd_valid = order_valid && ((w_count + W_CNT_W'(inflight_q)) < W_CNT_W'(W_Q_DEPTH));
+  assign w_room = (w_count + W_CNT_W'(inflight_q)) < W_CNT_W'(W_Q_DEPTH);
+  assign rd_valid = order_valid && !wseq_meta_only && w_room;
   assign rd = '{slot: wseq_slot, beat: beat_q};
   assign rd_fire = rd_valid && rd_ready;
-  assign order_pop = rd_fire && beat_q;
+  assign meta_push = order_valid && wseq_meta_only && w_room && !inflight_q;
+  assign order_pop = (rd_fire && beat_q) || meta_push;
+  assign meta_beat = '{last: 1'b1, poison: 1'b0, strb: '0, data: '0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,8 +104,8 @@ module wf_mem_wseq
   ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (inflight_q),
-      .in_data  (w_in),
+      .in_valid (inflight_q || meta_push),
+      .in_data  (inflight_q ? w_in : meta_beat),
       .in_ready (w_in_ready),
       .out_valid(w_valid),
       .out_data (w_head),
