@@ -171,6 +171,21 @@ module wf_home
   logic                  buf_egr_rd_ready;
   buf_rdata_t            buf_egr_rdata;
 
+  // MD metadata reads and directory-cache writebacks
+  logic                  dir_mem_rd_valid;
+  mem_rd_req_t           dir_mem_rd;
+  logic                  mem_dir_rd_ready;
+  logic                  wb_mem_wr_valid;
+  mem_wr_req_t           wb_mem_wr;
+  md_wb_idx_t            wb_mem_wr_idx;
+  logic                  mem_wb_wr_ready;
+  logic                  mem_wb_done_valid;
+  md_wb_done_t           mem_wb_done;
+  logic                  mem_wb_merged_valid;
+  md_wb_idx_t            mem_wb_merged_idx;
+  logic                  wb_trk_kill_valid;
+  line_addr_t            wb_trk_kill_line;
+
   // Evictions (SF), not yet present
   logic                  evc_trk_kill_valid;
   line_addr_t            evc_trk_kill_line;
@@ -195,8 +210,8 @@ module wf_home
   perf_vec_t             mem_perf;
   logic                  cfg_ing_enable;
 
-  assign evc_trk_kill_valid   = 1'b0;
-  assign evc_trk_kill_line    = '0;
+  assign evc_trk_kill_valid   = wb_trk_kill_valid;
+  assign evc_trk_kill_line    = wb_trk_kill_line;
   assign evc_mem_hold_valid   = 1'b0;
   assign evc_mem_hold_line    = '0;
   assign evc_mem_cancel_valid = 1'b0;
@@ -309,6 +324,7 @@ module wf_home
       .trk_perf              (trk_perf)
   );
 
+  if (VARIANT == VAR_SF) begin : g_sf
   wf_dir_pipe #(
       .VARIANT(VARIANT)
   ) u_dir_pipe (
@@ -329,6 +345,59 @@ module wf_home
       .dir_ras_err       (dir_ras_err),
       .dir_perf          (dir_perf)
   );
+
+    assign dir_mem_rd_valid  = 1'b0;
+    assign dir_mem_rd        = '0;
+    assign wb_mem_wr_valid   = 1'b0;
+    assign wb_mem_wr         = '0;
+    assign wb_mem_wr_idx     = '0;
+    assign wb_trk_kill_valid = 1'b0;
+    assign wb_trk_kill_line  = '0;
+
+    // MD writeback returns have no reader in SF
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_md;
+    assign unused_md = ^{mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
+        mem_wb_merged_valid, mem_wb_merged_idx};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_md
+    wf_dir_pipe_md u_dir_pipe (
+        .clk                  (clk),
+        .rst_n                (rst_sync_n),
+        .trk_dir_req_valid    (trk_dir_req_valid),
+        .trk_dir_req          (trk_dir_req),
+        .dir_trk_req_ready    (dir_trk_req_ready),
+        .trk_dir_cmpl_valid   (trk_dir_cmpl_valid),
+        .trk_dir_cmpl_id      (trk_dir_cmpl_id),
+        .snp_dir_stall        (snp_dir_stall),
+        .dir_res_valid        (dir_res_valid),
+        .dir_res              (dir_res),
+        .dir_ing_init_done    (dir_ing_init_done),
+        .mem_dir_meta_valid   (mem_dir_meta_valid),
+        .mem_dir_meta         (mem_dir_meta),
+        .trk_mem_rd_valid     (trk_mem_rd_valid),
+        .trk_mem_rd           (trk_mem_rd),
+        .mem_trk_rd_ready     (mem_trk_rd_ready),
+        .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+        .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+        .dir_mem_rd_valid     (dir_mem_rd_valid),
+        .dir_mem_rd           (dir_mem_rd),
+        .mem_dir_rd_ready     (mem_dir_rd_ready),
+        .wb_mem_wr_valid      (wb_mem_wr_valid),
+        .wb_mem_wr            (wb_mem_wr),
+        .wb_mem_wr_idx        (wb_mem_wr_idx),
+        .mem_wb_wr_ready      (mem_wb_wr_ready),
+        .mem_wb_done_valid    (mem_wb_done_valid),
+        .mem_wb_done          (mem_wb_done),
+        .mem_wb_merged_valid  (mem_wb_merged_valid),
+        .mem_wb_merged_idx    (mem_wb_merged_idx),
+        .wb_trk_kill_valid    (wb_trk_kill_valid),
+        .wb_trk_kill_line     (wb_trk_kill_line),
+        .cfg                  (cfg),
+        .dir_ras_err          (dir_ras_err),
+        .dir_perf             (dir_perf)
+    );
+  end
 
   wf_snoop u_snoop (
       .clk               (clk),
@@ -375,6 +444,17 @@ module wf_home
       .mem_trk_wr_free_id   (mem_trk_wr_free_id),
       .mem_dir_meta_valid   (mem_dir_meta_valid),
       .mem_dir_meta         (mem_dir_meta),
+      .dir_mem_rd_valid     (dir_mem_rd_valid),
+      .dir_mem_rd           (dir_mem_rd),
+      .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .wb_mem_wr_valid      (wb_mem_wr_valid),
+      .wb_mem_wr            (wb_mem_wr),
+      .wb_mem_wr_idx        (wb_mem_wr_idx),
+      .mem_wb_wr_ready      (mem_wb_wr_ready),
+      .mem_wb_done_valid    (mem_wb_done_valid),
+      .mem_wb_done          (mem_wb_done),
+      .mem_wb_merged_valid  (mem_wb_merged_valid),
+      .mem_wb_merged_idx    (mem_wb_merged_idx),
       .evc_mem_hold_valid   (evc_mem_hold_valid),
       .evc_mem_hold_line    (evc_mem_hold_line),
       .evc_mem_cancel_valid (evc_mem_cancel_valid),

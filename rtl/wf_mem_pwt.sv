@@ -341,7 +341,7 @@ module wf_mem_pwt
   always_ff @(posedge clk) begin
     for (int e = 0; e < PWT_ENTRIES; e++) begin
       if (wr_load_vec[e]) begin
-        line_q[e] <= wr_line;
+        line_q[e] <= in_line;
       end else if (hold_vec[e]) begin
         line_q[e] <= hold_line;
       end
