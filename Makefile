@@ -13,7 +13,7 @@ ENUM_sf    := wf_pkg::VAR_SF
 ENUM_md    := wf_pkg::VAR_MD
 
 # Units with a testbench of their own
-UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker
+UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker md
 
 VL_SIM := $(VL) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique

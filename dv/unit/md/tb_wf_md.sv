@@ -1,0 +1,967 @@
+// MD directory pipeline and memory interface against a reference directory and an AXI memory
+module tb_wf_md;
+  import wf_pkg::*;
+
+  localparam int unsigned InitCycles = 64;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------------
+
+  logic                            clk;
+  logic                            rst_n;
+
+  logic                            trk_dir_req_valid;
+  dir_lookup_t                     trk_dir_req;
+  logic                            dir_trk_req_ready;
+  logic                            trk_dir_cmpl_valid;
+  trk_id_t                         trk_dir_cmpl_id;
+  logic                            dir_res_valid;
+  dir_result_t                     dir_res;
+  logic                            dir_ing_init_done;
+  logic                            mem_dir_meta_valid;
+  mem_meta_t                       mem_dir_meta;
+  logic                            dir_mem_rd_valid;
+  mem_rd_req_t                     dir_mem_rd;
+  logic                            mem_dir_rd_ready;
+  logic                            wb_mem_wr_valid;
+  mem_wr_req_t                     wb_mem_wr;
+  md_wb_idx_t                      wb_mem_wr_idx;
+  logic                            mem_wb_wr_ready;
+  logic                            mem_wb_done_valid;
+  md_wb_done_t                     mem_wb_done;
+  logic                            mem_wb_merged_valid;
+  md_wb_idx_t                      mem_wb_merged_idx;
+  logic                            wb_trk_kill_valid;
+  line_addr_t                      wb_trk_kill_line;
+  cfg_t                            cfg;
+  err_evt_t                        dir_ras_err;
+  perf_vec_t                       dir_perf;
+
+  logic                            trk_mem_rd_valid;
+  mem_rd_req_t                     trk_mem_rd;
+  logic                            mem_trk_rd_ready;
+  logic                            trk_mem_drop_valid;
+  trk_id_t                         trk_mem_drop_id;
+  logic                            mem_trk_rdata_valid;
+  mem_trk_evt_t                    mem_trk_rdata;
+  logic                            mem_trk_rd_done_valid;
+  trk_id_t                         mem_trk_rd_done_id;
+  logic                            mem_trk_wr_ready;
+  err_evt_t                        mem_ras_err;
+  perf_vec_t                       mem_perf;
+
+  logic                            arvalid;
+  logic                            arready;
+  logic         [    AXI_ID_W-1:0] arid;
+  logic         [  AXI_ADDR_W-1:0] araddr;
+  logic         [             7:0] arlen;
+  logic                            rvalid;
+  logic                            rready;
+  logic         [    AXI_ID_W-1:0] rid;
+  logic         [             1:0] rresp;
+  logic                            rlast;
+  logic         [ AXI_RUSER_W-1:0] ruser;
+  logic                            awvalid;
+  logic                            awready;
+  logic         [    AXI_ID_W-1:0] awid;
+  logic         [  AXI_ADDR_W-1:0] awaddr;
+  logic         [             7:0] awlen;
+  logic         [AXI_AWUSER_W-1:0] awuser;
+  logic                            wvalid;
+  logic                            wready;
+  logic         [  AXI_STRB_W-1:0] wstrb;
+  logic                            wlast;
+  logic                            bvalid;
+  logic                            bready;
+  logic         [    AXI_ID_W-1:0] bid;
+  logic         [             1:0] bresp;
+
+  initial clk = 1'b0;
+  always #5ns clk = !clk;
+
+  assign cfg = '0;
+
+  wf_dir_pipe_md u_pipe (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_dir_req_valid    (trk_dir_req_valid),
+      .trk_dir_req          (trk_dir_req),
+      .dir_trk_req_ready    (dir_trk_req_ready),
+      .trk_dir_cmpl_valid   (trk_dir_cmpl_valid),
+      .trk_dir_cmpl_id      (trk_dir_cmpl_id),
+      .snp_dir_stall        (1'b0),
+      .dir_res_valid        (dir_res_valid),
+      .dir_res              (dir_res),
+      .dir_ing_init_done    (dir_ing_init_done),
+      .mem_dir_meta_valid   (mem_dir_meta_valid),
+      .mem_dir_meta         (mem_dir_meta),
+      .trk_mem_rd_valid     (trk_mem_rd_valid),
+      .trk_mem_rd           (trk_mem_rd),
+      .mem_trk_rd_ready     (mem_trk_rd_ready),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+      .dir_mem_rd_valid     (dir_mem_rd_valid),
+      .dir_mem_rd           (dir_mem_rd),
+      .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .wb_mem_wr_valid      (wb_mem_wr_valid),
+      .wb_mem_wr            (wb_mem_wr),
+      .wb_mem_wr_idx        (wb_mem_wr_idx),
+      .mem_wb_wr_ready      (mem_wb_wr_ready),
+      .mem_wb_done_valid    (mem_wb_done_valid),
+      .mem_wb_done          (mem_wb_done),
+      .mem_wb_merged_valid  (mem_wb_merged_valid),
+      .mem_wb_merged_idx    (mem_wb_merged_idx),
+      .wb_trk_kill_valid    (wb_trk_kill_valid),
+      .wb_trk_kill_line     (wb_trk_kill_line),
+      .cfg                  (cfg),
+      .dir_ras_err          (dir_ras_err),
+      .dir_perf             (dir_perf)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  wf_mem_if #(
+      .VARIANT(VAR_MD)
+  ) u_mem (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_mem_rd_valid     (trk_mem_rd_valid),
+      .trk_mem_rd           (trk_mem_rd),
+      .mem_trk_rd_ready     (mem_trk_rd_ready),
+      .trk_mem_drop_valid   (trk_mem_drop_valid),
+      .trk_mem_drop_id      (trk_mem_drop_id),
+      .trk_mem_wr_valid     (1'b0),
+      .trk_mem_wr           ('0),
+      .mem_trk_wr_ready     (mem_trk_wr_ready),
+      .mem_trk_rdata_valid  (mem_trk_rdata_valid),
+      .mem_trk_rdata        (mem_trk_rdata),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+      .mem_trk_wr_held_valid(),
+      .mem_trk_wr_held_id   (),
+      .mem_trk_wr_free_valid(),
+      .mem_trk_wr_free_id   (),
+      .mem_dir_meta_valid   (mem_dir_meta_valid),
+      .mem_dir_meta         (mem_dir_meta),
+      .dir_mem_rd_valid     (dir_mem_rd_valid),
+      .dir_mem_rd           (dir_mem_rd),
+      .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .wb_mem_wr_valid      (wb_mem_wr_valid),
+      .wb_mem_wr            (wb_mem_wr),
+      .wb_mem_wr_idx        (wb_mem_wr_idx),
+      .mem_wb_wr_ready      (mem_wb_wr_ready),
+      .mem_wb_done_valid    (mem_wb_done_valid),
+      .mem_wb_done          (mem_wb_done),
+      .mem_wb_merged_valid  (mem_wb_merged_valid),
+      .mem_wb_merged_idx    (mem_wb_merged_idx),
+      .evc_mem_hold_valid   (1'b0),
+      .evc_mem_hold_line    ('0),
+      .evc_mem_cancel_valid (1'b0),
+      .evc_mem_cancel_line  ('0),
+      .mem_buf_wr_valid     (),
+      .mem_buf_wr           (),
+      .buf_mem_wr_ready     (1'b1),
+      .mem_buf_rd_valid     (),
+      .mem_buf_rd           (),
+      .buf_mem_rd_ready     (1'b1),
+      .buf_mem_rdata        ('0),
+      .home_axi_arvalid     (arvalid),
+      .axi_home_arready     (arready),
+      .home_axi_arid        (arid),
+      .home_axi_araddr      (araddr),
+      .home_axi_arlen       (arlen),
+      .home_axi_arsize      (),
+      .home_axi_arburst     (),
+      .home_axi_arcache     (),
+      .home_axi_arprot      (),
+      .axi_home_rvalid      (rvalid),
+      .home_axi_rready      (rready),
+      .axi_home_rid         (rid),
+      .axi_home_rdata       ('0),
+      .axi_home_rresp       (rresp),
+      .axi_home_rlast       (rlast),
+      .axi_home_ruser       (ruser),
+      .home_axi_awvalid     (awvalid),
+      .axi_home_awready     (awready),
+      .home_axi_awid        (awid),
+      .home_axi_awaddr      (awaddr),
+      .home_axi_awlen       (awlen),
+      .home_axi_awsize      (),
+      .home_axi_awburst     (),
+      .home_axi_awcache     (),
+      .home_axi_awprot      (),
+      .home_axi_awuser      (awuser),
+      .home_axi_wvalid      (wvalid),
+      .axi_home_wready      (wready),
+      .home_axi_wdata       (),
+      .home_axi_wstrb       (wstrb),
+      .home_axi_wlast       (wlast),
+      .home_axi_wuser       (),
+      .axi_home_bvalid      (bvalid),
+      .home_axi_bready      (bready),
+      .axi_home_bid         (bid),
+      .axi_home_bresp       (bresp),
+      .mem_ras_err          (mem_ras_err),
+      .mem_perf             (mem_perf)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------------------------
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit cond, string what);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Metadata code, as the interface specification gives it: data bit j sits at the j-th codeword
+  // position from 3 up that is not a power of two, check bit i is the parity of the data bits
+  // whose position has bit i set, and bit 23 makes the parity of the whole word even
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic logic [23:0] meta_code(dir_state_e state, agent_vec_t vec);
+    logic [17:0] data;
+    logic [4:0] check_bits;
+    int unsigned pos;
+    int unsigned j;
+    data = {state, vec};
+    check_bits = '0;
+    pos = 3;
+    j = 0;
+    while (j < 18) begin
+      if ((pos & (pos - 1)) != 0) begin
+        for (int i = 0; i < 5; i++) begin
+          if (pos[i]) check_bits[i] ^= data[j];
+        end
+        j++;
+      end
+      pos++;
+    end
+    return {^{data, check_bits}, check_bits, data};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI memory: metadata per line, fixed latency, error responses on request
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    line_addr_t          line;
+    int unsigned         beats;
+    longint unsigned     due;
+  } rd_job_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    line_addr_t          line;
+    int unsigned         len;
+    logic [23:0]         meta;
+  } aw_job_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    longint unsigned     due;
+  } b_job_t;
+
+  logic [23:0] mem_meta[line_addr_t];
+  int unsigned ar_count[line_addr_t];
+  int unsigned ar_meta_count[line_addr_t];
+  int unsigned aw_meta_count[line_addr_t];
+  int unsigned rresp_err_left[line_addr_t];
+  int unsigned bresp_err_left[line_addr_t];
+  int unsigned read_latency = 20;
+  int unsigned write_latency = 20;
+  int unsigned ar_total = 0;
+  int unsigned wb_meta_mismatch = 0;
+
+  rd_job_t rd_jobs[$];
+  aw_job_t aw_jobs[$];
+  b_job_t b_jobs[$];
+  int unsigned r_beat = 0;
+  int unsigned w_beats = 0;
+
+  function automatic logic [23:0] mem_meta_of(line_addr_t line);
+    return mem_meta.exists(line) ? mem_meta[line] : '0;
+  endfunction
+
+  assign arready = 1'b1;
+  assign awready = 1'b1;
+  assign wready  = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+      r_beat  = 0;
+      w_beats = 0;
+      rd_jobs.delete();
+      aw_jobs.delete();
+      b_jobs.delete();
+    end else begin
+      // Requests
+      if (arvalid && arready) begin
+        line_addr_t line;
+        line = araddr[AXI_ADDR_W-1:LINE_OFS_W];
+        rd_jobs.push_back('{id: arid, line: line, beats: arlen + 1, due: cycle + read_latency});
+        ar_total++;
+        if (arlen == 0)
+          ar_meta_count[line] = ar_meta_count.exists(line) ? ar_meta_count[line] + 1 : 1;
+        else ar_count[line] = ar_count.exists(line) ? ar_count[line] + 1 : 1;
+      end
+      if (awvalid && awready) begin
+        aw_jobs.push_back('{id: awid, line: awaddr[AXI_ADDR_W-1:LINE_OFS_W], len: awlen,
+                          meta: awuser});
+      end
+      if (wvalid && wready) begin
+        aw_job_t job;
+        logic [1:0] resp;
+        job = aw_jobs[0];
+        w_beats++;
+        if (wlast) begin
+          check(w_beats == job.len + 1, "W beats match AWLEN");
+          if (job.len == 0) begin
+            check(wstrb == '0, "metadata-only write has zero strobes");
+            aw_meta_count[job.line] = aw_meta_count.exists(job.line) ? aw_meta_count[job.line] + 1 :
+                1;
+          end
+          resp = AXI_RESP_OKAY;
+          if (bresp_err_left.exists(job.line) && bresp_err_left[job.line] > 0) begin
+            bresp_err_left[job.line]--;
+            resp = AXI_RESP_SLVERR;
+          end else begin
+            mem_meta[job.line] = job.meta;
+          end
+          b_jobs.push_back('{id: job.id, resp: resp, due: cycle + write_latency});
+          void'(aw_jobs.pop_front());
+          w_beats = 0;
+        end
+      end
+
+      // R: the oldest due read, beat by beat
+      if (rvalid && rready) begin
+        r_beat++;
+        if (rlast) begin
+          if (rresp != AXI_RESP_OKAY) rresp_err_left[rd_jobs[0].line]--;
+          void'(rd_jobs.pop_front());
+          r_beat = 0;
+        end
+      end
+      if ((rd_jobs.size() > 0) && (rd_jobs[0].due <= cycle)) begin
+        line_addr_t line;
+        logic err;
+        line = rd_jobs[0].line;
+        err  = rresp_err_left.exists(line) && (rresp_err_left[line] > 0);
+        rvalid <= 1'b1;
+        rid    <= rd_jobs[0].id;
+        rresp  <= err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        rlast  <= (r_beat + 1 == rd_jobs[0].beats);
+        ruser  <= {1'b0, mem_meta_of(line)};
+      end else begin
+        rvalid <= 1'b0;
+      end
+
+      // B
+      if (bvalid && bready) void'(b_jobs.pop_front());
+      if ((b_jobs.size() > 0) && (b_jobs[0].due <= cycle)) begin
+        bvalid <= 1'b1;
+        bid    <= b_jobs[0].id;
+        bresp  <= b_jobs[0].resp;
+      end else begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference directory and decision, from the protocol's ReadShared and ReadUnique table
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    dir_state_e state;
+    agent_vec_t vec;
+  } ref_t;
+
+  typedef struct {
+    dir_state_e next_state;
+    agent_vec_t next_vec;
+    logic       fwd;
+    agent_id_t  fwd_tgt;
+    agent_vec_t inv_vec;
+    logic       unknown;
+  } expect_t;
+
+  ref_t ref_dir[line_addr_t];
+  bit expect_unknown[line_addr_t];
+
+  function automatic ref_t ref_of(line_addr_t line);
+    return ref_dir.exists(line) ? ref_dir[line] : '{state: DIR_I, vec: '0};
+  endfunction
+
+  function automatic expect_t ref_decide(req_opcode_e op, agent_id_t agent, ref_t prev,
+                                         bit unknown);
+    expect_t e;
+    agent_vec_t me;
+    me = agent_vec_t'(1) << agent;
+    e  = '{next_state: DIR_E, next_vec: me, fwd: 0, fwd_tgt: '0, inv_vec: '0, unknown: unknown};
+    if (unknown) return e;
+    case (prev.state)
+      DIR_S: begin
+        if (op == REQ_READ_SHARED) begin
+          e.next_state = DIR_S;
+          e.next_vec   = prev.vec | me;
+        end else begin
+          e.inv_vec = prev.vec & ~me;
+        end
+      end
+      DIR_E: begin
+        if (prev.vec != me) begin
+          e.fwd = 1;
+          for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (prev.vec[a]) e.fwd_tgt = agent_id_t'(a);
+          if (op == REQ_READ_SHARED) begin
+            e.next_state = DIR_S;
+            e.next_vec   = prev.vec | me;
+          end
+        end
+      end
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tracker model: lookups with or without a speculative read, results, completions and drops
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    dir_lookup_t lookup;
+    bit          spec;
+  } issue_t;
+
+  issue_t          lk_q               [          $];
+  mem_rd_req_t     rd_q               [          $];
+  trk_id_t         cmpl_q             [          $];
+  trk_id_t         drop_q             [          $];
+  bit              busy_id            [TRK_ENTRIES];
+  bit              have_res           [TRK_ENTRIES];
+  dir_result_t     results            [TRK_ENTRIES];
+  longint unsigned res_cycle          [TRK_ENTRIES];
+  bit              rd_open            [TRK_ENTRIES];
+  bit              cmpl_sent          [TRK_ENTRIES];
+  int unsigned     res_count = 0;
+  int unsigned     meta_err_count = 0;
+  int unsigned     ce_count = 0;
+  line_addr_t      meta_err_lines     [          $];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_dir_req_valid  <= 1'b0;
+      trk_mem_rd_valid   <= 1'b0;
+      trk_dir_cmpl_valid <= 1'b0;
+      trk_mem_drop_valid <= 1'b0;
+    end else begin
+      // Handshakes of the last cycle
+      if (trk_dir_req_valid && dir_trk_req_ready) void'(lk_q.pop_front());
+      if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+        rd_open[trk_mem_rd.trk_id] = 1;
+        void'(rd_q.pop_front());
+      end
+      if (mem_trk_rd_done_valid) rd_open[mem_trk_rd_done_id] = 0;
+
+      // Results against the reference
+      if (dir_res_valid) begin
+        ref_t    prev;
+        expect_t e;
+        bit      unknown;
+        prev = ref_of(dir_res.line_addr);
+        unknown = expect_unknown.exists(dir_res.line_addr) && expect_unknown[dir_res.line_addr];
+        e = ref_decide(dir_res.opcode, dir_res.req_agent, prev, unknown);
+        check(dir_res.holders_unknown == e.unknown, $sformatf(
+              "line %h holders unknown %0d", dir_res.line_addr, e.unknown));
+        if (!unknown) begin
+          check(dir_res.prev_state == prev.state && dir_res.prev_vec == prev.vec, $sformatf(
+                "line %h previous state %0d/%h, expected %0d/%h",
+                dir_res.line_addr,
+                dir_res.prev_state,
+                dir_res.prev_vec,
+                prev.state,
+                prev.vec
+                ));
+          check(dir_res.fwd == e.fwd && (!e.fwd || dir_res.fwd_tgt == e.fwd_tgt), $sformatf(
+                "line %h forward", dir_res.line_addr));
+          check(dir_res.inv_vec == e.inv_vec, $sformatf("line %h invalidations", dir_res.line_addr
+                ));
+        end
+        check(dir_res.next_state == e.next_state && dir_res.next_vec == e.next_vec, $sformatf(
+              "line %h next state %0d/%h, expected %0d/%h",
+              dir_res.line_addr,
+              dir_res.next_state,
+              dir_res.next_vec,
+              e.next_state,
+              e.next_vec
+              ));
+        ref_dir[dir_res.line_addr] = '{state: e.next_state, vec: e.next_vec};
+        expect_unknown[dir_res.line_addr] = 0;
+        results[dir_res.trk_id] = dir_res;
+        res_cycle[dir_res.trk_id] = cycle;
+        have_res[dir_res.trk_id] = 1;
+        res_count++;
+        cmpl_q.push_back(dir_res.trk_id);
+        if ((!dir_res.mem_data || dir_res.holders_unknown) && rd_open[dir_res.trk_id]) begin
+          drop_q.push_back(dir_res.trk_id);
+        end
+      end
+
+      // Metadata written back must be the line's state at eviction
+      if (awvalid && awready && (awlen == 0)) begin
+        ref_t r;
+        r = ref_of(awaddr[AXI_ADDR_W-1:LINE_OFS_W]);
+        if (awuser != meta_code(r.state, r.vec)) wb_meta_mismatch++;
+      end
+
+      // Errors
+      if (dir_ras_err.hit[ERR_META]) begin
+        meta_err_count++;
+        meta_err_lines.push_back(dir_ras_err.line_addr);
+      end
+      if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
+
+      // Completions and drops, one each per cycle
+      trk_dir_cmpl_valid <= 1'b0;
+      if (cmpl_q.size() > 0) begin
+        trk_dir_cmpl_valid <= 1'b1;
+        trk_dir_cmpl_id    <= cmpl_q[0];
+        cmpl_sent[cmpl_q[0]] = 1;
+        void'(cmpl_q.pop_front());
+      end
+      trk_mem_drop_valid <= 1'b0;
+      if (drop_q.size() > 0) begin
+        trk_mem_drop_valid <= 1'b1;
+        trk_mem_drop_id    <= drop_q.pop_front();
+      end
+
+      // Entries free again once completed with no read left
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (busy_id[i] && have_res[i] && cmpl_sent[i] && !rd_open[i]) busy_id[i] = 0;
+      end
+
+      // Outputs
+      trk_dir_req_valid <= (lk_q.size() > 0);
+      if (lk_q.size() > 0) trk_dir_req <= lk_q[0].lookup;
+      trk_mem_rd_valid <= (rd_q.size() > 0);
+      if (rd_q.size() > 0) trk_mem_rd <= rd_q[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Test helpers, called at the falling edge
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic line_addr_t line_in_set(int unsigned set, int unsigned n);
+    line_addr_t line;
+    line = '0;
+    line[12:4] = set[8:0];
+    line[41:22] = n[19:0] + 20'd1;
+    return line;
+  endfunction
+
+  function automatic int free_id();
+    for (int i = 0; i < TRK_ENTRIES; i++) if (!busy_id[i]) return i;
+    return -1;
+  endfunction
+
+  task automatic issue(input req_opcode_e op, input int unsigned agent, input line_addr_t line,
+                       input bit spec, output trk_id_t id);
+    int found;
+    found = free_id();
+    while (found < 0) begin
+      @(negedge clk);
+      found = free_id();
+    end
+    id = trk_id_t'(found);
+    busy_id[id] = 1;
+    have_res[id] = 0;
+    cmpl_sent[id] = 0;
+    lk_q.push_back('{
+                   lookup: '{
+                       trk_id: id,
+                       opcode: op,
+                       req_agent: agent_id_t'(agent),
+                       req_txn: '0,
+                       line_addr: line
+                   },
+                   spec: spec});
+    if (spec) rd_q.push_back('{trk_id: id, line_addr: line, spec: 1'b1, meta_only: 1'b0});
+  endtask
+
+  task automatic wait_result(input trk_id_t id, input int unsigned limit, output bit ok);
+    int unsigned waited;
+    waited = 0;
+    while (!have_res[id] && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    ok = have_res[id];
+  endtask
+
+  task automatic lookup(input req_opcode_e op, input int unsigned agent, input line_addr_t line,
+                        input bit spec, output dir_result_t res);
+    trk_id_t id;
+    bit ok;
+    issue(op, agent, line, spec, id);
+    wait_result(id, 2000, ok);
+    check(ok, $sformatf("result for line %h", line));
+    res = results[id];
+  endtask
+
+  task automatic quiesce();
+    int unsigned waited;
+    waited = 0;
+    while (waited < 5000) begin
+      bit idle;
+      idle = (lk_q.size() == 0) && (rd_q.size() == 0) && (cmpl_q.size() == 0);
+      for (int i = 0; i < TRK_ENTRIES; i++) idle &= !busy_id[i];
+      idle &= (b_jobs.size() == 0) && (rd_jobs.size() == 0) && (aw_jobs.size() == 0);
+      // Writebacks still queued in the slice, for pacing only
+      idle &= (u_pipe.u_wb.used_q == 0);
+      if (idle) break;
+      @(negedge clk);
+      waited++;
+    end
+    repeat (30) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    mem_meta.delete();
+    ar_count.delete();
+    ar_meta_count.delete();
+    aw_meta_count.delete();
+    rresp_err_left.delete();
+    bresp_err_left.delete();
+    ref_dir.delete();
+    expect_unknown.delete();
+    lk_q.delete();
+    rd_q.delete();
+    cmpl_q.delete();
+    drop_q.delete();
+    meta_err_lines.delete();
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      busy_id[i]   = 0;
+      have_res[i]  = 0;
+      rd_open[i]   = 0;
+      cmpl_sent[i] = 0;
+    end
+    read_latency = 20;
+    write_latency = 20;
+    meta_err_count = 0;
+    ce_count = 0;
+    ar_total = 0;
+    wb_meta_mismatch = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (InitCycles + 4) @(negedge clk);
+  endtask
+
+  function automatic int unsigned count_of(ref int unsigned counts[line_addr_t], line_addr_t line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+
+  // Fill one set with eight lines, each E of its own agent and dirty in the cache
+  task automatic fill_set(input int unsigned set, input int unsigned first);
+    dir_result_t res;
+    for (int n = 0; n < MD_WAYS; n++) begin
+      lookup(REQ_READ_SHARED, n, line_in_set(set, first + n), 1'b1, res);
+    end
+    quiesce();
+  endtask
+
+  // Metadata-only writes seen so far, and their lines
+  function automatic int unsigned wb_writes_total();
+    int unsigned total;
+    total = 0;
+    foreach (aw_meta_count[line]) total += aw_meta_count[line];
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic test_init();
+    int unsigned waited;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n  = 1'b1;
+    waited = 0;
+    while (!dir_ing_init_done && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(dir_ing_init_done && waited >= InitCycles - 1 && waited <= InitCycles + 2, $sformatf(
+          "init sweep takes %0d cycles", waited));
+    check(dir_trk_req_ready, "lookups taken after the sweep");
+  endtask
+
+  task automatic test_miss_install_hit();
+    dir_result_t res;
+    line_addr_t  b;
+    line_addr_t  a;
+    reset_all();
+
+    // Miss on a line memory holds S{3,4}: state from RUSER, one read, entry installed
+    b = line_in_set(5, 0);
+    mem_meta[b] = meta_code(DIR_S, 16'h0018);
+    ref_dir[b] = '{state: DIR_S, vec: 16'h0018};
+    lookup(REQ_READ_SHARED, 5, b, 1'b1, res);
+    check(!res.hit, "first lookup of a line misses the directory cache");
+    check(count_of(ar_count, b) == 1 && count_of(ar_meta_count, b) == 0,
+          "a miss with a speculative read reads its line once");
+
+    // Hit on the installed entry
+    lookup(REQ_READ_UNIQUE, 6, b, 1'b1, res);
+    check(res.hit, "second lookup hits the installed entry");
+    quiesce();
+    check(count_of(ar_count, b) == 2 && count_of(ar_meta_count, b) == 0,
+          "the hit used only its own speculative read");
+
+    // Forward from a hit on E
+    a = line_in_set(6, 0);
+    lookup(REQ_READ_SHARED, 1, a, 1'b1, res);
+    lookup(REQ_READ_SHARED, 2, a, 1'b1, res);
+    check(res.hit && res.fwd && res.fwd_tgt == 1, "hit on E(1) forwards to agent 1");
+    quiesce();
+  endtask
+
+  task automatic test_no_spec_read();
+    dir_result_t res;
+    line_addr_t  c;
+    reset_all();
+
+    // A woken head has no read of its own, so the pipeline reads the metadata alone
+    c = line_in_set(7, 0);
+    mem_meta[c] = meta_code(DIR_E, 16'h0080);
+    ref_dir[c] = '{state: DIR_E, vec: 16'h0080};
+    lookup(REQ_READ_SHARED, 2, c, 1'b0, res);
+    check(res.fwd && res.fwd_tgt == 7, "state from a metadata-only read forwards to the owner");
+    check(count_of(ar_meta_count, c) == 1 && count_of(ar_count, c) == 0,
+          "exactly one metadata-only read for a head without a read");
+    quiesce();
+  endtask
+
+  task automatic test_streaming();
+    trk_id_t ids[64];
+    line_addr_t lines[64];
+    bit ok;
+    bit all_ok;
+    int unsigned one_read;
+    longint unsigned start;
+    longint unsigned last;
+    reset_all();
+    read_latency = 100;
+
+    // 64 misses back to back, memory holding a mix of states
+    for (int n = 0; n < 64; n++) begin
+      lines[n] = line_in_set(n * 7 % MD_SETS, n);
+      case (n % 3)
+        0: ref_dir[lines[n]] = '{state: DIR_I, vec: '0};
+        1: ref_dir[lines[n]] = '{state: DIR_S, vec: agent_vec_t'(n) | 16'h0100};
+        default: ref_dir[lines[n]] = '{state: DIR_E, vec: 16'h0001 << (n % 16)};
+      endcase
+      mem_meta[lines[n]] = meta_code(ref_dir[lines[n]].state, ref_dir[lines[n]].vec);
+    end
+    start = cycle;
+    for (int n = 0; n < 64; n++) begin
+      issue(REQ_READ_UNIQUE, (n + 3) % 16, lines[n], 1'b1, ids[n]);
+    end
+    all_ok = 1;
+    last   = 0;
+    for (int n = 0; n < 64; n++) begin
+      wait_result(ids[n], 3000, ok);
+      all_ok &= ok;
+      if (ok && res_cycle[ids[n]] > last) last = res_cycle[ids[n]];
+    end
+    check(all_ok, "every streaming miss commits");
+    quiesce();
+    one_read = 0;
+    for (int n = 0; n < 64; n++) begin
+      one_read += (count_of(ar_count, lines[n]) == 1 && count_of(ar_meta_count, lines[n]) == 0);
+    end
+    check(one_read == 64, $sformatf(
+          "%0d of 64 streaming misses read their line exactly once", one_read));
+    check(ar_total == 64, $sformatf("%0d AXI reads for 64 lines", ar_total));
+    check(last - start < read_latency + 200, $sformatf(
+          "64 misses commit within %0d cycles of the first", last - start));
+  endtask
+
+  task automatic test_writeback_queue();
+    dir_result_t res;
+    line_addr_t victim;
+    line_addr_t fresh;
+    bit found;
+    int unsigned writes;
+    reset_all();
+    write_latency = 300;
+
+    // A ninth line in a full set of dirty entries writes one victim's state back
+    fill_set(9, 0);
+    fresh = line_in_set(9, 8);
+    lookup(REQ_READ_SHARED, 9, fresh, 1'b1, res);
+    repeat (10) @(negedge clk);
+    writes = wb_writes_total();
+    check(writes == 1, $sformatf("one metadata writeback for one eviction, saw %0d", writes));
+    check(wb_meta_mismatch == 0, "written-back metadata is the victim's state");
+    found  = 0;
+    victim = '0;
+    foreach (aw_meta_count[line]) begin
+      victim = line;
+      found  = 1;
+    end
+
+    // While its B is out, the victim's lookup takes the state from the writeback queue
+    if (found) begin
+      longint unsigned start;
+      start = cycle;
+      lookup(REQ_READ_SHARED, 12, victim, 1'b1, res);
+      check(cycle - start < 100, $sformatf(
+            "lookup of a line in the writeback queue commits in %0d cycles, before the B",
+            cycle - start
+            ));
+      check(!res.hit && res.fwd, "state from the writeback queue forwards to the owner");
+    end
+    quiesce();
+    check(found && mem_meta_of(victim) != '0, "memory holds the victim's metadata after the B");
+    check(wb_meta_mismatch == 0, "every written-back word matches the reference");
+  endtask
+
+  task automatic test_retry_and_unknown();
+    dir_result_t res;
+    line_addr_t  victim;
+    int unsigned writes;
+    reset_all();
+
+    // One error response: the writeback is sent again and succeeds
+    fill_set(11, 0);
+    for (int n = 0; n < 9; n++) bresp_err_left[line_in_set(11, n)] = 1;
+    lookup(REQ_READ_SHARED, 9, line_in_set(11, 8), 1'b1, res);
+    quiesce();
+    writes = wb_writes_total();
+    check(writes == 2, $sformatf("a failed metadata write is sent twice, saw %0d", writes));
+    check(meta_err_count == 0, "a write that succeeds on retry logs no metadata error");
+    foreach (aw_meta_count[line]) victim = line;
+    check(mem_meta_of(victim) == meta_code(ref_of(victim).state, ref_of(victim).vec),
+          "the retried write lands in memory");
+
+    // Two error responses: the line becomes holders-unknown and its next miss broadcasts
+    reset_all();
+    fill_set(12, 0);
+    for (int n = 0; n < 9; n++) bresp_err_left[line_in_set(12, n)] = 2;
+    lookup(REQ_READ_SHARED, 9, line_in_set(12, 8), 1'b1, res);
+    quiesce();
+    check(wb_writes_total() == 2, "a write failing twice is sent exactly twice");
+    check(meta_err_count == 1, $sformatf("one metadata error logged, saw %0d", meta_err_count));
+    victim = '0;
+    foreach (aw_meta_count[line]) victim = line;
+    check(meta_err_lines.size() == 1 && meta_err_lines[0] == victim,
+          "the error log names the line");
+    expect_unknown[victim] = 1;
+    lookup(REQ_READ_SHARED, 3, victim, 1'b1, res);
+    check(res.holders_unknown && res.invwb_vec == '1, "the failed line's miss sends InvWb to all");
+    quiesce();
+
+    // Without an overflow, a miss on a line that never failed decides from memory
+    lookup(REQ_READ_SHARED, 4, line_in_set(40, 0), 1'b1, res);
+    check(!res.holders_unknown, "a miss on a line never written back is not broadcast");
+    quiesce();
+  endtask
+
+  task automatic test_overflow();
+    dir_result_t res;
+    reset_all();
+
+    // Nine lines fail twice: eight fill the table and the ninth sets the overflow flag
+    fill_set(13, 0);
+    for (int n = 0; n < 32; n++) bresp_err_left[line_in_set(13, n)] = 2;
+    for (int n = 8; n < 17; n++) begin
+      lookup(REQ_READ_SHARED, n % 16, line_in_set(13, n), 1'b1, res);
+      quiesce();
+    end
+    check(meta_err_count == 10, $sformatf(
+          "nine failed lines and the overflow are logged, saw %0d", meta_err_count));
+
+    // From now on every miss takes the broadcast flow, and hits do not
+    expect_unknown[line_in_set(50, 0)] = 1;
+    lookup(REQ_READ_SHARED, 1, line_in_set(50, 0), 1'b1, res);
+    check(res.holders_unknown, "after the overflow a miss broadcasts");
+    lookup(REQ_READ_SHARED, 2, line_in_set(50, 0), 1'b1, res);
+    check(res.hit && !res.holders_unknown, "after the overflow a hit decides as usual");
+    quiesce();
+  endtask
+
+  task automatic test_meta_errors();
+    dir_result_t res;
+    line_addr_t line;
+    logic [23:0] code;
+    reset_all();
+
+    // A single-bit error is corrected and counted
+    line = line_in_set(20, 0);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0004};
+    code = meta_code(DIR_E, 16'h0004);
+    mem_meta[line] = code ^ 24'h000100;
+    lookup(REQ_READ_SHARED, 5, line, 1'b1, res);
+    check(!res.holders_unknown && res.fwd && res.fwd_tgt == 2, "corrected metadata decides");
+    check(ce_count == 1, "the corrected metadata is logged");
+
+    // An uncorrectable word takes the broadcast flow and is logged
+    line = line_in_set(21, 0);
+    mem_meta[line] = meta_code(DIR_S, 16'h0003) ^ 24'h000101;
+    expect_unknown[line] = 1;
+    lookup(REQ_READ_SHARED, 5, line, 1'b1, res);
+    check(res.holders_unknown, "uncorrectable metadata broadcasts");
+    check(meta_err_count == 1, "uncorrectable metadata is logged");
+
+    // A read error response does the same, whatever RUSER carries
+    line = line_in_set(22, 0);
+    mem_meta[line] = '0;
+    rresp_err_left[line] = 1;
+    expect_unknown[line] = 1;
+    lookup(REQ_READ_UNIQUE, 6, line, 1'b1, res);
+    check(res.holders_unknown, "a read error on the state-supplying read broadcasts");
+    check(meta_err_count == 2, "the read error is logged as a metadata error");
+    quiesce();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    test_init();
+    test_miss_install_hit();
+    test_no_spec_read();
+    test_streaming();
+    test_writeback_queue();
+    test_retry_and_unknown();
+    test_overflow();
+    test_meta_errors();
+    $display("md: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("md: %0d passed, %0d failed (timeout)", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
