@@ -6,3 +6,4 @@ rtl/wf_snoop_chk.sv
 rtl/wf_mem_if_chk.sv
 rtl/wf_data_buf_chk.sv
 rtl/wf_regs_chk.sv
+rtl/wf_dir_pipe_md_chk.sv

@@ -8,6 +8,7 @@ rtl/wf_credit_cnt.sv
 rtl/wf_secded_enc.sv
 rtl/wf_secded_dec.sv
 rtl/wf_sram_256x256.sv
+rtl/wf_sram_64x256.sv
 rtl/wf_rf_64x64.sv
 rtl/wf_ing_crd_ret.sv
 rtl/wf_ing_agent_cnt.sv
@@ -31,6 +32,12 @@ rtl/wf_dir_wq.sv
 rtl/wf_dir_busy.sv
 rtl/wf_dir_park.sv
 rtl/wf_dir_pipe.sv
+rtl/wf_dcache_ram.sv
+rtl/wf_dcache_row_dec.sv
+rtl/wf_dcache_row_enc.sv
+rtl/wf_dcache_meta.sv
+rtl/wf_dcache_wb.sv
+rtl/wf_dir_pipe_md.sv
 rtl/wf_snp_issue.sv
 rtl/wf_snp_track.sv
 rtl/wf_snoop.sv

@@ -26,4 +26,5 @@ rtl/wf_mem_wseq.sv
 rtl/wf_mem_merge.sv
 rtl/wf_mem_if.sv
 rtl/wf_mem_if_chk.sv
+rtl/wf_dir_pipe_md_chk.sv
 dv/unit/md/tb_wf_md.sv

@@ -1,0 +1,121 @@
+// Assertions for the MD directory pipeline, bound into every wf_dir_pipe_md
+
+// The checker reads single fields of the stage structs, and its disable conditions sample the
+// reset that the pipeline uses asynchronously
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module wf_dir_pipe_md_chk
+  import wf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic        trk_dir_req_valid,
+    input dir_lookup_t trk_dir_req,
+    input logic        dir_trk_req_ready,
+    input logic        dir_res_valid,
+    input dir_result_t dir_res,
+    input logic        dir_ing_init_done,
+
+    input logic        meta_replay_take,
+    input dir_lookup_t meta_replay_lookup,
+    input logic        replay_take,
+    input logic        valid_d3,
+    input logic        wait_d3,
+    input logic        park_d3,
+    input logic        evict_d3,
+    input logic        took_way_d3,
+    input logic        wb_mem_wr_valid,
+    input logic        mem_wb_wr_ready,
+    input logic        wb_room,
+
+    input logic [  TRK_ENTRIES-1:0] meta_wait,
+    input logic [MD_WB_ENTRIES-1:0] wb_valid,
+    input logic [MD_WB_ENTRIES-1:0] wb_match
+);
+
+  // Lookups taken from the tracker and not yet committed
+  logic [TRK_ENTRIES-1:0] open_q;
+  logic                   req_take;
+
+  assign req_take = trk_dir_req_valid && dir_trk_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      if (dir_res_valid) begin
+        open_q[dir_res.trk_id] <= 1'b0;
+      end
+      if (req_take) begin
+        open_q[trk_dir_req.trk_id] <= 1'b1;
+      end
+    end
+  end
+
+  // One result for every lookup the tracker hands over, none for any other
+  a_lookup_new :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !open_q[trk_dir_req.trk_id]);
+
+  a_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_res_valid |-> open_q[dir_res.trk_id]);
+
+  // No lookup before the sweep has cleared the array
+  a_init_first :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_trk_req_ready |-> dir_ing_init_done);
+
+  // A metadata replay belongs to a waiting lookup that the tracker handed over
+  a_replay_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_replay_take |-> meta_wait[meta_replay_lookup.trk_id] &&
+      open_q[meta_replay_lookup.trk_id]);
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {meta_replay_take, replay_take, req_take}
+  ));
+
+  // A waiting lookup neither parks, installs nor evicts
+  a_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_d3 && wait_d3 |-> !park_d3 && !took_way_d3 && !evict_d3);
+
+  // Writebacks always find room in the queue and in the memory interface
+  a_wb_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_mem_wr_valid |-> mem_wb_wr_ready);
+
+  a_wb_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_mem_wr_valid |-> wb_valid != '1);
+
+  // A line has at most one writeback entry that lookups still take state from
+  a_wb_one_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_match));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .trk_dir_req_valid (trk_dir_req_valid),
+    .trk_dir_req       (trk_dir_req),
+    .dir_trk_req_ready (dir_trk_req_ready),
+    .dir_res_valid     (dir_res_valid),
+    .dir_res           (dir_res),
+    .dir_ing_init_done (dir_ing_init_done),
+    .meta_replay_take  (meta_replay_take),
+    .meta_replay_lookup(meta_replay_lookup),
+    .replay_take       (replay_take),
+    .valid_d3          (valid_d3),
+    .wait_d3           (wait_d3),
+    .park_d3           (park_d3),
+    .evict_d3          (evict_d3),
+    .took_way_d3       (took_way_d3),
+    .wb_mem_wr_valid   (wb_mem_wr_valid),
+    .mem_wb_wr_ready   (mem_wb_wr_ready),
+    .wb_room           (wb_room),
+    .meta_wait         (u_meta.wait_q),
+    .wb_valid          (u_wb.valid_q),
+    .wb_match          (u_wb.match)
+);
