@@ -447,6 +447,8 @@ module wf_home
       .dir_mem_rd_valid     (dir_mem_rd_valid),
       .dir_mem_rd           (dir_mem_rd),
       .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .dir_res_valid        (dir_res_valid),
+      .dir_res              (dir_res),
       .wb_mem_wr_valid      (wb_mem_wr_valid),
       .wb_mem_wr            (wb_mem_wr),
       .wb_mem_wr_idx        (wb_mem_wr_idx),

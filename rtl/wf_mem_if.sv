@@ -37,6 +37,8 @@ module wf_mem_if
     input  logic        dir_mem_rd_valid,
     input  mem_rd_req_t dir_mem_rd,
     output logic        mem_dir_rd_ready,
+    input  logic        dir_res_valid,
+    input  dir_result_t dir_res,
     input  logic        wb_mem_wr_valid,
     input  mem_wr_req_t wb_mem_wr,
     input  md_wb_idx_t  wb_mem_wr_idx,
@@ -181,12 +183,49 @@ module wf_mem_if
   end
 
   // Read port: the directory pipeline's metadata reads go ahead of the tracker's
-  logic        rd_valid;
-  mem_rd_req_t rd_req;
-  logic        rd_ready;
-  logic        md_fire;
-  logic        md_room;
-  logic        meta_valid;
+  logic                     rd_valid;
+  mem_rd_req_t              rd_req;
+  logic                     rd_ready;
+  logic                     md_fire;
+  logic                     md_room;
+  logic                     meta_valid;
+
+  // MD data writes carry the state their transaction committed, kept per tracker entry
+  logic                     wr_meta_valid;
+  logic        [META_W-1:0] wr_meta;
+
+  if (VARIANT == VAR_MD) begin : g_commit_meta
+    md_meta_t commit_meta_q[TRK_ENTRIES];
+
+    always_ff @(posedge clk) begin
+      if (dir_res_valid) begin
+        commit_meta_q[dir_res.trk_id] <= '{state: dir_res.next_state, vec: dir_res.next_vec};
+      end
+    end
+
+    wf_secded_enc #(
+        .DATA_W(META_DATA_W)
+    ) u_meta_enc (
+        .data_in (commit_meta_q[trk_mem_wr.trk_id]),
+        .code_out(wr_meta)
+    );
+
+    assign wr_meta_valid = 1'b1;
+
+    // Only the entry and its committed state are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_res;
+    assign unused_res = ^dir_res;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_meta
+    assign wr_meta_valid = trk_mem_wr.meta_valid;
+    assign wr_meta       = trk_mem_wr.meta;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_res;
+    assign unused_res = dir_res_valid ^ (^dir_res);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // A metadata writeback is entered in the cycle it arrives, so tracker writes give way to it
   assign mem_trk_wr_ready = run_q && wr_room && merge_room && !wb_mem_wr_valid;
@@ -210,8 +249,8 @@ module wf_mem_if
       .wr_line         (trk_mem_wr.line_addr),
       .wr_slot         (trk_mem_wr.trk_id),
       .wr_be           (trk_mem_wr.be),
-      .wr_meta_valid   (trk_mem_wr.meta_valid),
-      .wr_meta         (trk_mem_wr.meta),
+      .wr_meta_valid   (wr_meta_valid),
+      .wr_meta         (wr_meta),
       .wr_room         (wr_room),
       .md_fire         (md_fire),
       .md_line         (wb_mem_wr.line_addr),

@@ -48,6 +48,8 @@ module tb_wf_md;
   logic                            mem_trk_rd_done_valid;
   trk_id_t                         mem_trk_rd_done_id;
   logic                            mem_trk_wr_ready;
+  logic                            trk_mem_wr_valid;
+  mem_wr_req_t                     trk_mem_wr;
   err_evt_t                        mem_ras_err;
   perf_vec_t                       mem_perf;
 
@@ -130,8 +132,8 @@ module tb_wf_md;
       .mem_trk_rd_ready     (mem_trk_rd_ready),
       .trk_mem_drop_valid   (trk_mem_drop_valid),
       .trk_mem_drop_id      (trk_mem_drop_id),
-      .trk_mem_wr_valid     (1'b0),
-      .trk_mem_wr           ('0),
+      .trk_mem_wr_valid     (trk_mem_wr_valid),
+      .trk_mem_wr           (trk_mem_wr),
       .mem_trk_wr_ready     (mem_trk_wr_ready),
       .mem_trk_rdata_valid  (mem_trk_rdata_valid),
       .mem_trk_rdata        (mem_trk_rdata),
@@ -146,6 +148,8 @@ module tb_wf_md;
       .dir_mem_rd_valid     (dir_mem_rd_valid),
       .dir_mem_rd           (dir_mem_rd),
       .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .dir_res_valid        (dir_res_valid),
+      .dir_res              (dir_res),
       .wb_mem_wr_valid      (wb_mem_wr_valid),
       .wb_mem_wr            (wb_mem_wr),
       .wb_mem_wr_idx        (wb_mem_wr_idx),
@@ -450,20 +454,23 @@ module tb_wf_md;
     bit          spec;
   } issue_t;
 
-  issue_t          lk_q               [          $];
-  mem_rd_req_t     rd_q               [          $];
-  trk_id_t         cmpl_q             [          $];
-  trk_id_t         drop_q             [          $];
-  bit              busy_id            [TRK_ENTRIES];
-  bit              have_res           [TRK_ENTRIES];
-  dir_result_t     results            [TRK_ENTRIES];
-  longint unsigned res_cycle          [TRK_ENTRIES];
-  bit              rd_open            [TRK_ENTRIES];
-  bit              cmpl_sent          [TRK_ENTRIES];
+  issue_t          lk_q                  [          $];
+  mem_wr_req_t     wr_q                  [          $];
+  int unsigned     data_meta_checked = 0;
+  int unsigned     data_meta_wrong = 0;
+  mem_rd_req_t     rd_q                  [          $];
+  trk_id_t         cmpl_q                [          $];
+  trk_id_t         drop_q                [          $];
+  bit              busy_id               [TRK_ENTRIES];
+  bit              have_res              [TRK_ENTRIES];
+  dir_result_t     results               [TRK_ENTRIES];
+  longint unsigned res_cycle             [TRK_ENTRIES];
+  bit              rd_open               [TRK_ENTRIES];
+  bit              cmpl_sent             [TRK_ENTRIES];
   int unsigned     res_count = 0;
   int unsigned     meta_err_count = 0;
   int unsigned     ce_count = 0;
-  line_addr_t      meta_err_lines     [          $];
+  line_addr_t      meta_err_lines        [          $];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,9 +478,11 @@ module tb_wf_md;
       trk_mem_rd_valid   <= 1'b0;
       trk_dir_cmpl_valid <= 1'b0;
       trk_mem_drop_valid <= 1'b0;
+      trk_mem_wr_valid   <= 1'b0;
     end else begin
       // Handshakes of the last cycle
       if (trk_dir_req_valid && dir_trk_req_ready) void'(lk_q.pop_front());
+      if (trk_mem_wr_valid && mem_trk_wr_ready) void'(wr_q.pop_front());
       if (trk_mem_rd_valid && mem_trk_rd_ready) begin
         rd_open[trk_mem_rd.trk_id] = 1;
         void'(rd_q.pop_front());
@@ -525,6 +534,13 @@ module tb_wf_md;
       end
 
       // Metadata written back must be the line's state at eviction
+      // A data write carries the state its transaction committed
+      if (awvalid && awready && (awlen != 0)) begin
+        ref_t r;
+        r = ref_of(awaddr[AXI_ADDR_W-1:LINE_OFS_W]);
+        data_meta_checked++;
+        if (awuser != meta_code(r.state, r.vec)) data_meta_wrong++;
+      end
       if (awvalid && awready && (awlen == 0)) begin
         ref_t r;
         r = ref_of(awaddr[AXI_ADDR_W-1:LINE_OFS_W]);
@@ -560,6 +576,8 @@ module tb_wf_md;
       // Outputs
       trk_dir_req_valid <= (lk_q.size() > 0);
       if (lk_q.size() > 0) trk_dir_req <= lk_q[0].lookup;
+      trk_mem_wr_valid <= (wr_q.size() > 0);
+      if (wr_q.size() > 0) trk_mem_wr <= wr_q[0];
       trk_mem_rd_valid <= (rd_q.size() > 0);
       if (rd_q.size() > 0) trk_mem_rd <= rd_q[0];
     end
@@ -655,6 +673,7 @@ module tb_wf_md;
     expect_unknown.delete();
     lk_q.delete();
     rd_q.delete();
+    wr_q.delete();
     cmpl_q.delete();
     drop_q.delete();
     meta_err_lines.delete();
@@ -910,6 +929,28 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  task automatic test_data_write_meta();
+    dir_result_t res;
+    trk_id_t id;
+    bit ok;
+    line_addr_t line;
+    reset_all();
+
+    // FwdShared to a dirty owner: the written-back line carries S{owner, requester} on AWUSER
+    line = line_in_set(30, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0020);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+    issue(REQ_READ_SHARED, 9, line, 1'b1, id);
+    wait_result(id, 2000, ok);
+    check(ok && results[id].fwd, "read of an E line forwards");
+    wr_q.push_back('{trk_id: id, line_addr: line, be: '1, meta_valid: 1'b0, meta_only: 1'b0,
+                   meta: '0});
+    quiesce();
+    check(data_meta_checked == 1 && data_meta_wrong == 0,
+          "a data write carries its transaction's committed state on AWUSER");
+    check(mem_meta_of(line) == meta_code(DIR_S, 16'h0220), "memory holds S{5, 9} after the write");
+  endtask
+
   task automatic test_meta_errors();
     dir_result_t res;
     line_addr_t line;
@@ -953,6 +994,7 @@ module tb_wf_md;
     test_writeback_queue();
     test_retry_and_unknown();
     test_overflow();
+    test_data_write_meta();
     test_meta_errors();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -135,6 +135,8 @@ module tb_wf_mem_if;
       .dir_mem_rd_valid     (1'b0),
       .dir_mem_rd           ('0),
       .mem_dir_rd_ready     (),
+      .dir_res_valid        (1'b0),
+      .dir_res              ('0),
       .wb_mem_wr_valid      (1'b0),
       .wb_mem_wr            ('0),
       .wb_mem_wr_idx        ('0),
