@@ -810,6 +810,13 @@ a valid code. The slave stores 24 bits of metadata per line, writes it from ``aw
 write (including one with zero strobes), and returns it on ``ruser`` of every read beat. The
 home takes it from the beat with ``rlast``.
 
+The code is an extended Hamming code. Data bit j (0 to 17) takes the j-th codeword position,
+counting from 3 upward and skipping powers of two, so bit 0 is at position 3, bit 1 at 5 and
+bit 17 at 23. Check bit i (bits 22:18, i from 0 to 4) is the XOR of the data bits whose
+position has bit i set. Bit 23 is the XOR of bits 22:0, so the whole word has even parity. A
+word whose parity is odd has one error and is corrected. A word with even parity and a nonzero
+syndrome is uncorrectable.
+
 Ordering on AXI:
 
 * At most one write per line is on AXI at a time. A write to a line whose write has not yet been
@@ -824,6 +831,47 @@ done. In MD, a read error on a read that supplies the directory state, or metada
 uncorrectable error, takes the broadcast flow described under errors. A metadata write that gets
 an error is retried once and, if it fails again, logged as ERR_META and its line is entered in
 the holders-unknown table.
+
+MD metadata traffic
+-------------------
+
+Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - AXI traffic
+   * - Read-type head allocated with no earlier request to the line
+     - One line read (ARLEN 1), as in SF. On a directory-cache miss its RUSER metadata decides
+       the request, and no other read is issued for the decision
+   * - Head without a speculative read (woken from its chain, Upgrade, Victim, I/O write)
+       that misses the directory cache
+     - One metadata-only read (ARLEN 0) before the decision. A woken read that needs memory
+       data reads the line again after it
+   * - Directory-cache hit
+     - No metadata read
+   * - Miss that installs over a dirty entry
+     - One metadata-only write (AWLEN 0, WSTRB zero, AWUSER the victim's state), issued without
+       waiting for anything on the REQ side. Reads of the victim line wait for its B
+   * - Miss that installs over a clean entry, or into a free way
+     - None
+   * - Metadata-only write answered with SLVERR or DECERR
+     - Sent once more. Reads of the line keep waiting until that B
+   * - Data write
+     - AWUSER holds the line's state as committed by the transaction that writes it
+
+Up to 64 metadata writebacks are in flight, each from its creation to its B, in addition to
+the 16 data writes. A lookup of a line with a writeback in flight takes its state from the
+writeback and does not wait for the B.
+
+The slice loses track of a line's holders when its state-supplying read has an RRESP error or
+uncorrectable metadata, or when a metadata-only write fails twice. The first two are handled
+at once by the broadcast flow (see `Errors and poison`_). A line whose write failed twice is
+kept in a holders-unknown table of 8 lines until its next lookup, which broadcasts. A ninth such
+line sets a sticky overflow flag, and from then until reset every directory-cache miss
+broadcasts. Each of these is logged as ERR_META, and the overflow once more when it is set.
 
 Timing
 ------

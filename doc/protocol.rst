@@ -324,34 +324,89 @@ MD variant
 ----------
 
 MD keeps each line's directory state in a 24-bit metadata word beside the
-data in memory and caches 4,096 entries on chip. The decision table is the
-same. Only the source of the directory state and its writeback differ.
+data in memory and caches 4,096 entries on chip, 512 sets by 8 ways. The
+decision table is the same as in SF. Only the source of the directory
+state and its writeback differ. A cache entry holds the tag, the state and
+vector, and a dirty bit that is set when the state may differ from memory.
 
-* A directory-cache hit decides in one pass, as in SF.
-* A line in the writeback queue takes its state from the queue entry and is
-  reinstalled.
-* On a miss the state comes from the RUSER metadata of the head's own
-  read: the speculative read, or for a head without one a read issued from
-  D3 (metadata only for an Upgrade, a Victim or an I/O write). The lookup
-  keeps its read, re-enters D0 when it returns, decides with the metadata
-  and data on that second pass and installs the entry at that pass's D3.
-  Waiting for this read is not a park.
-* A miss on a line in the holders-unknown table, or any miss while the
-  overflow flag is set, treats the line's holders as unknown (see
-  `Uncorrectable errors`_).
+Where the state comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every data write carries the line's directory state, as set at the D3 of
-the transaction that writes it, on AWUSER. A cache entry whose state
-differs from memory is dirty. Installing or evicting never sends a snoop.
-A dirty victim entry moves to the writeback queue and is written to memory
-as a metadata-only single beat with WSTRB zero. The queue entry and its
-placeholder in the memory interface's pending-write table stay until the
-write's B. The writeback queue holds 64 entries, and the memory interface
-reserves 64 pending-write entries for it, because at the data-channel
-target every miss can evict a dirty entry, one line every two cycles, and
-each writeback waits about 100 cycles for its B. With 8 entries only 8
-writebacks would fit in that time, capping the data channel near 16% busy.
-D1 compares every lookup against all 64 queue entries.
+D2 takes the line's previous state from the first of these that holds it:
+
+1. the directory cache (a hit, decided in one pass as in SF);
+2. the writeback queue, while the line's entry waits for its B there;
+3. the metadata of the head's own memory read.
+
+A lookup that finds none of them yet is a miss that waits. It emits no D3
+result, writes nothing and keeps its read. When that read's metadata is in,
+the lookup re-enters D0 ahead of parked replays and new heads, decides with
+the metadata and installs its entry at that pass's D3. Waiting is not a
+park: the lookup holds no place in the park table, and a streaming miss
+costs exactly one AXI read per line. The tracker sees a single commit,
+because the first pass never reaches it.
+
+For example, a READ_UNIQUE from agent 4 to line A, which memory holds as
+S{2, 3}, allocates as head and sends its speculative read. Its first pass
+misses in the cache and waits. About 100 cycles later the read returns the
+line with S{2, 3} on RUSER. The replay decides INV to 2 and 3 and COMP_DATA
+with two acks, installs A as E(4) dirty, and the data already in the slot
+is used.
+
+A head with no speculative read of its own (a head woken from its chain, an
+Upgrade, a Victim or an I/O write) gets a metadata-only read
+from the pipeline when its first pass waits. A woken read that then needs
+memory data reads the line again from D3, so it costs two reads.
+
+Metadata counts only for the use of the tracker entry that read it. It is
+dropped when the entry commits, and metadata that no waiting lookup has
+claimed is dropped whenever a writeback is created, since it may be older
+than that writeback. A read that is already past its write lookup when a
+metadata write of its line arrives returns its metadata marked stale, and
+a waiting lookup whose reads all end without usable metadata reads on its
+own.
+
+Installing and writing back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A miss installs into a free way, else into the pseudo-LRU way among those
+no transaction holds busy. It parks when all 8 ways are busy, or behind
+older parked lookups of the set, as in SF. Installing or evicting never
+sends a snoop. A clean victim is dropped, because memory already holds its
+state. A dirty victim moves to the writeback queue and is written to memory
+at once as a metadata-only single beat with WSTRB zero. The queue entry,
+and the write's place in the memory interface's pending-write table, stay
+until the write's B. Later reads of the line wait behind that write in the
+memory interface, and the tracker marks the speculative data of the line's
+uncommitted entries unusable in the same cycle.
+
+A lookup that takes its state from the writeback queue reinstalls the line
+dirty, and that queue entry then supplies state to no later lookup, so a
+line has at most one live entry. If the line is evicted again before the
+first write went out on AW, the new write takes the older one's place.
+
+Every data write carries the line's directory state on AWUSER, as set at
+the D3 of the transaction that writes it. When a data write and a metadata
+writeback of one line meet in the queue before AW, the later one's
+metadata is kept.
+
+The writeback queue holds 64 entries, and the memory interface reserves 64
+pending-write entries for it, because at the data-channel target every miss
+can evict a dirty entry, one line every two cycles, and each writeback
+waits about 100 cycles for its B. With 8 entries only 8 writebacks would
+fit in that time, capping the data channel near 16% busy. D1 compares
+every lookup against all 64 entries. D0 takes a lookup only while at least
+4 entries are free, one for each lookup that may be in D0 to D3.
+
+Holders unknown
+~~~~~~~~~~~~~~~
+
+A miss treats its line's holders as unknown (see `Uncorrectable errors`_)
+when its state-supplying read had an RRESP error or uncorrectable metadata,
+when its line is in the holders-unknown table, or while the table's
+overflow flag is set. A single-bit metadata error is corrected and logged
+as a corrected error. A line leaves the holders-unknown table when a lookup
+of it commits.
 
 I/O writes
 ----------
@@ -425,14 +480,15 @@ written back, and otherwise memory is read after the last response. The
 transaction then proceeds as in directory state I (a read is granted E, an
 Upgrade fails, a Victim is stale) and installs the state it leaves behind.
 
-In MD, a metadata write (alone or riding on a data write) that gets an
-error response is retried once, and reads of the line stay held until the
-retry's B. If the retry fails too, the line enters a holders-unknown table
-of 8 entries outside the writeback queue, compared by every lookup in D1.
-The entry is removed when a lookup of the line passes D3. If the table is
-full, a sticky overflow flag is set instead, and from then until reset
-every directory-cache miss treats its holders as unknown. Both events are
-logged.
+In MD, a metadata-only writeback that gets an error response is sent once
+more, and reads of the line stay held until the retry's B. A writeback
+that rode on a data write is not sent again, because its data has left the
+slot. If the retry fails too, or the combined write failed, the line enters
+a holders-unknown table of 8 entries outside the writeback queue, compared
+by every lookup in D1. The entry is removed when a lookup of the line
+passes D3. If the table is full, a sticky overflow flag is set instead, and
+from then until reset every directory-cache miss treats its holders as
+unknown. Both events are logged.
 
 Worked examples
 ---------------
