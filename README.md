@@ -65,8 +65,18 @@ Built and tested in the SF variant:
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
 
-The other request types, the eviction engine, the atomics unit, I/O ordering and the MD
-variant are specified but not built yet (see the known issues).
+Built and tested in the MD variant (ReadShared and ReadUnique):
+
+- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
+  SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
+- Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
+  for its own read's metadata and replays without parking, so a streaming miss reads its line
+  once; heads without a read get a metadata-only read
+- Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
+  8 lines and a sticky overflow flag; metadata errors take the broadcast flow
+
+The other request types, the eviction engine, the atomics unit and I/O ordering are specified
+but not built yet (see the known issues).
 
 ## Using it
 
@@ -111,8 +121,9 @@ Each figure comes from a top-level test of the SF build that fails when its targ
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
 
-The MD build runs the same tests (`__md` names) with the SF array standing in for its directory
-cache, so its figures say nothing about MD yet. Timing at 400 MHz has not been measured on the
+The MD build runs the same tests (`__md` names) on its own directory cache. Their lines are few
+enough to stay cached after the first miss, so the figures are close to SF's, and the MD miss
+path (a forward waits for memory metadata) is not what they measure. Timing at 400 MHz has not been measured on the
 slice: no synthesis or layout of `wf_home` has been run, and `make synth` and `make pnr` do not
 exist yet.
 
@@ -123,7 +134,12 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`, `random_atomic`, `random_io`) hang and are not in the list.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
-- The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
+- `retry_grant__md` and `target_contention_retry__md`: a woken head that misses the MD directory cache reads its metadata alone (ARLEN 0), as the interface specification now gives it, and the top-level monitor still rejects any read that is not two beats.
+- `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow and logs ERR_META, as specified, and the test and the reference model expect the SF outcome (poisoned data, no ERR_META).
+- `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
+- MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
+- MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
+- MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
 - The uncorrectable-error broadcast flow is not built in the tracker: the directory marks the set degraded and the result carries holders-unknown with InvWb to all 16 agents, but grants are not held back until every answer is in.
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M06`, `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and three (`M06` park load, `M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
