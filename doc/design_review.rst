@@ -48,15 +48,15 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        tracker search port marks speculative data for V unusable. MD's D2 also takes state from
        the writeback queue.
      - ``make model`` (MARK_SPECULATIVE_ON_EVICT), ``mem_if`` (placeholders hold reads),
-       ``tracker`` (kills of speculative data), planned with eviction: a read racing the
-       eviction of its line
+       ``tracker`` (kills of speculative data), ``md`` (lookup of a line whose writeback
+       awaits its B), planned with eviction: a read racing the eviction of its line
    * - 4
      - An MD directory-cache miss parks before its read returns, drops the read on replay and
        reads again, so it can loop and every miss costs two reads.
      - S
      - Waiting for its own metadata is not a park. The lookup keeps its read, re-enters D0 when
        it returns and installs the entry on that pass.
-     - Planned with MD: streaming misses issue exactly one read per line
+     - ``md`` (64 streaming misses read 64 lines once each)
    * - 5
      - After an uncorrectable directory error the transaction grants E from memory while the
        real owner still holds M, and the owner's data is lost.
@@ -73,7 +73,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - RRESP errors and uncorrectable metadata on a state-supplying read take the broadcast
        flow. A failed metadata write is retried once and then its line is held as
        holders-unknown. BRESP is logged.
-     - Planned with MD: read and write error responses on metadata accesses
+     - ``md`` (RRESP error, corrected and uncorrectable metadata, a writeback failing once
+       and twice)
    * - 7
      - Reset in mid-traffic: MD metadata names owners that are gone and a forward hangs, and
        AXI or fabric responses from before the reset match entries allocated after it.
@@ -82,8 +83,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        state. MD requires memory zeroed after reset and grants REQ credits only once software
        sets CONTROL.MD_ENABLE.
      - ``reset_mid``, ``first_cycle``, ``regs`` (reset in traffic, APB in the first cycle
-       after reset, MD_ENABLE), ``mem_if`` and ``dir_pipe`` (reset in traffic), planned with
-       MD: credits held back until MD_ENABLE
+       after reset, MD_ENABLE), ``mem_if`` and ``dir_pipe`` (reset in traffic),
+       ``reset_mid__md``, planned with MD: credits held back until MD_ENABLE
    * - 8
      - An I/O agent writes payload then flag, the fabric reorders or retries them, and a core
        sees the new flag with the old payload.
@@ -221,4 +222,4 @@ A second review of the plan added four rows.
      - S
      - An 8-entry holders-unknown table with a sticky overflow flag. Once it overflows, every
        directory-cache miss broadcasts until reset, and the overflow is logged as ERR_META.
-     - Planned with MD: nine failed metadata writes, then a miss that must broadcast
+     - ``md`` (nine failed metadata writes, then a miss that must broadcast)
