@@ -274,7 +274,9 @@ module tb_top
       .home_apb_pslverr(home_apb_pslverr)
   );
 
-  wf_tb_monitor u_mon (
+  wf_tb_monitor #(
+      .VARIANT(TB_VARIANT)
+  ) u_mon (
       .clk                 (clk),
       .rst_n               (rst_n),
       .slice_id            (slice_id),

@@ -110,6 +110,8 @@ module wf_tb_axi_mem
   endfunction
 
   function automatic void reset_model();
+    // MD memory is zeroed with the slice's reset, so its metadata reads as state I again
+    meta_store.delete();
     reads.delete();
     aws.delete();
     ws.delete();
