@@ -134,8 +134,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - Upgrade, Victim, atomics, I/O reads and writes are not built: the directory pipeline commits them without change, so their tests (`random_upgrade`, `random_victim`, `random_atomic`, `random_io`) hang and are not in the list.
 - The SF eviction engine is not built: a miss in a set whose 12 ways are valid parks until a way frees, which with reads alone never happens, so tests keep fewer than 12 lines per set.
-- `retry_grant__md` and `target_contention_retry__md`: a woken head that misses the MD directory cache reads its metadata alone (ARLEN 0), as the interface specification now gives it, and the top-level monitor still rejects any read that is not two beats.
-- `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow and logs ERR_META, as specified, and the test and the reference model expect the SF outcome (poisoned data, no ERR_META).
+- `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
 - MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
