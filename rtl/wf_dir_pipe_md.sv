@@ -191,6 +191,10 @@ module wf_dir_pipe_md
   logic                            dirty_d2;
   md_entry_t                       victim_entry_d2;
   logic                            evict_d2;
+  logic                            drop_d2;
+  logic                            install_d2;
+  logic                            own_wb_d2;
+  logic                            wb_push_d2;
   logic                            take_wb_d2;
   logic                            write_d2;
   logic                            frees_way_d2;
@@ -557,7 +561,13 @@ module wf_dir_pipe_md
     end
   end
 
-  assign evict_d2 = took_way_d2 && !hit_d2 && way_valid_d2[victim_way_d2] && victim_entry_d2.dirty;
+  // A line that leaves every cache leaves the directory cache too, and memory learns of it
+  // through the writeback queue unless it already holds I
+  assign drop_d2 = took_way_d2 && (res_d2.next_state == DIR_I);
+  assign install_d2 = took_way_d2 && !(drop_d2 && !hit_d2);
+  assign own_wb_d2 = drop_d2 && (prev_d2.state != DIR_I);
+  assign evict_d2 = install_d2 && !hit_d2 && way_valid_d2[victim_way_d2] && victim_entry_d2.dirty;
+  assign wb_push_d2 = evict_d2 || own_wb_d2;
   assign take_wb_d2 = took_way_d2 && wb_hit_d2;
 
   // An entry is dirty when its state may differ from memory
@@ -567,7 +577,7 @@ module wf_dir_pipe_md
   // New row, written whole. A corrected or degraded row is written even by a waiting lookup.
   always_comb begin
     for (int unsigned way = 0; way < MD_WAYS; way++) begin
-      if (took_way_d2 && (way_d2 == md_way_t'(way))) begin
+      if (install_d2 && (way_d2 == md_way_t'(way))) begin
         new_entry_d2[way] = '{
             tag: tag_d2,
             state: res_d2.next_state,
@@ -610,29 +620,34 @@ module wf_dir_pipe_md
 
   always_ff @(posedge clk) begin
     if (valid_d2) begin
-      res_d3        <= res_d2;
-      set_d3        <= set_d2;
-      way_d3        <= way_d2;
-      lookup_d3     <= lookup_d2;
-      entry_d3      <= new_entry_d2;
-      meta_d3       <= new_meta_d2;
-      park_d3       <= park_d2;
-      wait_d3       <= wait_d2;
-      write_d3      <= write_d2;
-      took_way_d3   <= took_way_d2;
-      frees_way_d3  <= frees_way_d2;
-      replay_d3     <= replay_d2;
-      woken_d3      <= woken_d2 || (cmpl_hit && (cmpl_set == sf_set_t'(set_d2)));
-      no_room_d3    <= no_room_d2;
-      ce_d3         <= ce_d2 || (from_memory_d2 && have_meta_d2 && mem_meta_ce_d2);
-      ue_d3         <= ue_d2;
-      meta_err_d3   <= meta_err_d2;
-      proto_err_d3  <= proto_err_d2;
-      evict_d3      <= evict_d2;
-      evict_line_d3 <= md_line_of(victim_entry_d2.tag, set_d2, lookup_d2.line_addr);
-      evict_meta_d3 <= '{state: victim_entry_d2.state, vec: victim_entry_d2.vec};
-      take_wb_d3    <= take_wb_d2;
-      take_idx_d3   <= wb_idx_d2;
+      res_d3 <= res_d2;
+      set_d3 <= set_d2;
+      way_d3 <= way_d2;
+      lookup_d3 <= lookup_d2;
+      entry_d3 <= new_entry_d2;
+      meta_d3 <= new_meta_d2;
+      park_d3 <= park_d2;
+      wait_d3 <= wait_d2;
+      write_d3 <= write_d2;
+      took_way_d3 <= took_way_d2;
+      frees_way_d3 <= frees_way_d2;
+      replay_d3 <= replay_d2;
+      woken_d3 <= woken_d2 || (cmpl_hit && (cmpl_set == sf_set_t'(set_d2)));
+      no_room_d3 <= no_room_d2;
+      ce_d3 <= ce_d2 || (from_memory_d2 && have_meta_d2 && mem_meta_ce_d2);
+      ue_d3 <= ue_d2;
+      meta_err_d3 <= meta_err_d2;
+      proto_err_d3 <= proto_err_d2;
+      evict_d3 <= wb_push_d2;
+      evict_line_d3 <= own_wb_d2 ? lookup_d2.line_addr : md_line_of(
+          victim_entry_d2.tag, set_d2, lookup_d2.line_addr
+      );
+      evict_meta_d3 <= own_wb_d2 ?
+      '{state: DIR_I, vec: '0}
+      :
+      '{state: victim_entry_d2.state, vec: victim_entry_d2.vec};
+      take_wb_d3 <= take_wb_d2;
+      take_idx_d3 <= wb_idx_d2;
     end
   end
 
@@ -666,6 +681,8 @@ module wf_dir_pipe_md
       .park_replay  (replay_d3),
       .park_woken   (woken_d3 || (cmpl_hit && (cmpl_set == sf_set_t'(set_d3)))),
       .park_no_room (no_room_d3),
+      .park_rsv     (1'b0),
+      .rsv_avail    (1'b0),
       .done_valid   (valid_d3 && !park_d3 && replay_d3),
       .done_id      (res_d3.trk_id),
       .wake_valid   (wake_valid),

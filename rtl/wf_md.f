@@ -38,6 +38,7 @@ rtl/wf_dcache_row_enc.sv
 rtl/wf_dcache_meta.sv
 rtl/wf_dcache_wb.sv
 rtl/wf_dir_pipe_md.sv
+rtl/wf_evict.sv
 rtl/wf_snp_issue.sv
 rtl/wf_snp_track.sv
 rtl/wf_snoop.sv
