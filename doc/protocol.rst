@@ -417,7 +417,10 @@ uncommitted entries unusable in the same cycle.
 
 A lookup that takes its state from the writeback queue reinstalls the line
 dirty, and that queue entry then supplies state to no later lookup, so a
-line has at most one live entry. If the line is evicted again before the
+line has at most one live entry. A transaction that leaves its line in I
+(a Victim from the owner, for example) frees the line's way, or installs
+nothing on a miss, and puts I in the writeback queue unless the previous
+state was already I. If the line is evicted again before the
 first write went out on AW, the new write takes the older one's place.
 
 Every data write carries the line's directory state on AWUSER, as set at
