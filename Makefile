@@ -14,7 +14,7 @@ ENUM_sf    := wf_pkg::VAR_SF
 ENUM_md    := wf_pkg::VAR_MD
 
 # Units with a testbench of their own
-UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_order
+UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_order md
 
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)

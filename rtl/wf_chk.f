@@ -9,3 +9,4 @@ rtl/wf_data_buf_chk.sv
 rtl/wf_regs_chk.sv
 rtl/wf_atomic_chk.sv
 rtl/wf_io_order_chk.sv
+rtl/wf_dir_pipe_md_chk.sv

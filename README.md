@@ -77,7 +77,15 @@ Built and tested in the SF variant:
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
   into their line chains in that order so that two agents cannot deadlock
 
-The MD variant is specified but not built yet (see the known issues).
+Built and tested in the MD variant (ReadShared and ReadUnique):
+
+- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
+  SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
+- Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
+  for its own read's metadata and replays without parking, so a streaming miss reads its line
+  once; heads without a read get a metadata-only read
+- Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
+  8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
 ## Using it
 
@@ -140,10 +148,9 @@ Each figure comes from a top-level test of the SF build that fails when its targ
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
 
-The MD tests (`__md` names) stay in the list but are skipped, with the reason printed, until the MD
-directory cache is built, because the MD build still uses the SF array and its figures would say
-nothing about MD. Timing at 400 MHz has not been measured on the slice yet, and no layout has been
-run.
+The MD build runs the same tests (`__md` names) on its own directory cache. Their lines are few
+enough to stay cached after the first miss, so the figures are close to SF's, and the MD miss
+path (a forward waits for memory metadata) is not what they measure.
 
 ## Known issues
 
@@ -151,10 +158,13 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` and `random_all` are not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
-- The MD variant is not built: the directory cache, metadata on AXI user bits and the directory-cache writeback (at least 64 entries, per the specification) are missing, and the MD build uses the SF array.
 - Mutant `M19` (merge read order in the memory interface) survives its unit test and needs a new directed test. Of the five mutants that widen a loop bound past the last element, eqy proves `M24` and `M29` equivalent, `M17` left the table, and `M18` and `M25` are waived in `dv/mutants/waivers.tsv`, which uses up the allowance of two.
 - `case_model_io_link_order`: the case reader does not issue I/O requests yet, so the case is blocked.
 - Mutant rows `M01`, `M09` and `M17` left the table (`M01` and `M17` do not build, and the line of `M09` in `wf_home`, the tied-off eviction kill, is gone), and `M31`, `M32` and `M33` were drawn in their places.
+- `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
+- `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
+- MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
+- MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not built.
