@@ -599,7 +599,6 @@ module tb_ref_model_selftest;
                     .grant(GS_I),
                     .pull(1),
                     .data_rsp(1),
-                    .compack(1),
                     .mem_write(1)
                     ));
     at(6);
@@ -620,8 +619,6 @@ module tb_ref_model_selftest;
     model.on_axi_write(LINE_B, written, '1);
     at(40);
     model.on_axi_b(LINE_B);
-    at(45);
-    rsp_in(5, RSP_COMP_ACK, 20);
   endfunction
 
   // Atomic on a line owned clean elsewhere: the old line is read after the owner's answer
@@ -650,7 +647,6 @@ module tb_ref_model_selftest;
                     .invwb(16'h0002),
                     .pull(1),
                     .data_rsp(1),
-                    .compack(1),
                     .mem_write(1)
                     ));
     at(46);
@@ -679,8 +675,6 @@ module tb_ref_model_selftest;
     data_out(2, 6, 10, GS_I, 0, DATA_MEM);
     at(80);
     model.on_axi_b(LINE_A);
-    at(85);
-    rsp_in(2, RSP_COMP_ACK, 10);
   endfunction
 
   // An agent reuses a txn id once it has its data, before its CompAck reaches the home

@@ -111,7 +111,8 @@ module wf_tb_cache_agent
 
   // Issue
   function automatic bit issue(req_opcode_e opcode, line_addr_t line_addr,
-                               atomic_op_e atomic_op = ATM_ADD);
+                               atomic_op_e atomic_op = ATM_ADD, bit fixed = 0, int word = 0,
+                               logic [63:0] operand = '0, logic [63:0] compare = '0);
     int t;
     tb_rec_t rec;
     pending_t blank;
@@ -128,6 +129,11 @@ module wf_tb_cache_agent
       pend[t].operand = {$urandom, $urandom};
       pend[t].compare = ($urandom_range(1) == 0) ?
           golden_read(line_addr) [pend[t].word*64+:64] : {$urandom, $urandom};
+      if (fixed) begin
+        pend[t].word = word;
+        pend[t].operand = operand;
+        pend[t].compare = compare;
+      end
     end
     rec.agent = AGENT;
     rec.txn = agent_txn_t'(t);
@@ -234,8 +240,7 @@ module wf_tb_cache_agent
           pend[t].data[pend[t].word*64+:64],
           req_log[pend[t].rec].expected_old
           ));
-      // the result is a grant like any other and is acknowledged
-      send_rsp(HOME_ID, RSP_COMP_ACK, compack_txn(t), pend[t].home_txn, GS_I);
+      // data in state I grants no copy and is not acknowledged
       finish(t, GS_I);
       return;
     end
@@ -584,7 +589,8 @@ module wf_tb_cache_agent
     if (c.cycle > tb_cycle) return;
     done = 0;
     case (c.kind)
-      CMD_REQ:   done = issue(c.opcode, c.line_addr, c.atomic_op);
+      CMD_REQ:
+      done = issue(c.opcode, c.line_addr, c.atomic_op, c.fixed, c.word, c.value, c.compare);
       CMD_STORE: done = store(c.line_addr, c.value);
       CMD_DROP: begin
         // silent drop of a shared copy; the directory keeps listing us

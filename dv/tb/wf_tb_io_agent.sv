@@ -9,10 +9,13 @@ module wf_tb_io_agent
     input logic rst_n
 );
 
+  localparam int NUM_SLICES = 1 << SLICE_W;
+
   typedef struct {
     bit          valid;
     req_opcode_e opcode;
     line_addr_t  line_addr;
+    int          slice;
     int          rec;
     bit          sent_granted;
     bit          waiting_grant;
@@ -21,6 +24,7 @@ module wf_tb_io_agent
     line_data_t  data;
     line_data_t  wdata;
     line_be_t    wbe;
+    bit [1:0]    wpoison;
     bit          pulled;
     bit          poison;
     io_seq_t     seq;
@@ -28,22 +32,31 @@ module wf_tb_io_agent
 
   pending_t pend[256];
   int free_txn[$];
-  io_seq_t next_seq;
-  int writes_out;
+  io_seq_t next_seq[NUM_SLICES];
+  int writes_out[NUM_SLICES];
   int issued_random;
   longint next_random;
+
+  // What tests look at: read data per request record, and granted requests of other slices
+  line_data_t read_data[int];
+  int granted_other_slice;
 
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
     free_txn.delete();
     for (int t = 0; t < 256; t++) free_txn.push_back(t);
-    next_seq = '0;
-    writes_out = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      next_seq[s]   = '0;
+      writes_out[s] = 0;
+    end
     issued_random = 0;
     next_random = 0;
   endfunction
 
-  initial clear_model();
+  initial begin
+    clear_model();
+    granted_other_slice = 0;
+  end
 
   function automatic bit is_write(req_opcode_e opcode);
     return opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL};
@@ -59,26 +72,33 @@ module wf_tb_io_agent
     r.io_seq = is_write(pend[t].opcode) ? pend[t].seq : '0;
     r.granted = granted;
     pend[t].sent_granted = granted;
+    if (granted && pend[t].slice != knob_slice) granted_other_slice++;
     agent_send(AGENT, msg_req(r));
   endfunction
 
+  // io_seq counts per slice, and the limit of 8 writes in flight is per slice too
   function automatic bit issue(req_opcode_e opcode, line_addr_t line_addr, line_data_t data,
-                               line_be_t be);
+                               line_be_t be, bit [1:0] poison = '0);
     int t;
+    int slice;
     tb_rec_t rec;
     pending_t blank;
-    if (free_txn.size() == 0 || (is_write(opcode) && writes_out >= IO_MAX_OUTSTANDING)) return 0;
+    slice = int'(slice_of(line_addr));
+    if (free_txn.size() == 0 || (is_write(opcode) && writes_out[slice] >= IO_MAX_OUTSTANDING))
+      return 0;
     t = free_txn.pop_front();
     pend[t] = blank;
     pend[t].valid = 1;
     pend[t].opcode = opcode;
     pend[t].line_addr = line_addr;
+    pend[t].slice = slice;
     pend[t].wdata = (data == '0) ? {16{$urandom}} : data;
     pend[t].wbe = (opcode == REQ_IO_WRITE) ? '1 : ((be == '0) ? {$urandom, $urandom} : be);
+    pend[t].wpoison = poison;
     if (is_write(opcode)) begin
-      pend[t].seq = next_seq;
-      next_seq++;
-      writes_out++;
+      pend[t].seq = next_seq[slice];
+      next_seq[slice]++;
+      writes_out[slice]++;
     end
     rec.agent = AGENT;
     rec.txn = agent_txn_t'(t);
@@ -106,7 +126,7 @@ module wf_tb_io_agent
     req_log[r].complete_cycle = tb_cycle;
     req_log[r].poison = pend[t].poison;
     req_open.delete(rec_key(AGENT, agent_txn_t'(t)));
-    if (is_write(pend[t].opcode)) writes_out--;
+    if (is_write(pend[t].opcode)) writes_out[pend[t].slice]--;
     pend[t].valid = 0;
     free_txn.push_back(t);
     agent_outstanding[AGENT]--;
@@ -134,13 +154,22 @@ module wf_tb_io_agent
       // the line as it was when the home or the owner sent it
       expected = req_log[pend[t].rec].have_snapshot ? req_log[pend[t].rec].snapshot :
           golden_read(pend[t].line_addr);
-      tb_check(pend[t].data == expected && !pend[t].poison, $sformatf(
-               "io agent %0d: line %h read %h, expected %h",
-               AGENT,
-               pend[t].line_addr,
-               pend[t].data,
-               expected
-               ));
+      read_data[pend[t].rec] = pend[t].data;
+      if (expect_poison.exists(pend[t].line_addr)) begin
+        tb_check(pend[t].poison, $sformatf(
+                 "io agent %0d: line %h read without the expected poison", AGENT, pend[t].line_addr
+                 ));
+        expect_poison.delete(pend[t].line_addr);
+      end else if (!pend[t].poison || knob_axi_rerr_pct == 0) begin
+        tb_check(pend[t].data == expected && !pend[t].poison, $sformatf(
+                 "io agent %0d: line %h read %h%s, expected %h",
+                 AGENT,
+                 pend[t].line_addr,
+                 pend[t].data,
+                 pend[t].poison ? " poisoned" : "",
+                 expected
+                 ));
+      end
       finish(t);
     end
   endfunction
@@ -174,6 +203,7 @@ module wf_tb_io_agent
           d.txn = agent_txn_t'(rsp_home_txn(r));
           d.beat = b[0];
           d.state = GS_I;
+          d.poison = pend[t].wpoison[b];
           d.be = (pend[t].opcode == REQ_IO_WRITE) ? '1 : pend[t].wbe[b*BE_W+:BE_W];
           d.data = pend[t].wdata[b*DATA_W+:DATA_W];
           agent_send(AGENT, msg_dat(dat_with_home_txn(d, rsp_home_txn(r))));
@@ -184,11 +214,12 @@ module wf_tb_io_agent
           tb_error($sformatf("io agent %0d: Comp for txn %0d with no pulled write", AGENT, t));
           return;
         end
-        // writes complete in sequence order
+        // writes to one slice complete in sequence order
         for (int i = 0; i < 256; i++)
         if (pend[i].valid && is_write(
                 pend[i].opcode
-            ) && i != t && io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
+            ) && i != t && pend[i].slice == pend[t].slice &&
+                io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
           tb_error(
               $sformatf(
               "io agent %0d: Comp of write %0d before write %0d", AGENT, pend[t].seq, pend[i].seq));
@@ -205,6 +236,7 @@ module wf_tb_io_agent
                    pend[t].opcode.name(),
                    pend[t].line_addr
                    ));
+          tb_check(rsp_home_txn(r) == '0, $sformatf("io agent %0d: RSP_ERR with a home txn", AGENT));
           req_log[pend[t].rec].data_src = -2;
           finish(t);
         end
@@ -222,17 +254,21 @@ module wf_tb_io_agent
       end
       tb_check(!pend[m.txn].sent_granted, $sformatf("io agent %0d: granted request retried", AGENT
                ));
+      tb_check(m.cls == class_of(pend[m.txn].opcode), $sformatf(
+               "io agent %0d: RetryAck class %0d for txn %0d", AGENT, m.cls, m.txn));
       pend[m.txn].waiting_grant = 1;
       pend[m.txn].retry_cycle   = tb_cycle;
       req_log[pend[m.txn].rec].retries++;
     end else begin
+      tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", AGENT));
       oldest = -1;
       for (int i = 0; i < 256; i++)
-      if (pend[i].valid && pend[i].waiting_grant &&
+      if (pend[i].valid && pend[i].waiting_grant && class_of(pend[i].opcode) == m.cls &&
             (oldest < 0 || pend[i].retry_cycle < pend[oldest].retry_cycle))
         oldest = i;
       if (oldest < 0) begin
-        tb_error($sformatf("io agent %0d: CreditGrant with no retried request", AGENT));
+        tb_error($sformatf("io agent %0d: CreditGrant class %0d with no retried request", AGENT,
+                           m.cls));
         return;
       end
       pend[oldest].waiting_grant = 0;
@@ -270,10 +306,11 @@ module wf_tb_io_agent
           default:  tb_error($sformatf("io agent %0d: unexpected %s", AGENT, m.ch.name()));
         endcase
       end
+      // a command's value field carries the poison of each write beat
       if (agent_cmd_q[AGENT].size() > 0 && agent_cmd_q[AGENT][0].cycle <= tb_cycle) begin
         tb_cmd_t c;
         c = agent_cmd_q[AGENT][0];
-        if (c.kind != CMD_REQ || issue(c.opcode, c.line_addr, c.io_data, c.io_be))
+        if (c.kind != CMD_REQ || issue(c.opcode, c.line_addr, c.io_data, c.io_be, c.value[1:0]))
           void'(agent_cmd_q[AGENT].pop_front());
       end
       if (knob_en_io != 0) run_random();

@@ -290,6 +290,9 @@ package wf_tb_pkg;
     logic [63:0]  value;
     logic [511:0] io_data;
     line_be_t     io_be;
+    bit           fixed;
+    int           word;
+    logic [63:0]  compare;
   } tb_cmd_t;
 
   tb_cmd_t agent_cmd_q[NUM_AGENTS][$];
@@ -303,6 +306,10 @@ package wf_tb_pkg;
     c.opcode = opcode;
     c.line_addr = line_addr;
     c.atomic_op = atomic_op;
+    c.value = '0;
+    c.io_data = '0;
+    c.io_be = '0;
+    c.fixed = 0;
     agent_cmd_q[agent].push_back(c);
   endfunction
 

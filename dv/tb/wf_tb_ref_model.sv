@@ -352,7 +352,6 @@ package wf_tb_ref_model;
         e.row = ROW_ATOMIC;
         e.value.invwb_vec = (state == DIR_I) ? '0 : vec;
         e.value.mem_data = state != DIR_E;
-        e.value.compack = 1'b1;
         e.value.pull = 1'b1;
         e.value.data_rsp = 1'b1;
         e.value.grant_state = GS_I;
@@ -583,6 +582,13 @@ package wf_tb_ref_model;
     int ue_armed;
     bit degraded[sf_set_t];
 
+    // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
+    // lookup dropped; and lookups by directory result, as the event counters see them
+    line_addr_t ue_line[sf_set_t];
+    bit ue_lost[line_addr_t];
+    int dir_hits;
+    int dir_misses;
+
     // specification state
     wf_ref_line lines[line_addr_t];
     wf_ref_txn by_key[int];
@@ -648,6 +654,10 @@ package wf_tb_ref_model;
       by_key.delete();
       ue_armed = 0;
       degraded.delete();
+      ue_line.delete();
+      ue_lost.delete();
+      dir_hits = 0;
+      dir_misses = 0;
       for (int i = 0; i < TRK_ENTRIES; i++) by_trk[i] = null;
       for (int a = 0; a < NUM_AGENTS; a++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -869,6 +879,33 @@ package wf_tb_ref_model;
       end
     endfunction
 
+    // SF uncorrectable errors. The first lookup of a set after its entry was corrupted drops that
+    // entry and marks the set degraded. From then on a lookup whose line misses, or whose entry
+    // was dropped, has its holders unknown, and a lookup that hits a good way is served as usual.
+    function dir_expect_t expect_sf_ue(wf_ref_txn t, wf_ref_line l, dir_result_t r, sf_set_t set);
+      bit unknown;
+      if (ue_line.exists(set)) begin
+        ue_lost[ue_line[set]] = 1'b1;
+        ue_line.delete(set);
+        degraded[set] = 1'b1;
+      end
+      unknown = degraded.exists(set) && (l.state == DIR_I || ue_lost.exists(t.line));
+      if (r.holders_unknown && !unknown) begin
+        if (degraded.exists(set))
+          fail($sformatf(
+               "%s takes the holders-unknown flow although its line hits a good way of degraded set %0d",
+               t.name(), set));
+        else
+          fail($sformatf(
+               "%s takes the holders-unknown flow with no directory error injected", t.name()));
+      end
+      if (unknown && !r.holders_unknown)
+        fail($sformatf(
+             "%s misses in degraded set %0d without the holders-unknown flow", t.name(), set));
+      if (unknown || r.holders_unknown) return decide_unknown(t.req.opcode, t.req.src);
+      return decide(t.req.opcode, t.req.src, l.state, l.vec);
+    endfunction
+
     // Commit point: the directory pipeline's D3 result
     function void on_commit(dir_result_t r);
       wf_ref_txn t;
@@ -927,7 +964,9 @@ package wf_tb_ref_model;
       // Expected result from the model's own directory. An injected double-bit error makes the
       // holders of the line that finds it unknown, and every later miss in its set as well.
       set = sf_set_of(t.line);
-      if (r.holders_unknown) begin
+      if (sf_variant) begin
+        e = expect_sf_ue(t, l, r, set);
+      end else if (r.holders_unknown) begin
         if (!sf_variant || !degraded.exists(set)) begin
           if (ue_armed > 0) ue_armed--;
           else if (!sf_variant && l.axi_error) l.axi_error = 1'b0;
@@ -958,6 +997,19 @@ package wf_tb_ref_model;
              diffs
              ));
       if (e.row == ROW_UNKNOWN) fail($sformatf("no decision row for %s", t.name()));
+
+      // SF: the entry this commit writes takes an armed injection, and a commit that finds holders
+      // unknown installs its line again
+      if (sf_variant) begin
+        if (l.state != DIR_I && !ue_lost.exists(t.line)) dir_hits++;
+        else dir_misses++;
+        ue_lost.delete(t.line);
+        if (ue_armed > 0 && (e.value.next_state != e.value.prev_state ||
+                             e.value.next_vec != e.value.prev_vec)) begin
+          ue_armed--;
+          ue_line[set] = t.line;
+        end
+      end
 
       // coverage of this commit
       last_row = e.row;
