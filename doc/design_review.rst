@@ -65,7 +65,8 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        until all have answered and takes dirty data from an answer. Later misses in the
        degraded set do the same.
      - ``make model`` (INJECT_DIRECTORY_ERROR), ``dir_pipe``, ``regs`` (INJECT.UE pulse),
-       ``dir_double_bit_error``
+       ``dir_double_bit_error``, ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``,
+       ``dir_ue_chain``
    * - 6
      - MD: a read error with zero RUSER looks like valid state I, and a failed metadata
        writeback leaves stale state in memory.
@@ -90,7 +91,7 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
      - S
      - I/O writes carry a sequence number and complete in its order. At most 8 are outstanding
        per I/O agent, with 8 tracker entries reserved for each.
-     - Planned with I/O: payload and flag writes reordered by the fabric, flag read by a core
+     - ``io_payload_flag`` (payload and flag writes reordered by the fabric, flag read by a core)
    * - 9
      - A forwarded read completes but is released only when its dropped read returns. A request
        that links behind it in between is never woken.
@@ -199,14 +200,14 @@ A second review of the plan added four rows.
      - S
      - An I/O write is linked into its line's chain only after the same agent's preceding
        write has been linked.
-     - Planned with I/O: the crossed writes of two agents to two lines under fabric reordering
+     - ``io_crossed``, ``case_model_io_link_order``
    * - 23
      - A sequence number counted per agent across all slices has gaps at each slice, so a slice
        waits forever for a number that went elsewhere.
      - S
      - The sequence number is counted per agent and per slice, from zero after reset. An agent
        that needs order between slices waits for COMP.
-     - Planned with I/O: one agent writing to two slices with interleaved addresses
+     - ``io_seq_slices`` (one agent writing to four slices with interleaved addresses)
    * - 24
      - With 8 MD writeback entries held until B and 100-cycle memory, at most 8 writebacks per
        about 110 cycles go out, which caps a writeback-bound stream near 16% of the data

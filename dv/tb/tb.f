@@ -8,5 +8,6 @@ dv/tb/wf_tb_io_agent.sv
 dv/tb/wf_tb_axi_mem.sv
 dv/tb/wf_tb_apb.sv
 dv/tb/wf_tb_cases.sv
+dv/tb/wf_tb_tests_ext.sv
 dv/tb/wf_tb_tests.sv
 dv/tb/tb_top.sv

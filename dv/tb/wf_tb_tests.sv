@@ -12,6 +12,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_tests_ext u_ext (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
 
   // Helpers
@@ -971,7 +976,7 @@ module wf_tb_tests
       end
       default: begin
         if (name.len() > 5 && name.substr(0, 4) == "case_") return 1;
-        return 0;
+        return u_ext.configure(name);
       end
     endcase
     return 1;
@@ -1019,6 +1024,10 @@ module wf_tb_tests
       "dir_single_bit_error": t_dir_error(0, reason);
       "dir_double_bit_error": t_dir_error(1, reason);
       default: begin
+        if (u_ext.owned) begin
+          u_ext.run(name, reason);
+          return;
+        end
         if (!$value$plusargs("cases_dir=%s", dir)) dir = "dv/tests/cases";
         u_cases.run_case({dir, "/", name.substr(5, name.len() - 1), ".txt"}, reason);
       end

@@ -1,0 +1,1251 @@
+// Top-level tests of atomics, I/O coherence, uncorrectable directory errors and RAS
+module wf_tb_tests_ext
+  import wf_pkg::*;
+  import wf_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int HOME = int'(HOME_ID);
+  localparam int IO0 = IO_AGENT_BASE;
+  localparam int IO1 = IO_AGENT_BASE + 1;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+
+  // Port observations the tests judge by
+  int invwb_count[line_addr_t];
+  agent_vec_t invwb_targets[line_addr_t];
+  int aw_lines[line_addr_t];
+  int granted_other_slice;
+  int dat_out_poison[line_addr_t];
+
+  initial granted_other_slice = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tb_top.home_fab_snp_valid && tb_top.home_fab_snp.opcode == SNP_INV_WB &&
+          int'(tb_top.home_fab_snp.tgt) < NUM_CACHE_AGENTS) begin
+        if (!invwb_count.exists(tb_top.home_fab_snp.line_addr)) begin
+          invwb_count[tb_top.home_fab_snp.line_addr]   = 0;
+          invwb_targets[tb_top.home_fab_snp.line_addr] = '0;
+        end
+        invwb_count[tb_top.home_fab_snp.line_addr]++;
+        invwb_targets[tb_top.home_fab_snp.line_addr][tb_top.home_fab_snp.tgt[3:0]] = 1'b1;
+      end
+      if (tb_top.home_axi_awvalid && tb_top.axi_home_awready) begin
+        if (!aw_lines.exists(tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W]))
+          aw_lines[tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W]] = 0;
+        aw_lines[tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W]]++;
+      end
+      if (tb_top.fab_home_req_valid && tb_top.fab_home_req.granted &&
+          slice_of(tb_top.fab_home_req.addr[ADDR_W-1:LINE_OFS_W]) != slice_id_t'(knob_slice))
+        granted_other_slice++;
+    end
+  end
+
+  // Atomic results, written from the operation table without the testbench's other models
+  function automatic logic [63:0] spec_atomic(atomic_op_e op, logic [63:0] old, logic [63:0] x,
+                                              logic [63:0] c);
+    logic [64:0] sum;
+    logic [63:0] bias;
+    bias = 64'h8000_0000_0000_0000;
+    case (op)
+      ATM_ADD: begin
+        sum = {1'b0, old} + {1'b0, x};
+        return sum[63:0];
+      end
+      ATM_SWAP: return x;
+      ATM_CAS:  return ((old ^ c) == '0) ? x : old;
+      // signed order is the unsigned order with the sign bit flipped
+      ATM_SMIN: return ((old ^ bias) <= (x ^ bias)) ? old : x;
+      ATM_SMAX: return ((old ^ bias) >= (x ^ bias)) ? old : x;
+      ATM_UMIN: return (old <= x) ? old : x;
+      ATM_UMAX: return (old >= x) ? old : x;
+      default:  return old;
+    endcase
+  endfunction
+
+  // Helpers
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    @(posedge clk);
+    while (!tb_idle()) @(posedge clk);
+  endtask
+
+  function automatic void push_io(int agent, req_opcode_e opcode, line_addr_t line_addr,
+                                  line_data_t data = '0, line_be_t be = '0, bit [1:0] poison = '0);
+    tb_cmd_t c;
+    c.kind = CMD_REQ;
+    c.cycle = tb_cycle;
+    c.opcode = opcode;
+    c.line_addr = line_addr;
+    c.atomic_op = ATM_ADD;
+    c.value = 64'(poison);
+    c.io_data = data;
+    c.io_be = be;
+    c.fixed = 0;
+    c.word = 0;
+    c.compare = '0;
+    agent_cmd_q[agent].push_back(c);
+  endfunction
+
+  function automatic void push_atomic(int agent, line_addr_t line_addr, atomic_op_e op, int word,
+                                      logic [63:0] operand, logic [63:0] compare);
+    tb_cmd_t c;
+    c.kind = CMD_REQ;
+    c.cycle = tb_cycle;
+    c.opcode = REQ_ATOMIC;
+    c.line_addr = line_addr;
+    c.atomic_op = op;
+    c.value = operand;
+    c.io_data = '0;
+    c.io_be = '0;
+    c.fixed = 1;
+    c.word = word;
+    c.compare = compare;
+    agent_cmd_q[agent].push_back(c);
+  endfunction
+
+  // The record of agent's request for a line issued at or after index first, once done
+  task automatic wait_rec(int agent, line_addr_t line_addr, int first, output int idx);
+    idx = -1;
+    while (idx < 0) begin
+      @(posedge clk);
+      for (int i = first; i < req_log.size(); i++)
+      if (req_log[i].agent == agent && req_log[i].line_addr == line_addr && req_log[i].done) begin
+        idx = i;
+        break;
+      end
+    end
+  endtask
+
+  task automatic io_req(int agent, req_opcode_e opcode, line_addr_t line_addr, line_data_t data,
+                        line_be_t be, bit [1:0] poison, output int idx);
+    int first;
+    first = req_log.size();
+    push_io(agent, opcode, line_addr, data, be, poison);
+    wait_rec(agent, line_addr, first, idx);
+  endtask
+
+  task automatic do_atomic(int agent, line_addr_t line_addr, atomic_op_e op, int word,
+                           logic [63:0] operand, logic [63:0] compare, output int idx);
+    int first;
+    first = req_log.size();
+    push_atomic(agent, line_addr, op, word, operand, compare);
+    wait_rec(agent, line_addr, first, idx);
+  endtask
+
+  task automatic do_req(int agent, req_opcode_e opcode, line_addr_t line_addr, output int idx);
+    tb_top.u_tests.do_req(agent, opcode, line_addr, idx);
+  endtask
+
+  // Store a value to one word of a line the agent owns: the store lands on a random word, so
+  // the word is found afterwards
+  task automatic store_word(int agent, line_addr_t line_addr, logic [63:0] value, output int word);
+    line_data_t data;
+    push_cmd(agent, CMD_STORE, line_addr, tb_cycle, value);
+    while (agent_cmd_q[agent].size() != 0) @(posedge clk);
+    data = agent_data[agent][line_addr];
+    word = -1;
+    for (int w = 0; w < 8; w++) if (data[w*64+:64] == value && word < 0) word = w;
+    tb_check(word >= 0, $sformatf("store: value %h not found in line %h", value, line_addr));
+    if (word < 0) word = 0;
+  endtask
+
+  function automatic logic [63:0] word_of(line_data_t data, int word);
+    return data[word*64+:64];
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int i = 0; i < 16; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic line_data_t merge_line(line_data_t base, line_data_t over, line_be_t be);
+    line_data_t value;
+    value = base;
+    for (int b = 0; b < LINE_BYTES; b++) if (be[b]) value[b*8+:8] = over[b*8+:8];
+    return value;
+  endfunction
+
+  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    tb_top.u_tests.reg_read(addr, data);
+  endtask
+
+  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    tb_top.u_tests.reg_write(addr, data);
+  endtask
+
+  task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, logic [31:0] mask,
+                            string what);
+    tb_top.u_tests.expect_reg(addr, expected, mask, what);
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] reg_err(int cls, int word);
+    return APB_ADDR_W'(12'h100 + 16 * cls + 4 * word);
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] reg_evt(int e);
+    return APB_ADDR_W'(12'h200 + 4 * e);
+  endfunction
+
+  // One error log: VALID, OVERFLOW and agent, the address when it is defined, and the count
+  task automatic expect_log(err_class_e cls, bit check_addr, line_addr_t line_addr, int agent,
+                            int count, bit overflow, string what);
+    addr_t pa;
+    pa = {line_addr, {LINE_OFS_W{1'b0}}};
+    expect_reg(reg_err(int'(cls), 2), {1'b1, overflow, 25'd0, 5'(agent)}, 32'hC000_001F, $sformatf(
+               "%s %s ERR_INFO", what, cls.name()));
+    if (check_addr) begin
+      expect_reg(reg_err(int'(cls), 0), pa[31:0], '1, $sformatf("%s %s ERR_ADDR_LO", what, cls.name()
+                 ));
+      expect_reg(reg_err(int'(cls), 1), {16'd0, pa[47:32]}, '1, $sformatf(
+                 "%s %s ERR_ADDR_HI", what, cls.name()));
+    end
+    expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, $sformatf(
+               "%s %s ERR_COUNT", what, cls.name()));
+  endtask
+
+  task automatic expect_count(err_class_e cls, int count, string what);
+    expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, $sformatf(
+               "%s %s ERR_COUNT", what, cls.name()));
+  endtask
+
+  function automatic void expect_state(int agent, line_addr_t line_addr, grant_state_e state,
+                                       string what);
+    tb_top.u_tests.expect_state(agent, line_addr, state, what);
+  endfunction
+
+  // A broadcast of holders unknown: one INV_WB to every caching agent for the line
+  function automatic void expect_broadcast(line_addr_t line_addr, int count_before, string what);
+    int n;
+    n = invwb_count.exists(line_addr) ? invwb_count[line_addr] : 0;
+    tb_check(n - count_before == NUM_CACHE_AGENTS && invwb_targets.exists(line_addr) &&
+                 invwb_targets[line_addr] == '1, $sformatf(
+             "%s: %0d INV_WB for line %h to agents %h, expected one to each of the 16",
+             what,
+             n - count_before,
+             line_addr,
+             invwb_targets.exists(line_addr) ? invwb_targets[line_addr] : '0
+             ));
+    invwb_targets[line_addr] = '0;
+  endfunction
+
+  function automatic int invwb_of(line_addr_t line_addr);
+    return invwb_count.exists(line_addr) ? invwb_count[line_addr] : 0;
+  endfunction
+
+  // Atomics
+
+  // Each operation on a line Modified in another cache, with sign and carry edges, and once each
+  // on a line held E clean, held S by two agents, and held by nobody
+  task automatic t_atomic_modified(atomic_op_e op, output string reason);
+    logic [63:0] olds[$];
+    logic [63:0] operands[$];
+    logic [63:0] compares[$];
+    int idx;
+    int word;
+    int owner;
+    int requester;
+    line_addr_t l;
+    logic [63:0] old;
+    logic [63:0] expected;
+    line_data_t line_before;
+    reason = "";
+    case (op)
+      ATM_ADD: begin
+        olds     = '{64'hFFFF_FFFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF_FFFF, 64'h0000_0000_FFFF_FFFF,
+                     64'h8000_0000_0000_0000, 64'h0123_4567_89AB_CDEF};
+        operands = '{64'h1, 64'h1, 64'h1, 64'h8000_0000_0000_0000, 64'hFEDC_BA98_7654_3211};
+      end
+      ATM_SWAP: begin
+        olds     = '{64'h0123_4567_89AB_CDEF, 64'hFFFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0001};
+        operands = '{64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0001, 64'h7FFF_FFFF_FFFF_FFFE};
+      end
+      ATM_CAS: begin
+        // succeeds, fails on the sign bit, fails on bit 0, succeeds writing the old value back
+        olds     = '{64'h0123_4567_89AB_CDEF, 64'h0123_4567_89AB_CDEF, 64'hFFFF_FFFF_FFFF_FFFF,
+                     64'h8000_0000_0000_0000};
+        operands = '{64'h5555_AAAA_5555_AAAA, 64'h5555_AAAA_5555_AAAA, 64'h1, 64'h8000_0000_0000_0000};
+        compares = '{64'h0123_4567_89AB_CDEF, 64'h8123_4567_89AB_CDEF, 64'hFFFF_FFFF_FFFF_FFFE,
+                     64'h8000_0000_0000_0000};
+      end
+      default: begin
+        // the signed and unsigned orders disagree on every pair but the equal one
+        olds = '{64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF,
+                 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0005, 64'h0000_0000_0000_0000};
+        operands = '{64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0001,
+                     64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0005, 64'hFFFF_FFFF_FFFF_FFFF};
+      end
+    endcase
+    while (compares.size() < olds.size()) compares.push_back(64'h0);
+
+    // Modified in another cache
+    foreach (olds[i]) begin
+      l = make_line(600 + int'(op) * 16 + i, 7);
+      owner = 1 + (i * 3) % 15;
+      requester = (owner + 5) % 16;
+      do_req(owner, REQ_READ_UNIQUE, l, idx);
+      store_word(owner, l, olds[i], word);
+      do_atomic(requester, l, op, word, operands[i], compares[i], idx);
+      expected = spec_atomic(op, olds[i], operands[i], compares[i]);
+      tb_check(req_log[idx].have_old && req_log[idx].expected_old == olds[i] && !req_log[idx].poison,
+               $sformatf(
+               "%s on a modified line: agent %0d was answered for old word %h poison %0d, stored %h",
+               op.name(),
+               requester,
+               req_log[idx].expected_old,
+               req_log[idx].poison,
+               olds[i]
+               ));
+      tb_check(word_of(golden_read(l), word) == expected, $sformatf(
+               "%s on a modified line: word %h after the operation, the table gives %h",
+               op.name(),
+               word_of(
+                   golden_read(l), word
+               ),
+               expected
+               ));
+      expect_state(owner, l, GS_I, "owner after an atomic");
+      expect_state(requester, l, GS_I, "requester after an atomic");
+    end
+
+    // Clean owner, two sharers, no holder
+    for (int k = 0; k < 3; k++) begin
+      l = make_line(600 + int'(op) * 16 + 10 + k, 7);
+      if (k == 0) do_req(4, REQ_READ_UNIQUE, l, idx);
+      if (k == 1) begin
+        do_req(4, REQ_READ_SHARED, l, idx);
+        do_req(5, REQ_READ_SHARED, l, idx);
+      end
+      word = 2 * k + 1;
+      line_before = golden_read(l);
+      old = word_of(line_before, word);
+      do_atomic(k == 1 ? 5 : 9, l, op, word, operands[k], (op == ATM_CAS && k != 2) ? old :
+                    compares[k], idx);
+      expected = spec_atomic(op, old, operands[k], (op == ATM_CAS && k != 2) ? old : compares[k]);
+      tb_check(req_log[idx].have_old && req_log[idx].expected_old == old, $sformatf(
+               "%s on a line in case %0d: answered for old word %h, memory held %h",
+               op.name(),
+               k,
+               req_log[idx].expected_old,
+               old
+               ));
+      tb_check(word_of(golden_read(l), word) == expected, $sformatf(
+               "%s in case %0d: word %h after the operation, the table gives %h",
+               op.name(),
+               k,
+               word_of(
+                   golden_read(l), word
+               ),
+               expected
+               ));
+      expect_state(4, l, GS_I, "holder after an atomic");
+      expect_state(5, l, GS_I, "holder after an atomic");
+    end
+
+    // memory holds every result
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    foreach (olds[i]) begin
+      l = make_line(600 + int'(op) * 16 + i, 7);
+      tb_check(mem_read(l) == golden_read(l), $sformatf(
+               "%s: memory of line %h is %h, expected %h", op.name(), l, mem_read(l), golden_read(l)
+               ));
+    end
+  endtask
+
+  // Three atomics to one modified line at once: each sees the result of the one served before it
+  task automatic t_atomic_chain(output string reason);
+    line_addr_t l;
+    int idx;
+    int word;
+    int first;
+    int agents[3];
+    int recs[3];
+    int order[3];
+    atomic_op_e ops[3];
+    logic [63:0] operands[3];
+    logic [63:0] compares[3];
+    logic [63:0] value;
+    reason = "";
+    ops = '{ATM_ADD, ATM_CAS, ATM_SMAX};
+    for (int round = 0; round < 4; round++) begin
+      l = make_line(640 + round, 7);
+      do_req(1, REQ_READ_UNIQUE, l, idx);
+      store_word(1, l, 64'hFFFF_FFFF_FFFF_FFF0 + 64'(round), word);
+      value = word_of(golden_read(l), word);
+      agents = '{2, 3, 4 + round};
+      operands = '{64'h10 + 64'(round), 64'h8000_0000_0000_0000, 64'h7000_0000_0000_0000};
+      // the compare value matches only if the add was served first
+      compares = '{64'h0, value + operands[0], 64'h0};
+      first = req_log.size();
+      for (int k = 0; k < 3; k++) push_atomic(agents[k], l, ops[k], word, operands[k], compares[k]);
+      wait_idle();
+      for (int k = 0; k < 3; k++) begin
+        recs[k] = -1;
+        for (int i = first; i < req_log.size(); i++)
+        if (req_log[i].agent == agents[k] && req_log[i].line_addr == l) recs[k] = i;
+        tb_check(recs[k] >= 0 && req_log[recs[k]].done, $sformatf(
+                 "atomic chain: atomic %0d of round %0d did not complete", k, round));
+        if (recs[k] < 0) return;
+        order[k] = k;
+      end
+
+      // the home's service order is the order it sent the results
+      for (int a = 0; a < 3; a++)
+      for (int b = a + 1; b < 3; b++)
+      if (req_log[recs[order[b]]].service_cycle < req_log[recs[order[a]]].service_cycle) begin
+        int swap;
+        swap = order[a];
+        order[a] = order[b];
+        order[b] = swap;
+      end
+      for (int k = 0; k < 3; k++) begin
+        int n;
+        n = order[k];
+        tb_check(req_log[recs[n]].have_old && req_log[recs[n]].expected_old == value, $sformatf(
+                 "atomic chain round %0d: %s served %0d-th saw %h, the chain gives %h",
+                 round,
+                 ops[n].name(),
+                 k,
+                 req_log[recs[n]].expected_old,
+                 value
+                 ));
+        value = spec_atomic(ops[n], value, operands[n], compares[n]);
+      end
+      tb_check(word_of(golden_read(l), word) == value, $sformatf(
+               "atomic chain round %0d: word %h after three atomics, the table gives %h",
+               round,
+               word_of(
+                   golden_read(l), word
+               ),
+               value
+               ));
+    end
+    wait_idle();
+    tb_top.wait_axi_quiet();
+  endtask
+
+  // Poisoned old line: the requester is told and the poisoned beat is written back poisoned
+  task automatic t_atomic_poison(output string reason);
+    line_addr_t l;
+    int idx;
+    int word;
+    reason = "";
+
+    // poison from memory on the beat of the word (RUSER)
+    l = make_line(660, 7);
+    word = 1;
+    tb_top.u_mem.poison_store[l] = 2'b01;
+    expect_poison[l] = 1;
+    do_atomic(2, l, ATM_ADD, word, 64'h1, '0, idx);
+    tb_check(req_log[idx].poison, "atomic on a poisoned line: requester not told");
+    expect_poison.delete(l);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    tb_check(aw_lines.exists(l) && tb_top.u_mem.poison_store[l] == 2'b01, $sformatf(
+             "atomic on a poisoned line: memory poison %b after %0d writes, expected beat 0 poisoned",
+             tb_top.u_mem.poison_store[l],
+             aw_lines.exists(l) ? aw_lines[l] : 0
+             ));
+
+    // poison on the other beat stays with that beat
+    l = make_line(661, 7);
+    tb_top.u_mem.poison_store[l] = 2'b10;
+    do_atomic(3, l, ATM_SWAP, 2, 64'h1234, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    tb_check(aw_lines.exists(l) && tb_top.u_mem.poison_store[l] == 2'b10, $sformatf(
+             "atomic beside a poisoned beat: memory poison %b, expected beat 1 poisoned only",
+             tb_top.u_mem.poison_store[l]
+             ));
+
+    // read error on the old line: both beats poisoned, logged once
+    l = make_line(662, 7);
+    tb_top.u_mem.rerr_lines[l] = 1;
+    do_atomic(4, l, ATM_UMAX, 7, 64'hFFFF_0000_0000_0000, '0, idx);
+    tb_check(req_log[idx].poison, "atomic after a read error: requester not told");
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    tb_check(aw_lines.exists(l) && tb_top.u_mem.poison_store[l] == 2'b11, $sformatf(
+             "atomic after a read error: memory poison %b, expected both beats",
+             tb_top.u_mem.poison_store.exists(l) ? tb_top.u_mem.poison_store[l] : 2'b00
+             ));
+    wait_cycles(10);
+    expect_log(ERR_AXI_RD, 1, l, HOME, 1, 0, "atomic after a read error");
+  endtask
+
+  // Atomics the home must refuse: from an I/O agent, and to another slice
+  task automatic t_atomic_malformed(output string reason);
+    line_addr_t l;
+    line_addr_t other;
+    int idx;
+    int first;
+    reason = "";
+    l = make_line(670, 7);
+    other = make_line(670, 7, (knob_slice + 5) % 16);
+
+    first = req_log.size();
+    push_req(IO0, REQ_ATOMIC, l, tb_cycle, ATM_ADD);
+    wait_rec(IO0, l, first, idx);
+    tb_check(req_log[idx].data_src == -2, "atomic from an I/O agent: not refused with RSP_ERR");
+    do_atomic(6, other, ATM_ADD, 3, 64'h1, '0, idx);
+    tb_check(req_log[idx].data_src == -2, "atomic to another slice: not refused with RSP_ERR");
+    tb_check(tb_top.u_fabric.rsp_err_count == 2, $sformatf(
+             "refused atomics: %0d RSP_ERR for 2 requests", tb_top.u_fabric.rsp_err_count));
+    wait_cycles(10);
+    // a refused request has no entry, so only the sender of ERR_PROTO is defined
+    expect_log(ERR_PROTO, 0, l, IO0, 1, 0, "atomic from an I/O agent");
+    expect_log(ERR_SLICE, 1, other, 6, 1, 0, "atomic to another slice");
+    expect_reg(REG_IRQ_STATUS, 32'h3, 32'hFF, "refused atomics IRQ_STATUS");
+
+    // the line is served as usual afterwards
+    do_atomic(7, l, ATM_ADD, 0, 64'h5, '0, idx);
+    tb_check(req_log[idx].data_src == HOME && req_log[idx].have_old, $sformatf(
+             "atomic after refused ones: answered by %0d", req_log[idx].data_src));
+  endtask
+
+  // I/O
+
+  // Payload then flag from one I/O agent, reordered by the fabric; a core that sees the new flag
+  // must see the new payload
+  task automatic t_io_payload_flag(output string reason);
+    line_addr_t payload;
+    line_addr_t flag;
+    line_data_t payload_value;
+    line_data_t flag_value;
+    int idx;
+    int polls;
+    int core;
+    bit seen;
+    reason = "";
+    payload = make_line(700, 1);
+    flag = make_line(701, 1);
+    for (int round = 0; round < 12; round++) begin
+      payload_value = random_line();
+      flag_value = random_line();
+      flag_value[63:0] = 64'(round + 1);
+      // the payload's request or data is held back, so the flag can overtake it
+      if (round % 2 == 0) fab_hold_next[IO0][CH_REQ] += 20 + $urandom_range(40);
+      else fab_hold_next[IO0][CH_DAT] += 20 + $urandom_range(40);
+      push_io(IO0, REQ_IO_WRITE, payload, payload_value);
+      push_io(IO0, REQ_IO_WRITE, flag, flag_value);
+      seen  = 0;
+      polls = 0;
+      while (!seen && polls < 200) begin
+        core = polls % 8;
+        push_cmd(core, CMD_DROP, flag, tb_cycle);
+        do_req(core, REQ_READ_SHARED, flag, idx);
+        polls++;
+        if (agent_data[core].exists(flag) && agent_data[core][flag][63:0] == 64'(round + 1)) begin
+          seen = 1;
+          push_cmd(core + 8, CMD_DROP, payload, tb_cycle);
+          do_req(core + 8, REQ_READ_SHARED, payload, idx);
+          tb_check(agent_data[core+8].exists(payload) && agent_data[core+8][payload] ==
+                       payload_value, $sformatf(
+                   "payload and flag round %0d: agent %0d saw the new flag, then agent %0d read payload %h, written %h",
+                   round,
+                   core,
+                   core + 8,
+                   agent_data[core+8].exists(payload) ? agent_data[core+8][payload] : '0,
+                   payload_value
+                   ));
+        end
+      end
+      tb_check(seen, $sformatf("payload and flag round %0d: the flag never changed", round));
+      wait_idle();
+    end
+  endtask
+
+  // Two I/O agents write lines A and B in opposite orders, with the first write of each held
+  // back, many times over
+  task automatic t_io_crossed(output string reason);
+    line_addr_t a;
+    line_addr_t b;
+    int idx;
+    reason = "";
+    a = make_line(710, 1);
+    b = make_line(711, 1);
+    for (int round = 0; round < 24; round++) begin
+      fab_hold_next[IO0][CH_REQ] += 10 + $urandom_range(40);
+      fab_hold_next[IO1][CH_REQ] += 10 + $urandom_range(40);
+      if (round % 3 == 1) fab_hold_next[IO0][CH_DAT] += $urandom_range(30);
+      if (round % 3 == 2) fab_hold_next[IO1][CH_DAT] += $urandom_range(30);
+      push_io(IO0, (round % 4 == 3) ? REQ_IO_WRITE_PARTIAL : REQ_IO_WRITE, a, random_line());
+      push_io(IO0, REQ_IO_WRITE, b, random_line());
+      push_io(IO1, REQ_IO_WRITE, b, random_line());
+      push_io(IO1, (round % 4 == 1) ? REQ_IO_WRITE_PARTIAL : REQ_IO_WRITE, a, random_line());
+      if (round % 6 == 5) begin
+        push_req(round % 16, REQ_READ_SHARED, a, tb_cycle);
+        push_req((round + 1) % 16, REQ_READ_UNIQUE, b, tb_cycle);
+      end
+      wait_idle();
+    end
+    // cores read what the last writes left
+    do_req(3, REQ_READ_UNIQUE, a, idx);
+    do_req(4, REQ_READ_UNIQUE, b, idx);
+  endtask
+
+  // One agent's writes to this slice interleaved with writes to three other slices, which reach
+  // this slice as misrouted requests and are refused. This slice must see its own numbering only,
+  // past the wrap at 256.
+  task automatic t_io_seq_slices(output string reason);
+    int own;
+    int others;
+    int idx;
+    int n;
+    line_addr_t l;
+    reason = "";
+    own = 0;
+    others = 0;
+    n = 0;
+    while (own < 300) begin
+      if ($urandom_range(3) == 0) begin
+        l = make_line($urandom_range(5) * 3, 8, (knob_slice + 1 + $urandom_range(2)) % 16);
+        push_io(IO0, REQ_IO_WRITE, l, random_line());
+        others++;
+      end else begin
+        l = make_line($urandom_range(5) * 3, 8);
+        push_io(IO0, ($urandom_range(2) == 0) ? REQ_IO_WRITE_PARTIAL : REQ_IO_WRITE, l,
+                random_line(), {$urandom, $urandom});
+        own++;
+      end
+      if ($urandom_range(7) == 0) push_io(IO0, REQ_IO_READ, make_line($urandom_range(5) * 3, 8));
+      n++;
+      // keep the command queue short so the agent's window of 8 stays full
+      while (agent_cmd_q[IO0].size() > 4) @(posedge clk);
+    end
+    wait_idle();
+    tb_check(tb_top.u_fabric.rsp_err_count == others, $sformatf(
+             "io_seq: %0d RSP_ERR for %0d writes to other slices",
+             tb_top.u_fabric.rsp_err_count,
+             others
+             ));
+    tb_check(tb_top.g_io[0].u_agent.next_seq[knob_slice] == io_seq_t'(own), $sformatf(
+             "io_seq: the agent numbered %0d writes to this slice", own));
+    wait_cycles(10);
+    expect_count(ERR_SLICE, others, "io_seq");
+    for (int k = 0; k < 6; k++) do_req(k, REQ_READ_SHARED, make_line(k * 3, 8), idx);
+  endtask
+
+  // Partial writes over a dirty line, a clean owner and an uncached line
+  task automatic t_io_partial_dirty(output string reason);
+    line_addr_t l;
+    line_data_t owner_data;
+    line_data_t write_data;
+    line_be_t be;
+    int idx;
+    int word;
+    reason = "";
+    for (int k = 0; k < 6; k++) begin
+      l = make_line(720 + k, 1);
+      if (k % 3 != 2) do_req(1 + k, REQ_READ_UNIQUE, l, idx);
+      if (k % 3 == 0) begin
+        store_word(1 + k, l, 64'hD1D1_0000_0000_0000 + 64'(k), word);
+        store_word(1 + k, l, 64'hD2D2_0000_0000_0000 + 64'(k), word);
+      end
+      owner_data = golden_read(l);
+      write_data = random_line();
+      // k >= 3 leaves beat 1 without an enabled byte
+      be = {$urandom, $urandom};
+      if (k >= 3) be[63:32] = '0;
+      io_req((k % 2 == 0) ? IO0 : IO1, REQ_IO_WRITE_PARTIAL, l, write_data, be, '0, idx);
+      tb_check(golden_read(l) == merge_line(owner_data, write_data, be), $sformatf(
+               "partial write %0d: line %h holds %h, expected the write's bytes over %h",
+               k,
+               l,
+               golden_read(l),
+               owner_data
+               ));
+      expect_state(1 + k, l, GS_I, "owner after a partial I/O write");
+      do_req(12, REQ_READ_SHARED, l, idx);
+      tb_check(agent_data[12].exists(l) && agent_data[12][l] == merge_line(
+               owner_data, write_data, be), $sformatf(
+               "partial write %0d: a core reads %h", k, agent_data[12].exists(l) ?
+                   agent_data[12][l] : '0));
+    end
+  endtask
+
+  // I/O reads of a modified, a clean owned and a shared line; an owner keeps its state
+  task automatic t_io_read_modified(output string reason);
+    line_addr_t l;
+    line_data_t owned;
+    int idx;
+    int word;
+    reason = "";
+    for (int k = 0; k < 3; k++) begin
+      l = make_line(730 + k, 1);
+      if (k < 2) do_req(5, REQ_READ_UNIQUE, l, idx);
+      else begin
+        do_req(5, REQ_READ_SHARED, l, idx);
+        do_req(6, REQ_READ_SHARED, l, idx);
+      end
+      if (k == 0) store_word(5, l, 64'hABCD_EF01_2345_6789, word);
+      owned = golden_read(l);
+      io_req((k == 1) ? IO1 : IO0, REQ_IO_READ, l, '0, '0, '0, idx);
+      tb_check(tb_top.g_io[0].u_agent.read_data.exists(idx) ||
+                   tb_top.g_io[1].u_agent.read_data.exists(idx), $sformatf(
+               "I/O read %0d: no data", k));
+      if (tb_top.g_io[0].u_agent.read_data.exists(idx))
+        tb_check(tb_top.g_io[0].u_agent.read_data[idx] == owned, $sformatf(
+                 "I/O read %0d: read %h, the line is %h",
+                 k,
+                 tb_top.g_io[0].u_agent.read_data[idx],
+                 owned
+                 ));
+      if (tb_top.g_io[1].u_agent.read_data.exists(idx))
+        tb_check(tb_top.g_io[1].u_agent.read_data[idx] == owned, $sformatf(
+                 "I/O read %0d: read %h, the line is %h",
+                 k,
+                 tb_top.g_io[1].u_agent.read_data[idx],
+                 owned
+                 ));
+      expect_state(5, l, (k == 0) ? GS_M : (k == 1) ? GS_E : GS_S, "owner after an I/O read");
+      // the directory still names the owner, so the next reader is forwarded to it
+      do_req(7, REQ_READ_SHARED, l, idx);
+      tb_top.u_tests.expect_grant(idx, GS_S, (k < 2) ? 5 : HOME, 0, "reader after an I/O read");
+    end
+  endtask
+
+  // Uncorrectable directory error found while a transaction to the set is in flight. Set S has
+  // line A (the transaction's), B and E (later misses), and C and D held Modified elsewhere.
+  task automatic t_dir_ue(int point, output string reason);
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    line_addr_t d;
+    int idx;
+    int word;
+    int first;
+    int before_a;
+    int before_b;
+    int before_c;
+    int set;
+    reason = "";
+    set = 150 + point;
+    a = make_line(set, 1);
+    b = make_line(set, 2);
+    c = make_line(set, 3);
+    d = make_line(set, 4);
+
+    // A is allocated first, so it takes the set's first way whichever entry of the next row
+    // written the injection picks; then C and D are made Modified in agents 9 and 10
+    case (point)
+      1: for (int s = 5; s < 8; s++) do_req(s, REQ_READ_SHARED, a, idx);
+      default: begin
+        do_req(1, REQ_READ_UNIQUE, a, idx);
+        store_word(1, a, 64'hA0A0_0000_0000_0000 + 64'(point), word);
+      end
+    endcase
+    do_req(9, REQ_READ_UNIQUE, c, idx);
+    store_word(9, c, 64'hC0C0_C0C0_0000_0001, word);
+    do_req(10, REQ_READ_UNIQUE, d, idx);
+    store_word(10, d, 64'hD0D0_D0D0_0000_0001, word);
+    wait_cycles(20);
+
+    // the injection, and the transaction on A whose entry takes it
+    reg_write(REG_INJECT, 32'h2);
+    case (point)
+      // forward outstanding: ReadShared to a dirty owner whose snoop is held
+      0: begin
+        fab_hold_next[1][CH_SNP] += 300;
+        push_req(2, REQ_READ_SHARED, a, tb_cycle);
+      end
+      // invalidations outstanding: ReadUnique to three sharers whose Invs are held
+      1: begin
+        for (int s = 5; s < 8; s++) fab_hold_next[s][CH_SNP] += 300;
+        push_req(2, REQ_READ_UNIQUE, a, tb_cycle);
+      end
+      // dirty data being pulled: a partial I/O write over a dirty owner whose answer is held
+      2: begin
+        fab_hold_next[1][CH_DAT] += 300;
+        push_io(IO0, REQ_IO_WRITE_PARTIAL, a, random_line(), {32'h0, 32'hFFFF_0000});
+      end
+      // requests chained behind it on the same line, arriving in a known order
+      default: begin
+        fab_hold_next[1][CH_SNP] += 200;
+        push_req(2, REQ_READ_UNIQUE, a, tb_cycle);
+        for (int k = 3; k < 6; k++) begin
+          wait_cycles(15);
+          push_req(k, (k == 4) ? REQ_READ_UNIQUE : REQ_READ_SHARED, a, tb_cycle);
+        end
+      end
+    endcase
+    wait_cycles(40);
+    before_a = invwb_of(a);
+    before_b = invwb_of(b);
+    before_c = invwb_of(c);
+
+    if (point != 3) begin
+      // the next lookup of the set (a miss on B) finds the error while the transaction is open
+      tb_check(!tb_idle(), "directory error: the transaction ended before the error was found");
+      first = req_log.size();
+      push_req(8, REQ_READ_SHARED, b, tb_cycle);
+      wait_rec(8, b, first, idx);
+      expect_broadcast(b, before_b, "miss that finds the error");
+      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "miss that finds the error");
+      wait_idle();
+      wait_cycles(10);
+      expect_log(ERR_DIR_UE, 1, b, 8, 1, 0, "miss that finds the error");
+
+      // the line whose entry was lost broadcasts on its next lookup
+      before_a = invwb_of(a);
+      do_req(11, REQ_READ_UNIQUE, a, idx);
+      expect_broadcast(a, before_a, "line whose entry was lost");
+      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "line whose entry was lost");
+    end else begin
+      // the chain successor looks up its own line and finds the error; its grant installs the
+      // line again, so the requests behind it hit
+      wait_idle();
+      expect_broadcast(a, before_a, "chained request that finds the error");
+      wait_cycles(10);
+      expect_log(ERR_DIR_UE, 1, a, 3, 1, 0, "chained request that finds the error");
+    end
+
+    // lines of the set that hit a good way are served as usual, Modified ones by a forward
+    before_c = invwb_of(c);
+    do_req(12, REQ_READ_SHARED, c, idx);
+    tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit in a degraded set");
+    do_req(13, REQ_READ_UNIQUE, d, idx);
+    tb_top.u_tests.expect_grant(idx, GS_M, 10, 0, "hit in a degraded set");
+    tb_check(invwb_of(c) == before_c && invwb_of(d) == 0, "hit in a degraded set: INV_WB sent");
+
+    // later misses broadcast too, and the error is logged once
+    before_b = invwb_of(make_line(set, 6));
+    do_req(14, REQ_READ_SHARED, make_line(set, 6), idx);
+    expect_broadcast(make_line(set, 6), before_b, "later miss in a degraded set");
+    wait_idle();
+    wait_cycles(10);
+    expect_count(ERR_DIR_UE, 1, "degraded set");
+  endtask
+
+  // RAS
+
+  // Error logs per class: first error captured, overflow, count, clear and interrupt enable
+  task automatic t_ras_logs(output string reason);
+    line_addr_t l;
+    line_addr_t other[3];
+    int idx;
+    int word;
+    logic [31:0] data;
+    rsp_msg_t stray;
+    reason = "";
+
+    // ERR_SLICE from three agents
+    for (int k = 0; k < 3; k++) begin
+      other[k] = make_line(750 + k, 1, (knob_slice + 1 + k) % 16);
+      do_req(5 + k, REQ_READ_SHARED, other[k], idx);
+    end
+
+    // ERR_PROTO: a refused opcode first, then stray answers
+    l = make_line(760, 1);
+    do_req(IO1, REQ_READ_UNIQUE, l, idx);
+    stray = '0;
+    stray.src = 5'd9;
+    stray.tgt = HOME_ID;
+    stray.opcode = RSP_COMP_ACK;
+    stray.txn = 8'd5;
+    stray.home_txn = 7'd5;
+    agent_send(9, msg_rsp(stray));
+    stray.src = 5'd10;
+    stray.opcode = RSP_SNP_RESP;
+    stray.txn = 8'd6;
+    stray.home_txn = 7'd6;
+    agent_send(10, msg_rsp(stray));
+    wait_idle();
+
+    // ERR_DIR_CE
+    reg_write(REG_INJECT, 32'h1);
+    do_req(1, REQ_READ_UNIQUE, make_line(761, 1), idx);
+    do_req(2, REQ_READ_SHARED, make_line(761, 1), idx);
+
+    // ERR_AXI_RD twice
+    tb_top.u_mem.rerr_lines[make_line(762, 1)] = 1;
+    expect_poison[make_line(762, 1)] = 1;
+    do_req(3, REQ_READ_SHARED, make_line(762, 1), idx);
+    tb_top.u_mem.rerr_lines[make_line(763, 1)] = 1;
+    expect_poison[make_line(763, 1)] = 1;
+    do_req(4, REQ_READ_SHARED, make_line(763, 1), idx);
+
+    // ERR_AXI_WR: the write-back of a dirty line after a forward
+    l = make_line(764, 1);
+    do_req(6, REQ_READ_UNIQUE, l, idx);
+    store_word(6, l, 64'h5151_0000_0000_0001, word);
+    tb_top.u_mem.berr_lines[l] = 1;
+    do_req(7, REQ_READ_SHARED, l, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    expect_log(ERR_SLICE, 1, other[0], 5, 3, 1, "logs");
+    expect_log(ERR_PROTO, 0, '0, IO1, 3, 1, "logs");
+    expect_log(ERR_DIR_CE, 1, make_line(761, 1), 2, 1, 0, "logs");
+    expect_log(ERR_AXI_RD, 1, make_line(762, 1), HOME, 2, 1, "logs");
+    expect_log(ERR_AXI_WR, 1, l, HOME, 1, 0, "logs");
+    for (int c = int'(ERR_DIR_UE); c < NUM_ERR_CLS; c++) begin
+      if (c == int'(ERR_AXI_RD) || c == int'(ERR_AXI_WR)) continue;
+      expect_reg(reg_err(c, 2), 32'd0, 32'hC000_0000, $sformatf("logs class %0d idle", c));
+      expect_count(err_class_e'(c), 0, "logs");
+    end
+    expect_reg(REG_IRQ_STATUS, 32'h37, 32'hFF, "logs IRQ_STATUS");
+
+    // interrupt follows VALID and its enable
+    tb_check(!tb_top.home_irq, "logs: interrupt with no enable set");
+    reg_write(REG_IRQ_ENABLE, 32'h20);
+    wait_cycles(2);
+    tb_check(tb_top.home_irq, "logs: no interrupt with ERR_AXI_WR enabled");
+    reg_write(REG_IRQ_STATUS, 32'h20);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "logs: interrupt stays after its log was cleared");
+    expect_reg(REG_IRQ_STATUS, 32'h17, 32'hFF, "logs IRQ_STATUS after one clear");
+    reg_write(REG_IRQ_ENABLE, 32'h08);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "logs: interrupt for a class with no error");
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    wait_cycles(2);
+    tb_check(tb_top.home_irq, "logs: no interrupt with every class enabled");
+
+    // clearing leaves the counts, writing a count clears it
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "logs: interrupt after every log was cleared");
+    for (int c = 0; c < NUM_ERR_CLS; c++)
+      expect_reg(reg_err(c, 2), 32'd0, 32'hC000_0000, $sformatf("logs class %0d cleared", c));
+    expect_count(ERR_SLICE, 3, "logs after clear");
+    expect_count(ERR_AXI_RD, 2, "logs after clear");
+    reg_write(reg_err(int'(ERR_SLICE), 3), 32'hFFFF_FFFF);
+    expect_count(ERR_SLICE, 0, "logs after writing the count");
+
+    // a new error is captured afresh
+    do_req(12, REQ_READ_SHARED, make_line(765, 1, (knob_slice + 7) % 16), idx);
+    wait_cycles(10);
+    expect_log(ERR_SLICE, 1, make_line(765, 1, (knob_slice + 7) % 16), 12, 1, 0, "logs after clear");
+    tb_check(tb_top.home_irq, "logs: no interrupt for a new error");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "logs: interrupt with every enable cleared");
+    reg_read(REG_STATUS, data);
+    tb_check(data[15:8] == 8'd0, $sformatf("logs: STATUS.ACTIVE %0d when idle", data[15:8]));
+  endtask
+
+  // Event counters against the reference model and the port counts
+  task automatic t_ras_counters(output string reason);
+    int idx;
+    int word;
+    int drops;
+    longint req0;
+    longint retry0;
+    longint grant0;
+    longint err0;
+    longint fwd0;
+    longint inv0;
+    longint ar0;
+    longint aw0;
+    int hits0;
+    int misses0;
+    line_addr_t l;
+    reason = "";
+
+    // requests one at a time, so each heads its chain at allocation and reads speculatively
+    // The pause lets the CompAck of each grant reach the home first. A request that arrives
+    // before it is chained, reads from D3 and has no speculative read to drop.
+    for (int i = 0; i < 8; i++) begin
+      l = make_line(770 + i, 1);
+      do_req(i, REQ_READ_UNIQUE, l, idx);
+      if (i % 2 == 0) store_word(i, l, 64'h7777_0000_0000_0000 + 64'(i), word);
+      wait_cycles(30);
+      do_req(i + 8, REQ_READ_SHARED, l, idx);
+      wait_cycles(30);
+      do_req((i + 3) % 16, REQ_READ_SHARED, l, idx);
+      wait_cycles(30);
+      do_req((i + 5) % 16, REQ_READ_UNIQUE, l, idx);
+      wait_cycles(30);
+      do_req((i + 6) % 16, REQ_READ_UNIQUE, l, idx);
+      wait_cycles(30);
+    end
+    do_req(2, REQ_READ_SHARED, make_line(780, 1, (knob_slice + 1) % 16), idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    drops = tb_top.u_mon.model.row_hits[wf_tb_ref_model::ROW_RS_FWD] +
+        tb_top.u_mon.model.row_hits[wf_tb_ref_model::ROW_RU_FWD];
+    expect_reg(reg_evt(int'(PERF_REQ_ACCEPT)), 32'(tb_top.u_fabric.req_sent_count -
+               tb_top.u_fabric.retry_ack_count - tb_top.u_fabric.rsp_err_count), '1, "REQ_ACCEPT");
+    expect_reg(reg_evt(int'(PERF_REQ_RETRY)), 32'(tb_top.u_fabric.retry_ack_count), '1,
+               "REQ_RETRY");
+    expect_reg(reg_evt(int'(PERF_CREDIT_GRANT)), 32'(tb_top.u_fabric.credit_grant_count), '1,
+               "CREDIT_GRANT");
+    expect_reg(reg_evt(int'(PERF_DIR_HIT)), 32'(tb_top.u_mon.model.dir_hits), '1, "DIR_HIT");
+    expect_reg(reg_evt(int'(PERF_DIR_MISS)), 32'(tb_top.u_mon.model.dir_misses), '1, "DIR_MISS");
+    expect_reg(reg_evt(int'(PERF_SNP_FWD)), 32'(tb_top.u_fabric.fwd_count), '1, "SNP_FWD");
+    expect_reg(reg_evt(int'(PERF_SNP_INV)), 32'(tb_top.u_fabric.inv_count +
+               tb_top.u_fabric.invwb_count), '1, "SNP_INV");
+    expect_reg(reg_evt(int'(PERF_MEM_READ)), 32'(tb_top.u_mem.ar_count), '1, "MEM_READ");
+    expect_reg(reg_evt(int'(PERF_MEM_WRITE)), 32'(tb_top.u_mem.aw_count), '1, "MEM_WRITE");
+    expect_reg(reg_evt(int'(PERF_SPEC_DROP)), 32'(drops), '1, "SPEC_DROP");
+    expect_reg(reg_evt(int'(PERF_DIR_PARK)), 32'd0, '1, "DIR_PARK");
+    expect_reg(reg_evt(int'(PERF_EVICT)), 32'd0, '1, "EVICT");
+    tb_check(tb_top.u_mon.model.dir_hits >= 30 && drops >= 8 && tb_top.u_fabric.inv_count >= 8,
+             "counters: too few hits, forwards or invalidations in the traffic");
+
+    // every counter clears on a write
+    for (int e = 0; e < NUM_PERF; e++) begin
+      reg_write(reg_evt(e), 32'd0);
+      expect_reg(reg_evt(e), 32'd0, '1, $sformatf("event counter %0d after clearing", e));
+    end
+
+    // a burst that exhausts the tracker: misses only, with retries and grants
+    req0 = tb_top.u_fabric.req_sent_count;
+    retry0 = tb_top.u_fabric.retry_ack_count;
+    grant0 = tb_top.u_fabric.credit_grant_count;
+    err0 = tb_top.u_fabric.rsp_err_count;
+    fwd0 = tb_top.u_fabric.fwd_count;
+    inv0 = tb_top.u_fabric.inv_count + tb_top.u_fabric.invwb_count;
+    ar0 = tb_top.u_mem.ar_count;
+    aw0 = tb_top.u_mem.aw_count;
+    hits0 = tb_top.u_mon.model.dir_hits;
+    misses0 = tb_top.u_mon.model.dir_misses;
+    knob_axi_fixed_lat = 400;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 9; i++) push_req(a, REQ_READ_SHARED, make_line(800 + a * 9 + i, 2), tb_cycle);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    knob_axi_fixed_lat = 0;
+    expect_reg(reg_evt(int'(PERF_REQ_ACCEPT)), 32'(tb_top.u_fabric.req_sent_count - req0 -
+               (tb_top.u_fabric.retry_ack_count - retry0) - (tb_top.u_fabric.rsp_err_count - err0)),
+               '1, "REQ_ACCEPT in the burst");
+    expect_reg(reg_evt(int'(PERF_REQ_RETRY)), 32'(tb_top.u_fabric.retry_ack_count - retry0), '1,
+               "REQ_RETRY in the burst");
+    expect_reg(reg_evt(int'(PERF_CREDIT_GRANT)), 32'(tb_top.u_fabric.credit_grant_count - grant0),
+               '1, "CREDIT_GRANT in the burst");
+    expect_reg(reg_evt(int'(PERF_DIR_HIT)), 32'(tb_top.u_mon.model.dir_hits - hits0), '1,
+               "DIR_HIT in the burst");
+    expect_reg(reg_evt(int'(PERF_DIR_MISS)), 32'(tb_top.u_mon.model.dir_misses - misses0), '1,
+               "DIR_MISS in the burst");
+    expect_reg(reg_evt(int'(PERF_SNP_FWD)), 32'(tb_top.u_fabric.fwd_count - fwd0), '1,
+               "SNP_FWD in the burst");
+    expect_reg(reg_evt(int'(PERF_SNP_INV)), 32'(tb_top.u_fabric.inv_count +
+               tb_top.u_fabric.invwb_count - inv0), '1, "SNP_INV in the burst");
+    expect_reg(reg_evt(int'(PERF_MEM_READ)), 32'(tb_top.u_mem.ar_count - ar0), '1,
+               "MEM_READ in the burst");
+    expect_reg(reg_evt(int'(PERF_MEM_WRITE)), 32'(tb_top.u_mem.aw_count - aw0), '1,
+               "MEM_WRITE in the burst");
+    expect_reg(reg_evt(int'(PERF_SPEC_DROP)), 32'd0, '1, "SPEC_DROP in the burst");
+    tb_check(tb_top.u_fabric.retry_ack_count - retry0 > 0, "counters: the burst had no retries");
+  endtask
+
+  // Poison per beat from memory, and from I/O write data to WUSER and back
+  task automatic t_poison_beats(output string reason);
+    line_addr_t l;
+    int idx;
+    reason = "";
+
+    // RUSER poison on one beat of a read: only that beat of COMP_DATA is poisoned, and it is
+    // not logged again
+    for (int k = 0; k < 2; k++) begin
+      l = make_line(780 + k, 1);
+      tb_top.u_mem.poison_store[l] = (k == 0) ? 2'b10 : 2'b01;
+      expect_poison[l] = 1;
+      do_req(2 + k, REQ_READ_SHARED, l, idx);
+      tb_check(req_log[idx].poison, $sformatf("poison from memory on beat %0d: not delivered", 1 - k
+               ));
+    end
+    l = make_line(782, 1);
+    tb_top.u_mem.poison_store[l] = 2'b11;
+    expect_poison[l] = 1;
+    io_req(IO0, REQ_IO_READ, l, '0, '0, '0, idx);
+    tb_check(req_log[idx].poison, "poison from memory: I/O read not poisoned");
+
+    // a poisoned I/O write beat reaches WUSER, and comes back on the next read
+    for (int k = 0; k < 3; k++) begin
+      l = make_line(784 + k, 1);
+      io_req(IO1, (k == 2) ? REQ_IO_WRITE_PARTIAL : REQ_IO_WRITE, l, random_line(), '1,
+             (k == 0) ? 2'b01 : 2'b10, idx);
+      tb_top.wait_axi_quiet();
+      tb_check(tb_top.u_mem.poison_store.exists(l) &&
+                   tb_top.u_mem.poison_store[l] == ((k == 0) ? 2'b01 : 2'b10), $sformatf(
+               "poisoned I/O write %0d: memory poison %b",
+               k,
+               tb_top.u_mem.poison_store.exists(l) ? tb_top.u_mem.poison_store[l] : 2'b00
+               ));
+      expect_poison[l] = 1;
+      do_req(5 + k, REQ_READ_SHARED, l, idx);
+      tb_check(req_log[idx].poison, $sformatf("poisoned I/O write %0d: read back clean", k));
+    end
+    wait_cycles(10);
+    expect_count(ERR_AXI_RD, 0, "poison from memory");
+  endtask
+
+  // A slot poisoned by a read error must not poison a later partial write into it
+  task automatic t_poison_slot_reuse(output string reason);
+    line_addr_t l;
+    int written;
+    int leaked;
+    reason = "";
+    knob_axi_fixed_lat = 300;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+    for (int i = 0; i < 6; i++) begin
+      l = make_line(850 + a * 6 + i, 2);
+      tb_top.u_mem.rerr_lines[l] = 1;
+      expect_poison[l] = 1;
+      push_req(a, REQ_READ_SHARED, l, tb_cycle);
+    end
+    wait_idle();
+    knob_axi_fixed_lat = 0;
+
+    // partial writes with clean data over clean lines, every beat with enabled bytes
+    for (int i = 0; i < 96; i++)
+      push_io((i % 2 == 0) ? IO0 : IO1, REQ_IO_WRITE_PARTIAL, make_line(950 + i, 2), random_line(),
+              {16'h0FF0, 16'h00FF, 16'hF000, 16'h000F});
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    written = 0;
+    leaked = 0;
+    for (int i = 0; i < 96; i++) begin
+      l = make_line(950 + i, 2);
+      if (!tb_top.u_mem.poison_store.exists(l)) continue;
+      written++;
+      if (tb_top.u_mem.poison_store[l] != 2'b00) leaked++;
+    end
+    tb_check(written == 96, $sformatf("slot reuse: %0d of 96 partial writes reached memory", written
+             ));
+    tb_check(leaked == 0, $sformatf(
+             "slot reuse: %0d of 96 clean partial writes reached memory poisoned", leaked));
+  endtask
+
+  // Granted requests for another slice, spent while the tracker is full, must give their
+  // reserved entry back: more of them than the pool has entries
+  task automatic t_retry_other_slice(output string reason);
+    logic [31:0] status;
+    int first;
+    int worst;
+    int wrong;
+    reason = "";
+    knob_axi_fixed_lat = 250;
+    wrong = 0;
+    for (int wave = 0; wave < 14; wave++) begin
+      for (int a = 1; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++)
+      push_req(a, REQ_READ_SHARED, make_line(1000 + (wave % 2) * 200 + a * 8 + i, 2), tb_cycle);
+      wait_cycles(30);
+      for (int i = 0; i < 10; i++) begin
+        push_req(0, REQ_READ_SHARED, make_line(1400 + wave * 10 + i, 2, (knob_slice + 1 + i % 15) %
+                                     16), tb_cycle);
+        wrong++;
+      end
+      wait_idle();
+    end
+    knob_axi_fixed_lat = 0;
+    $display("retry_other_slice: %0d requests for other slices, %0d of them sent granted", wrong,
+             granted_other_slice);
+    tb_top.wait_axi_quiet();
+    reg_read(REG_STATUS, status);
+    tb_check(status[15:8] == 8'd0, $sformatf(
+             "retry_other_slice: STATUS.ACTIVE %0d with nothing in flight", status[15:8]));
+    tb_check(tb_top.u_fabric.rsp_err_count == wrong, $sformatf(
+             "retry_other_slice: %0d RSP_ERR for %0d requests", tb_top.u_fabric.rsp_err_count, wrong
+             ));
+
+    // the whole pool is still there: a full burst runs with at most one retry each
+    first = req_log.size();
+    knob_axi_fixed_lat = 250;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1700 + a * 8 + i, 2), tb_cycle);
+    wait_idle();
+    knob_axi_fixed_lat = 0;
+    worst = 0;
+    for (int i = first; i < req_log.size(); i++) if (req_log[i].retries > worst) worst = req_log[i].retries;
+    tb_check(worst <= 1, $sformatf("retry_other_slice: a request was retried %0d times", worst));
+    tb_check(req_log.size() - first == 128, "retry_other_slice: burst incomplete");
+  endtask
+
+  // Test settings; returns 0 for a name this module does not know
+  bit owned = 0;
+
+  function automatic bit configure(string name);
+    owned = 1;
+    case (name)
+      "atomic_modified_add", "atomic_modified_swap", "atomic_modified_cas",
+      "atomic_modified_smin", "atomic_modified_smax", "atomic_modified_umin",
+      "atomic_modified_umax", "atomic_chain", "atomic_poison", "atomic_malformed",
+      "io_partial_dirty", "io_read_modified", "dir_ue_forward", "dir_ue_invalidate",
+      "dir_ue_pull", "dir_ue_chain", "poison_beats":
+      knob_en_atomic = 1;
+      "io_payload_flag", "io_crossed", "io_seq_slices": begin
+        knob_fab_delay_max = 20;
+        knob_fab_reorder = 1;
+      end
+      "ras_logs", "ras_counters": ;
+      "poison_slot_reuse", "retry_other_slice": knob_watchdog = 5000;
+      "random_mixed_bp": begin
+        knob_rnd_reqs = 80;
+        knob_rnd_lines = 16;
+        knob_rnd_store_pct = 10;
+        knob_rnd_max_out = 3;
+        knob_en_upgrade = 1;
+        knob_en_victim = 1;
+        knob_rnd_evict_pct = 20;
+        knob_en_atomic = 1;
+        knob_rnd_atomic_pct = 20;
+        knob_en_io = 1;
+        knob_rnd_io_reqs = 60;
+        knob_fab_delay_max = 25;
+        knob_fab_idle_pct = 30;
+        knob_fab_retry_ready_pct = 50;
+        knob_fab_crd_ret_max = 3;
+        knob_fab_snp_depth = 3;
+        knob_fab_rsp_depth = 2;
+        knob_fab_dat_depth = 4;
+        knob_axi_lat_min = 2;
+        knob_axi_lat_max = 120;
+        knob_axi_arready_pct = 60;
+        knob_axi_awready_pct = 50;
+        knob_axi_wready_pct = 60;
+        knob_axi_rvalid_pct = 70;
+        knob_axi_bvalid_pct = 60;
+      end
+      default: owned = 0;
+    endcase
+    return owned;
+  endfunction
+
+  task automatic run(string name, output string reason);
+    reason = "";
+    case (name)
+      "atomic_modified_add": t_atomic_modified(ATM_ADD, reason);
+      "atomic_modified_swap": t_atomic_modified(ATM_SWAP, reason);
+      "atomic_modified_cas": t_atomic_modified(ATM_CAS, reason);
+      "atomic_modified_smin": t_atomic_modified(ATM_SMIN, reason);
+      "atomic_modified_smax": t_atomic_modified(ATM_SMAX, reason);
+      "atomic_modified_umin": t_atomic_modified(ATM_UMIN, reason);
+      "atomic_modified_umax": t_atomic_modified(ATM_UMAX, reason);
+      "atomic_chain": t_atomic_chain(reason);
+      "atomic_poison": t_atomic_poison(reason);
+      "atomic_malformed": t_atomic_malformed(reason);
+      "io_payload_flag": t_io_payload_flag(reason);
+      "io_crossed": t_io_crossed(reason);
+      "io_seq_slices": t_io_seq_slices(reason);
+      "io_partial_dirty": t_io_partial_dirty(reason);
+      "io_read_modified": t_io_read_modified(reason);
+      "dir_ue_forward": t_dir_ue(0, reason);
+      "dir_ue_invalidate": t_dir_ue(1, reason);
+      "dir_ue_pull": t_dir_ue(2, reason);
+      "dir_ue_chain": t_dir_ue(3, reason);
+      "ras_logs": t_ras_logs(reason);
+      "ras_counters": t_ras_counters(reason);
+      "poison_beats": t_poison_beats(reason);
+      "poison_slot_reuse": t_poison_slot_reuse(reason);
+      "retry_other_slice": t_retry_other_slice(reason);
+      "random_mixed_bp": tb_top.u_tests.t_random(reason);
+      default: reason = $sformatf("unknown test %s", name);
+    endcase
+  endtask
+
+endmodule
