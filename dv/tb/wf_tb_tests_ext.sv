@@ -324,6 +324,9 @@ module wf_tb_tests_ext
       if (k == 1) begin
         do_req(4, REQ_READ_SHARED, l, idx);
         do_req(5, REQ_READ_SHARED, l, idx);
+        // a late answer from one sharer must hold the result back
+        wait_cycles(10);
+        fab_hold_next[4][CH_RSP] += 100;
       end
       word = 2 * k + 1;
       line_before = golden_read(l);
@@ -753,6 +756,7 @@ module wf_tb_tests_ext
 
     // the injection, and the transaction on A whose entry takes it
     reg_write(REG_INJECT, 32'h2);
+    if (point == 3) fab_hold_next[15][CH_RSP] += 150;
     case (point)
       // forward outstanding: ReadShared to a dirty owner whose snoop is held
       0: begin
@@ -787,6 +791,8 @@ module wf_tb_tests_ext
     if (point != 3) begin
       // the next lookup of the set (a miss on B) finds the error while the transaction is open
       tb_check(!tb_idle(), "directory error: the transaction ended before the error was found");
+      // agent 15 answers every broadcast late, so a grant made before all 16 answers shows
+      fab_hold_next[15][CH_RSP] += 150;
       first = req_log.size();
       push_req(8, REQ_READ_SHARED, b, tb_cycle);
       wait_rec(8, b, first, idx);
@@ -797,7 +803,10 @@ module wf_tb_tests_ext
       expect_log(ERR_DIR_UE, 1, b, 8, 1, 0, "miss that finds the error");
 
       // the line whose entry was lost broadcasts on its next lookup
+      // with the invalidations done agent 2 owns A, and its dirty copy must be used
+      if (point == 1) store_word(2, a, 64'hA2A2_0000_0000_0001, word);
       before_a = invwb_of(a);
+      fab_hold_next[15][CH_RSP] += 150;
       do_req(11, REQ_READ_UNIQUE, a, idx);
       expect_broadcast(a, before_a, "line whose entry was lost");
       tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "line whose entry was lost");
@@ -820,6 +829,7 @@ module wf_tb_tests_ext
 
     // later misses broadcast too, and the error is logged once
     before_b = invwb_of(make_line(set, 6));
+    fab_hold_next[15][CH_RSP] += 150;
     do_req(14, REQ_READ_SHARED, make_line(set, 6), idx);
     expect_broadcast(make_line(set, 6), before_b, "later miss in a degraded set");
     wait_idle();
