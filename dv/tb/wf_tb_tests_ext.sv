@@ -565,6 +565,9 @@ module wf_tb_tests_ext
       end
       tb_check(seen, $sformatf("payload and flag round %0d: the flag never changed", round));
       wait_idle();
+      // a poller left owning the flag is made a sharer, so its next poll is not from the owner
+      for (int c = 0; c < 8; c++)
+      if (state_of(c, flag) inside {GS_E, GS_M}) do_req(15, REQ_READ_SHARED, flag, idx);
     end
   endtask
 
