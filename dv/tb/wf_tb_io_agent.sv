@@ -41,6 +41,11 @@ module wf_tb_io_agent
   line_data_t read_data[int];
   int granted_other_slice;
 
+  // A test can have the agent spend its next grants on new reads of another slice instead of
+  // its retried requests, which it then sends again without a grant. The rules do not allow
+  // this, and it is how a granted request for another slice reaches the home.
+  int redirect_grants = 0;
+
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
     free_txn.delete();
@@ -78,7 +83,7 @@ module wf_tb_io_agent
 
   // io_seq counts per slice, and the limit of 8 writes in flight is per slice too
   function automatic bit issue(req_opcode_e opcode, line_addr_t line_addr, line_data_t data,
-                               line_be_t be, bit [1:0] poison = '0);
+                               line_be_t be, bit [1:0] poison = '0, bit granted = 0);
     int t;
     int slice;
     tb_rec_t rec;
@@ -115,7 +120,7 @@ module wf_tb_io_agent
     pend[t].rec = req_log.size() - 1;
     req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
     agent_outstanding[AGENT]++;
-    send_req(t, 1'b0);
+    send_req(t, granted);
     return 1;
   endfunction
 
@@ -272,7 +277,19 @@ module wf_tb_io_agent
         return;
       end
       pend[oldest].waiting_grant = 0;
-      send_req(oldest, 1'b1);
+      if (redirect_grants > 0 && issue(
+              REQ_IO_READ,
+              make_line(2000 + redirect_grants, 9, (knob_slice + 1 + redirect_grants % 15) % 16),
+              '0,
+              '0,
+              '0,
+              1'b1
+          )) begin
+        redirect_grants--;
+        send_req(oldest, 1'b0);
+      end else begin
+        send_req(oldest, 1'b1);
+      end
     end
   endfunction
 

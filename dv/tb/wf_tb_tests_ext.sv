@@ -1179,6 +1179,57 @@ module wf_tb_tests_ext
     tb_check(req_log.size() - first == 128, "retry_other_slice: burst incomplete");
   endtask
 
+  // The same with the I/O agent spending its grants on reads of other slices, more of them than
+  // its pool reserves entries
+  task automatic t_retry_granted_other_slice(output string reason);
+    logic [31:0] status;
+    int first;
+    int retried;
+    reason = "";
+    knob_axi_fixed_lat = 250;
+    for (int wave = 0; wave < 3; wave++) begin
+      for (int a = 1; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++)
+      push_req(a, REQ_READ_SHARED, make_line(1000 + (wave % 2) * 200 + a * 8 + i, 2), tb_cycle);
+      wait_cycles(30);
+      tb_top.g_io[0].u_agent.redirect_grants = 6;
+      for (int i = 0; i < 14; i++) push_io(IO0, REQ_IO_READ, make_line(1300 + wave * 16 + i, 2));
+      wait_idle();
+      tb_check(tb_top.g_io[0].u_agent.redirect_grants == 0, $sformatf(
+               "granted other slice: wave %0d spent only %0d of 6 grants on other slices",
+               wave,
+               6 - tb_top.g_io[0].u_agent.redirect_grants
+               ));
+      tb_top.g_io[0].u_agent.redirect_grants = 0;
+    end
+    knob_axi_fixed_lat = 0;
+    tb_top.wait_axi_quiet();
+    $display("retry_granted_other_slice: %0d granted requests for other slices",
+             granted_other_slice);
+    tb_check(granted_other_slice >= 18, $sformatf(
+             "granted other slice: only %0d granted requests for other slices were sent",
+             granted_other_slice));
+    reg_read(REG_STATUS, status);
+    tb_check(status[15:8] == 8'd0, $sformatf(
+             "granted other slice: STATUS.ACTIVE %0d with nothing in flight", status[15:8]));
+
+    // the I/O agent's 8 reserved entries are all still there while the shared ones are busy
+    knob_axi_fixed_lat = 250;
+    for (int a = 1; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1700 + a * 8 + i, 2), tb_cycle);
+    wait_cycles(30);
+    first = req_log.size();
+    for (int i = 0; i < 8; i++) push_io(IO0, REQ_IO_READ, make_line(1400 + i, 2));
+    wait_idle();
+    knob_axi_fixed_lat = 0;
+    retried = 0;
+    for (int i = first; i < req_log.size(); i++)
+      if (req_log[i].agent == IO0 && req_log[i].retries > 0) retried++;
+    tb_check(retried == 0, $sformatf(
+             "granted other slice: %0d of the I/O agent's 8 reads were retried, its reserve leaked",
+             retried));
+  endtask
+
   // Test settings; returns 0 for a name this module does not know
   bit owned = 0;
 
@@ -1196,7 +1247,7 @@ module wf_tb_tests_ext
         knob_fab_reorder = 1;
       end
       "ras_logs", "ras_counters": ;
-      "poison_slot_reuse", "retry_other_slice": knob_watchdog = 5000;
+      "poison_slot_reuse", "retry_other_slice", "retry_granted_other_slice": knob_watchdog = 5000;
       "random_mixed_bp": begin
         knob_rnd_reqs = 80;
         knob_rnd_lines = 16;
@@ -1256,6 +1307,7 @@ module wf_tb_tests_ext
       "poison_beats": t_poison_beats(reason);
       "poison_slot_reuse": t_poison_slot_reuse(reason);
       "retry_other_slice": t_retry_other_slice(reason);
+      "retry_granted_other_slice": t_retry_granted_other_slice(reason);
       "random_mixed_bp": tb_top.u_tests.t_random(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
