@@ -762,7 +762,7 @@ module wf_tb_tests_ext
     if (point == 3) fab_hold_next[15][CH_RSP] += 150;
     case (point)
       // forward outstanding: ReadShared to a dirty owner whose snoop is held
-      0: begin
+      0, 4: begin
         fab_hold_next[1][CH_SNP] += 300;
         push_req(2, REQ_READ_SHARED, a, tb_cycle);
       end
@@ -791,7 +791,24 @@ module wf_tb_tests_ext
     before_b = invwb_of(b);
     before_c = invwb_of(c);
 
-    if (point != 3) begin
+    if (point == 4) begin
+      // the next lookup of the set hits a good way: it is served as usual and finds the error
+      before_c = invwb_of(c);
+      do_req(12, REQ_READ_SHARED, c, idx);
+      tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit that finds the error");
+      tb_check(invwb_of(c) == before_c, "hit that finds the error: INV_WB sent");
+      wait_cycles(10);
+      expect_log(ERR_DIR_UE, 1, c, 12, 1, 0, "hit that finds the error");
+      before_b = invwb_of(b);
+      fab_hold_next[15][CH_RSP] += 150;
+      do_req(8, REQ_READ_SHARED, b, idx);
+      expect_broadcast(b, before_b, "miss after a hit found the error");
+      wait_idle();
+      before_a = invwb_of(a);
+      fab_hold_next[15][CH_RSP] += 150;
+      do_req(11, REQ_READ_UNIQUE, a, idx);
+      expect_broadcast(a, before_a, "line whose entry was lost");
+    end else if (point != 3) begin
       // the next lookup of the set (a miss on B) finds the error while the transaction is open
       tb_check(!tb_idle(), "directory error: the transaction ended before the error was found");
       // agent 15 answers every broadcast late, so a grant made before all 16 answers shows
@@ -824,8 +841,10 @@ module wf_tb_tests_ext
 
     // lines of the set that hit a good way are served as usual, Modified ones by a forward
     before_c = invwb_of(c);
-    do_req(12, REQ_READ_SHARED, c, idx);
-    tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit in a degraded set");
+    if (point != 4) begin
+      do_req(12, REQ_READ_SHARED, c, idx);
+      tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit in a degraded set");
+    end
     do_req(13, REQ_READ_UNIQUE, d, idx);
     tb_top.u_tests.expect_grant(idx, GS_M, 10, 0, "hit in a degraded set");
     tb_check(invwb_of(c) == before_c && invwb_of(d) == 0, "hit in a degraded set: INV_WB sent");
@@ -1240,7 +1259,7 @@ module wf_tb_tests_ext
       "atomic_modified_smin", "atomic_modified_smax", "atomic_modified_umin",
       "atomic_modified_umax", "atomic_chain", "atomic_poison", "atomic_malformed",
       "io_partial_dirty", "io_read_modified", "dir_ue_forward", "dir_ue_invalidate",
-      "dir_ue_pull", "dir_ue_chain", "poison_beats":
+      "dir_ue_pull", "dir_ue_chain", "dir_ue_hit", "poison_beats":
       knob_en_atomic = 1;
       "io_payload_flag", "io_crossed", "io_seq_slices": begin
         knob_fab_delay_max = 20;
@@ -1302,6 +1321,7 @@ module wf_tb_tests_ext
       "dir_ue_invalidate": t_dir_ue(1, reason);
       "dir_ue_pull": t_dir_ue(2, reason);
       "dir_ue_chain": t_dir_ue(3, reason);
+      "dir_ue_hit": t_dir_ue(4, reason);
       "ras_logs": t_ras_logs(reason);
       "ras_counters": t_ras_counters(reason);
       "poison_beats": t_poison_beats(reason);

@@ -145,4 +145,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - A slot left poisoned by its previous user poisons a later partial write into it, because poison is cleared only by a full clean write.
 - `random_mixed_bp`, `atomic_modified_add`, `atomic_modified_swap`, `atomic_modified_cas`, `atomic_modified_smin`, `atomic_modified_smax`, `atomic_modified_umin`, `atomic_modified_umax`, `atomic_chain`, `atomic_poison` and `atomic_malformed`: an atomic is committed without INV_WB, DATA_PULL or result, so it waits until the watchdog.
 - `io_payload_flag`, `io_crossed`, `io_seq_slices`, `io_partial_dirty`, `io_read_modified`, `case_model_io_link_order`, `poison_beats`, `poison_slot_reuse`, `retry_granted_other_slice` and `dir_ue_pull`: I/O reads and writes are committed without DATA_PULL, COMP or data, so the first I/O request waits until the watchdog.
+- `dir_ue_hit`: the lookup that finds a double-bit error takes the broadcast flow even when its own line hits a good way, which the specification serves as usual, so the owner loses a Modified line to INV_WB and the reader is granted E instead of S.
 - Coverage, formal proofs and `make synth`/`make pnr` are not run; CI runs lint, elab, test and the mutants of units whose own tests pass, and takes well over ten minutes because every mutant rebuilds its unit testbench.
