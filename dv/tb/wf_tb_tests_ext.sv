@@ -278,9 +278,10 @@ module wf_tb_tests_ext
                      64'h8000_0000_0000_0000};
       end
       default: begin
-        // the signed and unsigned orders disagree on every pair but the equal one
+        // the signed and unsigned orders disagree on the first four pairs; a store of zero is
+        // replaced by a random value in the agent, so no stored word is zero
         olds = '{64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF,
-                 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0005, 64'h0000_0000_0000_0000};
+                 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0005, 64'hFFFF_FFFF_FFFF_FFFE};
         operands = '{64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0001,
                      64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0005, 64'hFFFF_FFFF_FFFF_FFFF};
       end
