@@ -17,6 +17,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_tests_ext u_ext (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
 
   // Helpers
@@ -983,7 +988,7 @@ module wf_tb_tests
           knob_en_victim  = 1;
           return 1;
         end
-        return 0;
+        return u_ext.configure(name);
       end
     endcase
     return 1;
@@ -1036,6 +1041,10 @@ module wf_tb_tests
       default: begin
         if (u_races.owns(name)) begin
           u_races.run(name, reason);
+          return;
+        end
+        if (u_ext.owned) begin
+          u_ext.run(name, reason);
           return;
         end
         if (!$value$plusargs("cases_dir=%s", dir)) dir = "dv/tests/cases";
