@@ -453,9 +453,10 @@ module wf_dir_pipe
   assign can_evict_d2 = victim_valid_d2 && rsv_ok_d2;
   assign rsv_short_d2 = victim_valid_d2 && !rsv_ok_d2;
 
-  // An uncorrectable row marks the set degraded, and later misses in it lose their holders
+  // An uncorrectable row marks the set degraded. A lookup whose own line hits a good way keeps
+  // its holders, while every miss in the set, the one that found the error included, loses them.
   assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
-  assign holders_unknown_d2 = ue_d2 || (!hit_d2 && row_meta_d2.degraded);
+  assign holders_unknown_d2 = degraded_d2 && !hit_d2;
 
   wf_dir_decide u_decide (
       .req_opcode     (lookup_d2.opcode),

@@ -599,7 +599,7 @@ module tb_wf_dir_pipe;
     line = present ? ref_dir[lookup.line_addr] : '0;
     supported = ((lookup.opcode == REQ_READ_SHARED) || (lookup.opcode == REQ_READ_UNIQUE))
         && (lookup.req_agent < NUM_CACHE_AGENTS);
-    unknown = supported && (ue_now || (!present && entry.degraded));
+    unknown = supported && !present && (ue_now || entry.degraded);
 
     expect_res = ref_decide(lookup, present, line, unknown, proto);
     got = normalise(res);
@@ -1268,7 +1268,7 @@ module tb_wf_dir_pipe;
     end
     settle();
 
-    // Way 2 of the set: a hit elsewhere in the set reports holders unknown
+    // Way 2 of the set: a lookup hitting a good way keeps its holders
     flip_ram(set, 2 * SF_ENTRY_W + 3, 2 * SF_ENTRY_W + 30);
     ue_plant[set] = 2;
     id = issue(lines[0], 5'd7, REQ_READ_SHARED);
