@@ -357,6 +357,40 @@ module wf_tb_race_tests
     end
   endtask
 
+  // A stale Victim for V reaching the home around the miss that evicts V. Agent 14's Victim is
+  // held in the fabric while agent 2 takes V from its victim buffer, so the Victim finds E(2)
+  // or, after the eviction, I. Neither takes a way, so the miss evicts V and nothing else.
+  task automatic t_evict_stale_victim(output string reason);
+    int idx;
+    int set;
+    int evictions_before;
+    longint start;
+    line_addr_t v;
+    line_addr_t b;
+    reason = "";
+    for (int offset = -6; offset <= 8; offset++) begin
+      set = 940 + offset;
+      v = make_line(set, 1);
+      b = make_line(set, 2 + BUSY_WAYS);
+      fill_set(set, 2);
+      make_busy(set, BUSY_HOLD);
+      run_req(14, REQ_READ_UNIQUE, v, idx);
+      evictions_before = evictions();
+      hold_req(14, 40);
+      push_cmd(14, CMD_EVICT, v, tb_cycle);
+      push_req(2, REQ_READ_UNIQUE, v, tb_cycle + 1);
+      start = tb_cycle + 42 + offset;
+      push_req(1, REQ_READ_SHARED, b, start);
+      wait_idle();
+      expect_copy(14, v, GS_I, "agent with the stale Victim");
+      tb_check(evictions() - evictions_before == 1, $sformatf(
+               "offset %0d: %0d evictions for one miss beside a stale Victim",
+               offset,
+               evictions() - evictions_before
+               ));
+    end
+  endtask
+
   // A lookup of V one, two or three cycles behind the miss that evicts V, so it is in D2, D1 or
   // D0 when the eviction is in D3
   task automatic t_evict_compare_pipe(output string reason);
@@ -696,7 +730,7 @@ module wf_tb_race_tests
     return name inside {"upgrade_ack_before_fwd", "victim_fwd_shared", "victim_fwd_unique",
                         "upgrade_loses", "evict_collide", "evict_compare_pipe",
                         "evict_full_tracker", "park_no_starve", "target_evict_rate",
-                        "target_ar_latency_evict"};
+                        "target_ar_latency_evict", "evict_stale_victim"};
   endfunction
 
   function automatic bit configure(string name);
@@ -738,6 +772,7 @@ module wf_tb_race_tests
       "upgrade_loses": t_upgrade_loses(reason);
       "evict_collide": t_evict_collide(reason);
       "evict_compare_pipe": t_evict_compare_pipe(reason);
+      "evict_stale_victim": t_evict_stale_victim(reason);
       "evict_full_tracker": t_evict_full_tracker(reason);
       "park_no_starve": t_park_no_starve(reason);
       "target_evict_rate": t_target_evict_rate(reason);
