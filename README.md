@@ -134,7 +134,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `random_init`, `random_init__2`, `random_init__md` and `random_init__2md`: with random initial flop values, a flop whose synchronized reset never falls in simulation keeps its random value until the first clock edge, so the in-reset port assertions fire at that edge; the checks or the testbench's reset sequence must account for it.
 - Mutants `M17`, `M18`, `M19`, `M24`, `M25`, `M29` and `M31` survive their unit tests, against the allowance of two: five widen a loop bound past the last array element, which the simulator drops, so they need an equivalence proof with eqy, and two (`M19` merge read order, `M31` retry-path turn between RETRY_ACK and CREDIT_GRANT) need a new directed test.
 - `case_model_io_link_order`: the counterexample needs I/O writes, which are not built, so the case is blocked.
-- `random_victim`, `random_caching`, `random_caching__2` and `random_caching__3`: the tracker checker `a_kill_before_commit` fires in the cycle a stale Victim commits in a set with evictions running (`random_caching__2`, cycle 604: VICTIM_CLEAN from agent 13 for line 42753, directory E(5)).
+- `evict_stale_victim`, `random_victim`, `random_caching`, `random_caching__2` and `random_caching__3`: a miss in a full set picks as victim the way of a stale Victim that has committed but not sent VIC_ACK, and the tracker checker `a_kill_before_commit` fires (`evict_stale_victim`, cycle 4124, two cycles after the Victim of line bae3 commits).
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against the target of one (47 of 100 misses park).
 - Mutant `M09` (in `wf_home`) names a top-level test and is not run until the top level joins the mutant stage.
 - Mutant row `M01` left the table because it does not build, and `M31` was drawn in its place.
