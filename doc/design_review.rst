@@ -111,7 +111,7 @@ come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, evicti
        way taken in D3 while a miss is in D1 or D2, and an eviction created in D3 while the
        lookup of its line is in D1 or D2), ``evict_compare_pipe`` (a lookup of the evicted line
        one, two and three cycles behind the miss), ``evict_stale_victim`` (a stale Victim of the
-       line reaching the home from 8 cycles before to 6 cycles after the miss),
+       line reaching the home a few cycles before or after the miss),
        ``case_model_pipe_evict_forward``, ``case_model_pipe_busy_forward``
    * - 11
      - With two beat banks in the data buffer every port is fully loaded at the full memory
