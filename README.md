@@ -118,6 +118,8 @@ Each figure comes from a top-level test of the SF build that fails when its targ
 | Outbound data channel at least 95% busy with 64 reads in flight and 100-cycle memory | 100% of 3,000 cycles | `target_dat_busy` |
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
+| AXI read of an uncached line within 3 cycles while misses in full sets create evictions | 3 cycles | `target_ar_latency_evict` |
+| One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | `target_evict_rate` |
 
 The MD build runs the same tests (`__md` names) with the SF array standing in for its directory
 cache, so its figures say nothing about MD yet. Timing at 400 MHz has not been measured on the
