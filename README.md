@@ -109,7 +109,7 @@ rumur from Debian's `rumur` package. `make elab` reads the ASAP7 macro libraries
 ## Measured results
 
 Each figure comes from a top-level test of the SF build that fails when its target is missed;
-`make targets` runs all four and prints the measurements.
+`make targets` runs them all and prints the measurements.
 
 | Target (requirement) | Measured | Test |
 | --- | --- | --- |
