@@ -909,7 +909,7 @@ module tb_ref_model_selftest;
     wf_ref_read rd;
     read_shared_miss(0, 0, 0);
     at(40);
-    snp(1, SNP_INV_WB, LINE_A, 120, 0, 0);
+    snp(1, SNP_INV_WB, LINE_A, 120, HOME_ID, 0);
     if (early_commit) begin
       at(41);
       req(2, REQ_READ_SHARED, LINE_A, 6);
