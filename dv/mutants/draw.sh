@@ -45,8 +45,8 @@ unit_test() {
     wf_evict*) echo dir_pipe ;;
     wf_atomic*) echo atomic ;;
     wf_io_order*) echo io_order ;;
-    wf_dcache_wb*) echo dcache_wb ;;
-    wf_dir_pipe_md*) echo dir_pipe_md ;;
+    wf_dcache_wb*) echo md ;;
+    wf_dir_pipe_md*) echo md ;;
     wf_tracker* | wf_trk_*) echo tracker ;;
     wf_dir_* | wf_sram_*) echo dir_pipe ;;
     wf_mem_* | wf_data_buf* | wf_buf_* | wf_rf_*) echo mem_if ;;
