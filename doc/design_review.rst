@@ -7,8 +7,8 @@ the design (or why there is none) and the test or run that covers it. Severity S
 corruption, lost ownership, a hang or an unmet requirement, and M is minor. Unit tests are named
 by unit (``make unit-<name>``), top-level tests by the name ``make test`` runs them under, and
 ``make model`` runs the Murphi models of the protocol and of the directory pipeline. A test
-marked planned is not written yet, and the entry says what it must show. Most planned tests
-come with a feature that is not built yet (Upgrade, Victim, atomics, I/O, eviction or MD).
+marked planned is not written yet, and the entry says what it must show. The planned tests
+that remain are top-level measurements of the MD variant and an 8 KB-stride read stream.
 
 .. list-table::
    :header-rows: 1
