@@ -419,6 +419,61 @@ task automatic test_combine();
   check_counts("combine");
 endtask
 
+// A combine shares the buffer read port with W data, and while memory takes every beat it is
+// not held until the W data of unrelated writes has all been read
+task automatic test_combine_during_w_stream();
+  trk_id_t first;
+  trk_id_t older;
+  trk_id_t newer;
+  trk_id_t queued[8];
+  trk_id_t t;
+  line_addr_t line;
+  int unread;
+
+  // Older write queued behind one waiting for its B
+  line = test_line(1200);
+  u_slave.freeze_b = 1;
+  get_trk(first);
+  issue_write(first, line, '1, 0);
+  wait_until_idle_trk(first, "combine during W");
+  get_trk(older);
+  issue_write(older, line, 64'h00ff_00ff_0f0f_f0f0, 0);
+  wait_held(older, "combine during W");
+
+  // Unrelated writes pile up behind a stalled AW
+  block_aw();
+  for (int n = 0; n < 8; n++) begin
+    get_trk(queued[n]);
+    issue_write(queued[n], test_line(1210 + n), '1, 0);
+  end
+  for (int n = 0; n < 8; n++) begin
+    wait_held(queued[n], "combine during W");
+  end
+
+  // Combine once their W data streams, with more unrelated writes behind it
+  u_slave.freeze_aw = 0;
+  while (!mem_buf_rd_valid) @(posedge clk);
+  get_trk(newer);
+  issue_write(newer, line, 64'h0ff0_0000_ffff_000f, 0);
+  for (int n = 0; n < 4; n++) begin
+    get_trk(t);
+    issue_write(t, test_line(1220 + n), '1, 0);
+  end
+  // The newer slot frees when its merge ends, with unrelated slots still to read
+  wait_until_idle_trk(newer, "combine during W");
+  unread = 0;
+  for (int i = 0; i < TRK_ENTRIES; i++) begin
+    if (trk_use[i] == T_WRITE && trk_id_t'(i) != older) unread++;
+  end
+  check(unread > 0, "combine during W: merge done while unrelated W data is still unread");
+
+  u_slave.freeze_b = 0;
+  wait_idle("combine during W");
+  check(count_line(u_slave.aw_lines, line) == 2, "combine during W: two writes of the line on AXI");
+  check_memory("combine during W");
+  check_counts("combine during W");
+endtask
+
 // Placeholders hold reads until cancelled or until the write that replaces them has its B
 task automatic test_hold();
   trk_id_t t;
@@ -664,6 +719,7 @@ initial begin
   test_raw();
   test_waw();
   test_combine();
+  test_combine_during_w_stream();
   test_hold();
   test_write_queue_full();
   test_errors();
