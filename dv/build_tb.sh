@@ -17,4 +17,13 @@ for file in "$generated"/*; do
 done
 rm -rf "$generated"
 
-make -s -C "$obj" -f Vtb.mk -j "${JOBS:-2}"
+# The coroutine of the initial block that runs the tests has every test task inlined into one
+# function, which gcc needs more than half an hour to optimize. We build its file without
+# optimization and without the precompiled header, which carries the optimized flags.
+: > "$obj/unoptimized.mk"
+for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
+  name=$(basename "$file" .cpp)
+  printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST :=\n' "$name" "$name" >> "$obj/unoptimized.mk"
+done
+
+make -s -C "$obj" -f Vtb.mk -f unoptimized.mk -j "${JOBS:-2}"
