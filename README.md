@@ -110,11 +110,12 @@ second mapping of the same elaborated design with each unit kept as a block and 
 delay target. Flop and macro counts match the flat netlist, but the cell counts leave out the buffers
 and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
 
-The mutant table holds 30 rows, split by the testbench that runs them: fabric 6, memory interface 11,
-directory pipeline 8 (one of them in `wf_evict`), tracker 4 and top level 1. Rows leave only when they
-do not build, so each unit that lands later adds one row of its own, drawn over its file alone with
-`dv/mutants/draw.sh 1 <seed> <file>` before any run (`wf_atomic`, `wf_io_order`, `wf_dcache_wb` and
-`wf_dir_pipe_md`, four rows).
+The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
+(fabric 6, memory interface 11, directory pipeline 8 with one of them in `wf_evict`, tracker 4 and
+top level 1), and one row for each unit that landed later (`wf_atomic`, `wf_io_order`,
+`wf_dcache_wb` and `wf_dir_pipe_md`), drawn over its file alone with
+`dv/mutants/draw.sh 1 <seed> <file>` before any run. Rows leave only when they do not build or
+their line is gone, and a replacement is drawn for each.
 
 The tools are Verilator 5.052, slang, Yosys with its slang front end, eqy with SymbiYosys for the
 mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur from Debian's
@@ -137,39 +138,66 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 ## Measured results
 
-Each figure comes from a top-level test of the SF build that fails when its target is missed;
-`make targets` runs them all and prints the measurements.
+Each figure comes from a top-level test that fails when its target is missed; `make targets`
+runs them and prints the measurements.
 
-| Target (requirement) | Measured | Test |
-| --- | --- | --- |
-| AXI read of an uncached line within 3 cycles of acceptance | 3 cycles | `target_ar_latency` |
-| Forward for a line modified elsewhere within 6 cycles of acceptance | 6 cycles | `target_fwd_latency` |
-| Outbound data channel at least 95% busy with 64 reads in flight and 100-cycle memory | 100% of 3,000 cycles | `target_dat_busy` |
-| 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | `target_contention` |
-| The same with the tracker kept full | 1 retry at most, 15 services from the accepted send | `target_contention_retry` |
-| AXI read of an uncached line within 3 cycles while misses in full sets create evictions | 3 cycles | `target_ar_latency_evict` |
-| One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | `target_evict_rate` |
+| Target (requirement) | SF | MD | Test |
+| --- | --- | --- | --- |
+| AXI read of an uncached line within 3 cycles of acceptance | 3 cycles | 3 cycles | `target_ar_latency` |
+| Forward for a line modified elsewhere within 6 cycles of acceptance | 6 cycles | 6 cycles on a directory-cache hit | `target_fwd_latency` |
+| Outbound data channel at least 95% busy with 64 reads in flight and 100-cycle memory | 100% of 3,000 cycles | 100% of 3,000 cycles | `target_dat_busy` |
+| 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
+| The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
+| AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
+| One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | | `target_evict_rate` |
 
-The MD build runs the same tests (`__md` names) on its own directory cache. Their lines are few
-enough to stay cached after the first miss, so the figures are close to SF's, and the MD miss
-path (a forward waits for memory metadata) is not what they measure.
+The MD tests (`__md` names) run on the MD directory cache. Their lines stay cached after the
+first miss, so they measure the hit path. The MD miss path, where a forward waits for the
+metadata from memory, and the data channel with a directory cache full of dirty entries are not
+measured yet.
+
+Timing was measured on the full-size SF slice as it stood before the eviction engine, atomics,
+I/O ordering and MD were added (`make -f syn/synth.mk synth`, the step behind `make synth`,
+synthesis and timing before placement). Its flat mapping took about three hours.
+
+| Block | Cells | Flops | Macros | Worst setup slack, slow corner |
+| --- | --- | --- | --- | --- |
+| `wf_home`, SF | 400,106 | 57,876 | 44 | -209 ps (26 endpoints below zero) |
+| `wf_tracker` alone | 133,649 | 16,060 | 0 | -223 ps |
+| `wf_dir_pipe` alone | | | 24 | +682 ps |
+| `wf_evict` alone | | | 0 | +443 ps |
+| `wf_fab_egress` alone | 6,844 | 1,301 | 0 | +739 ps |
+
+The failing paths of the slice all end in the tracker: from an entry's valid flag through the
+128-entry release pick to the pool's room flags (-209 ps), and from the memory interface's R
+buffer through the read-data event into the drop scheduler's round-robin mask (-152 ps). Hold at
+the fast corner is -19 ps on register-to-register paths with ideal clocks, before clock-tree
+synthesis.
 
 ## Known issues
 
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- The top-level reference model and caching agent expect and send COMP_ACK for an atomic result, which neither specification document asks for (a grant of state I is not acknowledged), so `random_atomic` and `random_all` are not in the list until they follow the specification. The model also takes as an atomic's old line any read of the line issued after the atomic arrived, which can be the dropped speculative read of the transaction ahead of it in the chain.
-- Mutant `M19` (merge read order in the memory interface) survives its unit test and needs a new directed test. Of the five mutants that widen a loop bound past the last element, eqy proves `M24` and `M29` equivalent, `M17` left the table, and `M18` and `M25` are waived in `dv/mutants/waivers.tsv`, which uses up the allowance of two.
-- `case_model_io_link_order`: the case reader does not issue I/O requests yet, so the case is blocked.
-- Mutant rows `M01`, `M09` and `M17` left the table (`M01` and `M17` do not build, and the line of `M09` in `wf_home`, the tied-off eviction kill, is gone), and `M31`, `M32` and `M33` were drawn in their places.
+- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
+- `io_crossed`, `io_payload_flag`, `io_seq_slices` and `random_mixed_bp`: the I/O agent sees COMP of a later write before an earlier one; these tests let the fabric model reorder the RSP channel, so the agent's arrival-order check may be at fault rather than the slice, and the order at the slice's RSP port has not been checked yet.
+- `retry_granted_other_slice`: a granted resend to another slice, sent by an I/O agent that breaks the rules on purpose, leaves one request outstanding until the watchdog; not diagnosed yet.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
+- The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
+- The MD targets are measured on directory-cache hits only: the forward latency of a miss (owner known only from memory metadata, a known miss of the 6-cycle requirement by design) and the data channel with a directory cache full of dirty entries are not measured yet.
 - MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
+- MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
-- The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
+- The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
 - The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not built.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
-- `wf_tracker` synthesized alone (`make -f syn/synth.mk synth SYNTH_TOP=wf_tracker`, before placement, slow corner) misses 2.5 ns: -223 ps from an entry's valid flag through the 128-entry release pick to the pool's room flags, and up to -530 ps from the unit's inputs through the drop pick and the free-entry pick under the slice's 30% input delay. The run predates taking the eviction hold off the allocation path. Counting releases in the pool a cycle later shortens the first path but made the contention test with a full tracker fail, so it is not in.
-- Coverage, formal proofs and `make pnr` are not run, and no full-size `make synth` has finished yet: ABC's timing-driven mapping of the flat SF slice ran for more than two hours on a shared machine without ending. CI runs lint, elab, test and the mutants of units whose own tests pass; its parts add up to about 55 CPU-minutes, which is about seven minutes on eight free cores, but one whole run of `make ci` has not been timed.
+- An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
+- INJECT.UE corrupts the next directory entry written, but a row is written whole, so the entry that takes the error is not always the one of the lookup's line; `doc/interface.rst` does not yet say which entry it is.
+- No top-level test sends poisoned dirty data from a caching agent (SNP_RESP_DATA), and a read error poisons whole bursts in the AXI memory model, so per-beat poison is tested only through RUSER.
+- Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made `target_contention_retry` fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
+- `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
+- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves `M24` and `M29` equivalent.
+- Mutant rows `M01`, `M09`, `M17` and `M21` left the table (`M01` and `M17` do not build, and the lines of `M09` and `M21` are gone), and `M31`, `M32`, `M33` and `M38` were drawn in their places.
+- The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
+- Coverage, formal proofs and `make pnr` are not run. One whole run of `make ci` has not been timed on a quiet machine; its parts add up to roughly ten minutes on eight free cores.
