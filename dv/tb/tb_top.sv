@@ -541,4 +541,12 @@ module tb_top
       $display("RESULT %s FAIL simulation stopped before the end of the test", test_name);
   end
 
+  // I/O write completions in the order the slice sends them
+  always @(posedge clk) begin
+    if (home_fab_rsp_valid && home_fab_rsp.opcode == RSP_COMP) begin
+      if (home_fab_rsp.tgt == agent_id_t'(IO_AGENT_BASE)) g_io[0].u_agent.comp_at_port(home_fab_rsp.txn);
+      if (home_fab_rsp.tgt == agent_id_t'(IO_AGENT_BASE + 1)) g_io[1].u_agent.comp_at_port(home_fab_rsp.txn);
+    end
+  end
+
 endmodule

@@ -27,6 +27,7 @@ module wf_tb_io_agent
     bit [1:0]    wpoison;
     bit          pulled;
     bit          poison;
+    bit          comp_sent;
     io_seq_t     seq;
   } pending_t;
 
@@ -219,11 +220,11 @@ module wf_tb_io_agent
           tb_error($sformatf("io agent %0d: Comp for txn %0d with no pulled write", AGENT, t));
           return;
         end
-        // writes to one slice complete in sequence order
+        // writes to one slice complete in sequence order; a Comp the slice sent was checked at its port
         for (int i = 0; i < 256; i++)
-        if (pend[i].valid && is_write(
+        if (!pend[t].comp_sent && pend[i].valid && is_write(
                 pend[i].opcode
-            ) && i != t && pend[i].slice == pend[t].slice &&
+            ) && i != t && !pend[i].comp_sent && pend[i].slice == pend[t].slice &&
                 io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
           tb_error(
               $sformatf(
@@ -333,5 +334,22 @@ module wf_tb_io_agent
       if (knob_en_io != 0) run_random();
     end
   end
+
+
+  // Comp order is checked where the slice sends it, because the fabric may reorder the RSP channel
+  function automatic void comp_at_port(agent_txn_t txn);
+    int t;
+    t = int'(txn);
+    if (!pend[t].valid || !is_write(pend[t].opcode)) return;
+    for (int i = 0; i < 256; i++)
+    if (pend[i].valid && is_write(
+            pend[i].opcode
+        ) && i != t && !pend[i].comp_sent && pend[i].slice == pend[t].slice &&
+            io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
+      tb_error($sformatf(
+               "io agent %0d: Comp of write %0d sent before write %0d", AGENT, pend[t].seq, pend[i].seq
+               ));
+    pend[t].comp_sent = 1;
+  endfunction
 
 endmodule

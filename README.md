@@ -180,7 +180,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
-- `io_crossed`, `io_payload_flag`, `io_seq_slices` and `random_mixed_bp`: the I/O agent sees COMP of a later write before an earlier one; these tests let the fabric model reorder the RSP channel, so the agent's arrival-order check may be at fault rather than the slice, and the order at the slice's RSP port has not been checked yet.
 - `retry_granted_other_slice`: a granted resend to another slice, sent by an I/O agent that breaks the rules on purpose, leaves one request outstanding until the watchdog; not diagnosed yet.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
@@ -199,5 +198,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves `M24` and `M29` equivalent.
 - Mutant rows `M01`, `M09`, `M17` and `M21` left the table (`M01` and `M17` do not build, and the lines of `M09` and `M21` are gone), and `M31`, `M32`, `M33` and `M38` were drawn in their places.
+- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - Coverage, formal proofs and `make pnr` are not run. One whole run of `make ci` has not been timed on a quiet machine; its parts add up to roughly ten minutes on eight free cores.
