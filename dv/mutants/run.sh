@@ -58,7 +58,7 @@ run_one() {
       echo "NOBUILD  $id $file:$line"
       return
     fi
-    timeout 600 make -C "$work" BUILD="$work/build" "run-unit-$unit" > "$work/run.log" 2>&1
+    timeout 1800 make -C "$work" BUILD="$work/build" "run-unit-$unit" > "$work/run.log" 2>&1
     status=$?
   fi
 

@@ -47,8 +47,12 @@ module wf_tb_io_agent
   // this, and it is how a granted request for another slice reaches the home.
   int redirect_grants = 0;
 
+  // CREDIT_GRANTs that overtook their RETRY_ACK in the fabric, per class
+  int early_grants[NUM_CLS];
+
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
+    foreach (early_grants[c]) early_grants[c] = 0;
     free_txn.delete();
     for (int t = 0; t < 256; t++) free_txn.push_back(t);
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -265,6 +269,10 @@ module wf_tb_io_agent
       pend[m.txn].waiting_grant = 1;
       pend[m.txn].retry_cycle   = tb_cycle;
       req_log[pend[m.txn].rec].retries++;
+      if (early_grants[m.cls] > 0) begin
+        early_grants[m.cls]--;
+        use_grant(m.txn);
+      end
     end else begin
       tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", AGENT));
       oldest = -1;
@@ -272,13 +280,18 @@ module wf_tb_io_agent
       if (pend[i].valid && pend[i].waiting_grant && class_of(pend[i].opcode) == m.cls &&
             (oldest < 0 || pend[i].retry_cycle < pend[oldest].retry_cycle))
         oldest = i;
+      // the fabric keeps no order, so the grant may come before its RETRY_ACK
       if (oldest < 0) begin
-        tb_error($sformatf("io agent %0d: CreditGrant class %0d with no retried request", AGENT,
-                           m.cls));
+        early_grants[m.cls]++;
         return;
       end
-      pend[oldest].waiting_grant = 0;
-      if (redirect_grants > 0 && issue(
+      use_grant(oldest);
+    end
+  endfunction
+
+  function automatic void use_grant(int t);
+    pend[t].waiting_grant = 0;
+    if (redirect_grants > 0 && issue(
               REQ_IO_READ,
               make_line(2000 + redirect_grants, 9, (knob_slice + 1 + redirect_grants % 15) % 16),
               '0,
@@ -286,11 +299,10 @@ module wf_tb_io_agent
               '0,
               1'b1
           )) begin
-        redirect_grants--;
-        send_req(oldest, 1'b0);
-      end else begin
-        send_req(oldest, 1'b1);
-      end
+      redirect_grants--;
+      send_req(t, 1'b0);
+    end else begin
+      send_req(t, 1'b1);
     end
   endfunction
 
