@@ -194,10 +194,10 @@ Every item is one line and its reason. A top-level test named here may fail with
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - INJECT.UE corrupts the next directory entry written, but a row is written whole, so the entry that takes the error is not always the one of the lookup's line; `doc/interface.rst` does not yet say which entry it is.
 - No top-level test sends poisoned dirty data from a caching agent (SNP_RESP_DATA), and a read error poisons whole bursts in the AXI memory model, so per-beat poison is tested only through RUSER.
-- Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made `target_contention_retry` fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
+- Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
-- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves `M24` and `M29` equivalent.
-- Mutant rows `M01`, `M09`, `M17` and `M21` left the table (`M01` and `M17` do not build, and the lines of `M09` and `M21` are gone), and `M31`, `M32`, `M33` and `M38` were drawn in their places.
+- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M24 and M29 equivalent.
+- Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - Coverage, formal proofs and `make pnr` are not run. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
