@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 11;
+  localparam int unsigned NUM_ERR_SRC = 12;
 
   logic rst_sync_n;
 
@@ -262,6 +262,7 @@ module wf_home
   err_evt_t              trk_ras_err;
   err_evt_t              dir_ras_err;
   err_evt_t              snp_ras_err;
+  err_evt_t              snp_dat_ras_err;
   err_evt_t              mem_ras_err;
   err_evt_t              mem_wr_ras_err;
   err_evt_t              buf_ras_err;
@@ -584,6 +585,7 @@ module wf_home
       .snp_evc_done      (snp_evc_done),
       .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
+      .snp_dat_ras_err   (snp_dat_ras_err),
       .snp_perf          (snp_perf)
   );
 
@@ -823,6 +825,7 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        snp_dat_ras_err,
         io_ras_err,
         atm_ras_err,
         mem_wr_ras_err,

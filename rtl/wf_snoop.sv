@@ -32,6 +32,7 @@ module wf_snoop
     output logic      snp_dir_stall,
 
     output err_evt_t  snp_ras_err,
+    output err_evt_t  snp_dat_ras_err,
     output perf_vec_t snp_perf
 );
 
@@ -40,7 +41,8 @@ module wf_snoop
 
   logic     fwd_sent;
   logic     inv_sent;
-  err_evt_t track_err;
+  err_evt_t track_rsp_err;
+  err_evt_t track_dat_err;
 
   wf_snp_issue #(
       .FWD_Q_DEPTH(FWD_Q_DEPTH),
@@ -78,13 +80,15 @@ module wf_snoop
       .snp_trk_done      (snp_trk_done),
       .snp_evc_done_valid(snp_evc_done_valid),
       .snp_evc_done      (snp_evc_done),
-      .track_err         (track_err)
+      .track_rsp_err     (track_rsp_err),
+      .track_dat_err     (track_dat_err)
   );
 
   // Error and event outputs
   perf_vec_t perf_d;
   perf_vec_t perf_q;
-  err_evt_t  err_q;
+  err_evt_t  rsp_err_q;
+  err_evt_t  dat_err_q;
 
   always_comb begin
     perf_d               = '0;
@@ -94,15 +98,18 @@ module wf_snoop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_q  <= '0;
-      perf_q <= '0;
+      rsp_err_q <= '0;
+      dat_err_q <= '0;
+      perf_q    <= '0;
     end else begin
-      err_q  <= track_err;
-      perf_q <= perf_d;
+      rsp_err_q <= track_rsp_err;
+      dat_err_q <= track_dat_err;
+      perf_q    <= perf_d;
     end
   end
 
-  assign snp_ras_err = err_q;
-  assign snp_perf    = perf_q;
+  assign snp_ras_err     = rsp_err_q;
+  assign snp_dat_ras_err = dat_err_q;
+  assign snp_perf        = perf_q;
 
 endmodule

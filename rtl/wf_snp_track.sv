@@ -31,7 +31,8 @@ module wf_snp_track
     output logic      snp_evc_done_valid,
     output snp_done_t snp_evc_done,
 
-    output err_evt_t track_err
+    output err_evt_t track_rsp_err,
+    output err_evt_t track_dat_err
 );
 
   localparam int unsigned LANE_W = $clog2(NUM_CACHE_AGENTS);
@@ -213,6 +214,7 @@ module wf_snp_track
   assign snp_evc_done       = done_q;
 
   // Protocol errors
+  // A bad response and a bad data beat of one cycle are two errors, so each has its own source.
   logic rsp_bad;
   logic dat_bad;
 
@@ -220,9 +222,12 @@ module wf_snp_track
   assign dat_bad = dat_snoop && !dat_ok;
 
   always_comb begin
-    track_err                = '0;
-    track_err.hit[ERR_PROTO] = rsp_bad || dat_bad;
-    track_err.agent          = rsp_bad ? ing_snp_rsp.src : ing_dat_done.src;
+    track_rsp_err                = '0;
+    track_rsp_err.hit[ERR_PROTO] = rsp_bad;
+    track_rsp_err.agent          = ing_snp_rsp.src;
+    track_dat_err                = '0;
+    track_dat_err.hit[ERR_PROTO] = dat_bad;
+    track_dat_err.agent          = ing_dat_done.src;
   end
 
 endmodule

@@ -1379,3 +1379,62 @@ task automatic test_snoop_same_cycle_dones();
   check(snp_err_log.size() == 0 && ing_err_log.size() == 0, "errors");
   end_test();
 endtask
+
+// A bad response and a bad data beat in one cycle are two errors from two sources
+task automatic test_snoop_same_cycle_errors();
+  dir_result_t r;
+  dir_result_t res[$];
+
+  begin_test("snoop_same_cycle_errors");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  wait_cycles(15);
+
+  r = mk_res(42, 5'd1);
+  r.invwb_vec = 16'h0018;  // agents 3 and 4
+  res.push_back(r);
+  drive_res_seq(res);
+  wait_cycles(10);
+
+  dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b0));
+  rsp_tx_q.push_back(mk_snp_resp(5'd4, 42));
+  wait_cycles(8);
+  check(snp_err_log.size() == 0 && done_log.size() == 0, "first answers");
+
+  // a stray response from agent 5 meets agent 3's repeated beat 0
+  rsp_tx_q.push_back(mk_snp_resp(5'd5, 42));
+  dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b0));
+  wait_cycles(8);
+  check(snp_rsp_log.size() == 2 && dat_done_log.size() == 2 &&
+            snp_rsp_log[1].cyc == dat_done_log[1].cyc,
+        "stray response and repeated beat did not meet in one cycle");
+  check(snp_err_log.size() == 2, $sformatf("%0d error events, expected 2", snp_err_log.size()));
+  if (snp_err_log.size() == 2) begin
+    check(snp_err_log[0].cyc == snp_err_log[1].cyc, "errors in different cycles");
+    check(snp_err_log[0].source == 0 && snp_err_log[0].err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO) &&
+              snp_err_log[0].err.agent == 5'd5,
+          "response error: source, class or agent");
+    check(snp_err_log[1].source == 1 && snp_err_log[1].err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO) &&
+              snp_err_log[1].err.agent == 5'd3,
+          "data error: source, class or agent");
+  end
+
+  // a second clean response from agent 4 meets another repeated beat 0 from agent 3
+  clear_logs();
+  rsp_tx_q.push_back(mk_snp_resp(5'd4, 42));
+  dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b0));
+  wait_cycles(8);
+  check(count_err(snp_err_log, ERR_PROTO) == 2 && snp_err_log.size() == 2 &&
+            snp_err_log[0].cyc == snp_err_log[1].cyc,
+        "duplicate response and repeated beat");
+  check(done_log.size() == 0, "done before beat 1");
+
+  // neither error moved the entry: beat 1 still completes it, dirty
+  clear_logs();
+  dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b1));
+  wait_cycles(8);
+  check(done_log.size() == 1 && done_log[0].done.trk_id == 42 && done_log[0].done.dirty,
+        "done after beat 1");
+  check(snp_err_log.size() == 0, "error on beat 1");
+  end_test();
+endtask

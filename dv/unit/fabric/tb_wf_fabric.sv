@@ -77,6 +77,7 @@ module tb_wf_fabric;
   snp_done_t                     snp_evc_done;
   logic                          snp_dir_stall;
   err_evt_t                      snp_ras_err;
+  err_evt_t                      snp_dat_ras_err;
   perf_vec_t                     snp_perf;
   logic                          home_fab_snp_valid;
   snp_msg_t                      home_fab_snp;
@@ -170,6 +171,7 @@ module tb_wf_fabric;
       .snp_evc_done      (snp_evc_done),
       .snp_dir_stall     (snp_dir_stall),
       .snp_ras_err       (snp_ras_err),
+      .snp_dat_ras_err   (snp_dat_ras_err),
       .snp_perf          (snp_perf)
   );
 
@@ -390,6 +392,7 @@ module tb_wf_fabric;
       if (ing_rsp_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_rsp_ras_err, 1});
       if (ing_dat_ras_err.hit != '0) ing_err_log.push_back('{cyc, ing_dat_ras_err, 2});
       if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err, 0});
+      if (snp_dat_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_dat_ras_err, 1});
       if (ing_trk_cancel_valid) cancel_log.push_back('{cyc, ing_trk_cancel_rpool});
       if (snp_trk_done_valid) done_log.push_back('{cyc, snp_trk_done});
       if (snp_evc_done_valid) evc_done_log.push_back('{cyc, snp_evc_done});
@@ -831,6 +834,7 @@ module tb_wf_fabric;
     test_snoop_forward_responses();
     test_snoop_data_beats();
     test_snoop_same_cycle_dones();
+    test_snoop_same_cycle_errors();
     test_snoop_evict_answers();
     test_snoop_evict_beside_results();
 
