@@ -259,6 +259,7 @@ module wf_dir_pipe
       .push_code  (wq_push_code),
       .inject_ce  (cfg.inject_ce),
       .inject_ue  (cfg.inject_ue),
+      .inject_way ((res_d3.hit || took_way_d3) ? res_d3.way : '0),
       .rd_valid   (valid_d0),
       .rd_bank    (set_d0[DIR_BANK_W-1:0]),
       .drain_valid(wq_drain_valid),

@@ -309,7 +309,9 @@ module wf_dir_pipe_md
 
   // The SF write queue carries MD rows in the low bits of its row and set fields
   wf_dir_wq #(
-      .DEPTH(WQ_DEPTH)
+      .DEPTH  (WQ_DEPTH),
+      .ENTRY_W(MD_ENTRY_W),
+      .WAYS   (MD_WAYS)
   ) u_wq (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -318,6 +320,7 @@ module wf_dir_pipe_md
       .push_code  ({{WQ_PAD_W{1'b0}}, row_code_d3}),
       .inject_ce  (cfg.inject_ce),
       .inject_ue  (cfg.inject_ue),
+      .inject_way ((res_d3.hit || took_way_d3) ? sf_way_t'(way_d3) : '0),
       .rd_valid   (valid_d0),
       .rd_bank    (set_d0[DIR_BANK_W-1:0]),
       .drain_valid(wq_drain_valid),

@@ -1,13 +1,16 @@
 // Directory write queue: whole encoded rows from D3 waiting for their bank.
 // Every cycle the oldest queued row whose bank D0 is not reading drains, so rows of one bank
 // leave in order while other banks go around a busy one. D1 looks up the newest queued copy of
-// its set, including the row D3 pushes in that same cycle. Error injection flips bits of the
-// next row pushed on its way into the RAM only, so queued copies stay clean.
+// its set, including the row D3 pushes in that same cycle. Error injection flips bits of one
+// entry of the next row pushed, the one its push names, on its way into the RAM only, so queued
+// copies stay clean.
 module wf_dir_wq
   import wf_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 4,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned ENTRY_W = SF_ENTRY_W,
+    parameter  int unsigned WAYS    = SF_WAYS,
+    localparam int unsigned CNT_W   = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,8 +19,9 @@ module wf_dir_wq
     input sf_set_t                     push_set,
     input logic    [SF_ROW_USED_W-1:0] push_code,
 
-    input logic inject_ce,
-    input logic inject_ue,
+    input logic    inject_ce,
+    input logic    inject_ue,
+    input sf_way_t inject_way,
 
     input logic                  rd_valid,
     input logic [DIR_BANK_W-1:0] rd_bank,
@@ -40,6 +44,7 @@ module wf_dir_wq
   logic    [        DEPTH-1:0][SF_ROW_USED_W-1:0] code_q;
   logic    [        DEPTH-1:0]                    inject_ce_q;
   logic    [        DEPTH-1:0]                    inject_ue_q;
+  sf_way_t [        DEPTH-1:0]                    inject_way_q;
   // older_q[i][j]: slot i was pushed before slot j
   logic    [        DEPTH-1:0][        DEPTH-1:0] older_q;
   logic    [        CNT_W-1:0]                    count_q;
@@ -58,6 +63,7 @@ module wf_dir_wq
   logic    [SF_ROW_USED_W-1:0]                    drain_slot_code;
   logic                                           drain_inject_ce;
   logic                                           drain_inject_ue;
+  sf_way_t                                        drain_inject_way;
   logic                                           push_inject_ce;
   logic                                           push_inject_ue;
 
@@ -78,31 +84,41 @@ module wf_dir_wq
   end
 
   always_comb begin
-    drain_bank      = '0;
-    drain_row       = '0;
-    drain_slot_code = '0;
-    drain_inject_ce = 1'b0;
-    drain_inject_ue = 1'b0;
+    drain_bank       = '0;
+    drain_row        = '0;
+    drain_slot_code  = '0;
+    drain_inject_ce  = 1'b0;
+    drain_inject_ue  = 1'b0;
+    drain_inject_way = '0;
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (drain_sel[slot]) begin
-        drain_bank      = drain_bank | set_q[slot][DIR_BANK_W-1:0];
-        drain_row       = drain_row | set_q[slot][SF_SET_W-1:DIR_BANK_W];
-        drain_slot_code = drain_slot_code | code_q[slot];
-        drain_inject_ce = drain_inject_ce | inject_ce_q[slot];
-        drain_inject_ue = drain_inject_ue | inject_ue_q[slot];
+        drain_bank       = drain_bank | set_q[slot][DIR_BANK_W-1:0];
+        drain_row        = drain_row | set_q[slot][SF_SET_W-1:DIR_BANK_W];
+        drain_slot_code  = drain_slot_code | code_q[slot];
+        drain_inject_ce  = drain_inject_ce | inject_ce_q[slot];
+        drain_inject_ue  = drain_inject_ue | inject_ue_q[slot];
+        drain_inject_way = drain_inject_way | inject_way_q[slot];
       end
     end
   end
 
-  // Injected errors land in way 0: one data bit, or two for an uncorrectable error
-  assign drain_flip = {
-    {(SF_ROW_USED_W - 2) {1'b0}}, drain_inject_ue, drain_inject_ce | drain_inject_ue
-  };
-  assign drain_code = drain_slot_code ^ drain_flip;
+  // Injected errors land in the low data bits of the named entry: one bit, or two for an
+  // uncorrectable error
+  always_comb begin
+    drain_flip = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (drain_inject_way == sf_way_t'(way)) begin
+        drain_flip[way*ENTRY_W]   = drain_inject_ce | drain_inject_ue;
+        drain_flip[way*ENTRY_W+1] = drain_inject_ue;
+      end
+    end
+  end
+
+  assign drain_code  = drain_slot_code ^ drain_flip;
   assign drain_valid = (drain_sel != '0);
 
   // Slot for the push, a slot draining in this cycle can be reused
-  assign slot_free = ~occupied_q | drain_sel;
+  assign slot_free   = ~occupied_q | drain_sel;
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       alloc_sel[slot] = slot_free[slot] && ((slot_free & ((DEPTH'(1) << slot) - 1'b1)) == '0);
@@ -144,10 +160,11 @@ module wf_dir_wq
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (push_valid && alloc_sel[slot]) begin
-        set_q[slot]       <= push_set;
-        code_q[slot]      <= push_code;
-        inject_ce_q[slot] <= push_inject_ce;
-        inject_ue_q[slot] <= push_inject_ue;
+        set_q[slot]        <= push_set;
+        code_q[slot]       <= push_code;
+        inject_ce_q[slot]  <= push_inject_ce;
+        inject_ue_q[slot]  <= push_inject_ue;
+        inject_way_q[slot] <= inject_way;
       end
     end
   end
