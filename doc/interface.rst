@@ -1049,10 +1049,10 @@ Fields (every bit not listed reads 0):
      - ACTIVE, tracker entries in use (0 to 128)
    * - INJECT
      - 0
-     - CE. Writing 1 corrupts one bit of the next directory entry written
+     - CE. Writing 1 corrupts one bit of an entry of the next directory row written
    * - INJECT
      - 1
-     - UE. Writing 1 corrupts two bits of the next directory entry written
+     - UE. Writing 1 corrupts two bits of an entry of the next directory row written
    * - INJECT
      - 2
      - BUF. Writing 1 corrupts the parity of the next data buffer write
@@ -1149,8 +1149,8 @@ reports them as separate sources. The sources are numbered as follows.
      - Directory pipeline
      - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner
    * - 3
-     - Snoop engine
-     - ERR_PROTO of a snoop answer
+     - Snoop engine, responses
+     - ERR_PROTO of a SNP_RESP
    * - 4
      - Memory interface, R
      - ERR_AXI_RD
@@ -1172,11 +1172,14 @@ reports them as separate sources. The sources are numbered as follows.
    * - 10
      - I/O ordering
      - ERR_PROTO of an I/O write out of sequence range
+   * - 11
+     - Snoop engine, data
+     - ERR_PROTO of a SNP_RESP_DATA beat
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
-their own lines, and an unexpected response and an unexpected data beat that the ingress finds
-in one cycle add two to the ERR_PROTO count. A write that clears a log or a count and an error
+their own lines, and an unexpected response and an unexpected data beat that the ingress or the
+snoop engine finds in one cycle add two to the ERR_PROTO count. A write that clears a log or a count and an error
 that reaches the registers on the same clock edge leave the error logged (a new log with VALID
 set and OVERFLOW clear) or counted (a count of one), so no error is lost to a clear. Event counters behave the same way toward a clearing
 write.
@@ -1232,10 +1235,21 @@ Event counters (``perf_event_e``). Each counts cycles in which any unit reports 
      - An eviction or directory-cache writeback starts
 
 Error injection. A write of 1 to INJECT.CE or INJECT.UE arms one error for the next directory
-entry written after it (an SF way entry, or an MD directory-cache entry): one bit flipped for CE,
-two for UE. The next lookup of that set then reports ERR_DIR_CE (and rewrites the row
-corrected) or ERR_DIR_UE (and takes the broadcast flow). With both bits written at once the
-entry gets the double-bit error. Injection stays armed until a directory write takes it.
+row written after it: one bit flipped for CE, two for UE, in one entry (an SF way entry, or an
+MD directory-cache entry). A row is written whole by the lookup that commits in its set, and
+the error goes into the entry of that lookup's own line, the way it hit or the way it
+installed. A row written by a lookup that neither hit nor took a way (a miss that installs
+nothing, such as an IO_READ or a Victim of an uncached line, or a parked lookup that only
+writes back a corrected row) takes the error in way 0. The error is applied as the row
+goes into the RAM, so the next lookup of the set that reads the RAM reports ERR_DIR_CE (and
+rewrites the row corrected) or ERR_DIR_UE (and marks the set degraded). With both bits written
+at once the entry gets the double-bit error. Injection stays armed until a directory write
+takes it.
+
+For example, with lines A and C cached in one SF set, INJECT.UE followed by a READ_SHARED of C
+puts the double-bit error in C's entry. A later READ_SHARED of A hits its good way, is served
+as usual and logs ERR_DIR_UE. The next lookup of C misses in the degraded set and takes the
+broadcast flow.
 
 A write of 1 to INJECT.BUF arms one parity error for the next data buffer write that enables at
 least one byte. That write stores every byte it enables with inverted parity. Each later read of

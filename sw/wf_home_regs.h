@@ -33,8 +33,9 @@
 #define WF_HOME_STATUS_ACTIVE_SHIFT    8u
 #define WF_HOME_STATUS_ACTIVE_MASK     0x0000ff00u
 
-/* INJECT: writing 1 arms one error, CE and UE in the next directory entry written, BUF in the
- * next data buffer write with an enabled byte. Reads 0. */
+/* INJECT: writing 1 arms one error, CE and UE in the next directory row written (in the entry of
+ * the line whose lookup writes it), BUF in the next data buffer write with an enabled byte.
+ * Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
