@@ -70,7 +70,7 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
        degraded set do the same.
      - ``make model`` (INJECT_DIRECTORY_ERROR), ``dir_pipe``, ``regs`` (INJECT.UE pulse),
        ``dir_double_bit_error``, ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``,
-       ``dir_ue_chain``
+       ``dir_ue_chain``, ``dir_ue_own_line``, ``poison_ue_dirty``
    * - 6
      - MD: a read error with zero RUSER looks like valid state I, and a failed metadata
        writeback leaves stale state in memory.
@@ -185,7 +185,7 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - The snoop engine tracks pending responses by target, and CompAck must come from the
        entry's requester. Anything else is logged as ERR_PROTO and dropped.
      - ``fabric`` (a duplicate cannot stand in for a missing response), ``tracker`` (stray
-       CompAcks), ``regs`` (logs)
+       CompAcks), ``regs`` (logs), ``ras_proto_same_cycle``
    * - 20
      - One waiting flag per agent and class gives one grant to an agent with three retried
        requests, and an eviction could take a granted entry.

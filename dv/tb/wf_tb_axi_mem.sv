@@ -53,6 +53,7 @@ module wf_tb_axi_mem
     logic [META_W-1:0]   meta;
     logic [1:0]          poison;
     logic [1:0]          resp;
+    logic [1:0]          err_beats;
   } rd_t;
 
   typedef struct {
@@ -95,8 +96,10 @@ module wf_tb_axi_mem
   bit  b_busy;
   b_t  b_cur;
 
-  // Error injection for chosen lines, one shot each
+  // Error injection for chosen lines, one shot each: a whole read, the beats of a read named by a
+  // mask (bit 0 the first beat), or a write
   bit  rerr_lines[line_addr_t];
+  logic [1:0] rerr_beats[line_addr_t];
   bit  berr_lines[line_addr_t];
 
   // Statistics
@@ -261,9 +264,13 @@ module wf_tb_axi_mem
         rd.meta = meta_store.exists(line_addr) ? meta_store[line_addr] : '0;
         rd.poison = poison_store.exists(line_addr) ? poison_store[line_addr] : '0;
         rd.resp = AXI_RESP_OKAY;
+        rd.err_beats = '0;
         if (rerr_lines.exists(line_addr)) begin
           rd.resp = AXI_RESP_SLVERR;
           rerr_lines.delete(line_addr);
+        end else if (rerr_beats.exists(line_addr)) begin
+          rd.err_beats = rerr_beats[line_addr];
+          rerr_beats.delete(line_addr);
         end else if (knob_axi_rerr_pct > 0 && $urandom_range(99) < knob_axi_rerr_pct) begin
           rd.resp = AXI_RESP_SLVERR;
         end
@@ -341,7 +348,7 @@ module wf_tb_axi_mem
       if (r_busy) begin
         axi_home_rid   <= r_cur.id;
         axi_home_rdata <= r_cur.data[(r_beat%2)*DATA_W+:DATA_W];
-        axi_home_rresp <= r_cur.resp;
+        axi_home_rresp <= r_cur.err_beats[r_beat%2] ? AXI_RESP_SLVERR : r_cur.resp;
         axi_home_rlast <= (r_beat == r_cur.beats - 1);
         axi_home_ruser <= {r_cur.poison[r_beat%2], r_cur.meta};
       end

@@ -78,7 +78,7 @@ module wf_tb_cache_agent
 
   function automatic void send_line(agent_id_t tgt, dat_opcode_e opcode, agent_txn_t txn,
                                     trk_id_t home_txn, grant_state_e state, ack_cnt_t ack_cnt,
-                                    line_data_t data);
+                                    line_data_t data, logic [1:0] poison = '0);
     dat_msg_t d;
     for (int b = 0; b < BEATS; b++) begin
       d = '0;
@@ -89,7 +89,7 @@ module wf_tb_cache_agent
       d.beat = b[0];
       d.state = state;
       d.ack_cnt = ack_cnt;
-      d.poison = 1'b0;
+      d.poison = poison[b];
       d.be = '1;
       d.data = data[b*DATA_W+:DATA_W];
       agent_send(AGENT, msg_dat(dat_with_home_txn(d, home_txn)));
@@ -529,8 +529,15 @@ module wf_tb_cache_agent
     grant_state_e state;
     line_data_t data;
     agent_txn_t home_txn;
+    logic [1:0] poison;
     int key;
     state = copy_of(AGENT, s.line_addr);
+    // a test may spoil the dirty line this snoop makes us send
+    poison = '0;
+    if (state == GS_M && answer_poison[AGENT].exists(s.line_addr)) begin
+      poison = answer_poison[AGENT][s.line_addr];
+      answer_poison[AGENT].delete(s.line_addr);
+    end
     if (agent_data[AGENT].exists(s.line_addr)) data = agent_data[AGENT][s.line_addr];
     else if (victim_data[AGENT].exists(s.line_addr)) data = victim_data[AGENT][s.line_addr];
     else data = '0;
@@ -556,20 +563,20 @@ module wf_tb_cache_agent
       SNP_FWD_SHARED: begin
         tb_check(s.state == GS_S, $sformatf("agent %0d: FwdShared grants %s", AGENT, s.state.name()
                  ));
-        send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, GS_S, s.ack_cnt, data);
+        send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, GS_S, s.ack_cnt, data, poison);
         if (state == GS_M)
-          send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_S, '0, data);
+          send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_S, '0, data, poison);
         else send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_S);
         set_copy(s.line_addr, GS_S, data);
       end
       SNP_FWD_UNIQUE: begin
         set_copy(s.line_addr, GS_I, '0);
         send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, (state == GS_M) ? GS_M : GS_E,
-                  s.ack_cnt, data);
+                  s.ack_cnt, data, poison);
         send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_I);
       end
       SNP_FWD_ONCE: begin
-        send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, GS_I, s.ack_cnt, data);
+        send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, GS_I, s.ack_cnt, data, poison);
         send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, state);
       end
       SNP_INV: begin
@@ -581,7 +588,7 @@ module wf_tb_cache_agent
       SNP_INV_WB: begin
         set_copy(s.line_addr, GS_I, '0);
         if (state == GS_M)
-          send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_I, '0, data);
+          send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_I, '0, data, poison);
         else send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_I);
       end
       default: tb_error($sformatf("agent %0d: unknown snoop opcode %0d", AGENT, s.opcode));

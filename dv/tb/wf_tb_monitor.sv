@@ -457,6 +457,8 @@ module wf_tb_monitor
       p.line.state = d.state;
       p.line.ack_cnt = d.ack_cnt;
     end
+    // a test that sends stray messages on purpose may repeat an agent's beat; it is dropped
+    if (dir == "agent" && p.have[d.beat] && model.allow_stray_inbound) return 1'b0;
     mon_check(
         !p.have[d.beat], $sformatf(
         "%s %s beat %0d to agent %0d txn %0d sent twice", dir, d.opcode.name(), d.beat, d.tgt, d.txn

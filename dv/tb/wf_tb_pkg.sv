@@ -456,6 +456,9 @@ package wf_tb_pkg;
 
   // Lines whose next read data must come poisoned
   bit expect_poison[line_addr_t];
+  // Beats an agent marks poisoned in the next dirty line it sends for a line (FWD_DATA and
+  // SNP_RESP_DATA of one snoop), one shot
+  logic [1:0] answer_poison[NUM_CACHE_AGENTS][line_addr_t];
 
   // Home-side services per line, in the order the home sent its grant or forward
   int line_services[line_addr_t];
@@ -494,6 +497,7 @@ package wf_tb_pkg;
     line_services.delete();
     line_arrivals.delete();
     expect_poison.delete();
+    foreach (answer_poison[a]) answer_poison[a].delete();
     pending_merge.delete();
     // dirty lines in the agents are lost with the reset, memory is what remains
     golden_mem.delete();

@@ -474,6 +474,7 @@ package wf_tb_ref_model;
     wf_ref_read rd;
     bit have_dirty;
     line_data_t dirty_data;
+    logic [BEATS-1:0] dirty_poison;
     bit have_wr;
     line_data_t wr_data;
     line_be_t wr_be;
@@ -1423,6 +1424,13 @@ package wf_tb_ref_model;
       end else if (t.exp.value.holders_unknown && t.have_dirty) begin
         check(d.data == t.dirty_data, $sformatf(
               "COMP_DATA for %s is not the written-back line", t.name()));
+        // poison travels per beat from the holder's answer
+        check(d.poison === t.dirty_poison, $sformatf(
+              "COMP_DATA for %s has poison %b, the holder's answer had %b",
+              t.name(),
+              d.poison,
+              t.dirty_poison
+              ));
       end else if (t.needs_read) begin
         rd = find_read(t, d);
         checks++;
@@ -1528,6 +1536,7 @@ package wf_tb_ref_model;
           if (t.all_resp_in()) t.resp_done_cycle = now;
           t.have_dirty = 1'b1;
           t.dirty_data = d.data;
+          t.dirty_poison = d.poison;
           mark_reads_stale(t.line);
           // the line goes to memory as it is, or as the base of a merge
           if (t.evict || t.exp.row == ROW_RS_FWD || (t.exp.value.holders_unknown &&

@@ -7,6 +7,11 @@ module wf_tb_tests_ext
     input logic rst_n
 );
 
+  wf_tb_ras_tests u_ras (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
   localparam int IO0 = IO_AGENT_BASE;
   localparam int IO1 = IO_AGENT_BASE + 1;
@@ -1205,15 +1210,33 @@ module wf_tb_tests_ext
     logic [31:0] status;
     int first;
     int retried;
+    int presented;
     reason = "";
-    knob_axi_fixed_lat = 250;
+    knob_axi_fixed_lat = 400;
     for (int wave = 0; wave < 3; wave++) begin
+      // The reads of the caching agents take the shared entries one per cycle at the REQ port,
+      // so the I/O reads go out only once every one of them has been presented, and well before
+      // the first completes. Twelve of the twenty then find the pool full, more than the six
+      // grants the agent spends elsewhere.
+      first = req_log.size();
       for (int a = 1; a < NUM_CACHE_AGENTS; a++)
       for (int i = 0; i < 8; i++)
       push_req(a, REQ_READ_SHARED, make_line(1000 + (wave % 2) * 200 + a * 8 + i, 2), tb_cycle);
-      wait_cycles(30);
+      presented = 0;
+      for (int guard = 0; guard < 1000 && presented < 120; guard++) begin
+        wait_cycles(1);
+        presented = 0;
+        for (int i = first; i < req_log.size(); i++) if (req_log[i].sends > 0) presented++;
+      end
+      tb_check(presented == 120, $sformatf(
+               "granted other slice: wave %0d presented only %0d of 120 reads", wave, presented));
+      wait_cycles(10);
+      retried = 0;
+      for (int i = first; i < req_log.size(); i++) if (req_log[i].retries > 0) retried++;
+      tb_check(retried > 0, $sformatf(
+               "granted other slice: wave %0d left room in the shared entries", wave));
       tb_top.g_io[0].u_agent.redirect_grants = 6;
-      for (int i = 0; i < 14; i++) push_io(IO0, REQ_IO_READ, make_line(1300 + wave * 16 + i, 2));
+      for (int i = 0; i < 20; i++) push_io(IO0, REQ_IO_READ, make_line(1300 + wave * 24 + i, 2));
       wait_idle();
       tb_check(tb_top.g_io[0].u_agent.redirect_grants == 0, $sformatf(
                "granted other slice: wave %0d spent only %0d of 6 grants on other slices",
@@ -1295,7 +1318,7 @@ module wf_tb_tests_ext
         knob_axi_rvalid_pct = 70;
         knob_axi_bvalid_pct = 60;
       end
-      default: owned = 0;
+      default: owned = u_ras.configure(name);
     endcase
     return owned;
   endfunction
@@ -1330,7 +1353,7 @@ module wf_tb_tests_ext
       "retry_other_slice": t_retry_other_slice(reason);
       "retry_granted_other_slice": t_retry_granted_other_slice(reason);
       "random_mixed_bp": tb_top.u_tests.t_random(reason);
-      default: reason = $sformatf("unknown test %s", name);
+      default: u_ras.run(name, reason);
     endcase
   endtask
 

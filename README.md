@@ -180,7 +180,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
-- `retry_granted_other_slice`: its stimulus falls short (5 of 6 grants of a wave, and 17 of 18 in all, reach an I/O agent that spends them on another slice), so the test's own coverage checks fail; the checks that no reserved entry leaks pass.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
 - The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
@@ -190,10 +189,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
 - The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
-- INJECT.UE corrupts the next directory entry written, but a row is written whole, so the entry that takes the error is not always the one of the lookup's line; `doc/interface.rst` does not yet say which entry it is.
-- No top-level test sends poisoned dirty data from a caching agent (SNP_RESP_DATA), and a read error poisons whole bursts in the AXI memory model, so per-beat poison is tested only through RUSER.
 - Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M24 and M29 equivalent.
