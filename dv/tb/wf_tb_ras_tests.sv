@@ -95,7 +95,9 @@ module wf_tb_ras_tests
              what,
              req_log[idx].agent,
              req_log[idx].line_addr,
-             comp_poison.exists(key) ? comp_poison[key] : 2'b00,
+             comp_poison.exists(
+                 key
+             ) ? comp_poison[key] : 2'b00,
              beats
              ));
     comp_poison.delete(key);
@@ -111,7 +113,9 @@ module wf_tb_ras_tests
              beat,
              req_log[idx].agent,
              req_log[idx].line_addr,
-             comp_poison.exists(key) ? comp_poison[key][beat] : 1'b0,
+             comp_poison.exists(
+                 key
+             ) ? comp_poison[key][beat] : 1'b0,
              poison
              ));
     comp_poison.delete(key);
@@ -121,12 +125,14 @@ module wf_tb_ras_tests
   function automatic void expect_mem_poison(line_addr_t line_addr, logic [1:0] beats, string what);
     tb_check(tb_top.u_tests.u_ext.aw_lines.exists(line_addr), $sformatf(
              "%s: line %h was never written", what, line_addr));
-    tb_check(tb_top.u_mem.poison_store.exists(line_addr) &&
-                 tb_top.u_mem.poison_store[line_addr] == beats, $sformatf(
+    tb_check(tb_top.u_mem.poison_store.exists(line_addr
+             ) && tb_top.u_mem.poison_store[line_addr] == beats, $sformatf(
              "%s: line %h written with poison %b, expected %b",
              what,
              line_addr,
-             tb_top.u_mem.poison_store.exists(line_addr) ? tb_top.u_mem.poison_store[line_addr] : 2'b00,
+             tb_top.u_mem.poison_store.exists(
+                 line_addr
+             ) ? tb_top.u_mem.poison_store[line_addr] : 2'b00,
              beats
              ));
   endfunction
@@ -270,7 +276,8 @@ module wf_tb_ras_tests
     tb_check(req_log[idx].poison, "FwdUnique with poisoned data: requester's data clean");
     wait_idle();
     tb_top.wait_axi_quiet();
-    tb_check(!tb_top.u_tests.u_ext.aw_lines.exists(l), "FwdUnique with poisoned data: line written");
+    tb_check(!tb_top.u_tests.u_ext.aw_lines.exists(l),
+             "FwdUnique with poisoned data: line written");
 
     // FWD_ONCE: the I/O agent gets the poisoned line and the owner keeps it
     l = make_line(502, 1);
@@ -318,7 +325,7 @@ module wf_tb_ras_tests
     do_req(12, REQ_READ_SHARED, l[12], idx);
     wait_idle();
     tb_top.wait_axi_quiet();
-    found = 0;
+    found  = 0;
     victim = -1;
     for (int k = 0; k < 12; k++) begin
       if (invwb_of(l[k]) != 0) begin

@@ -594,6 +594,8 @@ package wf_tb_ref_model;
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
     // lookup dropped; and lookups by directory result, as the event counters see them
     line_addr_t ue_line[sf_set_t];
+    // sets whose injected error went into way 0, a line the model does not place in ways
+    bit ue_way0[sf_set_t];
     bit ue_lost[line_addr_t];
     int dir_hits;
     int dir_misses;
@@ -671,6 +673,7 @@ package wf_tb_ref_model;
       ue_armed = 0;
       degraded.delete();
       ue_line.delete();
+      ue_way0.delete();
       ue_lost.delete();
       dir_hits = 0;
       dir_misses = 0;
@@ -911,6 +914,14 @@ package wf_tb_ref_model;
         ue_line.delete(set);
         degraded[set] = 1'b1;
       end
+      // the first hit that loses its holders names the line that was in way 0
+      if (ue_way0.exists(set)) begin
+        degraded[set] = 1'b1;
+        if (r.holders_unknown && l.state != DIR_I && !ue_lost.exists(t.line)) begin
+          ue_lost[t.line] = 1'b1;
+          ue_way0.delete(set);
+        end
+      end
       unknown = degraded.exists(set) && (l.state == DIR_I || ue_lost.exists(t.line));
       if (r.holders_unknown && !unknown) begin
         if (degraded.exists(set))
@@ -1022,14 +1033,18 @@ package wf_tb_ref_model;
 
       // SF: the entry this commit writes takes an armed injection, and a commit that finds holders
       // unknown installs its line again
+      // Every SF commit writes its row, and the error goes into the entry the commit hit or
+      // installed, or into way 0 when it did neither
       if (sf_variant) begin
-        if (l.state != DIR_I && !ue_lost.exists(t.line)) dir_hits++;
+        bit hit;
+        hit = l.state != DIR_I && !ue_lost.exists(t.line);
+        if (hit) dir_hits++;
         else dir_misses++;
         ue_lost.delete(t.line);
-        if (ue_armed > 0 && (e.value.next_state != e.value.prev_state ||
-                             e.value.next_vec != e.value.prev_vec)) begin
+        if (ue_armed > 0) begin
           ue_armed--;
-          ue_line[set] = t.line;
+          if (hit || e.value.next_state != DIR_I) ue_line[set] = t.line;
+          else ue_way0[set] = 1'b1;
         end
       end
 
