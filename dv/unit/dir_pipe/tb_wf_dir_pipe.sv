@@ -1292,7 +1292,8 @@ module tb_wf_dir_pipe;
     scan_ram();
   endtask
 
-  // Register injection flips bits of the next row written
+  // Register injection flips bits of the next row written, in the entry of the line whose
+  // lookup writes it
   task automatic test_inject();
     sf_set_t    set;
     line_addr_t lines[$];
@@ -1325,7 +1326,10 @@ module tb_wf_dir_pipe;
     tick();
     id = issue(lines[2], 5'd7, REQ_READ_SHARED);
     settle();
-    ue_plant[set] = 0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (ref_sets[set].valid[way] && ref_sets[set].line[way] == lines[2]) ue_plant[set] = way;
+    end
+    check(ue_plant.exists(set), "injected line not in the reference set");
     id = issue(lines[1], 5'd8, REQ_READ_SHARED);
     settle();
     check(ue_count == 1 && !ue_plant.exists(set), "injected double-bit error found");
