@@ -19,14 +19,17 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests top-tests targets model mutants mutants-run mutants-eqy synth synth-units clean
+.PHONY: all ci lint elab test unit-tests top-tests coverage targets model mutants mutants-run mutants-eqy synth synth-units clean
 
 all: lint elab test
 
-# Everything side by side. The mutants start once the clean unit testbenches are built, because each
-# mutant recompiles only what its change touches in a copy of them.
+# The checks of make ci, side by side. The mutants start once the clean unit testbenches are built,
+# because each mutant recompiles only what its change touches in a copy of them. Coverage merges what
+# the tests leave behind, so it waits for them.
+CI_CHECKS ?= lint elab test coverage formal mutants
+
 ci:
-	$(MAKE) -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=4 lint elab unit-tests top-tests mutants
+	$(MAKE) -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=4 $(CI_CHECKS)
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint: $(VARIANTS:%=lint-%)
@@ -50,11 +53,12 @@ unit-tests: $(UNIT_TESTS:%=unit-%)
 
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/unit/$*/obj -f dv/unit/$*/$*.f --top-module tb_wf_$* \
+	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/unit/$*/obj --coverage-line dv/coverage/tb.vlt -f dv/unit/$*/$*.f --top-module tb_wf_$* \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
 
 define run-unit
-$(BUILD)/unit/$*/obj/tb > $(BUILD)/unit/$*/run.log 2>&1; grep "^$*: [0-9]* passed" $(BUILD)/unit/$*/run.log
+@rm -f $(BUILD)/unit/$*/coverage.dat
+$(BUILD)/unit/$*/obj/tb +verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat > $(BUILD)/unit/$*/run.log 2>&1; grep "^$*: [0-9]* passed" $(BUILD)/unit/$*/run.log
 @grep -q "^$*: [0-9]* passed, 0 failed" $(BUILD)/unit/$*/run.log
 endef
 
@@ -66,6 +70,11 @@ run-unit-%:
 
 top-tests:
 	BUILD=$(BUILD) JOBS=$(TOP_JOBS) dv/run_tests.sh
+
+# Line and branch coverage of rtl/ and the cover bins of the testbench, merged from the data that
+# make test leaves in $(BUILD). Listed after test, as in make ci, it waits for the tests.
+coverage: $(filter test unit-tests top-tests,$(MAKECMDGOALS))
+	BUILD=$(BUILD) UNITS='$(UNIT_TESTS)' dv/coverage/report.sh
 
 # The four performance targets of the requirements, each a top-level test that fails when missed
 targets:

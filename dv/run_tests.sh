@@ -37,12 +37,21 @@ if [[ ${#selected[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# One build per variant
+# One build per variant, the variants side by side and sharing the jobs. The build is instrumented for
+# line and branch coverage, and every test writes its own data for make coverage.
+declare -A builder
+variant_jobs=$((jobs / ${#needed[@]}))
+[[ $variant_jobs -lt 1 ]] && variant_jobs=1
 for variant in "${!needed[@]}"; do
   param=0
   [[ "$variant" == md ]] && param=1
-  if ! JOBS=$jobs dv/build_tb.sh "$build/$variant" --coverage-user -GVARIANT=$param \
-      -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1; then
+  JOBS=$variant_jobs dv/build_tb.sh "$build/$variant" --coverage-line --coverage-user dv/coverage/tb.vlt -GVARIANT=$param \
+    -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1 &
+  builder[$variant]=$!
+done
+for variant in "${!builder[@]}"; do
+  if ! wait "${builder[$variant]}"; then
+    wait
     tail -30 "$build/$variant.build.log"
     echo "top-level testbench for $variant does not build"
     echo "0 passed, 1 failed"
@@ -52,11 +61,17 @@ done
 
 run_one() {
   local name=$1 variant=$2
+  local start
   shift 2
-  timeout 600 "$build/$variant/tb" +test="$name" "$@" +verilator+rand+reset+2 > "$build/$name.log" 2>&1
+  rm -f "$build/cov/$name.dat"
+  start=$(date +%s)
+  timeout 600 "$build/$variant/tb" +test="$name" "$@" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$build/cov/$name.dat" > "$build/$name.log" 2>&1
+  echo "$name $(($(date +%s) - start))" > "$build/time/$name"
 }
 export -f run_one
 export build
+mkdir -p "$build/cov" "$build/time"
 
 printf '%s\n' "${selected[@]}" | xargs -P "$test_jobs" -L 1 bash -c 'run_one "$@"' _
 

@@ -1,0 +1,358 @@
+Verification
+============
+
+The slice is verified in one top-level testbench, built once for each variant, and in unit
+testbenches for the units that are hardest to reach from the ports. The top-level testbench puts
+``wf_home`` among the models of everything around it: 16 caching agents, two I/O agents, the fabric,
+an AXI4 memory and an APB requester. Every message that crosses a port is watched by a monitor,
+which turns it into protocol events and checks each transaction against a transaction-level
+reference model when it commits. The model and the tests are written from the specification
+(*Wainfleet-HN interface* and *Coherence protocol*), so where the RTL and the model disagree the
+specification decides which one is fixed. The bound checkers of ``rtl/*_chk.sv`` are on in every
+build, so their concurrent assertions fail a test as well.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File (``dv/tb/``)
+     - Contents
+   * - ``tb_top.sv``
+     - The slice, the models around it, reset and clock, the knobs (``+name=value``), the
+       watchdog and the end-of-test checks of memory against the last value written
+   * - ``wf_tb_cache_agent.sv``
+     - A behavioural private cache per caching agent, with a victim buffer, random evictions and
+       upgrades, and a check of every load against the last value written to the line
+   * - ``wf_tb_io_agent.sv``
+     - An I/O agent with reads, full and partial writes numbered in its own ``io_seq`` order
+   * - ``wf_tb_fabric.sv``
+     - The fabric: the four channels with credits, the retry path, random delays, reordering
+       where the channel allows it and backpressure
+   * - ``wf_tb_axi_mem.sv``
+     - An AXI4 memory with random latency, backpressure, read errors and the metadata on the user
+       bits in MD
+   * - ``wf_tb_apb.sv``
+     - The APB requester
+   * - ``wf_tb_ref_model.sv``
+     - The reference model: directory state per line, the chain of each line in arrival order,
+       the decision table of the protocol and what the home still owes every transaction
+   * - ``wf_tb_monitor.sv``
+     - The two-layer abstraction map from port handshakes to events and from events to
+       transactions, and the checks at each commit and at the end of a test
+   * - ``wf_tb_cov.sv``
+     - The covergroups of the test plan
+   * - ``wf_tb_tests.sv``, ``wf_tb_tests_ext.sv``, ``wf_tb_race_tests.sv``, ``wf_tb_cases.sv``
+     - The tests, and the reader of the case files in ``dv/tests/cases``
+   * - ``tb_ref_model_selftest.sv``
+     - A self-test of the reference model with hand-made message sequences, each of which must be
+       accepted or refused with the expected reason
+
+A test is selected with ``+test=<name>`` and runs on a fixed seed (``+seed=<n>``). The first
+half of a name before ``__`` is the test, the rest tells copies apart, so ``random_bp__2`` is
+``random_bp`` on another seed and ``rs_dir_i__md`` is ``rs_dir_i`` in the MD build. A test
+passes when it prints ``RESULT <name> PASS``, which it does only if no check, model comparison
+or assertion failed and the watchdog did not fire.
+
+Reference model and monitor
+---------------------------
+
+The monitor follows *Using a Formal Specification and a Model Checker to Monitor and Guide
+Simulation*, sections "Abstraction Map Issues" and "Two-part recipe for map". Its first layer
+turns valid cycles on REQ, SNP, RSP, DAT, the retry path, AXI and APB into protocol events (a
+request accepted, a snoop sent, an answer received, an AXI read issued). Its second layer pairs
+the events with transactions: a request, or an eviction, that the model tracks from acceptance
+to its last message.
+
+A transaction commits at D3, the commit point of the directory pipeline. The monitor reads the
+commit from the RTL's D3 result (the line, the requester and the directory row written), looks
+up the row of the decision table (*Coherence protocol*, section "Decision table") that the model
+expects for the line's state at that moment, and fails the test when any field differs. From
+then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
+or write) and refuses any message that is not owed, sent twice or sent to the wrong agent. The
+reference model is checked on its own by ``tb_ref_model_selftest.sv``.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Where it is checked
+   * - One writer or many readers per line
+     - At every commit of an idle line and at the end of a test, over the states the caching
+       agents hold (an owner excludes every other copy)
+   * - The directory's sharer set covers every agent that holds a copy
+     - At the same points, every copy held by an agent must be in the model's sharer vector or be
+       its owner. A Victim that is acknowledged but not yet dropped by its agent is exempt until
+       it is
+   * - Every request completes exactly once
+     - The model refuses a second completion, and at the end of a test every transaction must
+       have received all it was owed. The watchdog fails a test in which no request completes for
+       its number of cycles
+   * - A read returns the last value written
+     - Every load of a caching agent and every I/O read is compared with a golden copy of the line
+       written by the last store, and memory is compared with it at the end of a test
+   * - No port moves while the slice is in reset
+     - On every cycle in reset
+   * - Credits are conserved
+     - At the end of a test every credit is back and no message is half sent
+
+Tests
+-----
+
+The top-level tests are listed in ``dv/tests/tests.list``, one per line with its variant and
+arguments. Expected values come from the reference model, the golden memory or counts made by
+the monitor at the ports, never from the RTL. The random tests run with backpressure, random
+fabric delays and random memory latency, and the ``random_init`` tests start every RAM and flop
+from random values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Group
+     - Tests
+     - What they show
+   * - Directory states
+     - ``rs_dir_i``, ``ru_dir_i``, ``rs_dir_s``, ``rs_dir_s_self``, ``ru_dir_s``,
+       ``ru_dir_s_self``, ``rs_dir_e_clean``, ``rs_dir_e_dirty``, ``ru_dir_e_clean``,
+       ``ru_dir_e_dirty``, ``read_own_e``, ``multicast_inv``
+     - Each read against each directory state gives the row of the decision table: memory or
+       forward, the grant, the invalidations and the acknowledgement count
+   * - Ordering and flow control
+     - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
+       ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
+       ``park_no_starve``
+     - Requests to one line are served in arrival order, a retried agent is granted in turn and
+       its reserved entry is not lost, and no channel sends without a credit
+   * - Races
+     - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
+       ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
+       ``evict_compare_pipe``, ``evict_full_tracker``, ``evict_stale_victim``
+     - The corner cases of the requirements: a Victim crossing a forward, an Upgrade losing to an
+       invalidation, a back-invalidation meeting a request for its line, and evictions with the
+       tracker full
+   * - Atomics
+     - ``atomic_modified_add``, ``_swap``, ``_cas``, ``_smin``, ``_smax``, ``_umin``, ``_umax``,
+       ``atomic_chain``, ``atomic_poison``, ``atomic_malformed``
+     - Each operation on a line modified elsewhere, with sign and carry edges, chained atomics,
+       poisoned data and malformed requests
+   * - I/O
+     - ``io_payload_flag``, ``io_crossed``, ``io_seq_slices``, ``io_partial_dirty``,
+       ``io_read_modified``
+     - Writes complete in each agent's order, partial writes merge into dirty lines, and I/O reads
+       of modified lines are forwarded
+   * - Errors and RAS
+     - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
+       ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
+       ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
+       ``registers``, ``ras_logs``, ``ras_counters``
+     - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
+       errors, poison, and the registers, logs and counters against what was seen at the ports
+   * - Reset
+     - ``reset_mid``, ``first_cycle``, ``random_init``
+     - Reset under traffic, an access in the first cycle after reset, and a start from random
+       state
+   * - Random
+     - ``random_small``, ``random_bp``, ``random_upgrade``, ``random_victim``,
+       ``random_caching``, ``random_atomic``, ``random_io``, ``random_mixed_bp``
+     - Mixed traffic on few lines, so that requests collide, with backpressure on every channel
+   * - Case files
+     - ``case_fwd_chain``, ``case_inv_fanout``, ``case_delay_race``, ``case_same_cycle``,
+       ``case_other_slice``, and ``case_model_*``
+     - Timed stimulus read from ``dv/tests/cases``. The ``case_model_*`` files replay the
+       counterexamples of the Murphi models (*Model checking*, section "Findings")
+   * - Targets
+     - ``target_ar_latency``, ``target_fwd_latency``, ``target_dat_busy``,
+       ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
+       ``target_evict_rate``
+     - The performance targets, each measured and failed when missed (``make targets``)
+
+The MD build runs the tests of the directory-state, ordering, error, reset, random and target
+groups that apply to it, under names ending in ``__md``.
+
+The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
+slice, among behavioural models of their neighbours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Testbench
+     - Units
+     - Expected values from
+   * - ``tracker``
+     - ``wf_tracker`` and its pools and schedulers
+     - Models of the ingress, directory, snoop engine, memory interface and egress
+   * - ``dir_pipe``
+     - ``wf_dir_pipe``, ``wf_evict``
+     - A behavioural directory, with the tracker's held entries, the snoop engine and the memory
+       interface modelled
+   * - ``md``
+     - ``wf_dir_pipe_md``, ``wf_dcache_wb``, ``wf_mem_if``
+     - A reference directory and an AXI memory
+   * - ``mem_if``
+     - ``wf_mem_if``, ``wf_data_buf``
+     - A tracker model with its own memory, and a random AXI memory
+   * - ``fabric``
+     - ``wf_fab_ingress``, ``wf_snoop``, ``wf_fab_egress``
+     - Fabric, tracker, data buffer and directory models
+   * - ``data_buf``
+     - ``wf_data_buf``
+     - A reference of bytes, poison bits and bytes with bad parity
+   * - ``atomic``
+     - ``wf_atomic`` with the data buffer
+     - The operation table of the interface specification, and a shadow of every slot written
+   * - ``io_order``
+     - ``wf_io_order``
+     - The sequence rules of the protocol specification, kept in the testbench's counters
+   * - ``regs``
+     - ``wf_regs``, ``wf_ras`` (one SF and one MD instance)
+     - A register model per instance, and the C register header compiled into the testbench
+   * - ``secded``
+     - ``wf_secded_enc``, ``wf_secded_dec``
+     - Every single-bit flip and random double flips
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Command
+     - What it does
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on both variants, waivers in ``rtl/lint.vlt``
+   * - ``make elab``
+     - Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or
+       multiply driven net
+   * - ``make test``
+     - Every unit testbench, then every top-level test. A top-level failure named in the
+       README's known issues is reported as ``KNOWN`` and does not fail the run
+   * - ``make coverage``
+     - Merges the coverage left by the last ``make test`` and checks it (below)
+   * - ``make formal``
+     - The SymbiYosys proofs (below)
+   * - ``make mutants``
+     - Every mutant run against its test, and the eqy proofs
+   * - ``make targets``
+     - Only the performance targets
+   * - ``make ci``
+     - All the checks above side by side, as ``.ci/run`` does
+
+One top-level test or a few are run with ``TESTS='<regex>' BUILD=build dv/run_tests.sh``. The
+variables ``JOBS`` (compile jobs, shared by the two variant builds), ``TEST_JOBS`` (tests run at
+once) and ``BUILD`` (the build folder) apply to every target. A test's log is
+``build/top/<name>.log``, its wall time ``build/top/time/<name>`` and its coverage
+``build/top/cov/<name>.dat``. To see a failure, rerun the test by hand with ``+verbose=1``:
+
+.. code-block:: sh
+
+   build/top/sf/tb +test=random_bp__2 +seed=2 +verilator+rand+reset+2 +verbose=1
+
+Coverage
+--------
+
+Code coverage is measured on ``rtl/`` by Verilator's line coverage (``--coverage-line``). The
+testbench files are left out of the instrumentation by ``dv/coverage/tb.vlt``, but their
+covergroups stay (``--coverage-user``). Every top-level test and unit testbench writes its own
+data file, and ``make coverage`` merges them with ``verilator_coverage``, so the tests run once
+for both ``make test`` and ``make coverage``.
+
+Verilator places one counter on each basic block, and its coverage file names each counter's
+kind (``t=line`` or ``t=branch``), its line and the source lines the block covers. We count the
+points as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Verilator point
+     - Counted as
+   * - ``block`` (the body of an ``always`` block, an ``initial`` block or a function)
+     - A line
+   * - ``case`` (one per case item, ``default`` included)
+     - A line
+   * - ``elsif`` (the then-part of an ``if`` whose else-part is another ``if``)
+     - A line
+   * - ``if`` and ``else`` of the last ``if`` of a chain, an ``else`` that is not written
+       included
+     - Two branches
+   * - ``cond_then`` and ``cond_else`` of a ``?:`` operator
+     - Two branches
+
+A line is covered when its counter is not zero in any test. Continuous assignments have no
+counter and are not measured, and a statement inside a block counts as the block. A module that
+is built with several parameter sets, or that runs in a unit testbench and at the top level,
+counts each point once: before the merge, ``dv/coverage/report.sh`` keys every point by its file,
+line, column and kind only. The per-file table and the total come from ``verilator_coverage
+--report``, annotated sources are written to ``build/coverage/annotated``, and
+``build/coverage/uncovered.txt`` lists the blocks never run, largest first.
+
+The goal is 90% of the RTL's lines and 90% of its branches, in total over both variants. Code is
+excluded only when no shipped build can reach it (the other variant's code is measured by the
+other build, so it needs no exclusion), and every exclusion is one line of
+``dv/coverage/waivers.tsv`` with its reason. An exclusion names its line by number and text, and
+``make coverage`` fails when the text is no longer found.
+
+The cover points follow *Using a Formal Specification and a Model Checker to Monitor and Guide
+Simulation*, section "Coverage Metric on Formal Spec". They are sampled by the monitor in
+``wf_tb_cov.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cross
+     - Sampled at
+   * - ``cg_commit.x_chain``
+     - Each commit: chain depth behind the head (alone, one, several) by directory lookup result
+       (hit or miss) by directory state found (I, S, E) by request type
+   * - ``cg_commit.x_load``
+     - Each commit: tracker occupancy (up to 15, 63, 103, and the reserved entries above) by
+       request type
+   * - ``cg_commit.x_row_depth``
+     - Each commit: decision table row by chain depth
+   * - ``cg_msg.x_msg``
+     - Each message at a port: message type by the directory state its transaction found by
+       chain depth
+
+Covergroup figures are read from the coverage data, because ``get_coverage()`` returns 0 in
+Verilator. Every bin must be hit unless a line of ``dv/coverage/waivers.tsv`` (with ``bin`` in
+its line column) names it as one the protocol cannot produce, with the reason. The unhit bins
+are listed in ``build/coverage/holes.txt``.
+
+Mutants
+-------
+
+Mutants show that the tests would notice a fault. ``dv/mutants/mutants.tsv`` holds the one-line
+faults, each drawn by ``dv/mutants/draw.sh`` (``shuf`` over the unit sources, and an operator
+from a fixed list), with its old text, its new text and the test that must catch it. The table
+was committed before any run, and rows are only added. ``dv/mutants/run.sh`` applies each mutant
+to a copy of the tree, rebuilds only the object files that its line reaches from the clean
+unit build, and runs its test. A mutant is killed when the test fails on a check, an assertion
+or the watchdog. A build error or a time-out does not count as a kill. A mutant that no test can
+kill is proved equivalent by eqy (``dv/mutants/eqy.sh``), or is one of at most two waived in
+``dv/mutants/waivers.tsv`` with its reason.
+
+Formal
+------
+
+SymbiYosys proves at small sizes the properties that simulation misses most easily: ordering of
+a line's chain, exclusive ownership, nothing lost or duplicated, and progress within a bound.
+Each property is written twice, as a one-expression assertion for the proof and as concurrent
+SVA in a bound checker, so that it also runs in every simulation. ``make formal`` runs the
+proofs, and a bounded proof states its depth.
+
+Continuous integration
+----------------------
+
+``.ci/run`` checks for the tools and runs ``make ci``, which runs lint, elab, test, coverage,
+formal and mutants side by side (``CI_CHECKS`` holds the list). Coverage waits for the tests,
+whose data it merges. The mutants wait only for the clean unit builds.

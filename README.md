@@ -95,13 +95,16 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
 | `make elab` | Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
+| `make coverage` | Line and branch coverage of `rtl/` and the cover bins of the test plan, merged from the data that the last `make test` left in `build/`; fails below 90% of lines or branches or on a bin not hit, exclusions with their reasons in `dv/coverage/waivers.tsv` |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
-| `make ci` | What `.ci/run` runs: lint, elab, test and mutants, side by side |
+| `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 
-A testbench is built once per run and variant. `dv/build_tb.sh` recompiles only the C++ files that
+A testbench is built once per run and variant, with Verilator's line coverage on, and each test
+writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
+build side by side. `dv/build_tb.sh` recompiles only the C++ files that
 changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
 build and costs one or two object files. `make synth` needs `FLOW_HOME`, takes `NUM_CORES` and
 `SYNTH_VARIANTS`, and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
@@ -131,8 +134,9 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
+| `dv/coverage/` | Coverage scope, exclusions and the merge and report script |
 | `model/` | Murphi models |
-| `doc/` | Protocol, interface and design review |
+| `doc/` | Protocol, interface, design review and the test plan (`verification.rst`) |
 | `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
 | `sw/` | Register header |
 
