@@ -168,7 +168,7 @@ head -15 "$out/uncovered.txt"
 verilator_coverage --report summary "$out/bins.dat" > "$out/bins_report.txt"
 awk '/^C / && $NF == 0 { name = $0; sub(/^.*\001h\002/, "", name); sub(/[\001'"'"'].*$/, "", name); print name }' \
   "$out/bins.dat" | sort > "$out/holes.txt"
-bins_ratio=$(grep -m1 'covergroup *:' "$out/bins_report.txt" | sed 's/^.*( *//; s/).*$//')
+bins_ratio=$(grep -m1 'covergroup *:' "$out/bins_report.txt" | sed 's/^.*( *//; s/).*$//; s/ //g' || true)
 echo "cover bins hit: $bins_ratio, $(wc -l < "$out/holes.txt") not hit and not excluded (listed in $out/holes.txt)"
 awk -F. '{print $1 "." $2}' "$out/holes.txt" | sort | uniq -c | sed 's/^/  /'
 
@@ -181,7 +181,10 @@ for kind in lines branches; do
     status=1
   fi
 done
-if [[ -s "$out/holes.txt" || -z "$bins_ratio" ]]; then
+if [[ -z "$bins_ratio" ]]; then
+  echo "coverage: the data holds no cover bins"
+  status=1
+elif [[ -s "$out/holes.txt" ]]; then
   echo "coverage: cover bins of the test plan not hit"
   status=1
 fi
