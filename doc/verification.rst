@@ -293,7 +293,9 @@ is built with several parameter sets, or that runs in a unit testbench and at th
 counts each point once: before the merge, ``dv/coverage/report.sh`` keys every point by its file,
 line, column and kind only. The per-file table and the total come from ``verilator_coverage
 --report``, annotated sources are written to ``build/coverage/annotated``, and
-``build/coverage/uncovered.txt`` lists the blocks never run, largest first.
+``build/coverage/uncovered.txt`` lists the blocks never run, largest first. The same data per
+source line, where a line takes the count of the blocks it belongs to, is written for lcov tools
+to ``build/coverage/rtl.info``.
 
 The goal is 90% of the RTL's lines and 90% of its branches, in total over both variants. Code is
 excluded only when no shipped build can reach it (the other variant's code is measured by the
@@ -325,8 +327,11 @@ Simulation*, section "Coverage Metric on Formal Spec". They are sampled by the m
 
 Covergroup figures are read from the coverage data, because ``get_coverage()`` returns 0 in
 Verilator. Every bin must be hit unless a line of ``dv/coverage/waivers.tsv`` (with ``bin`` in
-its line column) names it as one the protocol cannot produce, with the reason. The unhit bins
-are listed in ``build/coverage/holes.txt``.
+its line column and a glob over bin names) excludes it with the reason. Only bins that can never
+be sampled are excluded so far: the retry-path messages and ``RSP_ERR`` belong to no chain, so the
+monitor samples them with state I and depth 0 only. A bin that the protocol seems unable to reach
+stays a hole until the protocol model shows it unreachable. The bins not hit are listed in
+``build/coverage/holes.txt``.
 
 Mutants
 -------

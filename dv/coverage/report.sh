@@ -122,6 +122,7 @@ rm -rf "$out/norm"
 grep -v $'\001t\002covergroup' "$out/merged.dat" > "$out/rtl.dat"
 { grep '^#' "$out/merged.dat"; grep $'\001t\002covergroup' "$out/merged.dat" || true; } > "$out/bins.dat"
 verilator_coverage --annotate "$out/annotated" "$out/rtl.dat" > /dev/null
+verilator_coverage --write-info "$out/rtl.info" "$out/rtl.dat"
 
 # Per file and total
 verilator_coverage --report summary,hier "$out/rtl.dat" > "$out/rtl_report.txt"
