@@ -333,6 +333,39 @@ monitor samples them with state I and depth 0 only. A bin that the protocol seem
 stays a hole until the protocol model shows it unreachable. The bins not hit are listed in
 ``build/coverage/holes.txt``.
 
+The figures below come from one ``make test`` of both variants and every unit testbench,
+followed by ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Result
+     - Goal
+   * - RTL lines (Verilator line points)
+     - 96.5% (530 of 549)
+     - 90%
+   * - RTL branches
+     - 97.7% (903 of 924)
+     - 90%
+   * - RTL source lines (``rtl.info``, for reference)
+     - 98.8% (2,388 of 2,418)
+     -
+   * - Cover bins, 24 excluded
+     - 72.6% (323 of 445)
+     - every bin
+
+The files furthest from full coverage are ``wf_dir_pipe_md.sv`` (79.3% of branches),
+``wf_trk_pool.sv`` (61.1% of lines) and ``wf_ing_req.sv`` (83.3% of lines), besides the RAM
+simulation models, whose ``+wf_sram_zero`` start is not used by any test. Of the 122 bins not
+hit, 49 are misses that find S or E, which only MD can produce and which MD tests reach only for
+reads, and 27 are hits on a line in state I. The other 46 pair forwards, invalidations, Upgrade
+acknowledgements and snoop data with states that no test produces together with them (I or S
+for forwards, I or E for invalidations), the reserved tracker entries with requests other than
+ReadShared and I/O reads, and a few rows with waiters behind them. Which of these are
+unreachable is for the protocol model to decide.
+
 Mutants
 -------
 
@@ -359,5 +392,40 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` checks for the tools and runs ``make ci``, which runs lint, elab, test, coverage,
-formal and mutants side by side (``CI_CHECKS`` holds the list). Coverage waits for the tests,
-whose data it merges. The mutants wait only for the clean unit builds.
+formal and mutants side by side (``CI_CHECKS`` holds the list), and goes on with the others when
+one check fails. Coverage waits for the tests, whose data it merges. The mutants wait only for
+the clean unit builds.
+
+Most of the time goes into compiling the testbenches, not into running them. The parts were
+timed on the 8-core machine while other builds kept its load between 19 and 28, so the CPU times
+are the ones to compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Part
+     - CPU time
+     - Wall time under load
+   * - Verilating the top-level testbench, SF and MD
+     - 82 s and 134 s
+     - 2.0 and 7.3 minutes
+   * - Compiling it, per variant
+     - about 19 minutes
+     - 28 minutes (SF, 2 jobs)
+   * - The 102 SF tests
+     - 391 s (longest 29 s, ``random_caching__3``)
+     - 11 minutes at 2 at once
+   * - The 43 MD tests
+     - 133 s
+     - 4 minutes at 2 at once
+   * - The ten unit testbenches, build and run
+     - under a minute to a few minutes each
+     - 1 to 15 minutes each at 1 job
+   * - ``make coverage``
+     - 10 s
+     - 13 s
+
+So the top-level builds head the longest chain (build, tests, coverage). The two variants are
+built side by side, sharing ``JOBS``, and ``make ci`` gives them eight jobs. One build per variant
+serves the tests, coverage and the mutants' seed objects, so nothing runs twice.
