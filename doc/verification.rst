@@ -425,7 +425,12 @@ are the ones to compare.
    * - ``make coverage``
      - 10 s
      - 13 s
+   * - Four mutants (``atomic`` and ``tracker``), two at once
+     - 50 s each
+     - 4.2 minutes
 
-So the top-level builds head the longest chain (build, tests, coverage). The two variants are
+Line coverage adds about 9% to the C++ that Verilator writes for the top-level testbench (102.5 MB
+in 122 files against 94.1 MB in 114 for SF). Its counters also slow the tests by an amount not
+measured yet, but no second build or run is needed, because the same build runs the tests. The top-level builds head the longest chain (build, tests, coverage). The two variants are
 built side by side, sharing ``JOBS``, and ``make ci`` gives them eight jobs. One build per variant
 serves the tests, coverage and the mutants' seed objects, so nothing runs twice.
