@@ -181,8 +181,8 @@ from random values.
        ``target_evict_rate``
      - The performance targets, each measured and failed when missed (``make targets``)
 
-The MD build runs the tests of the directory-state, ordering, error, reset, random and target
-groups that apply to it, under names ending in ``__md``.
+The MD build runs the tests of the directory-state, ordering, error, reset, random, case-file
+and target groups that apply to it, under names ending in ``__md``.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
@@ -241,7 +241,7 @@ Running
      - Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or
        multiply driven net
    * - ``make test``
-     - Every unit testbench, then every top-level test. A top-level failure named in the
+     - Every unit testbench and every top-level test. A top-level failure named in the
        README's known issues is reported as ``KNOWN`` and does not fail the run
    * - ``make coverage``
      - Merges the coverage left by the last ``make test`` and checks it (below)
@@ -255,8 +255,8 @@ Running
      - All the checks above side by side, as ``.ci/run`` does
 
 One top-level test or a few are run with ``TESTS='<regex>' BUILD=build dv/run_tests.sh``. The
-variables ``JOBS`` (compile jobs, shared by the two variant builds), ``TEST_JOBS`` (tests run at
-once) and ``BUILD`` (the build folder) apply to every target. A test's log is
+variables ``JOBS`` (compile jobs, which the two variant builds share), ``TEST_JOBS`` (top-level
+tests run at once) and ``BUILD`` (the build folder) are taken by the make targets as well. A test's log is
 ``build/top/<name>.log``, its wall time ``build/top/time/<name>`` and its coverage
 ``build/top/cov/<name>.dat``. To see a failure, rerun the test by hand with ``+verbose=1``:
 
