@@ -95,13 +95,16 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
 | `make elab` | Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
+| `make coverage` | Line and branch coverage of `rtl/` and the cover bins of the test plan, merged from the data that the last `make test` left in `build/`; fails below 90% of lines or branches or on a bin not hit, exclusions with their reasons in `dv/coverage/waivers.tsv` |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
-| `make ci` | What `.ci/run` runs: lint, elab, test and mutants, side by side |
+| `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 
-A testbench is built once per run and variant. `dv/build_tb.sh` recompiles only the C++ files that
+A testbench is built once per run and variant, with Verilator's line coverage on, and each test
+writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
+build side by side. `dv/build_tb.sh` recompiles only the C++ files that
 changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
 build and costs one or two object files. `make synth` needs `FLOW_HOME`, takes `NUM_CORES` and
 `SYNTH_VARIANTS`, and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
@@ -131,8 +134,9 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
+| `dv/coverage/` | Coverage scope, exclusions and the merge and report script |
 | `model/` | Murphi models |
-| `doc/` | Protocol, interface and design review |
+| `doc/` | Protocol, interface, design review and the test plan (`verification.rst`) |
 | `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
 | `sw/` | Register header |
 
@@ -196,4 +200,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- Coverage, formal proofs and `make pnr` are not run. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- `make coverage` fails on the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
+- The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
+- Formal proofs and `make pnr` are not run, and `make ci` runs the other checks but fails until `make formal` exists. A whole `make ci` has not been timed since coverage joined it; the last whole run, before coverage, took 26 minutes on an 8-core machine. Compiling the two top-level testbenches (about 19 CPU minutes each) and the mutant rebuilds take most of it, while all 145 top-level tests need under 9 CPU minutes.
