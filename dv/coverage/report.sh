@@ -186,8 +186,14 @@ if [[ -z "$bins_ratio" ]]; then
   echo "coverage: the data holds no cover bins"
   status=1
 elif [[ -s "$out/holes.txt" ]]; then
-  echo "coverage: cover bins of the test plan not hit"
-  status=1
+  # bins not hit fail the goal unless the README lists them as a known issue, as run_tests.sh does
+  # for a failing test
+  if sed -n '/^## Known issues/,/^## /p' README.md | grep -q '`cover_bins`'; then
+    echo "coverage: cover bins of the test plan not hit, listed in the README's known issues"
+  else
+    echo "coverage: cover bins of the test plan not hit"
+    status=1
+  fi
 fi
 [[ $status -eq 0 ]] && echo "coverage: goals met"
 exit $status

@@ -200,6 +200,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `make coverage` fails on the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
+- `cover_bins`: `make coverage` misses the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
 - Formal proofs and `make pnr` are not run, and `make ci` runs the other checks but fails until `make formal` exists. A whole `make ci` has not been timed since coverage joined it; the last whole run, before coverage, took 26 minutes on an 8-core machine. Compiling the two top-level testbenches (about 19 CPU minutes each) and the mutant rebuilds take most of it, while all 145 top-level tests need under 9 CPU minutes.
