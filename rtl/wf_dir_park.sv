@@ -1,8 +1,8 @@
 // Park table: lookups with no way to take or whose line is being evicted, one per tracker entry.
 // Parked lookups of one set form a list in arrival order, and only the head is woken: by a set
 // event, by its predecessor committing, or by eviction resources coming free if it lacked them.
-// Woken heads move one at a time into the replay register, round robin over sets. A replaying
-// head keeps its entry, so a lookup that parks again returns to its place.
+// Woken heads move toward D0 one at a time, round robin over sets, and the winner's lookup is read
+// from a register file in the next cycle. A replaying head keeps its entry and its row.
 module wf_dir_park
   import wf_pkg::*;
 #(
@@ -36,6 +36,7 @@ module wf_dir_park
 
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUPS = TRK_ENTRIES / GROUP_SIZE;
+  localparam int unsigned RF_W = 64;
 
   typedef enum logic [1:0] {
     PARK_FREE   = 2'd0,
@@ -50,6 +51,8 @@ module wf_dir_park
     line_addr_t  line_addr;
   } park_payload_t;
 
+  localparam int unsigned PAD_W = RF_W - $bits(park_payload_t);
+
   park_state_e   [TRK_ENTRIES-1:0] state_q;
   logic          [TRK_ENTRIES-1:0] woken_q;
   logic          [TRK_ENTRIES-1:0] rsv_q;
@@ -57,9 +60,10 @@ module wf_dir_park
   trk_id_t       [TRK_ENTRIES-1:0] older_id_q;
   logic          [TRK_ENTRIES-1:0] tail_q;
   sf_set_t       [TRK_ENTRIES-1:0] set_q;
-  park_payload_t [TRK_ENTRIES-1:0] payload_q;
+  logic                            pick_valid_q;
+  trk_id_t                         pick_id_q;
   logic                            replay_valid_q;
-  dir_lookup_t                     replay_lookup_q;
+  trk_id_t                         replay_id_q;
 
   logic          [TRK_ENTRIES-1:0] occupied;
   logic          [TRK_ENTRIES-1:0] tail_hit;
@@ -68,12 +72,15 @@ module wf_dir_park
   logic          [TRK_ENTRIES-1:0] ready;
   logic          [TRK_ENTRIES-1:0] winner;
   logic                            load;
+  logic                            read;
   trk_id_t                         winner_id;
-  park_payload_t                   winner_payload;
   logic          [     GROUPS-1:0] group_req;
   logic          [     GROUPS-1:0] group_grant;
   logic                            group_any;
+  logic                            park_write;
   park_payload_t                   park_payload;
+  logic          [       RF_W-1:0] rf_rd_data;
+  park_payload_t                   replay_payload;
 
   assign park_payload = '{
           opcode: park_lookup.opcode,
@@ -101,8 +108,10 @@ module wf_dir_park
     end
   end
 
-  // Replay choice, round robin in two levels to keep the arbiters short
-  assign load = group_any && (!replay_valid_q || replay_take);
+  // Replay choice, round robin in two levels to keep the arbiters short. The picked entry is
+  // read when the replay register is free or being taken.
+  assign read = pick_valid_q && (!replay_valid_q || replay_take);
+  assign load = group_any && (!pick_valid_q || read);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic [GROUP_SIZE-1:0] member_grant;
@@ -134,12 +143,10 @@ module wf_dir_park
   );
 
   always_comb begin
-    winner_id      = '0;
-    winner_payload = '0;
+    winner_id = '0;
     for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
       if (winner[entry]) begin
-        winner_id      = winner_id | trk_id_t'(entry);
-        winner_payload = winner_payload | payload_q[entry];
+        winner_id = winner_id | trk_id_t'(entry);
       end
     end
   end
@@ -219,11 +226,25 @@ module wf_dir_park
 
     always_ff @(posedge clk) begin
       if (park_new) begin
-        set_q[entry]     <= park_set;
-        payload_q[entry] <= park_payload;
+        set_q[entry] <= park_set;
       end
     end
   end
+
+  // Lookups of parked entries. An entry is written only when it parks anew, and it is read only
+  // while it replays, so a read never meets a write of its own row.
+  assign park_write = park_valid && !park_replay;
+
+  wf_rf_128x64 u_rf (
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(pick_id_q),
+      .rd_data(rf_rd_data),
+      .wr_en  (park_write),
+      .wr_addr(park_lookup.trk_id),
+      .wr_data({{PAD_W{1'b0}}, park_payload}),
+      .wr_mask('1)
+  );
 
   // Lookup in D1: any lookup of this set parked or replaying
   always_comb begin
@@ -233,11 +254,27 @@ module wf_dir_park
     end
   end
 
-  // Replay register toward D0
+  // Picked entry, then the replay register toward D0, whose lookup is the register file output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else if (load) begin
+      pick_valid_q <= 1'b1;
+    end else if (read) begin
+      pick_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      pick_id_q <= winner_id;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_valid_q <= 1'b0;
-    end else if (load) begin
+    end else if (read) begin
       replay_valid_q <= 1'b1;
     end else if (replay_take) begin
       replay_valid_q <= 1'b0;
@@ -245,18 +282,25 @@ module wf_dir_park
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      replay_lookup_q <= '{
-          trk_id: winner_id,
-          opcode: winner_payload.opcode,
-          req_agent: winner_payload.req_agent,
-          req_txn: winner_payload.req_txn,
-          line_addr: winner_payload.line_addr
-      };
+    if (read) begin
+      replay_id_q <= pick_id_q;
     end
   end
 
-  assign replay_valid  = replay_valid_q;
-  assign replay_lookup = replay_lookup_q;
+  assign replay_payload = rf_rd_data[$bits(park_payload_t)-1:0];
+  assign replay_valid = replay_valid_q;
+  assign replay_lookup = '{
+          trk_id: replay_id_q,
+          opcode: replay_payload.opcode,
+          req_agent: replay_payload.req_agent,
+          req_txn: replay_payload.req_txn,
+          line_addr: replay_payload.line_addr
+      };
+
+  // The padding of a row is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pad;
+  assign unused_pad = ^rf_rd_data[RF_W-1:$bits(park_payload_t)];
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
