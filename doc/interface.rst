@@ -946,6 +946,13 @@ waiting for ARREADY.
      - 1 later
      - One request per cycle
 
+Evictions do not slow the requests that take no new way: those whose line the directory
+holds, and those that leave a missing line uncached (Victims, Upgrades, atomics and I/O
+requests). Such a request keeps the figures above while evictions are in flight in its set and
+misses of the set wait for a way or an eviction slot, so the slice still accepts and looks up
+one of them per cycle. A miss that parks costs one lookup cycle when it replays, and a new
+request waits that cycle.
+
 With 64 independent reads in flight and a memory latency of 100 cycles the outbound DAT
 channel is at least 95% busy. With all 16 caching agents asking for ownership of one line
 continuously, no request is retried more than once and each completes within 16 services of the

@@ -385,6 +385,13 @@ pipeline model checks them cycle by cycle.
   the oldest woken parked lookup first, then woken chain heads, then new
   heads, and a new miss in a set that has parked lookups parks behind them.
   D0 stalls only when the write queue is full.
+* Only a lookup that needs a new way waits behind the parked lookups of its
+  set. A hit, and any lookup that installs nothing (a Victim, a losing
+  Upgrade), is decided at once beside them, because no parked lookup can be
+  of its line: a line's lookups come only from its chain head, one at a
+  time. A lookup of a line being evicted parks on the eviction, whatever it
+  needs. So misses parked for a way, and evictions in flight, never hold up
+  the hits of their set.
 
 MD variant
 ----------

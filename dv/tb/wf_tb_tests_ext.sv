@@ -1250,6 +1250,434 @@ module wf_tb_tests_ext
              retried));
   endtask
 
+  // Unrelated requests while evictions run. The REQ port carries one request in every cycle.
+  // Every tenth is a ReadShared that misses in one of 16 full sets and evicts a line of it,
+  // and the others are hits in those same sets that take no way: a ReadShared forwarded to a
+  // clean owner, a clean Victim from one of two sharers, and from the only sharer an Upgrade or,
+  // three times in four, a ReadShared from another agent. Each hit is sent to a set that has an
+  // eviction in flight where one is free to take. No two requests within four cycles go to one
+  // directory bank, as the set index fold spreads real traffic, because a stream into one bank
+  // runs at half rate whatever the evictions do. The mix keeps the inbound RSP channel and the
+  // outbound DAT channel below 85% busy, since every request but a Victim, and every eviction,
+  // needs inbound responses, and slow snoop answers keep the evictions in flight.
+  localparam int UNREL_SETS = 16;
+  localparam int UNREL_SET_BASE = 1700;
+  localparam int UNREL_MISS_EVERY = 10;
+  localparam int UNREL_WARM = 200;
+  localparam int UNREL_WINDOW = 600;
+  localparam int UNREL_TAIL = 40;
+  localparam int UNREL_BANK_SPREAD = 3;
+  // A line gets its next request only this many cycles after its last transaction completed at
+  // the ports, so the request never waits in the line's chain
+  localparam int UNREL_SETTLE = 4;
+
+  typedef enum int {
+    UNREL_MISS,
+    UNREL_FWD,
+    UNREL_VICTIM,
+    UNREL_UPGRADE,
+    UNREL_SHARE
+  } unrel_kind_e;
+
+  typedef struct {
+    unrel_kind_e kind;
+    int          agent;
+    int          owner;
+    line_addr_t  line_addr;
+    req_opcode_e opcode;
+    longint      issue_cycle;
+    bit          evict_in_set;
+    int          rec;
+  } unrel_req_t;
+
+  unrel_req_t unrel_q[$];
+  int unrel_open[line_addr_t];
+  longint unrel_idle_seen[line_addr_t];
+  longint eviction_invwb[line_addr_t][$];
+
+  // Misses sent to each set and evictions seen starting in it. Every miss in a full set evicts
+  // one line, so a set whose counts agree has no victim still to be chosen or announced, and a
+  // line picked for a hit there cannot be evicted before the hit's lookup.
+  int unrel_miss_sent[UNREL_SETS];
+  int unrel_evict_seen[UNREL_SETS];
+
+  always @(posedge clk) begin
+    int set_offset;
+    if (rst_n && tb_top.home_fab_snp_valid && tb_top.home_fab_snp.opcode == SNP_INV_WB &&
+        tb_top.home_fab_snp.req_agent == HOME_ID) begin
+      if (!eviction_invwb.exists(tb_top.home_fab_snp.line_addr)) begin
+        set_offset = int'(sf_set_of(tb_top.home_fab_snp.line_addr)) - UNREL_SET_BASE;
+        if (set_offset >= 0 && set_offset < UNREL_SETS) unrel_evict_seen[set_offset]++;
+      end
+      eviction_invwb[tb_top.home_fab_snp.line_addr].push_back(tb_cycle);
+    end
+  end
+
+  function automatic bit line_evicting(line_addr_t line_addr);
+    if (!tb_top.u_mon.model.lines.exists(line_addr)) return 0;
+    return tb_top.u_mon.model.lines[line_addr].evict != null;
+  endfunction
+
+  function automatic bit set_evicting(line_addr_t set_lines[$]);
+    foreach (set_lines[i]) if (line_evicting(set_lines[i])) return 1;
+    return 0;
+  endfunction
+
+  // Records of the stream's requests, matched by agent, line and opcode as the agents log them
+  function automatic void unrel_match(ref int seen);
+    int key;
+    for (; seen < req_log.size(); seen++) begin
+      if (!unrel_open.exists(req_log[seen].line_addr)) continue;
+      key = unrel_open[req_log[seen].line_addr];
+      if (unrel_q[key].rec < 0 && unrel_q[key].agent == req_log[seen].agent &&
+          unrel_q[key].opcode == req_log[seen].opcode)
+        unrel_q[key].rec = seen;
+    end
+  endfunction
+
+  function automatic bit unrel_busy(line_addr_t line_addr);
+    int key;
+    if (!tb_top.u_mon.model.line_idle(line_addr)) begin
+      unrel_idle_seen.delete(line_addr);
+      return 1;
+    end
+    if (unrel_open.exists(line_addr)) begin
+      key = unrel_open[line_addr];
+      if (unrel_q[key].rec < 0 || !req_log[unrel_q[key].rec].done) return 1;
+      unrel_open.delete(line_addr);
+    end
+    if (!unrel_idle_seen.exists(line_addr)) unrel_idle_seen[line_addr] = tb_cycle;
+    return tb_cycle - unrel_idle_seen[line_addr] < UNREL_SETTLE;
+  endfunction
+
+  function automatic bit unrel_bank_recent(int set_offset, int recent_banks[$]);
+    foreach (recent_banks[i])
+    if (recent_banks[i] == (UNREL_SET_BASE + set_offset) % DIR_BANKS) return 1;
+    return 0;
+  endfunction
+
+  function automatic int first_agent(agent_vec_t vec);
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (vec[a]) return a;
+    return -1;
+  endfunction
+
+  // A hit that takes no way, from the line's directory state in the reference model
+  function automatic bit unrel_pick_hit(line_addr_t line_addr, int next_agent,
+                                        ref unrel_req_t r);
+    dir_state_e state;
+    agent_vec_t vec;
+    int owner;
+    if (!tb_top.u_mon.model.lines.exists(line_addr) || line_evicting(line_addr) ||
+        eviction_invwb.exists(line_addr) || unrel_busy(line_addr))
+      return 0;
+    state = tb_top.u_mon.model.lines[line_addr].state;
+    vec = tb_top.u_mon.model.lines[line_addr].vec;
+    owner = first_agent(vec);
+    r.line_addr = line_addr;
+    r.owner = owner;
+    r.rec = -1;
+    if (state == DIR_E && owner >= 0 && state_of(owner, line_addr) == GS_E) begin
+      for (int i = 0; i < NUM_CACHE_AGENTS; i++) begin
+        r.agent = (next_agent + i) % NUM_CACHE_AGENTS;
+        if (r.agent != owner && agent_cmd_q[r.agent].size() == 0) break;
+      end
+      if (r.agent == owner || agent_cmd_q[r.agent].size() != 0) return 0;
+      r.kind = UNREL_FWD;
+      r.opcode = REQ_READ_SHARED;
+      return 1;
+    end
+    if (state != DIR_S || owner < 0 || state_of(owner, line_addr) != GS_S ||
+        agent_cmd_q[owner].size() != 0)
+      return 0;
+    r.agent = owner;
+    if ($countones(vec) > 1) begin
+      r.kind = UNREL_VICTIM;
+      r.opcode = REQ_VICTIM_CLEAN;
+    end else if ($urandom_range(3) == 0) begin
+      r.kind = UNREL_UPGRADE;
+      r.opcode = REQ_UPGRADE;
+    end else begin
+      for (int i = 0; i < NUM_CACHE_AGENTS; i++) begin
+        r.agent = (next_agent + i) % NUM_CACHE_AGENTS;
+        if (r.agent != owner && agent_cmd_q[r.agent].size() == 0) break;
+      end
+      if (r.agent == owner || agent_cmd_q[r.agent].size() != 0) return 0;
+      r.kind = UNREL_SHARE;
+      r.opcode = REQ_READ_SHARED;
+    end
+    return 1;
+  endfunction
+
+  task automatic read_event_count(perf_event_e event_id, output logic [31:0] value);
+    bit err;
+    tb_top.u_apb.apb_read(APB_ADDR_W'(12'h200 + 4 * int'(event_id)), value, err);
+    if (err) tb_error("apb: PSLVERR on a read of EVT_COUNT");
+  endtask
+
+  task automatic t_target_evict_unrelated(output string reason);
+    line_addr_t set_lines[UNREL_SETS][$];
+    int next_tag[UNREL_SETS];
+    int line_turn[UNREL_SETS];
+    int miss_set;
+    int hit_set;
+    int next_agent;
+    int seen;
+    int evictions_before;
+    int calib;
+    int idle_delay;
+    longint t0;
+    longint stream_end;
+    unrel_req_t r;
+    bit found;
+    int s;
+    int empty_cycles;
+    int port_reqs;
+    int retries;
+    longint evict_open_sum;
+    int evict_open_peak;
+    logic [31:0] parks;
+    logic [31:0] parks_after;
+    int n_unrel;
+    int n_unrel_on_time;
+    int n_related;
+    int n_not_hit;
+    int n_miss;
+    int n_window;
+    int n_window_on_time;
+    int n_in_evict_set;
+    int worst_delay;
+    int delay;
+    real accept_rate;
+    real lookup_rate;
+    real unrel_rate;
+    real evict_avg;
+    int miss_every;
+    int recent_banks[$];
+    reason = "";
+    miss_every = UNREL_MISS_EVERY;
+    void'($value$plusargs("unrel_miss_every=%d", miss_every));
+
+    // Full sets: lines 1 to 12 of each, owned clean by agents spread over the 16, and one in
+    // three of them shared by a second agent
+    for (s = 0; s < UNREL_SETS; s++) begin
+      for (int w = 0; w < SF_WAYS; w++) begin
+        set_lines[s].push_back(make_line(UNREL_SET_BASE + s, 1 + w));
+        push_req((s * 5 + w) % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(UNREL_SET_BASE + s,
+                                                                            1 + w), tb_cycle);
+      end
+      next_tag[s] = 1 + SF_WAYS;
+      line_turn[s] = 0;
+      unrel_miss_sent[s] = 0;
+      unrel_evict_seen[s] = 0;
+    end
+    wait_idle();
+    for (s = 0; s < UNREL_SETS; s++)
+      for (int w = 0; w < SF_WAYS; w += 3)
+        push_req((s * 5 + w + 7) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(
+                 UNREL_SET_BASE + s, 1 + w), tb_cycle);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+
+    // Lookup delay of a hit on the idle slice, the delay every hit of the stream must keep
+    seen = req_log.size();
+    push_req((UNREL_SET_BASE + 3) % NUM_CACHE_AGENTS, REQ_READ_SHARED,
+             make_line(UNREL_SET_BASE, 2), tb_cycle);
+    wait_idle();
+    calib = -1;
+    for (int i = seen; i < req_log.size(); i++)
+    if (req_log[i].line_addr == make_line(UNREL_SET_BASE, 2)) calib = i;
+    if (calib < 0 || req_log[calib].commit_cycle < 0) begin
+      reason = "no lookup seen for the hit on the idle slice";
+      return;
+    end
+    idle_delay = int'(req_log[calib].commit_cycle - req_log[calib].send_cycle);
+    tb_top.wait_axi_quiet();
+
+    // The stream
+    unrel_q.delete();
+    unrel_open.delete();
+    unrel_idle_seen.delete();
+    seen = req_log.size();
+    evictions_before = tb_top.u_mon.model.evictions_started;
+    read_event_count(PERF_DIR_PARK, parks);
+    miss_set = 0;
+    hit_set = 0;
+    next_agent = 0;
+    empty_cycles = 0;
+    port_reqs = 0;
+    retries = 0;
+    evict_open_sum = 0;
+    evict_open_peak = 0;
+    stream_end = tb_cycle + UNREL_WARM + UNREL_WINDOW + UNREL_TAIL;
+    // a request pushed now leaves its agent in the next cycle and reaches the port two later
+    t0 = tb_cycle + UNREL_WARM + 3;
+    while (tb_cycle < stream_end) begin
+      @(posedge clk);
+      unrel_match(seen);
+
+      // what the window sees at the port
+      if (tb_cycle >= t0 && tb_cycle < t0 + UNREL_WINDOW) begin
+        if (tb_top.fab_home_req_valid) port_reqs++;
+        else empty_cycles++;
+        if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
+            tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
+          retries++;
+        evict_open_sum += tb_top.u_mon.model.evictions_open;
+        if (tb_top.u_mon.model.evictions_open > evict_open_peak)
+          evict_open_peak = tb_top.u_mon.model.evictions_open;
+      end
+
+      found = 0;
+      if (unrel_q.size() % miss_every == 0) begin
+        // a miss in the next full set, from the next agent that is free to send
+        r.kind = UNREL_MISS;
+        r.opcode = REQ_READ_SHARED;
+        while (unrel_bank_recent(miss_set, recent_banks)) miss_set = (miss_set + 1) % UNREL_SETS;
+        r.line_addr = make_line(UNREL_SET_BASE + miss_set, next_tag[miss_set]);
+        r.owner = -1;
+        r.rec = -1;
+        for (int i = 0; i < NUM_CACHE_AGENTS && !found; i++) begin
+          r.agent = (next_agent + i) % NUM_CACHE_AGENTS;
+          found = (agent_cmd_q[r.agent].size() == 0);
+        end
+        if (found) begin
+          s = miss_set;
+          r.evict_in_set = set_evicting(set_lines[miss_set]);
+          set_lines[miss_set].push_back(r.line_addr);
+          next_tag[miss_set]++;
+          unrel_miss_sent[miss_set]++;
+          miss_set = (miss_set + 1) % UNREL_SETS;
+        end
+      end else begin
+        // a hit, in a set with an eviction in flight when one has a line to take
+        for (int pass = 0; pass < 2 && !found; pass++) begin
+          for (int i = 0; i < UNREL_SETS && !found; i++) begin
+            s = (hit_set + i) % UNREL_SETS;
+            if (unrel_evict_seen[s] != unrel_miss_sent[s] || unrel_bank_recent(s, recent_banks))
+              continue;
+            if (pass == 0 && !set_evicting(set_lines[s])) continue;
+            for (int j = 0; j < set_lines[s].size() && !found; j++) begin
+              found = unrel_pick_hit(set_lines[s][(line_turn[s]+j)%set_lines[s].size()],
+                                     next_agent, r);
+              if (found) line_turn[s] = (line_turn[s] + j + 1) % set_lines[s].size();
+            end
+            if (found) begin
+              r.evict_in_set = set_evicting(set_lines[s]);
+              hit_set = (s + 1) % UNREL_SETS;
+            end
+          end
+        end
+      end
+      if (!found) continue;
+
+      recent_banks.push_back((UNREL_SET_BASE + s) % DIR_BANKS);
+      if (recent_banks.size() > UNREL_BANK_SPREAD) void'(recent_banks.pop_front());
+      r.issue_cycle = tb_cycle + 1;
+      unrel_q.push_back(r);
+      unrel_open[r.line_addr] = unrel_q.size() - 1;
+      unrel_idle_seen.delete(r.line_addr);
+      if (r.kind == UNREL_VICTIM) push_cmd(r.agent, CMD_EVICT, r.line_addr, tb_cycle + 1);
+      else push_req(r.agent, r.opcode, r.line_addr, tb_cycle + 1);
+      next_agent = (r.agent + 1) % NUM_CACHE_AGENTS;
+    end
+    wait_idle();
+    unrel_match(seen);
+    read_event_count(PERF_DIR_PARK, parks_after);
+
+    // Judge every request that reached the port in the window
+    n_unrel = 0;
+    n_unrel_on_time = 0;
+    n_related = 0;
+    n_not_hit = 0;
+    n_miss = 0;
+    n_window = 0;
+    n_window_on_time = 0;
+    n_in_evict_set = 0;
+    worst_delay = idle_delay;
+    foreach (unrel_q[i]) begin
+      tb_rec_t rec;
+      bit related;
+      if (unrel_q[i].rec < 0) begin
+        tb_error($sformatf("target_evict_unrelated: no record of the %s to line %h",
+                           unrel_q[i].opcode.name(), unrel_q[i].line_addr));
+        continue;
+      end
+      rec = req_log[unrel_q[i].rec];
+      if (rec.send_cycle < t0 || rec.send_cycle >= t0 + UNREL_WINDOW) continue;
+      n_window++;
+      delay = (rec.commit_cycle < 0) ? 1 << 20 : int'(rec.commit_cycle - rec.send_cycle);
+      if (delay == idle_delay) n_window_on_time++;
+      if (unrel_q[i].kind == UNREL_MISS) begin
+        n_miss++;
+        continue;
+      end
+      // an eviction of the line itself between sending and lookup makes it related
+      related = 0;
+      if (eviction_invwb.exists(rec.line_addr))
+        for (int k = 0; k < eviction_invwb[rec.line_addr].size(); k++)
+        if (eviction_invwb[rec.line_addr][k] >= unrel_q[i].issue_cycle &&
+            (rec.commit_cycle < 0 || eviction_invwb[rec.line_addr][k] <= rec.commit_cycle))
+          related = 1;
+      if (related) begin
+        n_related++;
+        continue;
+      end
+      // and it must have been the hit it was chosen as
+      case (unrel_q[i].kind)
+        UNREL_FWD: if (!(rec.done && rec.data_src == unrel_q[i].owner && rec.grant == GS_S))
+          n_not_hit++;
+        UNREL_UPGRADE: if (!(rec.done && rec.grant == GS_E)) n_not_hit++;
+        UNREL_SHARE: if (!(rec.done && rec.data_src == HOME && rec.grant == GS_S)) n_not_hit++;
+        default: if (!rec.done) n_not_hit++;
+      endcase
+      n_unrel++;
+      if (unrel_q[i].evict_in_set) n_in_evict_set++;
+      if (delay == idle_delay) n_unrel_on_time++;
+      if (delay > worst_delay) worst_delay = delay;
+    end
+
+    accept_rate = real'(port_reqs - retries) / real'(UNREL_WINDOW);
+    lookup_rate = real'(n_window_on_time) / real'(UNREL_WINDOW);
+    unrel_rate = (n_unrel == 0) ? 0.0 : real'(n_unrel_on_time) / real'(n_unrel);
+    evict_avg = real'(evict_open_sum) / real'(UNREL_WINDOW);
+    $display(
+        "MEASURE target_evict_unrelated %0.2f requests accepted and %0.2f looked up per cycle over %0d cycles (target 1); %0.2f of the %0d hits looked up %0d cycles after REQ as on an idle slice (target 1, worst %0d cycles)",
+        accept_rate, lookup_rate, UNREL_WINDOW, unrel_rate, n_unrel, idle_delay, worst_delay);
+    $display(
+        "MEASURE target_evict_unrelated %0d misses in full sets, %0.1f evictions in flight on average (peak %0d), %0d of the hits sent to a set with an eviction in flight, %0d requests to lines being evicted left out, %0d parks",
+        n_miss, evict_avg, evict_open_peak, n_in_evict_set, n_related, parks_after - parks);
+
+    // The scene must be what it claims
+    tb_check(empty_cycles == 0, $sformatf(
+             "target_evict_unrelated: %0d cycles of the window carried no request", empty_cycles));
+    tb_check(n_window == UNREL_WINDOW, $sformatf(
+             "target_evict_unrelated: %0d requests of the stream reached the port in %0d cycles",
+             n_window, UNREL_WINDOW));
+    tb_check(n_not_hit == 0, $sformatf(
+             "target_evict_unrelated: %0d requests chosen as hits were not served as hits",
+             n_not_hit));
+    tb_check(tb_top.u_mon.model.evictions_started - evictions_before >= n_miss, $sformatf(
+             "target_evict_unrelated: %0d evictions for %0d misses in full sets",
+             tb_top.u_mon.model.evictions_started - evictions_before, n_miss));
+    tb_check(evict_avg >= 4.0, $sformatf(
+             "target_evict_unrelated: only %0.1f evictions in flight on average", evict_avg));
+    tb_check(n_in_evict_set * 4 >= n_unrel * 3, $sformatf(
+             "target_evict_unrelated: %0d of %0d hits sent to a set with an eviction in flight",
+             n_in_evict_set, n_unrel));
+    tb_check(n_related * 20 <= n_unrel, $sformatf(
+             "target_evict_unrelated: %0d requests met an eviction of their own line",
+             n_related));
+
+    // The target
+    tb_check(accept_rate >= 1.0 && unrel_rate >= 1.0, $sformatf(
+             "target_evict_unrelated missed: %0.2f accepted per cycle, %0d of %0d hits looked up without delay",
+             accept_rate, n_unrel_on_time, n_unrel));
+    if (accept_rate < 1.0 || unrel_rate < 1.0)
+      reason = $sformatf(
+          "target missed: %0.2f accepted per cycle, %0.2f of the hits looked up without delay, target 1",
+          accept_rate, unrel_rate);
+  endtask
+
   // Test settings; returns 0 for a name this module does not know
   bit owned = 0;
 
@@ -1267,6 +1695,19 @@ module wf_tb_tests_ext
         knob_fab_reorder = 1;
       end
       "ras_logs", "ras_counters": ;
+      "target_evict_unrelated": begin
+        knob_en_upgrade = 1;
+        knob_en_victim = 1;
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder = 0;
+        knob_fab_snp_depth = 32;
+        knob_fab_rsp_depth = 32;
+        knob_fab_dat_depth = 63;
+        knob_axi_lat_min = 10;
+        knob_axi_lat_max = 10;
+        knob_fab_snp_resp_delay = 60;
+      end
       "poison_slot_reuse", "retry_other_slice", "retry_granted_other_slice": knob_watchdog = 5000;
       "random_mixed_bp": begin
         knob_rnd_reqs = 80;
@@ -1330,6 +1771,7 @@ module wf_tb_tests_ext
       "retry_other_slice": t_retry_other_slice(reason);
       "retry_granted_other_slice": t_retry_granted_other_slice(reason);
       "random_mixed_bp": tb_top.u_tests.t_random(reason);
+      "target_evict_unrelated": t_target_evict_unrelated(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask

@@ -56,8 +56,8 @@ Built and tested in the SF variant:
   data responses and releases
 - Directory pipeline over 8 banks of `fakeram7_256x256` (2,048 sets by 12 ways), SECDED on
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
-  table, pseudo-LRU, parking with oldest-first replay, correction write-back of single-bit
-  errors and the 256-cycle init sweep
+  table, pseudo-LRU, parking with oldest-first replay (the parked lookups in a
+  `fakeregfile_128x64`), correction write-back of single-bit errors and the 256-cycle init sweep
 - Upgrade (won with UPG_ACK and the InvAck count, lost with UPG_FAIL) and clean and dirty
   Victims (from the owner with a data pull and one AXI write, from a sharer, and stale)
 - The uncorrectable-error broadcast: after a double-bit directory error, and for later misses
@@ -150,6 +150,14 @@ runs them and prints the measurements.
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
 | One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | | `target_evict_rate` |
+| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted per cycle, 36% of the hits looked up without delay (missed) | | `target_evict_unrelated` |
+
+In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
+ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
+(12 at the peak), and the others are hits in those sets (forwarded ReadShared, ReadShared of a
+shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
+never two within four cycles to one directory bank. A hit must be looked up 5 cycles after its REQ,
+as on an idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
 
 The MD tests (`__md` names) run on the MD directory cache. Their lines stay cached after the
 first miss, so they measure the hit path. The MD miss path, where a forward waits for the
@@ -180,6 +188,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
+- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed, none without the misses), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles; the tracker's pool accounting for entries lent to evictions is the first suspect and has not been traced.
 - `retry_granted_other_slice`: its stimulus falls short (5 of 6 grants of a wave, and 17 of 18 in all, reach an I/O agent that spends them on another slice), so the test's own coverage checks fail; the checks that no reserved entry leaks pass.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
@@ -189,7 +198,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
-- The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
+- The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - INJECT.UE corrupts the next directory entry written, but a row is written whole, so the entry that takes the error is not always the one of the lookup's line; `doc/interface.rst` does not yet say which entry it is.
