@@ -156,8 +156,8 @@ In `target_evict_unrelated` the REQ port carries one request in every cycle for 
 ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
 (12 at the peak), and the others are hits in those sets (forwarded ReadShared, ReadShared of a
 shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
-never two within four cycles to one directory bank. A hit must be looked up 5 cycles after its REQ,
-as on an idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
+never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
+REQ as a lone hit on the idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
 
 The MD tests (`__md` names) run on the MD directory cache. Their lines stay cached after the
 first miss, so they measure the hit path. The MD miss path, where a forward waits for the
