@@ -1257,9 +1257,9 @@ module wf_tb_tests_ext
   // three times in four, a ReadShared from another agent. Each hit is sent to a set that has an
   // eviction in flight where one is free to take. No two requests within four cycles go to one
   // directory bank, as the set index fold spreads real traffic, because a stream into one bank
-  // runs at half rate whatever the evictions do. The mix keeps the inbound RSP channel and the
-  // outbound DAT channel below 85% busy, since every request but a Victim, and every eviction,
-  // needs inbound responses, and slow snoop answers keep the evictions in flight.
+  // runs at half rate whatever the evictions do. The mix leaves room on the inbound RSP channel,
+  // which every request but a Victim and every eviction needs, and on the outbound DAT channel.
+  // Slow snoop answers keep the evictions in flight.
   localparam int UNREL_SETS = 16;
   localparam int UNREL_SET_BASE = 1700;
   localparam int UNREL_MISS_EVERY = 10;
