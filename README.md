@@ -188,7 +188,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
-- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed, none without the misses), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles; why the pool runs out has not been traced (the hits' own entry lifetimes near the 104 shared entries, or the accounting of entries lent to evictions).
+- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles. With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
 - `retry_granted_other_slice`: its stimulus falls short (5 of 6 grants of a wave, and 17 of 18 in all, reach an I/O agent that spends them on another slice), so the test's own coverage checks fail; the checks that no reserved entry leaks pass.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
