@@ -56,8 +56,8 @@ Built and tested in the SF variant:
   data responses and releases
 - Directory pipeline over 8 banks of `fakeram7_256x256` (2,048 sets by 12 ways), SECDED on
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
-  table, pseudo-LRU, parking with oldest-first replay, correction write-back of single-bit
-  errors and the 256-cycle init sweep
+  table, pseudo-LRU, parking with oldest-first replay (the parked lookups in a
+  `fakeregfile_128x64`), correction write-back of single-bit errors and the 256-cycle init sweep
 - Upgrade (won with UPG_ACK and the InvAck count, lost with UPG_FAIL) and clean and dirty
   Victims (from the owner with a data pull and one AXI write, from a sharer, and stale)
 - The uncorrectable-error broadcast: after a double-bit directory error, and for later misses
@@ -154,6 +154,14 @@ runs them and prints the measurements.
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
 | One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | | `target_evict_rate` |
+| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted per cycle, 36% of the hits looked up without delay (missed) | | `target_evict_unrelated` |
+
+In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
+ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
+(12 at the peak), and the others are hits in those sets (forwarded ReadShared, ReadShared of a
+shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
+never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
+REQ as a lone hit on the idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
 
 The MD tests (`__md` names) run on the MD directory cache. Their lines stay cached after the
 first miss, so they measure the hit path. The MD miss path, where a forward waits for the
@@ -183,7 +191,8 @@ synthesis.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
+- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park).
+- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles. With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
 - `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
 - The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
@@ -192,7 +201,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
 - The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
-- The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
+- The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
