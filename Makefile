@@ -19,7 +19,7 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests top-tests targets model mutants mutants-run mutants-eqy synth synth-units clean
+.PHONY: all ci lint elab test unit-tests top-tests targets model formal mutants mutants-run mutants-eqy synth synth-units clean
 
 all: lint elab test
 
@@ -74,6 +74,19 @@ targets:
 # Protocol and pipeline models, run outside CI
 model:
 	$(MAKE) -C model
+
+# Formal proofs, one SymbiYosys job per file in formal/. A job passes only if every task in it
+# reports PASS, so a failure, error, time-out or undecided result fails the target.
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal: $(FORMAL_JOBS:%=formal-%)
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f -j 1 --prefix $(abspath $(BUILD))/formal/$* $*.sby \
+	  > $(abspath $(BUILD))/formal/$*.log 2>&1 || { grep "DONE (" $(BUILD)/formal/$*.log; exit 1; }
+	@grep "DONE (" $(BUILD)/formal/$*.log
+	@! grep "DONE (" $(BUILD)/formal/$*.log | grep -v "DONE (PASS"
 
 # Planted faults run against their tests, and the equivalence proofs of those that no test can kill
 mutants: mutants-run mutants-eqy
