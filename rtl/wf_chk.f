@@ -10,3 +10,8 @@ rtl/wf_regs_chk.sv
 rtl/wf_atomic_chk.sv
 rtl/wf_io_order_chk.sv
 rtl/wf_dir_pipe_md_chk.sv
+rtl/wf_fifo_chk.sv
+rtl/wf_rr_arb_chk.sv
+rtl/wf_credit_cnt_chk.sv
+rtl/wf_dir_decide_chk.sv
+rtl/wf_dir_wq_chk.sv

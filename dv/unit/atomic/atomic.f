@@ -8,4 +8,5 @@ rtl/wf_atm_buf_port.sv
 rtl/wf_atomic.sv
 rtl/wf_data_buf_chk.sv
 rtl/wf_atomic_chk.sv
+rtl/wf_fifo_chk.sv
 dv/unit/atomic/tb_wf_atomic.sv

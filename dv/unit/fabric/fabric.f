@@ -16,5 +16,8 @@ rtl/wf_snoop.sv
 rtl/wf_fab_ingress_chk.sv
 rtl/wf_fab_egress_chk.sv
 rtl/wf_snoop_chk.sv
+rtl/wf_fifo_chk.sv
+rtl/wf_rr_arb_chk.sv
+rtl/wf_credit_cnt_chk.sv
 +incdir+dv/unit/fabric
 dv/unit/fabric/tb_wf_fabric.sv

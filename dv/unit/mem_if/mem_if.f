@@ -13,6 +13,8 @@ rtl/wf_mem_merge.sv
 rtl/wf_mem_if.sv
 rtl/wf_data_buf_chk.sv
 rtl/wf_mem_if_chk.sv
+rtl/wf_fifo_chk.sv
+rtl/wf_rr_arb_chk.sv
 +incdir+dv/unit/mem_if
 dv/unit/mem_if/tb_mem_pkg.sv
 dv/unit/mem_if/tb_mem_axi_slave.sv
