@@ -18,6 +18,7 @@ cover: smtbmc yices
 depth3: read_slang wf_fifo.sv wf_fifo_fv.sv --top wf_fifo_fv -G DEPTH=3
 depth4: read_slang wf_fifo.sv wf_fifo_fv.sv --top wf_fifo_fv -G DEPTH=4
 prep -top wf_fifo_fv
+memory_map
 
 [files]
 ../rtl/wf_fifo.sv

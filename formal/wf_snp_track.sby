@@ -1,8 +1,14 @@
-# wf_snp_track counts snoop answers for one watched entry
+# wf_snp_track counts snoop answers for one watched entry, at full size
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 3
-timeout 600
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 8
+timeout 900
 
 [engines]
 smtbmc yices

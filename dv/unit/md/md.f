@@ -27,4 +27,8 @@ rtl/wf_mem_merge.sv
 rtl/wf_mem_if.sv
 rtl/wf_mem_if_chk.sv
 rtl/wf_dir_pipe_md_chk.sv
+rtl/wf_fifo_chk.sv
+rtl/wf_rr_arb_chk.sv
+rtl/wf_dir_decide_chk.sv
+rtl/wf_dir_wq_chk.sv
 dv/unit/md/tb_wf_md.sv
