@@ -17,4 +17,7 @@ rtl/wf_dir_pipe.sv
 rtl/wf_evict.sv
 rtl/wf_dir_pipe_chk.sv
 rtl/wf_evict_chk.sv
+rtl/wf_rr_arb_chk.sv
+rtl/wf_dir_decide_chk.sv
+rtl/wf_dir_wq_chk.sv
 dv/unit/dir_pipe/tb_wf_dir_pipe.sv
