@@ -26,7 +26,7 @@ all: lint elab test
 # Everything side by side. The mutants start once the clean unit testbenches are built, because each
 # mutant recompiles only what its change touches in a copy of them.
 ci:
-	$(MAKE) -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=4 lint elab unit-tests top-tests mutants
+	$(MAKE) -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=4 lint elab unit-tests top-tests formal mutants
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint: $(VARIANTS:%=lint-%)

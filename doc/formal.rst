@@ -1,0 +1,161 @@
+Formal proofs
+=============
+
+Random simulation rarely reaches the cases where a queue is full while it wraps, where a
+duplicate answer arrives just before the last real one, or where a requester waits behind every
+other. We prove those properties instead, each on one module at a small size, with SymbiYosys.
+Every harness in ``formal/`` instantiates its module, drives all inputs freely except for the
+interface rules it assumes, and compares the module with a small reference written from the
+specification. ``make formal`` runs every proof and fails on any result other than a pass,
+including an error, a time-out or an undecided induction.
+
+Each property is written twice. The harness states it as a one-expression assertion, which is
+what the proof tools accept. The module's bound checker states it as concurrent SVA, which
+Verilator checks in every unit and top-level test that builds the module. The checkers are
+``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk`` and
+``wf_dir_wq_chk``, bound to every instance of their module, and the answer-counting block of
+``wf_snoop_chk``.
+
+Proofs
+------
+
+All proofs are unbounded. The PDR proofs need no help. The k-induction proofs carry extra
+assertions that tie the module's state to the reference (for example, that the age matrix of
+the write queue is a total order over its occupied slots), and these are proved along with the
+rest. Their base case covers only the first cycles after reset, so a change that breaks a
+property may end the induction undecided rather than failed, which ``make formal`` counts as a
+failure all the same. A counterexample trace then comes from a ``bmc`` task run by hand. Times are wall-clock times
+of the prove tasks in one ``make formal`` run on a shared machine under heavy load. The whole
+run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 44 16 10
+
+   * - Module
+     - Size
+     - Properties
+     - Engine
+     - Time
+   * - ``wf_fifo``
+     - depth 3 and 4, 4-bit items
+     - Occupancy equals the reference queue and never exceeds the depth. Ready and valid
+       follow the occupancy. The head is the oldest item still queued, so nothing is lost,
+       duplicated or reordered.
+     - abc pdr
+     - 4 s, 9 s
+   * - ``wf_credit_cnt``
+     - 3 bits
+     - The count equals the credits given less those spent, and never wraps.
+     - abc pdr
+     - 1 s
+   * - ``wf_rr_arb``
+     - 4 and 5 requesters
+     - The grant is one-hot and goes to a requester, whenever any requests. A requester that
+       keeps requesting sees at most N-1 grants to others. The cover task shows that N-1 is
+       reached, so the bound is tight.
+     - abc pdr
+     - 3 s each
+   * - ``wf_dir_decide``
+     - full size
+     - From every legal directory entry and request, the next entry is legal: I with no agent,
+       S with at least one, E with exactly one owner and no sharer. The next sharer vector
+       lists exactly the holders that keep the line plus the requester if it is granted. Every
+       grant goes to a caching requester, by a message, and asks for a CompAck. Forwards go to
+       the recorded owner and never to the requester. Invalidations go only to other sharers,
+       and the ack count is their number.
+     - smtbmc yices
+     - 11 s
+   * - ``wf_snp_track``
+     - full size, one entry chosen by the solver
+     - A done is reported exactly once per load, only after every target owed an answer has
+       answered, on the tracker port for a transaction and the eviction port for an eviction,
+       and dirty exactly when a whole SnpRespData came in. Duplicate, early, stray and
+       disallowed answers do not count. A done that is due stays in the done queue until it
+       leaves.
+     - smtbmc yices, k-induction depth 3
+     - 7 min
+   * - ``wf_dir_wq``
+     - depth 4, one set chosen by the solver
+     - Occupancy equals rows pushed less rows drained. The rows of a set drain in push order
+       and never from the bank D0 reads. A lookup of the set hits exactly while a row of it is
+       queued or pushed in that cycle, and returns the newest of those rows.
+     - smtbmc yices, k-induction depth 2
+     - 21 s
+
+The write-queue proof follows the low four bits of each row, which tells every queued row
+apart. The other bits of a row take the same path through the queue, and following all 642 of
+them makes the induction step take minutes. The bound checker compares whole rows.
+
+No progress bound is proved for the done queue of ``wf_snp_track`` at its full 128 entries.
+The proof shows that a due done stays pending until it leaves, the queue is served by
+``wf_rr_arb`` on every cycle with a pending done, and the arbiter proof shows that a waiting
+requester is served within N grants. Together they bound the wait to 128 cycles, although no
+single proof states it.
+
+Assumptions
+-----------
+
+The free inputs are constrained only by these rules. Each is checked in simulation by the
+checker named, so an assumption that the design breaks shows up in the tests. The unit bench
+of the directory pipeline sends requests that ingress would have refused, so
+``wf_dir_decide_chk`` leaves those out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Rule
+     - Checked by
+   * - ``wf_credit_cnt``
+     - A credit is spent only while one is held, and the sender never gives a credit that the
+       counter cannot hold (the interface allows at most 63 per channel).
+     - ``wf_credit_cnt_chk`` (``a_take_avail``, ``a_in_room``)
+   * - ``wf_dir_decide``
+     - The entry read is legal. Coherent requests come from caching agents and I/O requests
+       from agents 16 and 17, because ingress answers any other request itself.
+     - ``wf_dir_decide_chk`` (``a_prev_legal``, ``a_next_legal``), ``wf_fab_ingress_chk``
+       (``a_req_source``)
+   * - ``wf_snp_track``
+     - An entry is loaded only once its previous answers are all in and its done has left,
+       never by a result and an eviction in one cycle, and forwards go to caching agents. Snoop
+       data reaches the tracker only from a caching agent, because the data check rejects
+       others.
+     - ``wf_snoop_chk`` (``a_load_idle_entry``, ``a_evc_other_entry``, ``a_fwd_tgt_caching``).
+       The first allows a load one cycle earlier, as the done is granted, which the tracker
+       cannot use because it has not yet seen the done.
+   * - ``wf_dir_wq``
+     - A row is pushed only when a slot is free or one drains in the same cycle. Error
+       injection is off.
+     - ``wf_dir_pipe_chk`` (``a_wq_overflow``). ``wf_dir_wq_chk`` undoes an injected flip
+       before it compares a drained row.
+
+Every harness also has a cover task that must reach a named case within a few cycles: a full
+FIFO refilled after its pointers wrapped, a full credit counter, the longest arbiter wait, a
+ReadUnique with two acks, a dirty done after a FwdShared, a duplicate answer dropped, and a
+lookup that picks the newest of three queued rows. An assumption that ruled out real traffic
+would fail these tasks, so a proof cannot pass vacuously.
+
+Running
+-------
+
+``make formal`` runs one SymbiYosys job per ``.sby`` file, each in ``build/formal/``, and prints
+the result line of every task. ``make -j2 formal`` runs two jobs at a time. The
+answer-counting proof takes most of the time, because it holds all 128 entries of the tracker.
+A failing proof leaves its counterexample as ``trace.vcd`` under the task's engine folder.
+
+A value the solver picks once, such as the watched entry, is a flop with no reset and no
+initial value that keeps its value. The slang front end of Yosys drops the ``anyconst``
+attribute without a warning, and a signal marked with it would change every cycle. The FIFO
+job maps its memory to flops before the proof, because the PDR engine otherwise finds a
+counterexample that the trace writer cannot convert.
+
+Not proved
+----------
+
+These properties are checked by simulation only: the park table's replay order and its
+exactly-once replay, the tracker's per-line arrival order, the memory interface's ordering of
+reads behind pending writes to the same line, and the reserved credit grant of a retried
+agent. Their modules are fixed at full size by the package, and their harnesses would need
+the pipeline's internal rules written down as assumptions first.

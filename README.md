@@ -96,8 +96,9 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
 | `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` on single modules at small sizes (`doc/formal.rst`); any result other than a pass fails |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
-| `make ci` | What `.ci/run` runs: lint, elab, test and mutants, side by side |
+| `make ci` | What `.ci/run` runs: lint, elab, test, formal and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 
@@ -131,8 +132,9 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
+| `formal/` | Proof harnesses and SymbiYosys jobs |
 | `model/` | Murphi models |
-| `doc/` | Protocol, interface and design review |
+| `doc/` | Protocol, interface, design review and formal proofs |
 | `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
 | `sw/` | Register header |
 
@@ -200,4 +202,4 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- Coverage, formal proofs and `make pnr` are not run. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- Coverage and `make pnr` are not run, and the formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`). A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
