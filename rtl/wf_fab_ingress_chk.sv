@@ -113,6 +113,20 @@ module wf_fab_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid && head_req.msg.granted && !head_fault |-> ing_trk_req_valid);
 
+  // A request with a bad opcode, or from an agent that may not use its class, never reaches the
+  // tracker, which is what the directory decision proof assumes
+  logic trk_req_io;
+  logic trk_req_source_ok;
+
+  assign trk_req_io = (ing_trk_req.msg.opcode == REQ_IO_READ) ||
+      (ing_trk_req.msg.opcode == REQ_IO_WRITE) || (ing_trk_req.msg.opcode == REQ_IO_WRITE_PARTIAL);
+  assign trk_req_source_ok = (ing_trk_req.msg.opcode <= REQ_IO_WRITE_PARTIAL) && (trk_req_io ?
+      (ing_trk_req.msg.src inside {AGENT_W'(IO_AGENT_BASE), AGENT_W'(IO_AGENT_BASE + 1)}) :
+      (ing_trk_req.msg.src < AGENT_W'(NUM_CACHE_AGENTS)));
+
+  a_req_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_req_valid |-> trk_req_source_ok);
+
   a_admit_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_req_valid && !ing_trk_req.msg.granted |->
