@@ -97,6 +97,7 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover bins of the test plan, merged from the data that the last `make test` left in `build/`; fails below 90% of lines or branches or on a bin not hit, exclusions with their reasons in `dv/coverage/waivers.tsv` |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` on single modules at small sizes (`doc/formal.rst`); any result other than a pass fails |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
 | `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
@@ -135,8 +136,9 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `dv/coverage/` | Coverage scope, exclusions and the merge and report script |
+| `formal/` | Proof harnesses and SymbiYosys jobs |
 | `model/` | Murphi models |
-| `doc/` | Protocol, interface, design review and the test plan (`verification.rst`) |
+| `doc/` | Protocol, interface, design review, the test plan (`verification.rst`) and the formal proofs (`formal.rst`) |
 | `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
 | `sw/` | Register header |
 
@@ -211,4 +213,4 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
-- Formal proofs and `make pnr` are not run, and `make ci` runs the other checks but fails until `make formal` exists. A whole `make ci` has not been timed since coverage joined it; the last whole run, before coverage, took 26 minutes on an 8-core machine. Compiling the two top-level testbenches (about 19 CPU minutes each) and the mutant rebuilds take most of it, while all 145 top-level tests need under 9 CPU minutes.
+- The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
