@@ -7,8 +7,7 @@ the design (or why there is none) and the test or run that covers it. Severity S
 corruption, lost ownership, a hang or an unmet requirement, and M is minor. Unit tests are named
 by unit (``make unit-<name>``), top-level tests by the name ``make test`` runs them under, and
 ``make model`` runs the Murphi models of the protocol and of the directory pipeline. A test
-marked planned is not written yet, and the entry says what it must show. The planned tests
-that remain are top-level measurements of the MD variant and an 8 KB-stride read stream.
+marked planned is not written yet, and the entry says what it must show.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +124,9 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - Four banks by beat and slot parity, with every reader and writer assigned a port, each
        about half loaded.
      - ``target_dat_busy``, ``atomic`` (atomics sharing the memory interface's ports with its
-       own and inbound traffic), planned: the same with dirty writebacks streaming at once
+       own and inbound traffic), ``target_dat_busy_wb`` and ``target_dat_busy_wb__md`` (the same
+       with a dirty Victim every two cycles, which fail: the 16 pending writes held until B
+       carry about 0.3 lines per cycle with this memory, see the README's known issues)
    * - 12
      - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
        metadata, about 107 cycles against the 6-cycle target.
@@ -136,10 +137,11 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
    * - 13
      - A stream at an 8 KB stride hits one directory bank and runs at half rate.
      - M
-     - The set index folds in upper address bits, so power-of-two strides spread over the
-       banks.
-     - ``dir_pipe`` (one-bank lookup rate), planned: an 8 KB-stride read stream at one
-       request per cycle
+     - The set index folds in upper address bits, and its upper three-bit groups fold into
+       the bank bits. The first fold alone left an 8 KB stride in one bank for 256 lines, and
+       ``stride_8k`` measured 0.50 lookups per cycle before the second was added.
+     - ``dir_pipe`` (one-bank lookup rate), ``stride_8k`` and ``stride_8k__md`` (an 8 KB-stride
+       read stream at one request per cycle)
    * - 14
      - D2 as written is about 2.85 ns against a 2.5 ns clock.
      - M
@@ -199,7 +201,8 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - M
      - Metadata-only accesses are single beats, metadata rides on every data write, and rates
        are reported per variant.
-     - Planned with MD: streaming rates measured and reported per variant
+     - ``target_dat_busy__md``, ``stride_8k__md`` and ``target_dat_busy_wb__md``, with their
+       rates in the README per variant
 
 A second review of the plan added four rows.
 

@@ -358,6 +358,21 @@ completion is reported to the pipeline, and that report wakes the set's
 parked lookups, so a lookup that matched the eviction cannot miss its
 wake-up.
 
+Sets and banks
+--------------
+
+An SF line's set index is PA[20:10] XORed with PA[31:21], the low bits of its
+tag. The eight directory banks are picked by the index's low three bits, and
+these also take the XOR of the index's upper three-bit groups (bits 5:3, 8:6
+and 10:9). A bank that D0 reads in every cycle has no cycle left for its
+writes, so a stream that stays in one bank runs at half rate. Without the
+second fold an 8 KB stride would stay in one bank for 256 lines. With it, a
+stream at any power-of-two stride visits all eight banks in eight lines. The
+second fold is its own inverse, so an entry's line is rebuilt from its tag and
+set by applying it again before the tag fold. MD builds its 9-bit index the
+same way, from PA[18:10] XORed with PA[27:19], and folds bits 5:3 and 8:6 into
+the bank bits.
+
 Directory pipeline rules
 ------------------------
 

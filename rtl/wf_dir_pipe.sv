@@ -584,9 +584,7 @@ module wf_dir_pipe
 
   // Eviction of the victim's old line. The slice bits of a line are the same for every line
   // of the slice, so they come from the lookup.
-  assign evict_line_d3 = {
-    evict_entry_d3.tag, res_d3.set ^ evict_entry_d3.tag[SF_SET_W-1:0], res_d3.line_addr[SLICE_W-1:0]
-  };
+  assign evict_line_d3 = sf_line_of(evict_entry_d3.tag, res_d3.set, res_d3.line_addr);
 
   assign dir_trk_evc_valid = evict_now_d3;
   assign dir_trk_evc = '{

@@ -322,9 +322,17 @@ package wf_pkg;
     logic       failed;
   } md_wb_done_t;
 
-  // The line's slice bits are the same for every lookup, so the set folds bits above them
+  // Set index. The line's slice bits are the same for every lookup, so the index takes the bits
+  // above them and folds the tag's low bits in. The bank is the index's low three bits, and the
+  // upper three-bit groups of the index are folded into it, so a stream at any power-of-two
+  // stride visits all eight banks in eight lines. Without that fold an 8 KB stride stays in one
+  // bank for 64 lines and runs at half rate. The bank fold is its own inverse.
+  function automatic md_set_t md_set_fold(md_set_t index);
+    return {index[8:3], index[2:0] ^ index[5:3] ^ index[8:6]};
+  endfunction
+
   function automatic md_set_t md_set_of(line_addr_t line_addr);
-    return line_addr[12:4] ^ line_addr[21:13];
+    return md_set_fold(line_addr[12:4] ^ line_addr[21:13]);
   endfunction
 
   function automatic md_tag_t md_tag_of(line_addr_t line_addr);
@@ -333,16 +341,26 @@ package wf_pkg;
 
   // Line of a cached entry, with the slice bits taken from any line of this slice
   function automatic line_addr_t md_line_of(md_tag_t tag, md_set_t set, line_addr_t slice_line);
-    return {tag, set ^ tag[8:0], slice_line[3:0]};
+    return {tag, md_set_fold(set) ^ tag[8:0], slice_line[3:0]};
   endfunction
 
-  // SF set index folds upper address bits in so power-of-two strides spread over banks
+  // SF set index, folded like the MD one. An 8 KB stride would otherwise stay in one bank for
+  // 256 lines.
+  function automatic sf_set_t sf_set_fold(sf_set_t index);
+    return {index[10:3], index[2:0] ^ index[5:3] ^ index[8:6] ^ {1'b0, index[10:9]}};
+  endfunction
+
   function automatic sf_set_t sf_set_of(line_addr_t line_addr);
-    return line_addr[14:4] ^ line_addr[25:15];
+    return sf_set_fold(line_addr[14:4] ^ line_addr[25:15]);
   endfunction
 
   function automatic sf_tag_t sf_tag_of(line_addr_t line_addr);
     return line_addr[41:15];
+  endfunction
+
+  // Line of a directory entry, with the slice bits taken from any line of this slice
+  function automatic line_addr_t sf_line_of(sf_tag_t tag, sf_set_t set, line_addr_t slice_line);
+    return {tag, sf_set_fold(set) ^ tag[SF_SET_W-1:0], slice_line[SLICE_W-1:0]};
   endfunction
 
   function automatic slice_id_t slice_of(line_addr_t line_addr);

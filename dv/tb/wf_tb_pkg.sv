@@ -178,7 +178,12 @@ package wf_tb_pkg;
     check_swmr(line_addr);
   endfunction
 
-  // Addresses
+  // Addresses. The slice folds each set index's upper three-bit groups into its bank bits, and
+  // the fold is its own inverse.
+  function automatic logic [10:0] unfold_set(logic [10:0] set);
+    return {set[10:3], set[2:0] ^ set[5:3] ^ set[8:6] ^ {1'b0, set[10:9]}};
+  endfunction
+
   function automatic line_addr_t make_line(int set, int tag, int slice = -1);
     addr_t pa;
     logic [10:0] tag_low;
@@ -187,7 +192,7 @@ package wf_tb_pkg;
     tag_low = 11'(tag);
     pa[9:6] = 4'(slice);
     pa[31:21] = tag_low;
-    pa[20:10] = 11'(set) ^ tag_low;
+    pa[20:10] = unfold_set(11'(set)) ^ tag_low;
     pa[47:32] = 16'(tag >> 11);
     return pa[ADDR_W-1:LINE_OFS_W];
   endfunction

@@ -22,6 +22,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_stream_tests u_stream (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
 
   // Helpers
@@ -982,6 +987,7 @@ module wf_tb_tests
       end
       default: begin
         if (u_races.configure(name)) return 1;
+        if (u_stream.configure(name)) return 1;
         if (name.len() > 5 && name.substr(0, 4) == "case_") begin
           // cases run with every caching request type the slice builds
           knob_en_upgrade = 1;
@@ -1041,6 +1047,10 @@ module wf_tb_tests
       default: begin
         if (u_races.owns(name)) begin
           u_races.run(name, reason);
+          return;
+        end
+        if (u_stream.owns(name)) begin
+          u_stream.run(name, reason);
           return;
         end
         if (u_ext.owned) begin

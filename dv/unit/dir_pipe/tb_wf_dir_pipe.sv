@@ -158,10 +158,15 @@ module tb_wf_dir_pipe;
   // Addresses, written from the set and tag definitions
   // ---------------------------------------------------------------------------------------------
 
+  // The index's upper three-bit groups fold into the bank bits; the fold is its own inverse
+  function automatic sf_set_t tb_bank_fold(input sf_set_t index);
+    return {index[10:3], index[2:0] ^ index[5:3] ^ index[8:6] ^ {1'b0, index[10:9]}};
+  endfunction
+
   function automatic sf_set_t tb_set_of(input line_addr_t line);
     logic [ADDR_W-1:0] pa;
     pa = {line, 6'b0};
-    return pa[20:10] ^ pa[31:21];
+    return tb_bank_fold(pa[20:10] ^ pa[31:21]);
   endfunction
 
   function automatic sf_tag_t tb_tag_of(input line_addr_t line);
@@ -174,7 +179,7 @@ module tb_wf_dir_pipe;
     logic [ADDR_W-1:0] pa;
     pa        = '0;
     pa[47:21] = tag;
-    pa[20:10] = set ^ tag[10:0];
+    pa[20:10] = tb_bank_fold(set) ^ tag[10:0];
     pa[9:6]   = SliceId;
     return pa[47:6];
   endfunction

@@ -590,7 +590,8 @@ module tb_wf_md;
   function automatic line_addr_t line_in_set(int unsigned set, int unsigned n);
     line_addr_t line;
     line = '0;
-    line[12:4] = set[8:0];
+    // the index's upper three-bit groups fold into the bank bits, and the fold is its own inverse
+    line[12:4] = {set[8:3], set[2:0] ^ set[5:3] ^ set[8:6]};
     line[41:22] = n[19:0] + 20'd1;
     return line;
   endfunction

@@ -1,0 +1,184 @@
+// Top-level streaming tests: power-of-two strides and reads with writebacks in flight
+module wf_tb_stream_tests
+  import wf_pkg::*;
+  import wf_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int STRIDE_REQS = 96;
+  localparam int STRIDE_WINDOW = 64;
+  localparam int WB_LINES = 128;
+  localparam int WB_WINDOW = 3000;
+
+  // Helpers
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    @(posedge clk);
+    while (!tb_idle()) @(posedge clk);
+  endtask
+
+  // Line n of a stream at a byte stride, all in this slice
+  function automatic line_addr_t stride_line(int n, longint stride, longint base);
+    addr_t pa;
+    pa = addr_t'(base + longint'(n) * stride);
+    pa[SLICE_LSB+:SLICE_W] = slice_id_t'(knob_slice);
+    return pa[ADDR_W-1:LINE_OFS_W];
+  endfunction
+
+  // Reads of uncached lines at an 8 KB stride, one per cycle. Every such line falls in one
+  // residue of the set index, so the stream shows whether the directory banks share it.
+  task automatic t_stride(longint stride, string name, output string reason);
+    longint first_lookup;
+    int accepted;
+    int looked_up;
+    int reads;
+    real accept_rate;
+    real lookup_rate;
+    real read_rate;
+    reason = "";
+    for (int n = 0; n < STRIDE_REQS; n++)
+      push_req(n % NUM_CACHE_AGENTS, REQ_READ_SHARED, stride_line(n, stride, 64'h4000_0000),
+               tb_cycle);
+
+    first_lookup = -1;
+    while (first_lookup < 0) begin
+      @(posedge clk);
+      if (tb_top.fab_home_req_valid) first_lookup = tb_cycle;
+    end
+    wait_cycles(8);
+    accepted = 0;
+    looked_up = 0;
+    reads = 0;
+    for (int c = 0; c < STRIDE_WINDOW; c++) begin
+      @(posedge clk);
+      if (tb_top.fab_home_req_valid) accepted++;
+      if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
+          tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
+        accepted--;
+      if (tb_top.u_dut.dir_res_valid) looked_up++;
+      if (tb_top.home_axi_arvalid && tb_top.axi_home_arready) reads++;
+    end
+    accept_rate = real'(accepted) / real'(STRIDE_WINDOW);
+    lookup_rate = real'(looked_up) / real'(STRIDE_WINDOW);
+    read_rate   = real'(reads) / real'(STRIDE_WINDOW);
+    wait_idle();
+    $display(
+        "MEASURE %s %0.2f requests accepted, %0.2f directory results and %0.2f AXI reads per cycle over %0d cycles (target 1)",
+        name, accept_rate, lookup_rate, read_rate, STRIDE_WINDOW);
+    tb_check(accept_rate >= 1.0 && lookup_rate >= 1.0, $sformatf(
+             "%s missed: %0.2f accepted, %0.2f looked up per cycle", name, accept_rate, lookup_rate));
+    if (accept_rate < 1.0 || lookup_rate < 1.0)
+      reason = $sformatf("target missed: %0.2f accepted, %0.2f lookups per cycle, target 1",
+                         accept_rate, lookup_rate);
+  endtask
+
+  // Reads of fresh lines keep the memory interface's 64 reads in flight with a 100-cycle memory
+  // while the agents write back dirty lines, one Victim every two cycles in all. DAT toward the
+  // agents must stay 95% busy, as it does without the writebacks.
+  task automatic t_dat_busy_wb(output string reason);
+    line_addr_t dirty[NUM_CACHE_AGENTS][$];
+    longint start;
+    longint busy;
+    longint w_beats;
+    int victims;
+    int in_flight_min;
+    real ratio;
+    real write_rate;
+    reason = "";
+
+    // every agent takes its own lines Modified
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < WB_LINES; i++) begin
+        line_addr_t l;
+        l = make_line(1500 + (a * WB_LINES + i) % 400, 40 + (a * WB_LINES + i) / 400);
+        dirty[a].push_back(l);
+        push_req(a, REQ_READ_UNIQUE, l, tb_cycle);
+        push_cmd(a, CMD_STORE, l, tb_cycle);
+      end
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < dirty[a].size(); i++)
+        tb_check(state_of(a, dirty[a][i]) == GS_M, $sformatf(
+                 "target_dat_busy_wb: agent %0d does not hold line %h Modified", a, dirty[a][i]));
+
+    // the read stream, and a Victim every two cycles spread over the agents
+    knob_rnd_reqs = 160;
+    start = tb_cycle + 200;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < dirty[a].size(); i++)
+        push_cmd(a, CMD_EVICT, dirty[a][i], start + 2 * (i * NUM_CACHE_AGENTS + a));
+
+    while (tb_cycle < start + 300) @(posedge clk);
+    busy = 0;
+    w_beats = 0;
+    victims = 0;
+    in_flight_min = 1000;
+    for (int c = 0; c < WB_WINDOW; c++) begin
+      @(posedge clk);
+      if (tb_top.home_fab_dat_valid) busy++;
+      if (tb_top.home_axi_wvalid && tb_top.axi_home_wready) w_beats++;
+      if (tb_top.fab_home_req_valid && tb_top.fab_home_req.opcode == REQ_VICTIM_DIRTY) victims++;
+      if (tb_top.u_mem.reads_open < in_flight_min) in_flight_min = tb_top.u_mem.reads_open;
+    end
+    ratio = 100.0 * real'(busy) / real'(WB_WINDOW);
+    write_rate = real'(w_beats) / 2.0 / real'(WB_WINDOW);
+    $display(
+        "MEASURE target_dat_busy_wb %0.1f%% of %0d cycles with DAT valid (target 95%%), %0.2f lines written per cycle, %0d dirty Victims, reads open at least %0d",
+        ratio, WB_WINDOW, write_rate, victims, in_flight_min);
+    tb_check(victims >= WB_WINDOW / 4, $sformatf(
+             "target_dat_busy_wb: only %0d dirty Victims in the window", victims));
+    tb_check(ratio >= 95.0, $sformatf("target_dat_busy_wb missed: %0.1f%%", ratio));
+    if (ratio < 95.0) reason = $sformatf("target missed: DAT busy %0.1f%%, target 95%%", ratio);
+    wait_idle();
+  endtask
+
+  function automatic bit owns(string name);
+    return name inside {"stride_8k", "target_dat_busy_wb"};
+  endfunction
+
+  function automatic bit configure(string name);
+    if (!owns(name)) return 0;
+    case (name)
+      "stride_8k": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_dat_depth = 63;
+        knob_axi_lat_min   = 10;
+        knob_axi_lat_max   = 10;
+      end
+      "target_dat_busy_wb": begin
+        knob_en_victim = 1;
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_dat_depth = 63;
+        knob_fab_snp_depth = 16;
+        knob_fab_rsp_depth = 16;
+        knob_axi_fixed_lat = 100;
+        knob_rnd_reqs = 0;
+        knob_rnd_fresh = 1;
+        knob_rnd_ru_pct = 0;
+        knob_rnd_max_out = 5;
+        knob_rnd_gap_max = 0;
+        knob_watchdog = 20000;
+      end
+      default: ;
+    endcase
+    return 1;
+  endfunction
+
+  task automatic run(string name, output string reason);
+    reason = "";
+    case (name)
+      "stride_8k": t_stride(8192, name, reason);
+      "target_dat_busy_wb": t_dat_busy_wb(reason);
+      default: reason = $sformatf("unknown test %s", name);
+    endcase
+  endtask
+
+endmodule
