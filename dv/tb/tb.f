@@ -10,5 +10,6 @@ dv/tb/wf_tb_apb.sv
 dv/tb/wf_tb_cases.sv
 dv/tb/wf_tb_race_tests.sv
 dv/tb/wf_tb_tests_ext.sv
+dv/tb/wf_tb_md_tests.sv
 dv/tb/wf_tb_tests.sv
 dv/tb/tb_top.sv

@@ -412,6 +412,7 @@ module tb_top
     `WF_TB_KNOB(rnd_capacity)
     `WF_TB_KNOB(rnd_reuse_pct)
     `WF_TB_KNOB(fab_snp_resp_delay)
+    `WF_TB_KNOB(rnd_md_sets)
     `WF_TB_KNOB(compack_home_txn)
   endfunction
 

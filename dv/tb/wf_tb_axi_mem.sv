@@ -98,6 +98,8 @@ module wf_tb_axi_mem
   // Error injection for chosen lines, one shot each
   bit  rerr_lines[line_addr_t];
   bit  berr_lines[line_addr_t];
+  // further error responses for a line in berr_lines before it is cleared
+  int  berr_repeat[line_addr_t];
 
   // Statistics
   longint ar_count, aw_count, r_beats;
@@ -164,7 +166,9 @@ module wf_tb_axi_mem
     b.resp = AXI_RESP_OKAY;
     if (berr_lines.exists(aw.line_addr)) begin
       b.resp = AXI_RESP_SLVERR;
-      berr_lines.delete(aw.line_addr);
+      if (berr_repeat.exists(aw.line_addr) && berr_repeat[aw.line_addr] > 0)
+        berr_repeat[aw.line_addr]--;
+      else berr_lines.delete(aw.line_addr);
     end else if (knob_axi_berr_pct > 0 && $urandom_range(99) < knob_axi_berr_pct) begin
       b.resp = AXI_RESP_SLVERR;
     end

@@ -90,6 +90,8 @@ package wf_tb_pkg;
   int knob_rnd_reuse_pct = 0;
   // extra fabric delay of every SNP_RESP and SNP_RESP_DATA, to keep evictions in flight
   int knob_fab_snp_resp_delay = 0;
+  // MD: lines spread over this many directory-cache sets, many per set, so entries are written back
+  int knob_rnd_md_sets = 0;
 
   // Cycle count: at a posedge, sampled DUT outputs belong to cycle tb_cycle
   // and values driven with a nonblocking assignment appear in tb_cycle + 1.
@@ -192,8 +194,26 @@ package wf_tb_pkg;
     return pa[ADDR_W-1:LINE_OFS_W];
   endfunction
 
+  // Line k of MD directory-cache set `set`. The set folds line address bits 12:4 with 21:13 as
+  // wf_pkg does; the tests use it only to aim their stimulus.
+  function automatic line_addr_t make_md_line(int set, int k, int slice = -1);
+    line_addr_t line_addr;
+    if (slice < 0) slice = knob_slice;
+    line_addr = '0;
+    line_addr[3:0] = 4'(slice);
+    line_addr[21:13] = 9'(k);
+    line_addr[12:4] = 9'(set) ^ 9'(k);
+    line_addr[41:22] = 20'h2_0000 + 20'(k >> 9);
+    return line_addr;
+  endfunction
+
+  function automatic int md_set_of_line(line_addr_t line_addr);
+    return int'(line_addr[12:4] ^ line_addr[21:13]);
+  endfunction
+
   // Line n of a random working set: one line per set, or knob_rnd_sets sets of many lines each
   function automatic line_addr_t random_line(int n);
+    if (knob_rnd_md_sets != 0) return make_md_line((n % knob_rnd_md_sets) * 61 + 9, n / knob_rnd_md_sets);
     if (knob_rnd_sets == 0) return make_line(n * 5, 3);
     return make_line((n % knob_rnd_sets) * 37 + 600, 3 + n / knob_rnd_sets);
   endfunction

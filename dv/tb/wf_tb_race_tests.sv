@@ -672,7 +672,9 @@ module wf_tb_race_tests
                ));
     if (knob_en_victim != 0) begin
       tb_check(victims > 0, $sformatf("%s: no Victim was sent", name));
-      if (knob_rnd_sets != 0) tb_check(evictions() > 0, $sformatf("%s: no eviction", name));
+      // MD has no evictions; its directory-cache writebacks are counted by the MD tests
+      if (knob_rnd_sets != 0 && tb_variant_md == 0)
+        tb_check(evictions() > 0, $sformatf("%s: no eviction", name));
     end
   endfunction
 

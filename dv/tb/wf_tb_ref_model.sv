@@ -588,6 +588,8 @@ package wf_tb_ref_model;
 
     // uncorrectable directory errors: injections armed, and sets found degraded
     int ue_armed;
+    // MD: the holders-unknown table may have overflowed, so any miss may broadcast
+    bit md_unknown_any;
     bit degraded[sf_set_t];
 
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
@@ -668,6 +670,7 @@ package wf_tb_ref_model;
       lines.delete();
       by_key.delete();
       ue_armed = 0;
+      md_unknown_any = 1'b0;
       degraded.delete();
       ue_line.delete();
       ue_lost.delete();
@@ -991,6 +994,7 @@ package wf_tb_ref_model;
         if (!sf_variant || !degraded.exists(set)) begin
           if (ue_armed > 0) ue_armed--;
           else if (!sf_variant && l.axi_error) l.axi_error = 1'b0;
+          else if (!sf_variant && md_unknown_any) ;
           else
             fail($sformatf(
                  "%s takes the holders-unknown flow with no directory error injected", t.name()));

@@ -22,7 +22,13 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_md_tests u_md (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
+  localparam int MD_SWEEP_CYCLES = 64;
 
   // Helpers
   task automatic wait_cycles(int n);
@@ -598,10 +604,21 @@ module wf_tb_tests
           tb_top.u_fabric.rsp_crd_full_cycle - release_cycle,
           tb_top.u_fabric.dat_crd_full_cycle - release_cycle
           ));
-      tb_check(tb_top.u_fabric.req_crd_first_cycle >= release_cycle + DIR_INIT_CYCLES, $sformatf(
-               "first cycle: REQ credit %0d cycles after reset, before the directory sweep ended",
-               tb_top.u_fabric.req_crd_first_cycle - release_cycle
-               ));
+      if (tb_variant_md == 0)
+        tb_check(tb_top.u_fabric.req_crd_first_cycle >= release_cycle + DIR_INIT_CYCLES, $sformatf(
+                 "first cycle: REQ credit %0d cycles after reset, before the directory sweep ended",
+                 tb_top.u_fabric.req_crd_first_cycle - release_cycle
+                 ));
+      else
+        // MD_ENABLE was set a few cycles after reset, so the 64-cycle sweep decides
+        tb_check(
+            tb_top.u_fabric.req_crd_first_cycle >= release_cycle + MD_SWEEP_CYCLES &&
+                 tb_top.u_fabric.req_crd_first_cycle <= release_cycle + MD_SWEEP_CYCLES + 16,
+            $sformatf(
+            "first cycle: REQ credit %0d cycles after reset, expected just after the %0d-cycle MD sweep",
+            tb_top.u_fabric.req_crd_first_cycle - release_cycle,
+            MD_SWEEP_CYCLES
+            ));
       // 15 invalidations need every SNP credit, including the one given in the first cycle
       do_req(round * 5, REQ_READ_UNIQUE, l, idx);
       expect_grant(idx, GS_E, HOME, 15, "first cycle: ReadUnique to 16 sharers");
@@ -743,18 +760,62 @@ module wf_tb_tests
 
   task automatic t_axi_read_error(output string reason);
     int idx;
+    longint invwb_before;
     line_addr_t l;
+    line_addr_t hit_line;
+    logic [31:0] info;
     l = make_line(110, 1);
+    hit_line = make_line(112, 1);
     tb_top.u_mem.rerr_lines[l] = 1;
-    expect_poison[l] = 1;
+    if (tb_variant_md == 0) expect_poison[l] = 1;
+    invwb_before = tb_top.u_fabric.invwb_count;
     do_req(2, REQ_READ_SHARED, l, idx);
-    tb_check(req_log[idx].poison, "read error: data not poisoned");
+    if (tb_variant_md == 0) begin
+      tb_check(req_log[idx].poison, "read error: data not poisoned");
+    end else begin
+      // MD: the read supplied the line's state, so its holders are unknown. Every caching agent
+      // is asked, and the line is read again after the last answer.
+      wait_cycles(10);
+      tb_check(tb_top.u_fabric.invwb_count - invwb_before == NUM_CACHE_AGENTS, $sformatf(
+               "read error on the state-supplying read: %0d INV_WB, expected %0d",
+               tb_top.u_fabric.invwb_count - invwb_before,
+               NUM_CACHE_AGENTS
+               ));
+      expect_grant(idx, GS_E, HOME, 0, "read error on the state-supplying read");
+      tb_check(!req_log[idx].poison, "read error on the state-supplying read: data poisoned");
+
+      // a directory-cache hit takes its state from the cache, so the read carries data only
+      do_req(4, REQ_READ_SHARED, hit_line, idx);
+      do_req(5, REQ_READ_SHARED, hit_line, idx);
+      tb_top.u_mem.rerr_lines[hit_line] = 1;
+      expect_poison[hit_line] = 1;
+      invwb_before = tb_top.u_fabric.invwb_count;
+      do_req(6, REQ_READ_SHARED, hit_line, idx);
+      expect_grant(idx, GS_S, HOME, 0, "read error on a directory-cache hit");
+      tb_check(req_log[idx].poison, "read error on a directory-cache hit: data not poisoned");
+      tb_check(tb_top.u_fabric.invwb_count == invwb_before,
+               "read error on a directory-cache hit: INV_WB sent");
+    end
     // a clean line afterwards is not poisoned
     do_req(2, REQ_READ_SHARED, make_line(111, 1), idx);
     tb_check(!req_log[idx].poison, "read error: poison on the next line");
     wait_cycles(10);
-    expect_err_log(ERR_AXI_RD, l, 31, 1, 0, "read error");
-    expect_no_errors("read error", int'(ERR_AXI_RD));
+    if (tb_variant_md == 0) begin
+      expect_err_log(ERR_AXI_RD, l, 31, 1, 0, "read error");
+      expect_no_errors("read error", int'(ERR_AXI_RD));
+    end else begin
+      expect_err_log(ERR_AXI_RD, l, 31, 2, 1, "read error");
+      expect_reg(reg_err(int'(ERR_META), 2), 32'h8000_0000, 32'hC000_0000, "read error ERR_META");
+      reg_read(reg_err(int'(ERR_META), 2), info);
+      tb_check(info[4:0] == 5'd2 || info[4:0] == 5'd31, $sformatf(
+               "read error: ERR_META names agent %0d", info[4:0]));
+      expect_reg(reg_err(int'(ERR_META), 0), {l[25:0], 6'd0}, '1, "read error ERR_META address");
+      expect_reg(reg_err(int'(ERR_META), 3), 32'd1, 32'hFFFF, "read error ERR_META count");
+      for (int c = 0; c < NUM_ERR_CLS; c++) begin
+        if (c == int'(ERR_AXI_RD) || c == int'(ERR_META)) continue;
+        expect_reg(reg_err(c, 3), 32'd0, 32'hFFFF, $sformatf("read error class %0d count", c));
+      end
+    end
     reason = "";
   endtask
 
@@ -981,6 +1042,7 @@ module wf_tb_tests
         knob_fab_delay_max = 4;
       end
       default: begin
+        if (u_md.configure(name)) return 1;
         if (u_races.configure(name)) return 1;
         if (name.len() > 5 && name.substr(0, 4) == "case_") begin
           // cases run with every caching request type the slice builds
@@ -1039,6 +1101,10 @@ module wf_tb_tests
       "dir_single_bit_error": t_dir_error(0, reason);
       "dir_double_bit_error": t_dir_error(1, reason);
       default: begin
+        if (u_md.owns(name)) begin
+          u_md.run(name, reason);
+          return;
+        end
         if (u_races.owns(name)) begin
           u_races.run(name, reason);
           return;

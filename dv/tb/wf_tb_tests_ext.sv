@@ -472,8 +472,13 @@ module wf_tb_tests_ext
              tb_top.u_mem.poison_store[l]
              ));
 
-    // read error on the old line: both beats poisoned, logged once
+    // read error on the old line: both beats poisoned, logged once. In MD a read that supplies
+    // the directory state takes the broadcast flow instead, so the line is cached first.
     l = make_line(662, 7);
+    if (tb_variant_md != 0) begin
+      do_req(5, REQ_READ_SHARED, l, idx);
+      do_req(6, REQ_READ_SHARED, l, idx);
+    end
     tb_top.u_mem.rerr_lines[l] = 1;
     do_atomic(4, l, ATM_UMAX, 7, 64'hFFFF_0000_0000_0000, '0, idx);
     tb_check(req_log[idx].poison, "atomic after a read error: requester not told");
