@@ -175,6 +175,9 @@ module wf_tb_monitor
     line_data_t data;
     logic [BEATS-1:0] err;
     bit resp_error;
+    // MD metadata-only read: no line data, only its error response counts
+    bit meta_only;
+    line_addr_t line;
   } read_part_t;
 
   typedef struct {
@@ -593,6 +596,7 @@ module wf_tb_monitor
     read_part_t rp;
     aw_rec_t aw;
     line_addr_t wline;
+    wf_ref_line meta_line;
     int commits_before;
     model.last_msg_valid = 1'b0;
     if (trace) trace_event(ev);
@@ -658,7 +662,9 @@ module wf_tb_monitor
         check_axi_addr("AR", ev.addr, ev.len, ev.size, ev.burst, ev.cache, ev.prot);
         mon_check(reads_by_id[ev.id].size() == 0, $sformatf(
                   "AR id %0d reused while its read is outstanding", ev.id));
-        rp.rd = model.on_axi_ar(axi_line(ev.addr));
+        rp.meta_only = !IS_SF && ev.len == 8'd0;
+        rp.line = axi_line(ev.addr);
+        rp.rd = rp.meta_only ? null : model.on_axi_ar(axi_line(ev.addr));
         rp.beats = 0;
         rp.data = '0;
         rp.err = '0;
@@ -680,9 +686,13 @@ module wf_tb_monitor
           rp.beats++;
           reads_by_id[ev.id][0] = rp;
           if (ev.last) begin
-            mon_check(rp.beats == BEATS || (!IS_SF && rp.beats == 1), $sformatf(
-                      "read of line %h returned %0d beats", rp.rd.line, rp.beats));
-            model.on_axi_r(rp.rd, rp.data, rp.err, rp.resp_error);
+            mon_check(rp.beats == (rp.meta_only ? 1 : BEATS), $sformatf(
+                      "read of line %h returned %0d beats", rp.line, rp.beats));
+            if (!rp.meta_only) model.on_axi_r(rp.rd, rp.data, rp.err, rp.resp_error);
+            else if (rp.resp_error) begin
+              meta_line = model.line_of(rp.line);
+              meta_line.axi_error = 1'b1;
+            end
             void'(reads_by_id[ev.id].pop_front());
           end
         end
