@@ -457,6 +457,51 @@ module wf_tb_md_tests
     tb_top.wait_axi_quiet();
   endtask
 
+  // Victims of lines whose entries were written back: owner dirty and clean, sharer, stale
+  task automatic t_victim_miss(output string reason);
+    int idx;
+    int first;
+    int next_k;
+    int vic;
+    line_addr_t l;
+    reason = "";
+    next_k = 100;
+    for (int round = 0; round < 8; round++) begin
+      l = make_md_line(330 + round, 0);
+      first = req_log.size();
+      case (round % 4)
+        0: begin
+          do_req(1, REQ_READ_UNIQUE, l, idx);
+          store_now(1, l);
+        end
+        1: do_req(1, REQ_READ_SHARED, l, idx);
+        2: begin
+          do_req(1, REQ_READ_SHARED, l, idx);
+          do_req(2, REQ_READ_SHARED, l, idx);
+        end
+        default: begin
+          do_req(1, REQ_READ_SHARED, l, idx);
+          do_req(2, REQ_READ_SHARED, l, idx);
+          do_req(3, REQ_READ_SHARED, l, idx);
+        end
+      endcase
+      evict_line(l, next_k);
+      wait_idle();
+      if (round >= 4) tb_top.wait_axi_quiet();
+      first = req_log.size();
+      push_cmd(1, CMD_EVICT, l, tb_cycle);
+      wait_idle();
+      vic = -1;
+      for (int i = req_log.size() - 1; i >= first; i--)
+      if (req_log[i].opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY}) vic = i;
+      tb_check(vic >= 0 && req_log[vic].done, "Victim after a writeback: not answered");
+      tb_check(copy_of(1, l) == GS_I, "Victim after a writeback: copy kept");
+      // the line is where the home thinks it is
+      do_req(6, REQ_READ_UNIQUE, l, idx);
+      expect_grant(idx, GS_E, HOME, (round % 4 < 2) ? 0 : round % 4 - 1, "ReadUnique after the Victim");
+    end
+  endtask
+
   // Every way of a set busy: the next miss in the set waits, one elsewhere does not
   task automatic t_park_all_busy(output string reason);
     int idx;
@@ -520,20 +565,20 @@ module wf_tb_md_tests
     reason = "";
     lines = 1280;
     written_before = int'(aw_meta_total);
-    // the first half in waves of 48 lines, so the 64 read slots never run out, the rest at once
+    // the first half in waves of 24 lines, so the 64 read slots never run out, the rest at once
     for (int j = 0; j < lines; j++) begin
       l = make_md_line(j % 128, 200 + j / 128);
       stream.push_back(l);
       push_req(j % NUM_CACHE_AGENTS, (j % 3 == 0) ? REQ_READ_UNIQUE : REQ_READ_SHARED, l,
                tb_cycle);
-      if (j < lines / 2 && j % 48 == 47) wait_idle();
+      if (j < lines / 2 && j % 24 == 23) wait_idle();
     end
     wait_idle();
     tb_top.wait_axi_quiet();
     foreach (stream[j]) begin
       tb_check(line_reads(stream[j]) == 1 && meta_reads(stream[j]) == 0, $sformatf(
                "stream %s: line %h read %0d times and its metadata alone %0d times, expected one line read",
-               (j < lines / 2) ? "in waves of 48" : "of 640 lines at once",
+               (j < lines / 2) ? "in waves of 24" : "of 640 lines at once",
                stream[j],
                line_reads(stream[j]),
                meta_reads(stream[j])));
@@ -548,7 +593,7 @@ module wf_tb_md_tests
       meta_before.push_back(meta_writes(stream[j]));
       reads_before.push_back(line_reads(stream[j]));
       push_req((j + 7) % NUM_CACHE_AGENTS, REQ_READ_SHARED, stream[j], tb_cycle);
-      if (j < lines / 2 && j % 48 == 47) wait_idle();
+      if (j < lines / 2 && j % 24 == 23) wait_idle();
     end
     wait_idle();
     tb_top.wait_axi_quiet();
@@ -565,7 +610,7 @@ module wf_tb_md_tests
       tb_check(line_reads(stream[j]) - reads_before[j] == 1 &&
                    meta_reads(stream[j]) == 0, $sformatf(
                "stream, second pass %s: line %h read %0d times and its metadata alone %0d times",
-               (j < lines / 2) ? "in waves of 48" : "at once",
+               (j < lines / 2) ? "in waves of 24" : "at once",
                stream[j],
                line_reads(stream[j]) - reads_before[j],
                meta_reads(stream[j])));
@@ -1081,7 +1126,7 @@ module wf_tb_md_tests
   endtask
 
   function automatic bit owns(string name);
-    return name inside {"md_writeback_held", "md_writeback_race", "md_park_all_busy",
+    return name inside {"md_writeback_held", "md_writeback_race", "md_park_all_busy", "md_victim_miss",
                         "md_stream_one_read", "md_meta_read_error", "md_meta_ecc",
                         "md_meta_write_error", "md_reset_enable", "target_ar_latency_miss",
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
@@ -1168,6 +1213,7 @@ module wf_tb_md_tests
       "md_writeback_held": t_writeback_held(reason);
       "md_writeback_race": t_writeback_race(reason);
       "md_park_all_busy": t_park_all_busy(reason);
+      "md_victim_miss": t_victim_miss(reason);
       "md_stream_one_read": t_stream_one_read(reason);
       "md_meta_read_error": t_meta_read_error(reason);
       "md_meta_ecc": t_meta_ecc(reason);

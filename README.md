@@ -77,7 +77,8 @@ Built and tested in the SF variant:
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
   into their line chains in that order so that two agents cannot deadlock
 
-Built and tested in the MD variant (ReadShared and ReadUnique):
+Built and tested in the MD variant (every request type, with the directory-cache writeback and
+the metadata errors tested at the top level):
 
 - Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
   SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
@@ -150,11 +151,15 @@ runs them and prints the measurements.
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
 | One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | | `target_evict_rate` |
+| AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
+| Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
+| Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 
-The MD tests (`__md` names) run on the MD directory cache. Their lines stay cached after the
-first miss, so they measure the hit path. The MD miss path, where a forward waits for the
-metadata from memory, and the data channel with a directory cache full of dirty entries are not
-measured yet.
+The MD tests (`__md` names) run on the MD build. The rows shared with SF measure the hit path,
+because their lines stay cached after the first miss. The `_miss` and `_dirty` rows measure
+directory-cache misses: each probe of `target_ar_latency_miss` installs into a set of eight
+dirty entries, `target_fwd_latency_miss` reads a Modified line whose entry was written back, and
+`target_dat_busy_dirty` measures after 4,352 installs, when every set is full of dirty entries.
 
 Timing was measured on the full-size SF slice as it stood before the eviction engine, atomics,
 I/O ordering and MD were added (`make -f syn/synth.mk synth`, the step behind `make synth`,
@@ -181,10 +186,9 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
 - `retry_granted_other_slice`: its stimulus falls short (5 of 6 grants of a wave, and 17 of 18 in all, reach an I/O agent that spends them on another slice), so the test's own coverage checks fail; the checks that no reserved entry leaks pass.
-- `axi_read_error__md`: in MD a read error on the read that supplies the directory state takes the broadcast flow, which drops that read and reads the line again after the last InvWb answer, so the data arrives clean and ERR_META is logged; the test expects the SF outcome (poisoned data, no ERR_META).
-- `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
-- The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
-- The MD targets are measured on directory-cache hits only: the forward latency of a miss (owner known only from memory metadata, a known miss of the 6-cycle requirement by design) and the data channel with a directory cache full of dirty entries are not measured yet.
+- `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
+- `md_stream_one_read__md`: a read head allocated while about 64 reads are in flight gets a metadata-only read and then a second line read, against one read per line (955 of 2,560 line requests in the run); lines sent in waves of 48 are read once.
+- `random_md_writeback__md`, `random_md_writeback__2md`, `random_md_mixed__md`: the tracker checker `a_kill_before_commit` fires in random traffic with directory-cache writebacks and Victims that leave lines in I.
 - MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
