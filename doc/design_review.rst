@@ -8,7 +8,8 @@ corruption, lost ownership, a hang or an unmet requirement, and M is minor. Unit
 by unit (``make unit-<name>``), top-level tests by the name ``make test`` runs them under, and
 ``make model`` runs the Murphi models of the protocol and of the directory pipeline. A test
 marked planned is not written yet, and the entry says what it must show. The planned tests
-that remain are top-level measurements of the MD variant and an 8 KB-stride read stream.
+that remain are an MD stream that carries Victims in both directions and an 8 KB-stride read
+stream.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +61,8 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - S
      - Waiting for its own metadata is not a park. The lookup keeps its read, re-enters D0 when
        it returns and installs the entry on that pass.
-     - ``md`` (64 streaming misses read 64 lines once each)
+     - ``md`` (64 streaming misses read 64 lines once each), ``md_stream_one_read__md`` (AXI
+       reads counted per line, in waves and with the read slots full)
    * - 5
      - After an uncorrectable directory error the transaction grants E from memory while the
        real owner still holds M, and the owner's data is lost.
@@ -79,7 +81,9 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
        flow. A failed metadata write is retried once and then its line is held as
        holders-unknown. BRESP is logged.
      - ``md`` (RRESP error, corrected and uncorrectable metadata, a writeback failing once
-       and twice)
+       and twice), ``axi_read_error__md``, ``md_meta_read_error__md`` (line read and
+       metadata-only reads of an Upgrade and a Victim), ``md_meta_ecc__md``,
+       ``md_meta_write_error__md``
    * - 7
      - Reset in mid-traffic: MD metadata names owners that are gone and a forward hangs, and
        AXI or fabric responses from before the reset match entries allocated after it.
@@ -89,7 +93,8 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
        sets CONTROL.MD_ENABLE.
      - ``reset_mid``, ``first_cycle``, ``regs`` (reset in traffic, APB in the first cycle
        after reset, MD_ENABLE), ``mem_if`` and ``dir_pipe`` (reset in traffic),
-       ``reset_mid__md``, planned with MD: credits held back until MD_ENABLE
+       ``reset_mid__md``, ``first_cycle__md``, ``md_reset_enable__md`` (no REQ credit before
+       MD_ENABLE, reset with writebacks in flight, MD_ENABLE written in the first cycle)
    * - 8
      - An I/O agent writes payload then flag, the fabric reorders or retries them, and a core
        sees the new flag with the old payload.
@@ -125,14 +130,16 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - Four banks by beat and slot parity, with every reader and writer assigned a port, each
        about half loaded.
      - ``target_dat_busy``, ``atomic`` (atomics sharing the memory interface's ports with its
-       own and inbound traffic), planned: the same with dirty writebacks streaming at once
+       own and inbound traffic), ``target_dat_busy_dirty__md`` (a metadata writeback for every
+       install)
    * - 12
      - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
        metadata, about 107 cycles against the 6-cycle target.
      - S
      - None inside MD, because the owner is known only from memory. MD meets the target on
        directory-cache hits, and the miss case is a known issue, measured per variant.
-     - ``target_fwd_latency`` (SF), planned with MD: the same on a hit and on a miss
+     - ``target_fwd_latency`` (SF), ``target_fwd_latency__md`` (hit),
+       ``target_fwd_latency_miss__md`` (miss, measured and listed as a known issue)
    * - 13
      - A stream at an 8 KB stride hits one directory bank and runs at half rate.
      - M
@@ -199,7 +206,8 @@ that remain are top-level measurements of the MD variant and an 8 KB-stride read
      - M
      - Metadata-only accesses are single beats, metadata rides on every data write, and rates
        are reported per variant.
-     - Planned with MD: streaming rates measured and reported per variant
+     - ``target_dat_busy_dirty__md`` (reads with a metadata write per install), planned: a
+       stream with Victims in both directions
 
 A second review of the plan added four rows.
 
@@ -234,12 +242,13 @@ A second review of the plan added four rows.
        channel.
      - S
      - The writeback queue holds 64 entries (``MD_WB_ENTRIES``).
-     - Planned with MD: a miss stream that evicts dirty directory-cache entries keeps DAT at
-       least 95% busy
+     - ``target_dat_busy_dirty__md`` (a miss stream that evicts a dirty directory-cache entry
+       per install keeps DAT at least 95% busy)
    * - 25
      - A metadata write that fails twice must be remembered as holders-unknown, and an
        unbounded list of such lines cannot be built.
      - S
      - An 8-entry holders-unknown table with a sticky overflow flag. Once it overflows, every
        directory-cache miss broadcasts until reset, and the overflow is logged as ERR_META.
-     - ``md`` (nine failed metadata writes, then a miss that must broadcast)
+     - ``md`` (nine failed metadata writes, then a miss that must broadcast),
+       ``md_meta_write_error__md``

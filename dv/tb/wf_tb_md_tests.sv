@@ -565,20 +565,20 @@ module wf_tb_md_tests
     reason = "";
     lines = 1280;
     written_before = int'(aw_meta_total);
-    // the first half in waves of 24 lines, so the 64 read slots never run out, the rest at once
+    // the first half in waves of 32 lines, so the 64 read slots never run out, the rest at once
     for (int j = 0; j < lines; j++) begin
       l = make_md_line(j % 128, 200 + j / 128);
       stream.push_back(l);
       push_req(j % NUM_CACHE_AGENTS, (j % 3 == 0) ? REQ_READ_UNIQUE : REQ_READ_SHARED, l,
                tb_cycle);
-      if (j < lines / 2 && j % 24 == 23) wait_idle();
+      if (j < lines / 2 && j % 32 == 31) wait_idle();
     end
     wait_idle();
     tb_top.wait_axi_quiet();
     foreach (stream[j]) begin
       tb_check(line_reads(stream[j]) == 1 && meta_reads(stream[j]) == 0, $sformatf(
                "stream %s: line %h read %0d times and its metadata alone %0d times, expected one line read",
-               (j < lines / 2) ? "in waves of 24" : "of 640 lines at once",
+               (j < lines / 2) ? "in waves of 32" : "of 640 lines at once",
                stream[j],
                line_reads(stream[j]),
                meta_reads(stream[j])));
@@ -593,7 +593,7 @@ module wf_tb_md_tests
       meta_before.push_back(meta_writes(stream[j]));
       reads_before.push_back(line_reads(stream[j]));
       push_req((j + 7) % NUM_CACHE_AGENTS, REQ_READ_SHARED, stream[j], tb_cycle);
-      if (j < lines / 2 && j % 24 == 23) wait_idle();
+      if (j < lines / 2 && j % 32 == 31) wait_idle();
     end
     wait_idle();
     tb_top.wait_axi_quiet();
@@ -610,7 +610,7 @@ module wf_tb_md_tests
       tb_check(line_reads(stream[j]) - reads_before[j] == 1 &&
                    meta_reads(stream[j]) == 0, $sformatf(
                "stream, second pass %s: line %h read %0d times and its metadata alone %0d times",
-               (j < lines / 2) ? "in waves of 24" : "at once",
+               (j < lines / 2) ? "in waves of 32" : "at once",
                stream[j],
                line_reads(stream[j]) - reads_before[j],
                meta_reads(stream[j])));
