@@ -187,7 +187,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park); no test yet measures unrelated requests while evictions run.
 - `retry_granted_other_slice`: its stimulus falls short (5 of 6 grants of a wave, and 17 of 18 in all, reach an I/O agent that spends them on another slice), so the test's own coverage checks fail; the checks that no reserved entry leaks pass.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `md_stream_one_read__md`: a read head allocated while about 64 reads are in flight gets a metadata-only read and then a second line read, against one read per line (955 of 2,560 line requests in the run); lines sent in waves of 48 are read once.
+- `md_stream_one_read__md`: a read head allocated while about 64 reads are in flight gets a metadata-only read and then a second line read, against one read per line (174 of 640 lines sent at once, and 196 on their second read); lines sent in waves of 32 are read once.
 - `random_md_writeback__md`, `random_md_writeback__2md`, `random_md_mixed__md`: the tracker checker `a_kill_before_commit` fires in random traffic with directory-cache writebacks and Victims that leave lines in I.
 - MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
