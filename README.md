@@ -77,8 +77,8 @@ Built and tested in the SF variant:
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
   into their line chains in that order so that two agents cannot deadlock
 
-Built and tested in the MD variant (every request type, with the directory-cache writeback and
-the metadata errors tested at the top level):
+Built and tested in the MD variant (every request type, with directed and random top-level
+tests of the directory-cache writeback and the metadata errors):
 
 - Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
   SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
@@ -189,6 +189,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `md_stream_one_read__md`: a read head allocated while about 64 reads are in flight gets a metadata-only read and then a second line read, against one read per line (174 of 640 lines sent at once, and 196 on their second read); lines sent in waves of 32 are read once.
 - `random_md_writeback__md`, `random_md_writeback__2md`, `random_md_mixed__md`: the tracker checker `a_kill_before_commit` fires in random traffic with directory-cache writebacks and Victims that leave lines in I.
+- The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
 - MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
