@@ -1069,6 +1069,9 @@ module wf_tb_md_tests
       if (best < 0 || lat < best) best = lat;
       wait_cycles(5);
     end
+    // the last writeback's B is still on its way, and a missed target skips the end-of-test wait
+    wait_idle();
+    tb_top.wait_axi_quiet();
     $display(
         "MEASURE target_fwd_latency_miss worst %0d best %0d cycles from REQ to forward on a directory-cache miss with %0d-cycle memory (target 6)",
         worst, best, knob_axi_fixed_lat);
