@@ -59,7 +59,8 @@ marked planned is not written yet, and the entry says what it must show.
      - S
      - Waiting for its own metadata is not a park. The lookup keeps its read, re-enters D0 when
        it returns and installs the entry on that pass.
-     - ``md`` (64 streaming misses read 64 lines once each)
+     - ``md`` (64 streaming misses read 64 lines once each), ``md_stream_one_read__md`` (AXI
+       reads counted per line, in waves and with the read slots full)
    * - 5
      - After an uncorrectable directory error the transaction grants E from memory while the
        real owner still holds M, and the owner's data is lost.
@@ -78,7 +79,9 @@ marked planned is not written yet, and the entry says what it must show.
        flow. A failed metadata write is retried once and then its line is held as
        holders-unknown. BRESP is logged.
      - ``md`` (RRESP error, corrected and uncorrectable metadata, a writeback failing once
-       and twice)
+       and twice), ``axi_read_error__md``, ``md_meta_read_error__md`` (line read and
+       metadata-only reads of an Upgrade and a Victim), ``md_meta_ecc__md``,
+       ``md_meta_write_error__md``
    * - 7
      - Reset in mid-traffic: MD metadata names owners that are gone and a forward hangs, and
        AXI or fabric responses from before the reset match entries allocated after it.
@@ -88,7 +91,8 @@ marked planned is not written yet, and the entry says what it must show.
        sets CONTROL.MD_ENABLE.
      - ``reset_mid``, ``first_cycle``, ``regs`` (reset in traffic, APB in the first cycle
        after reset, MD_ENABLE), ``mem_if`` and ``dir_pipe`` (reset in traffic),
-       ``reset_mid__md``, planned with MD: credits held back until MD_ENABLE
+       ``reset_mid__md``, ``first_cycle__md``, ``md_reset_enable__md`` (no REQ credit before
+       MD_ENABLE, reset with writebacks in flight, MD_ENABLE written in the first cycle)
    * - 8
      - An I/O agent writes payload then flag, the fabric reorders or retries them, and a core
        sees the new flag with the old payload.
@@ -124,16 +128,18 @@ marked planned is not written yet, and the entry says what it must show.
      - Four banks by beat and slot parity, with every reader and writer assigned a port, each
        about half loaded.
      - ``target_dat_busy``, ``atomic`` (atomics sharing the memory interface's ports with its
-       own and inbound traffic), ``target_dat_busy_wb`` and ``target_dat_busy_wb__md`` (the same
-       with a dirty Victim every two cycles, which fail: the 16 pending writes held until B
-       carry about 0.3 lines per cycle with this memory, see the README's known issues)
+       own and inbound traffic), ``target_dat_busy_dirty__md`` (a metadata writeback for every
+       install), ``target_dat_busy_wb`` and ``target_dat_busy_wb__md`` (the same with a dirty
+       Victim every two cycles, which fail: the 16 pending writes held until B carry about 0.3
+       lines per cycle with this memory, see the README's known issues)
    * - 12
      - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
        metadata, about 107 cycles against the 6-cycle target.
      - S
      - None inside MD, because the owner is known only from memory. MD meets the target on
        directory-cache hits, and the miss case is a known issue, measured per variant.
-     - ``target_fwd_latency`` (SF), planned with MD: the same on a hit and on a miss
+     - ``target_fwd_latency`` (SF), ``target_fwd_latency__md`` (hit),
+       ``target_fwd_latency_miss__md`` (miss, measured and listed as a known issue)
    * - 13
      - A stream at an 8 KB stride hits one directory bank and runs at half rate.
      - M
@@ -201,8 +207,9 @@ marked planned is not written yet, and the entry says what it must show.
      - M
      - Metadata-only accesses are single beats, metadata rides on every data write, and rates
        are reported per variant.
-     - ``target_dat_busy__md``, ``stride_8k__md`` and ``target_dat_busy_wb__md``, with their
-       rates in the README per variant
+     - ``target_dat_busy_dirty__md`` (reads with a metadata write per install),
+       ``target_dat_busy__md``, ``stride_8k__md`` and ``target_dat_busy_wb__md`` (Victims and reads
+       at once), with their rates in the README per variant
 
 A second review of the plan added four rows.
 
@@ -237,12 +244,13 @@ A second review of the plan added four rows.
        channel.
      - S
      - The writeback queue holds 64 entries (``MD_WB_ENTRIES``).
-     - Planned with MD: a miss stream that evicts dirty directory-cache entries keeps DAT at
-       least 95% busy
+     - ``target_dat_busy_dirty__md`` (a miss stream that evicts a dirty directory-cache entry
+       per install keeps DAT at least 95% busy)
    * - 25
      - A metadata write that fails twice must be remembered as holders-unknown, and an
        unbounded list of such lines cannot be built.
      - S
      - An 8-entry holders-unknown table with a sticky overflow flag. Once it overflows, every
        directory-cache miss broadcasts until reset, and the overflow is logged as ERR_META.
-     - ``md`` (nine failed metadata writes, then a miss that must broadcast)
+     - ``md`` (nine failed metadata writes, then a miss that must broadcast),
+       ``md_meta_write_error__md``
