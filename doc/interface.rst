@@ -894,9 +894,13 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
    * - Read-type head allocated with no earlier request to the line
      - One line read (ARLEN 1), as in SF. On a directory-cache miss its RUSER metadata decides
        the request, and no other read is issued for the decision
-   * - Head without a speculative read (woken from its chain, Upgrade, Victim, I/O write)
-       that misses the directory cache
-     - One metadata-only read (ARLEN 0) before the decision. A woken read that needs memory
+   * - Read-type head without a speculative read (READ_SHARED, READ_UNIQUE, IO_READ or
+       ATOMIC woken from its chain) that misses the directory cache
+     - One line read (ARLEN 1), issued when the first pass finds no state. Its RUSER metadata
+       decides the request and its data serves it, so the line is read once
+   * - Other head that misses the directory cache (Upgrade, Victim, I/O write), or a read-type
+       head whose own read ended without usable metadata
+     - One metadata-only read (ARLEN 0) before the decision. A read that then needs memory
        data reads the line again after it
    * - Directory-cache hit
      - No metadata read
@@ -1056,6 +1060,10 @@ Fields (every bit not listed reads 0):
    * - INJECT
      - 2
      - BUF. Writing 1 corrupts the parity of the next data buffer write
+   * - INJECT
+     - 3
+     - META. MD only: writing 1 makes the next metadata word read from memory uncorrectable. In
+       SF it has no effect
    * - IRQ_STATUS
      - 7:0
      - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
@@ -1229,13 +1237,30 @@ Event counters (``perf_event_e``). Each counts cycles in which any unit reports 
      - A lookup parks
    * - 11
      - EVICT
-     - An eviction or directory-cache writeback starts
+     - SF: an eviction starts (a way of a full set is reclaimed for a miss). MD: a miss
+       replaces a dirty directory-cache entry, whose state goes to the writeback queue. A clean
+       entry that is replaced, and the write-back of a line that its own transaction leaves in
+       I, are not counted
 
 Error injection. A write of 1 to INJECT.CE or INJECT.UE arms one error for the next directory
 entry written after it (an SF way entry, or an MD directory-cache entry): one bit flipped for CE,
 two for UE. The next lookup of that set then reports ERR_DIR_CE (and rewrites the row
 corrected) or ERR_DIR_UE (and takes the broadcast flow). With both bits written at once the
 entry gets the double-bit error. Injection stays armed until a directory write takes it.
+
+A write of 1 to INJECT.META (MD only) arms one uncorrectable error in the metadata path. The
+metadata word of the next read that returns directory state to the slice is taken with its
+bits 0 and 1 inverted, which leaves its parity even and its syndrome nonzero. Such a read is a
+line read issued before its lookup decided (a speculative read, or the read of a waiting head)
+or a metadata-only read, and a read that was dropped does not count. The injection stays
+armed until such a word arrives, and writing META again while it is armed leaves one error
+armed. A lookup that decides from that word treats the line's holders as unknown. It takes the
+broadcast flow (INV_WB to all 16 caching agents, nothing granted until all have answered) and
+logs ERR_META with the line and the requester. No ERR_DIR_CE is logged for it. If the word
+belongs to a read whose lookup hit the directory cache, the error is used up without effect.
+For example, on an idle MD slice, INJECT.META followed by a READ_SHARED of a line that misses
+the directory cache produces 16 INV_WB, one ERR_META naming the line and the reader, and then
+the usual grant.
 
 A write of 1 to INJECT.BUF arms one parity error for the next data buffer write that enables at
 least one byte. That write stores every byte it enables with inverted parity. Each later read of

@@ -145,9 +145,10 @@ created, which holds every later read of the line until the write's B or
 until it is cancelled. In that same cycle the tracker marks the speculative
 data of every entry for the line unusable. A head that was woken rather
 than allocated as head, or whose speculative data is unusable, reads memory
-from D3. The speculative read is dropped when an owner supplies the data,
-when the decision needs no memory data, when the lookup parks on an
-eviction and when holders are unknown.
+from D3. In MD a woken read that misses the directory cache reads earlier,
+at its first pass (see `MD variant`_). The speculative read is dropped
+when an owner supplies the data, when the decision needs no memory data,
+when the lookup parks on an eviction and when holders are unknown.
 
 Decision table
 --------------
@@ -419,10 +420,18 @@ line with S{2, 3} on RUSER. The replay decides INV to 2 and 3 and COMP_DATA
 with two acks, installs A as E(4) dirty, and the data already in the slot
 is used.
 
-A head with no speculative read of its own (a head woken from its chain, an
-Upgrade, a Victim or an I/O write) gets a metadata-only read
-from the pipeline when its first pass waits. A woken read that then needs
-memory data reads the line again from D3, so it costs two reads.
+A read-type head with no speculative read of its own (one woken from its
+chain) has the tracker issue its line read when its first pass waits, at
+that pass's D3. The read counts as the head's speculative read: its
+metadata decides the replay, and its data is used, or dropped, at the
+commit under the rules for speculative data. It is issued after the head
+became head, so every write of the chain is held by the memory interface
+before it, and a writeback of the line created later makes its data
+unusable as for any speculative read. A woken read therefore costs one
+read, as a new head does. Any other head without a read (an Upgrade, a
+Victim or an I/O write) gets a metadata-only read from the pipeline when
+its first pass waits, and so does a read-type head whose own read has
+ended or cannot be reissued.
 
 Metadata counts only for the use of the tracker entry that read it. It is
 dropped when the entry commits, and metadata that no waiting lookup has

@@ -1,8 +1,9 @@
 // MD metadata table: the directory state that memory returns for each tracker entry's read.
 // A directory-cache miss that has no state yet waits here, keeping its read, and replays into
-// D0 once the metadata of that read is in. A head with no read of its own gets a metadata-only
-// read from here. Metadata is kept only until its entry commits, so nothing carries over from
-// one use of a tracker entry to the next.
+// D0 once the metadata of that read is in. A head with no read of its own first asks the
+// tracker to issue its line read, and gets a metadata-only read from here when the tracker
+// declines. Metadata is kept only until its entry commits, so nothing carries over from one use
+// of a tracker entry to the next.
 module wf_dcache_meta
   import wf_pkg::*;
 (
@@ -17,6 +18,9 @@ module wf_dcache_meta
 
     input logic      mem_meta_valid,
     input mem_meta_t mem_meta,
+
+    // Software-injected error for the next metadata word that arrives
+    input logic inject_ue,
 
     input logic    commit_valid,
     input trk_id_t commit_id,
@@ -35,6 +39,11 @@ module wf_dcache_meta
     input logic        wait_valid,
     input dir_lookup_t wait_lookup,
 
+    // Line read of a waiting head, issued by the tracker when it takes the request
+    output logic    dir_trk_rd_valid,
+    output trk_id_t dir_trk_rd_id,
+    input  logic    trk_dir_rd_taken,
+
     output logic        replay_valid,
     output dir_lookup_t replay_lookup,
     input  logic        replay_take,
@@ -51,42 +60,46 @@ module wf_dcache_meta
     line_addr_t  line_addr;
   } wait_payload_t;
 
-  trk_vec_t            rd_open_q;
-  trk_vec_t            own_open_q;
-  trk_vec_t            need_read_q;
-  trk_vec_t            have_q;
-  trk_vec_t            wait_q;
-  trk_vec_t            replayed_q;
-  trk_vec_t            committed_q;
-  trk_vec_t            cmpl_seen_q;
-  md_meta_t            meta_q             [TRK_ENTRIES];
-  logic          [1:0] flag_q             [TRK_ENTRIES];
-  wait_payload_t       payload_q          [TRK_ENTRIES];
+  trk_vec_t                   rd_open_q;
+  trk_vec_t                   own_open_q;
+  trk_vec_t                   need_read_q;
+  trk_vec_t                   have_q;
+  trk_vec_t                   wait_q;
+  trk_vec_t                   replayed_q;
+  trk_vec_t                   committed_q;
+  trk_vec_t                   cmpl_seen_q;
+  trk_vec_t                   asked_q;
+  trk_vec_t                   ask;
+  md_meta_t                   meta_q             [TRK_ENTRIES];
+  logic          [       1:0] flag_q             [TRK_ENTRIES];
+  wait_payload_t              payload_q          [TRK_ENTRIES];
 
   // Arrival register and decode. Read ends are delayed with it, so an end never runs ahead of
   // the metadata of its read.
-  logic                arrive_q;
-  logic                done_q;
-  trk_id_t             done_id_q;
-  mem_meta_t           arrive_meta_q;
-  md_meta_t            arrive_state;
-  logic                arrive_ce;
-  logic                arrive_ue;
+  logic                       arrive_q;
+  logic                       done_q;
+  trk_id_t                    done_id_q;
+  mem_meta_t                  arrive_meta_q;
+  md_meta_t                   arrive_state;
+  logic                       arrive_ce;
+  logic                       arrive_ue;
+  logic                       inject_armed_q;
+  logic          [META_W-1:0] inject_flip;
 
-  trk_vec_t            ready;
-  trk_vec_t            replay_grant;
-  logic                replay_grant_valid;
-  trk_id_t             replay_grant_id;
-  logic                replay_load;
-  logic                replay_valid_q;
-  dir_lookup_t         replay_lookup_q;
+  trk_vec_t                   ready;
+  trk_vec_t                   replay_grant;
+  logic                       replay_grant_valid;
+  trk_id_t                    replay_grant_id;
+  logic                       replay_load;
+  logic                       replay_valid_q;
+  dir_lookup_t                replay_lookup_q;
 
-  trk_vec_t            read_grant;
-  logic                read_grant_valid;
-  trk_id_t             read_grant_id;
-  logic                read_load;
-  logic                read_valid_q;
-  mem_rd_req_t         read_q;
+  trk_vec_t                   read_grant;
+  logic                       read_grant_valid;
+  trk_id_t                    read_grant_id;
+  logic                       read_load;
+  logic                       read_valid_q;
+  mem_rd_req_t                read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,10 +120,22 @@ module wf_dcache_meta
     end
   end
 
+  // Injection stays armed until a word arrives. Two flipped data bits leave the parity even, so
+  // the decoder sees an uncorrectable word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+    end else if (inject_ue || arrive_q) begin
+      inject_armed_q <= inject_ue;
+    end
+  end
+
+  assign inject_flip = (arrive_q && inject_armed_q) ? META_W'(2'b11) : '0;
+
   wf_secded_dec #(
       .DATA_W(META_DATA_W)
   ) u_meta_dec (
-      .code_in   (arrive_meta_q.meta),
+      .code_in   (arrive_meta_q.meta ^ inject_flip),
       .data_out  (arrive_state),
       .single_err(arrive_ce),
       .double_err(arrive_ue)
@@ -131,6 +156,8 @@ module wf_dcache_meta
     logic rd_open_n;
     logic own_open_n;
     logic have_n;
+    logic no_read;
+    logic asked_n;
 
     assign here_commit = commit_valid && (commit_id == TRK_ID_W'(entry));
     assign here_cmpl = cmpl_valid && (cmpl_id == TRK_ID_W'(entry));
@@ -147,6 +174,13 @@ module wf_dcache_meta
     assign rd_open_n = (rd_open_q[entry] && !here_done && !(here_arrive && !here_own)) || here_spec;
     assign own_open_n = own_open_q[entry] && !here_own;
     assign have_n = (have_q[entry] && !(flush && !wait_q[entry])) || here_use;
+    assign no_read = !have_n && !rd_open_n && !own_open_n && !need_read_q[entry];
+
+    // A read the tracker took counts as open until it goes out. A writeback may cancel it, so
+    // the claim is given up then and the entry falls back to reading on its own.
+    assign ask[entry] = here_wait && no_read && !asked_q[entry];
+    assign asked_n = ((asked_q[entry] && !here_spec) || (ask[entry] && trk_dir_rd_taken))
+        && !flush && !here_commit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -158,15 +192,16 @@ module wf_dcache_meta
         replayed_q[entry]  <= 1'b0;
         committed_q[entry] <= 1'b0;
         cmpl_seen_q[entry] <= 1'b0;
+        asked_q[entry]     <= 1'b0;
       end else begin
         rd_open_q[entry] <= rd_open_n;
+        asked_q[entry]   <= asked_n;
 
         // A waiting lookup whose reads all ended without usable metadata reads on its own
         if (here_commit) begin
           need_read_q[entry] <= 1'b0;
           own_open_q[entry]  <= own_open_n;
-        end else if ((here_wait || wait_q[entry]) && !have_n && !rd_open_n && !own_open_n
-                     && !need_read_q[entry]) begin
+        end else if ((here_wait || wait_q[entry]) && no_read && !asked_n) begin
           need_read_q[entry] <= 1'b1;
           own_open_q[entry]  <= 1'b1;
         end else begin
@@ -223,6 +258,10 @@ module wf_dcache_meta
 
     assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry];
   end
+
+  // At most one lookup waits per cycle, so the ask names the waiting entry
+  assign dir_trk_rd_valid = (ask != '0);
+  assign dir_trk_rd_id    = wait_lookup.trk_id;
 
   // Lookup in D1
   assign look_valid = have_q[look_id];

@@ -669,8 +669,8 @@ module wf_dir_pipe
   // victim flag are for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.irq_enable,
-      ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], wq_look_code, wq_count, victim_valid_d2};
+  assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.inject_meta,
+      cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], wq_look_code, wq_count, victim_valid_d2};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

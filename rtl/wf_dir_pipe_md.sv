@@ -34,6 +34,11 @@ module wf_dir_pipe_md
     output mem_rd_req_t dir_mem_rd,
     input  logic        mem_dir_rd_ready,
 
+    // Line read of a waiting head that has none, issued by the tracker if it takes it
+    output logic    dir_trk_rd_valid,
+    output trk_id_t dir_trk_rd_id,
+    input  logic    trk_dir_rd_taken,
+
     output logic        wb_mem_wr_valid,
     output mem_wr_req_t wb_mem_wr,
     output md_wb_idx_t  wb_mem_wr_idx,
@@ -55,7 +60,7 @@ module wf_dir_pipe_md
   localparam int unsigned NUM_WAKE = 2;
   localparam int unsigned ROW_PAD_W = MD_ROW_W - MD_ROW_USED_W;
   localparam int unsigned WQ_PAD_W = SF_ROW_USED_W - MD_ROW_USED_W;
-  localparam int unsigned WAY_PAD_W = SF_WAYS - MD_WAYS;
+  localparam int unsigned PLRU_W = MD_WAYS - 1;
 
   // Init sweep
   logic                            init_done_q;
@@ -170,13 +175,11 @@ module wf_dir_pipe_md
   logic                            from_memory_d2;
   md_meta_t                        prev_d2;
   md_way_vec_t                     busy_all_d2;
-  logic        [    SF_PLRU_W-1:0] plru_base_d2;
-  logic        [    SF_PLRU_W-1:0] plru_touched_d2;
+  logic        [       PLRU_W-1:0] plru_base_d2;
+  logic        [       PLRU_W-1:0] plru_touched_d2;
   logic                            victim_valid_d2;
-  sf_way_t                         victim_pick_d2;
   md_way_t                         victim_way_d2;
   logic                            victim_free_d2;
-  sf_way_t                         touch_way_d2;
   logic                            degraded_d2;
   logic                            holders_unknown_d2;
   logic                            wait_d2;
@@ -223,6 +226,7 @@ module wf_dir_pipe_md
   logic                            meta_err_d3;
   logic                            proto_err_d3;
   logic                            evict_d3;
+  logic                            victim_wb_d3;
   line_addr_t                      evict_line_d3;
   md_meta_t                        evict_meta_d3;
   logic                            take_wb_d3;
@@ -295,7 +299,10 @@ module wf_dir_pipe_md
     end
   end
 
-  wf_dcache_ram u_ram (
+  wf_dir_ram #(
+      .ROWS (MD_ROWS),
+      .ROW_W(MD_ROW_W)
+  ) u_ram (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_valid  (valid_d0),
@@ -351,7 +358,11 @@ module wf_dir_pipe_md
   // D1
   // ---------------------------------------------------------------------------------------------
 
-  wf_dcache_row_dec u_ram_dec (
+  wf_dir_row_dec #(
+      .WAYS(MD_WAYS),
+      .WAY_DATA_W(MD_ENTRY_DATA_W),
+      .WAY_ECC_W(MD_ENTRY_ECC_W)
+  ) u_ram_dec (
       .code            (ram_rd_data[MD_ROW_USED_W-1:0]),
       .entry           (ram_entry_d1),
       .meta            (ram_meta_d1),
@@ -499,22 +510,21 @@ module wf_dir_pipe_md
   assign busy_all_d2 = busy_d2
       | ((ahead_same_set_d2 && took_way_d3) ? md_way_vec_t'(1) << way_d3 : '0);
 
-  assign plru_base_d2 = ue_meta_d2 ? '0 : row_meta_d2.plru;
+  // The row keeps the SF-sized tree field, of which the 8-way tree uses the low bits
+  assign plru_base_d2 = ue_meta_d2 ? '0 : row_meta_d2.plru[PLRU_W-1:0];
 
-  // The 12-way tree serves 8 ways with the upper four held busy and valid
-  wf_dir_plru u_plru (
+  wf_dir_plru #(
+      .WAYS(MD_WAYS)
+  ) u_plru (
       .plru        (plru_base_d2),
-      .valid       ({{WAY_PAD_W{1'b1}}, way_valid_d2}),
-      .busy        ({{WAY_PAD_W{1'b1}}, busy_all_d2}),
+      .valid       (way_valid_d2),
+      .busy        (busy_all_d2),
       .victim_valid(victim_valid_d2),
-      .victim_way  (victim_pick_d2),
+      .victim_way  (victim_way_d2),
       .victim_free (victim_free_d2),
-      .touch_way   (touch_way_d2),
+      .touch_way   (way_d2),
       .plru_touched(plru_touched_d2)
   );
-
-  assign victim_way_d2 = victim_pick_d2[MD_WAY_W-1:0];
-  assign touch_way_d2  = sf_way_t'(way_d2);
 
   wf_dir_decide u_decide (
       .req_opcode     (lookup_d2.opcode),
@@ -594,7 +604,7 @@ module wf_dir_pipe_md
 
   assign new_meta_d2 = '{
           degraded: degraded_d2,
-          plru: took_way_d2 ? plru_touched_d2 : plru_base_d2
+          plru: SF_PLRU_W'(took_way_d2 ? plru_touched_d2 : plru_base_d2)
       };
   assign write_d2 = took_way_d2 || ce_d2 || ue_d2;
   assign frees_way_d2 = (ue_way_d2 != '0) || (took_way_d2 && hit_d2 && (res_d2.next_state == DIR_I));
@@ -639,6 +649,7 @@ module wf_dir_pipe_md
       meta_err_d3 <= meta_err_d2;
       proto_err_d3 <= proto_err_d2;
       evict_d3 <= wb_push_d2;
+      victim_wb_d3 <= evict_d2;
       evict_line_d3 <= own_wb_d2 ? lookup_d2.line_addr : md_line_of(
           victim_entry_d2.tag, set_d2, lookup_d2.line_addr
       );
@@ -655,7 +666,11 @@ module wf_dir_pipe_md
   // D3
   // ---------------------------------------------------------------------------------------------
 
-  wf_dcache_row_enc u_enc (
+  wf_dir_row_enc #(
+      .WAYS(MD_WAYS),
+      .WAY_DATA_W(MD_ENTRY_DATA_W),
+      .WAY_ECC_W(MD_ENTRY_ECC_W)
+  ) u_enc (
       .entry(entry_d3),
       .meta (meta_d3),
       .code (row_code_d3)
@@ -703,6 +718,7 @@ module wf_dir_pipe_md
       .trk_rd_done_id   (mem_trk_rd_done_id),
       .mem_meta_valid   (mem_dir_meta_valid),
       .mem_meta         (mem_dir_meta),
+      .inject_ue        (cfg.inject_meta),
       .commit_valid     (commit_d3),
       .commit_id        (res_d3.trk_id),
       .cmpl_valid       (trk_dir_cmpl_valid),
@@ -715,6 +731,9 @@ module wf_dir_pipe_md
       .look_bad         (mem_meta_bad_d1),
       .wait_valid       (valid_d3 && wait_d3),
       .wait_lookup      (lookup_d3),
+      .dir_trk_rd_valid (dir_trk_rd_valid),
+      .dir_trk_rd_id    (dir_trk_rd_id),
+      .trk_dir_rd_taken (trk_dir_rd_taken),
       .replay_valid     (meta_replay_valid),
       .replay_lookup    (meta_replay_lookup),
       .replay_take      (meta_replay_take),
@@ -788,7 +807,7 @@ module wf_dir_pipe_md
     dir_perf[PERF_DIR_HIT]  = commit_d3 && res_d3.hit;
     dir_perf[PERF_DIR_MISS] = commit_d3 && !res_d3.hit;
     dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
-    dir_perf[PERF_EVICT]    = valid_d3 && evict_d3;
+    dir_perf[PERF_EVICT]    = valid_d3 && victim_wb_d3;
   end
 
   // Row padding and check bits of queued copies are not read, the queue count and victim flag
@@ -797,7 +816,8 @@ module wf_dir_pipe_md
   logic unused_bits;
   assign unused_bits = ^{cfg.md_enable, cfg.irq_enable, ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W],
       wq_look_code, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
-      trk_mem_rd, mem_trk_rd_done_id, victim_pick_d2[SF_WAY_W-1:MD_WAY_W]};
+      row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],
+      trk_mem_rd, mem_trk_rd_done_id};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -25,11 +25,18 @@ module wf_dir_pipe_md_chk
     input logic        park_d3,
     input logic        evict_d3,
     input logic        took_way_d3,
+    input dir_result_t res_d3,
+    input logic        dir_trk_rd_valid,
+    input trk_id_t     dir_trk_rd_id,
+    input logic        trk_dir_rd_taken,
+    input logic        dir_mem_rd_valid,
+    input mem_rd_req_t dir_mem_rd,
     input logic        wb_mem_wr_valid,
     input logic        mem_wb_wr_ready,
     input logic        wb_room,
 
     input logic [  TRK_ENTRIES-1:0] meta_wait,
+    input logic [  TRK_ENTRIES-1:0] meta_asked,
     input logic [MD_WB_ENTRIES-1:0] wb_valid,
     input logic [MD_WB_ENTRIES-1:0] wb_match
 );
@@ -80,6 +87,19 @@ module wf_dir_pipe_md_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_d3 && wait_d3 |-> !park_d3 && !took_way_d3 && !evict_d3);
 
+  // The tracker is asked for a read only by a lookup that starts to wait in D3, and a read the
+  // tracker took is never repeated as a metadata-only read
+  a_early_read_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_rd_valid |-> valid_d3 && wait_d3 && (dir_trk_rd_id == res_d3.trk_id));
+
+  a_early_taken_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_dir_rd_taken |-> dir_trk_rd_valid);
+
+  a_early_no_meta_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_mem_rd_valid |-> !meta_asked[dir_mem_rd.trk_id]);
+
   // Writebacks always find room in the queue and in the memory interface
   a_wb_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) wb_mem_wr_valid |-> mem_wb_wr_ready);
@@ -112,10 +132,17 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .park_d3           (park_d3),
     .evict_d3          (evict_d3),
     .took_way_d3       (took_way_d3),
+    .res_d3            (res_d3),
+    .dir_trk_rd_valid  (dir_trk_rd_valid),
+    .dir_trk_rd_id     (dir_trk_rd_id),
+    .trk_dir_rd_taken  (trk_dir_rd_taken),
+    .dir_mem_rd_valid  (dir_mem_rd_valid),
+    .dir_mem_rd        (dir_mem_rd),
     .wb_mem_wr_valid   (wb_mem_wr_valid),
     .mem_wb_wr_ready   (mem_wb_wr_ready),
     .wb_room           (wb_room),
     .meta_wait         (u_meta.wait_q),
+    .meta_asked        (u_meta.asked_q),
     .wb_valid          (u_wb.valid_q),
     .wb_match          (u_wb.match)
 );

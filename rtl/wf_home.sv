@@ -126,6 +126,9 @@ module wf_home
   logic                  trk_dir_cmpl_valid;
   trk_id_t               trk_dir_cmpl_id;
   logic                  dir_ing_init_done;
+  logic                  dir_trk_rd_valid;
+  trk_id_t               dir_trk_rd_id;
+  logic                  trk_dir_rd_taken;
 
   // Snoop engine
   logic                  snp_trk_done_valid;
@@ -352,6 +355,9 @@ module wf_home
       .dir_res               (dir_res),
       .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
       .trk_dir_cmpl_id       (trk_dir_cmpl_id),
+      .dir_trk_rd_valid      (dir_trk_rd_valid),
+      .dir_trk_rd_id         (dir_trk_rd_id),
+      .trk_dir_rd_taken      (trk_dir_rd_taken),
       .snp_trk_done_valid    (snp_trk_done_valid),
       .snp_trk_done          (snp_trk_done),
       .trk_mem_rd_valid      (trk_mem_rd_valid),
@@ -477,6 +483,8 @@ module wf_home
 
     assign dir_mem_rd_valid  = 1'b0;
     assign dir_mem_rd        = '0;
+    assign dir_trk_rd_valid  = 1'b0;
+    assign dir_trk_rd_id     = '0;
     assign wb_mem_wr_valid   = 1'b0;
     assign wb_mem_wr         = '0;
     assign wb_mem_wr_idx     = '0;
@@ -486,7 +494,7 @@ module wf_home
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_md;
-    assign unused_md = ^{mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
+    assign unused_md = ^{trk_dir_rd_taken, mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
         mem_wb_merged_valid, mem_wb_merged_idx, wb_trk_kill_valid, wb_trk_kill_line};
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_md
@@ -512,6 +520,9 @@ module wf_home
         .dir_mem_rd_valid     (dir_mem_rd_valid),
         .dir_mem_rd           (dir_mem_rd),
         .mem_dir_rd_ready     (mem_dir_rd_ready),
+        .dir_trk_rd_valid     (dir_trk_rd_valid),
+        .dir_trk_rd_id        (dir_trk_rd_id),
+        .trk_dir_rd_taken     (trk_dir_rd_taken),
         .wb_mem_wr_valid      (wb_mem_wr_valid),
         .wb_mem_wr            (wb_mem_wr),
         .wb_mem_wr_idx        (wb_mem_wr_idx),

@@ -32,9 +32,6 @@ rtl/wf_dir_wq.sv
 rtl/wf_dir_busy.sv
 rtl/wf_dir_park.sv
 rtl/wf_dir_pipe.sv
-rtl/wf_dcache_ram.sv
-rtl/wf_dcache_row_dec.sv
-rtl/wf_dcache_row_enc.sv
 rtl/wf_dcache_meta.sv
 rtl/wf_dcache_wb.sv
 rtl/wf_dir_pipe_md.sv

@@ -562,6 +562,7 @@ package wf_pkg;
     logic md_enable;
     logic inject_ce;
     logic inject_ue;
+    logic inject_meta;
     logic [NUM_ERR_CLS-1:0] irq_enable;
   } cfg_t;
 

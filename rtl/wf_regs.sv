@@ -65,6 +65,7 @@ module wf_regs
   localparam int unsigned INJECT_CE_BIT = 0;
   localparam int unsigned INJECT_UE_BIT = 1;
   localparam int unsigned INJECT_BUF_BIT = 2;
+  localparam int unsigned INJECT_META_BIT = 3;
   localparam int unsigned ERR_INFO_VALID_BIT = 31;
   localparam int unsigned ERR_INFO_OVERFLOW_BIT = 30;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -96,6 +97,7 @@ module wf_regs
   logic                                          inject_ce_q;
   logic                                          inject_ue_q;
   logic                                          inject_buf_q;
+  logic                                          inject_meta_q;
   logic       [NUM_ERR_CLS-1:0]                  irq_enable_q;
   logic                                          irq_q;
   logic                                          req_credits;
@@ -244,19 +246,22 @@ module wf_regs
   // Injection pulses, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_ce_q  <= 1'b0;
-      inject_ue_q  <= 1'b0;
-      inject_buf_q <= 1'b0;
+      inject_ce_q   <= 1'b0;
+      inject_ue_q   <= 1'b0;
+      inject_buf_q  <= 1'b0;
+      inject_meta_q <= 1'b0;
     end else begin
-      inject_ce_q  <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
-      inject_ue_q  <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
-      inject_buf_q <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
+      inject_ce_q   <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
+      inject_ue_q   <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
+      inject_buf_q  <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
+      inject_meta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_META_BIT];
     end
   end
 
   assign cfg.md_enable   = md_enable_q;
   assign cfg.inject_ce   = inject_ce_q;
   assign cfg.inject_ue   = inject_ue_q;
+  assign cfg.inject_meta = inject_meta_q;
   assign cfg.irq_enable  = irq_enable_q;
   assign regs_buf_inject = inject_buf_q;
 

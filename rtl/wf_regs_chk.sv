@@ -38,7 +38,8 @@ module wf_regs_chk
   assert property (@(posedge clk) !rst_n |-> !home_apb_pready);
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue && !regs_buf_inject);
+      !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue && !cfg.inject_meta
+      && !regs_buf_inject);
 
   // Requester side of the protocol
   a_penable_needs_psel :
@@ -86,6 +87,10 @@ module wf_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_ce |=> !cfg.inject_ce);
   a_inject_ue_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_ue |=> !cfg.inject_ue);
+  a_inject_meta_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_meta |=> !cfg.inject_meta);
+  a_inject_meta_variant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(VARIANT == VAR_SF && cfg.inject_meta));
   a_inject_buf_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_buf_inject |=> !regs_buf_inject);
   a_md_enable_variant :

@@ -39,6 +39,9 @@ module wf_tracker
     input  dir_result_t dir_res,
     output logic        trk_dir_cmpl_valid,
     output trk_id_t     trk_dir_cmpl_id,
+    input  logic        dir_trk_rd_valid,
+    input  trk_id_t     dir_trk_rd_id,
+    output logic        trk_dir_rd_taken,
 
     input logic      snp_trk_done_valid,
     input snp_done_t snp_trk_done,
@@ -260,6 +263,8 @@ module wf_tracker
   trk_vec_t ent_completed;
   trk_vec_t ent_kill_hit;
   trk_vec_t ent_rd_busy;
+  trk_vec_t ent_early_ok;
+  trk_vec_t early_rd_vec;
   trk_vec_t ent_evc;
   trk_vec_t ent_unlinked;
   logic free_any_q;
@@ -485,6 +490,10 @@ module wf_tracker
   assign trk_ing_datchk_ok = ent_valid[ing_datchk_id] && ent_pull_open[ing_datchk_id]
       && (ent_agent[ing_datchk_id] == ing_datchk_src);
 
+  // Read of a head that waits for its metadata in MD, taken if the entry has none
+  assign early_rd_vec = id_decode(dir_trk_rd_valid, dir_trk_rd_id);
+  assign trk_dir_rd_taken = dir_trk_rd_valid && ent_early_ok[dir_trk_rd_id];
+
   // Entry array
   for (genvar i = 0; i < N; i++) begin : g_ent
     wf_trk_entry u_ent (
@@ -521,6 +530,8 @@ module wf_tracker
         .cmpl_take     (cmpl_take[i]),
         .rel_take      (rel_take[i]),
         .lk_take       (lk_take[i]),
+        .early_rd      (early_rd_vec[i]),
+        .early_rd_ok   (ent_early_ok[i]),
         .rd_take       (rd_take[i]),
         .rd_acc        (rd_acc_vec[i]),
         .rd_data       (rd_data_vec[i]),

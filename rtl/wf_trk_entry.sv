@@ -76,6 +76,10 @@ module wf_trk_entry
     input logic atm_done,
     input logic atm_err,
 
+    // MD: the pipeline asks for the read of a head that waits for its metadata
+    input  logic early_rd,
+    output logic early_rd_ok,
+
     // State
     output logic         valid,
     output logic         head,
@@ -285,6 +289,14 @@ module wf_trk_entry
       flags_n.drop_pend = 1'b0;
     end
 
+    // A read-type head without a read of its own reads before its commit, like a speculative read
+    if (early_rd && early_rd_ok) begin
+      flags_n.rd_pend = 1'b1;
+      flags_n.rd_spec = 1'b1;
+      flags_n.rd_live = 1'b1;
+      flags_n.dat_in  = 1'b0;
+    end
+
     // Speculative data made unusable by an eviction or not needed by the commit.
     // A read still in the array is cancelled, one already issued is dropped once.
     if (rd_unwanted) begin
@@ -463,6 +475,10 @@ module wf_trk_entry
       rsp_opcode_q <= res_data.rsp_opcode;
     end
   end
+
+  assign early_rd_ok = flags_q.head && !flags_q.committed && !flags_q.evc && !flags_q.rd_pend
+      && !flags_q.rd_busy && !flags_q.rd_live && ((opcode_q == REQ_READ_SHARED)
+      || (opcode_q == REQ_READ_UNIQUE) || (opcode_q == REQ_IO_READ) || (opcode_q == REQ_ATOMIC));
 
   // State out
   assign valid = flags_q.valid;

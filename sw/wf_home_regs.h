@@ -34,7 +34,8 @@
 #define WF_HOME_STATUS_ACTIVE_MASK     0x0000ff00u
 
 /* INJECT: writing 1 arms one error, CE and UE in the next directory entry written, BUF in the
- * next data buffer write with an enabled byte. Reads 0. */
+ * next data buffer write with an enabled byte, META (MD only) in the next metadata word read
+ * from memory. Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
@@ -42,6 +43,8 @@
 #define WF_HOME_INJECT_UE_MASK         0x00000002u
 #define WF_HOME_INJECT_BUF_SHIFT       2u
 #define WF_HOME_INJECT_BUF_MASK        0x00000004u
+#define WF_HOME_INJECT_META_SHIFT      3u
+#define WF_HOME_INJECT_META_MASK       0x00000008u
 
 /* IRQ_STATUS: one bit per error class, the log's valid bit. Write 1 to clear the log. */
 #define WF_HOME_IRQ_STATUS             0x010u

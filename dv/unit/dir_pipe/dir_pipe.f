@@ -4,6 +4,7 @@ rtl/wf_rr_arb.sv
 rtl/wf_secded_enc.sv
 rtl/wf_secded_dec.sv
 rtl/wf_sram_256x256.sv
+rtl/wf_sram_64x256.sv
 rtl/wf_dir_ram.sv
 rtl/wf_dir_row_dec.sv
 rtl/wf_dir_row_enc.sv

@@ -184,13 +184,13 @@ module tb_wf_dir_pipe;
   // ---------------------------------------------------------------------------------------------
 
   `define TB_BANK(b) u_dut.u_ram.g_bank[b]
-  `define TB_RD(b) {`TB_BANK(b).g_macro[2].u_sram.backdoor_read(row), \
-                  `TB_BANK(b).g_macro[1].u_sram.backdoor_read(row), \
-                  `TB_BANK(b).g_macro[0].u_sram.backdoor_read(row)}
+  `define TB_RD(b) {`TB_BANK(b).g_macro[2].g_256.u_sram.backdoor_read(row), \
+                  `TB_BANK(b).g_macro[1].g_256.u_sram.backdoor_read(row), \
+                  `TB_BANK(b).g_macro[0].g_256.u_sram.backdoor_read(row)}
   `define TB_WR(b) begin \
-    `TB_BANK(b).g_macro[0].u_sram.backdoor_write(row, data[255:0]); \
-    `TB_BANK(b).g_macro[1].u_sram.backdoor_write(row, data[511:256]); \
-    `TB_BANK(b).g_macro[2].u_sram.backdoor_write(row, data[767:512]); \
+    `TB_BANK(b).g_macro[0].g_256.u_sram.backdoor_write(row, data[255:0]); \
+    `TB_BANK(b).g_macro[1].g_256.u_sram.backdoor_write(row, data[511:256]); \
+    `TB_BANK(b).g_macro[2].g_256.u_sram.backdoor_write(row, data[767:512]); \
   end
 
   function automatic logic [SF_ROW_W-1:0] ram_read(input sf_set_t set);

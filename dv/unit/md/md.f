@@ -7,9 +7,10 @@ rtl/wf_secded_enc.sv
 rtl/wf_secded_dec.sv
 rtl/wf_sram_64x256.sv
 rtl/wf_trk_pick.sv
-rtl/wf_dcache_ram.sv
-rtl/wf_dcache_row_dec.sv
-rtl/wf_dcache_row_enc.sv
+rtl/wf_sram_256x256.sv
+rtl/wf_dir_ram.sv
+rtl/wf_dir_row_dec.sv
+rtl/wf_dir_row_enc.sv
 rtl/wf_dir_popcount.sv
 rtl/wf_dir_decide.sv
 rtl/wf_dir_plru.sv

@@ -24,6 +24,9 @@ module tb_wf_md;
   logic                            dir_mem_rd_valid;
   mem_rd_req_t                     dir_mem_rd;
   logic                            mem_dir_rd_ready;
+  logic                            dir_trk_rd_valid;
+  trk_id_t                         dir_trk_rd_id;
+  logic                            trk_dir_rd_taken;
   logic                            wb_mem_wr_valid;
   mem_wr_req_t                     wb_mem_wr;
   md_wb_idx_t                      wb_mem_wr_idx;
@@ -82,7 +85,7 @@ module tb_wf_md;
   initial clk = 1'b0;
   always #5ns clk = !clk;
 
-  assign cfg = '0;
+  initial cfg = '0;
 
   wf_dir_pipe_md u_pipe (
       .clk                  (clk),
@@ -106,6 +109,9 @@ module tb_wf_md;
       .dir_mem_rd_valid     (dir_mem_rd_valid),
       .dir_mem_rd           (dir_mem_rd),
       .mem_dir_rd_ready     (mem_dir_rd_ready),
+      .dir_trk_rd_valid     (dir_trk_rd_valid),
+      .dir_trk_rd_id        (dir_trk_rd_id),
+      .trk_dir_rd_taken     (trk_dir_rd_taken),
       .wb_mem_wr_valid      (wb_mem_wr_valid),
       .wb_mem_wr            (wb_mem_wr),
       .wb_mem_wr_idx        (wb_mem_wr_idx),
@@ -467,10 +473,27 @@ module tb_wf_md;
   longint unsigned res_cycle             [TRK_ENTRIES];
   bit              rd_open               [TRK_ENTRIES];
   bit              cmpl_sent             [TRK_ENTRIES];
+  bit              has_read              [TRK_ENTRIES];
+  dir_lookup_t     lk_of                 [TRK_ENTRIES];
+  bit              take_early = 1;
+  int unsigned     early_count = 0;
+  bit              early_taken = 0;
+  trk_id_t         early_id;
+  int unsigned     evict_count = 0;
   int unsigned     res_count = 0;
   int unsigned     meta_err_count = 0;
   int unsigned     ce_count = 0;
   line_addr_t      meta_err_lines        [          $];
+
+  // The taken answer is combinational, so the entry's read is marked away from the clock edge
+  assign trk_dir_rd_taken = dir_trk_rd_valid && take_early && !has_read[dir_trk_rd_id]
+      && (lk_of[dir_trk_rd_id].opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ,
+          REQ_ATOMIC});
+
+  always @(negedge clk) begin
+    if (early_taken) has_read[early_id] = 1;
+    early_taken = 0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,6 +577,17 @@ module tb_wf_md;
       end
       if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
 
+      // The head's read asked for by a waiting lookup, taken as the tracker takes it: only for a
+      // read-type request that has no read of its own in this use
+      if (trk_dir_rd_taken) begin
+        early_taken = 1;
+        early_id = dir_trk_rd_id;
+        early_count++;
+        rd_q.push_back('{trk_id: dir_trk_rd_id, line_addr: lk_of[dir_trk_rd_id].line_addr,
+                       spec: 1'b1, meta_only: 1'b0});
+      end
+      if (dir_perf[PERF_EVICT]) evict_count++;
+
       // Completions and drops, one each per cycle
       trk_dir_cmpl_valid <= 1'b0;
       if (cmpl_q.size() > 0) begin
@@ -612,6 +646,9 @@ module tb_wf_md;
     busy_id[id] = 1;
     have_res[id] = 0;
     cmpl_sent[id] = 0;
+    has_read[id] = spec;
+    lk_of[id] = '{trk_id: id, opcode: op, req_agent: agent_id_t'(agent), req_txn: '0,
+                  line_addr: line};
     lk_q.push_back('{
                    lookup: '{
                        trk_id: id,
@@ -682,7 +719,12 @@ module tb_wf_md;
       have_res[i]  = 0;
       rd_open[i]   = 0;
       cmpl_sent[i] = 0;
+      has_read[i]  = 0;
     end
+    take_early = 1;
+    early_count = 0;
+    evict_count = 0;
+    cfg = '0;
     read_latency = 20;
     write_latency = 20;
     meta_err_count = 0;
@@ -767,16 +809,75 @@ module tb_wf_md;
   task automatic test_no_spec_read();
     dir_result_t res;
     line_addr_t  c;
+    line_addr_t  d;
     reset_all();
 
-    // A woken head has no read of its own, so the pipeline reads the metadata alone
+    // A woken read head has no read of its own: the tracker issues its line read at the first
+    // pass, and that one read decides the request and brings the data
     c = line_in_set(7, 0);
     mem_meta[c] = meta_code(DIR_E, 16'h0080);
     ref_dir[c] = '{state: DIR_E, vec: 16'h0080};
     lookup(REQ_READ_SHARED, 2, c, 1'b0, res);
-    check(res.fwd && res.fwd_tgt == 7, "state from a metadata-only read forwards to the owner");
+    check(res.fwd && res.fwd_tgt == 7, "state from the head's own line read forwards to the owner");
+    check(early_count == 1, $sformatf("the tracker is asked once for the head's read, saw %0d",
+                                      early_count));
+    check(count_of(ar_count, c) == 1 && count_of(ar_meta_count, c) == 0,
+          "a woken read head reads its line exactly once");
+    quiesce();
+
+    d = line_in_set(8, 0);
+    mem_meta[d] = meta_code(DIR_S, 16'h000a);
+    ref_dir[d] = '{state: DIR_S, vec: 16'h000a};
+    lookup(REQ_READ_SHARED, 4, d, 1'b0, res);
+    check(res.mem_data && !res.fwd, "a read of an S line takes memory data");
+    check(count_of(ar_count, d) == 1 && count_of(ar_meta_count, d) == 0,
+          "the line read serves both the decision and the data");
+    quiesce();
+
+    // When the tracker takes no read (an Upgrade, Victim or I/O write head), the pipeline
+    // reads the metadata alone
+    take_early = 1'b0;
+    c = line_in_set(9, 0);
+    mem_meta[c] = meta_code(DIR_E, 16'h0040);
+    ref_dir[c] = '{state: DIR_E, vec: 16'h0040};
+    lookup(REQ_READ_SHARED, 2, c, 1'b0, res);
+    check(res.fwd && res.fwd_tgt == 6, "state from a metadata-only read forwards to the owner");
     check(count_of(ar_meta_count, c) == 1 && count_of(ar_count, c) == 0,
-          "exactly one metadata-only read for a head without a read");
+          "exactly one metadata-only read for a head the tracker reads nothing for");
+    quiesce();
+  endtask
+
+  task automatic test_inject_meta();
+    dir_result_t res;
+    line_addr_t  line;
+    reset_all();
+
+    // INJECT.META: the next metadata word from memory arrives uncorrectable, so the miss that
+    // decides from it broadcasts and ERR_META logs its line
+    line = line_in_set(23, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0010);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0010};
+    cfg.inject_meta = 1'b1;
+    @(negedge clk);
+    cfg.inject_meta = 1'b0;
+    repeat (5) @(negedge clk);
+    expect_unknown[line] = 1;
+    lookup(REQ_READ_SHARED, 5, line, 1'b1, res);
+    check(res.holders_unknown && res.invwb_vec == '1,
+          "a miss on injected metadata sends InvWb to all");
+    check(meta_err_count == 1 && meta_err_lines.size() == 1 && meta_err_lines[0] == line,
+          "the injected metadata error is logged once with the line");
+    check(ce_count == 0, "an injected metadata error is not corrected");
+    quiesce();
+
+    // One word only: the next miss decides from its metadata
+    line = line_in_set(24, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0040);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0040};
+    lookup(REQ_READ_SHARED, 5, line, 1'b1, res);
+    check(!res.holders_unknown && res.fwd && res.fwd_tgt == 6,
+          "the miss after the injected one decides from memory");
+    check(meta_err_count == 1, "injection corrupts one word");
     quiesce();
   endtask
 
@@ -841,6 +942,7 @@ module tb_wf_md;
     repeat (10) @(negedge clk);
     writes = wb_writes_total();
     check(writes == 1, $sformatf("one metadata writeback for one eviction, saw %0d", writes));
+    check(evict_count == 1, $sformatf("EVICT counts the one dirty victim, saw %0d", evict_count));
     check(wb_meta_mismatch == 0, "written-back metadata is the victim's state");
     found  = 0;
     victim = '0;
@@ -996,6 +1098,7 @@ module tb_wf_md;
     test_overflow();
     test_data_write_meta();
     test_meta_errors();
+    test_inject_meta();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -79,11 +79,14 @@ Built and tested in the SF variant:
 
 Built and tested in the MD variant (ReadShared and ReadUnique):
 
-- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
-  SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
+- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each (the SF
+  array wrapper and row codec with MD sizes), with the SF write queue, busy ways and parking,
+  an 8-way pseudo-LRU tree, and a 64-cycle init sweep
 - Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
   for its own read's metadata and replays without parking, so a streaming miss reads its line
-  once; heads without a read get a metadata-only read
+  once; a woken read head has the tracker issue its line read at its first pass, so it also
+  reads once, and other heads without a read get a metadata-only read
+- Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
@@ -111,8 +114,8 @@ delay target. Flop and macro counts match the flat netlist, but the cell counts 
 and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
 
 The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
-(fabric 6, memory interface 11, directory pipeline 8 with one of them in `wf_evict`, tracker 4 and
-top level 1), and one row for each unit that landed later (`wf_atomic`, `wf_io_order`,
+(fabric 6, memory interface 11, directory pipeline 7 with one of them in `wf_evict`, tracker 4, MD
+pipeline 1 and top level 1), and one row for each unit that landed later (`wf_atomic`, `wf_io_order`,
 `wf_dcache_wb` and `wf_dir_pipe_md`), drawn over its file alone with
 `dv/mutants/draw.sh 1 <seed> <file>` before any run. Rows leave only when they do not build or
 their line is gone, and a replacement is drawn for each.
@@ -185,10 +188,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
 - The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
 - The MD targets are measured on directory-cache hits only: the forward latency of a miss (owner known only from memory metadata, a known miss of the 6-cycle requirement by design) and the data channel with a directory cache full of dirty entries are not measured yet.
-- MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
-- MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
 - MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
-- The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
 - The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
@@ -196,8 +196,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - No top-level test sends poisoned dirty data from a caching agent (SNP_RESP_DATA), and a read error poisons whole bursts in the AXI memory model, so per-beat poison is tested only through RUSER.
 - Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
-- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M24 and M29 equivalent.
-- Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
-- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
+- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
+- Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
+- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - Coverage, formal proofs and `make pnr` are not run. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
