@@ -217,6 +217,7 @@ module wf_dir_pipe_md
   logic                            wait_d3;
   logic                            write_d3;
   logic                            took_way_d3;
+  logic                            busy_way_d3;
   logic                            frees_way_d3;
   logic                            replay_d3;
   logic                            woken_d3;
@@ -380,7 +381,7 @@ module wf_dir_pipe_md
   wf_dir_busy u_busy (
       .clk       (clk),
       .rst_n     (rst_n),
-      .take_valid(valid_d3 && took_way_d3),
+      .take_valid(valid_d3 && busy_way_d3),
       .take_id   (res_d3.trk_id),
       .take_set  (sf_set_t'(set_d3)),
       .take_way  (sf_way_t'(way_d3)),
@@ -397,7 +398,7 @@ module wf_dir_pipe_md
   assign meta_d1 = wq_look_hit ? queued_meta_d1 : ram_meta_d1;
 
   assign busy_d1 = table_busy_d1[MD_WAYS-1:0]
-      | ((valid_d3 && took_way_d3 && (set_d3 == set_d1)) ? md_way_vec_t'(1) << way_d3 : '0);
+      | ((valid_d3 && busy_way_d3 && (set_d3 == set_d1)) ? md_way_vec_t'(1) << way_d3 : '0);
   assign parked_d1 = table_parked_d1 || (valid_d3 && park_d3 && (set_d3 == set_d1));
   assign ahead_same_set_d1 = valid_d2 && (set_d2 == set_d1);
   assign woken_d1 = cmpl_hit && (cmpl_set == sf_set_t'(set_d1));
@@ -508,7 +509,7 @@ module wf_dir_pipe_md
 
   // Busy ways include the way the lookup just ahead takes in D3 now
   assign busy_all_d2 = busy_d2
-      | ((ahead_same_set_d2 && took_way_d3) ? md_way_vec_t'(1) << way_d3 : '0);
+      | ((ahead_same_set_d2 && busy_way_d3) ? md_way_vec_t'(1) << way_d3 : '0);
 
   // The row keeps the SF-sized tree field, of which the 8-way tree uses the low bits
   assign plru_base_d2 = ue_meta_d2 ? '0 : row_meta_d2.plru[PLRU_W-1:0];
@@ -676,6 +677,10 @@ module wf_dir_pipe_md
       .code (row_code_d3)
   );
 
+  // A hit holds its way busy even when its decision leaves the entry alone (a failed Upgrade, a
+  // stale Victim), so the line is not written back while its transaction is in progress
+  assign busy_way_d3 = took_way_d3 || (res_d3.hit && !park_d3);
+
   assign wq_push = valid_d3 && write_d3;
   assign commit_d3 = valid_d3 && !park_d3 && !wait_d3;
 
@@ -724,6 +729,8 @@ module wf_dir_pipe_md
       .cmpl_valid       (trk_dir_cmpl_valid),
       .cmpl_id          (trk_dir_cmpl_id),
       .flush            (valid_d3 && evict_d3),
+      .look_rd_valid    (valid_d0),
+      .look_rd_id       (lookup_d0.trk_id),
       .look_id          (lookup_d1.trk_id),
       .look_valid       (have_meta_d1),
       .look_meta        (mem_meta_d1),

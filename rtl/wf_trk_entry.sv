@@ -290,7 +290,7 @@ module wf_trk_entry
     end
 
     // A read-type head without a read of its own reads before its commit, like a speculative read
-    if (early_rd && early_rd_ok) begin
+    if (early_rd && early_rd_ok && !flags_q.rd_live) begin
       flags_n.rd_pend = 1'b1;
       flags_n.rd_spec = 1'b1;
       flags_n.rd_live = 1'b1;
@@ -476,8 +476,12 @@ module wf_trk_entry
     end
   end
 
-  assign early_rd_ok = flags_q.head && !flags_q.committed && !flags_q.evc && !flags_q.rd_pend
-      && !flags_q.rd_busy && !flags_q.rd_live && ((opcode_q == REQ_READ_SHARED)
+  // The ask is also taken when the entry's speculative read is still live and has not reached the
+  // memory interface, because that read brings the metadata
+  assign early_rd_ok = flags_q.head && !flags_q.committed && !flags_q.evc
+      && ((!flags_q.rd_pend && !flags_q.rd_busy && !flags_q.rd_live)
+      || (flags_q.rd_live && flags_q.rd_spec && !flags_q.rd_acc
+      && (flags_q.rd_pend || flags_q.rd_busy))) && ((opcode_q == REQ_READ_SHARED)
       || (opcode_q == REQ_READ_UNIQUE) || (opcode_q == REQ_IO_READ) || (opcode_q == REQ_ATOMIC));
 
   // State out

@@ -474,6 +474,7 @@ module tb_wf_md;
   bit              rd_open               [TRK_ENTRIES];
   bit              cmpl_sent             [TRK_ENTRIES];
   bit              has_read              [TRK_ENTRIES];
+  bit              rd_accepted           [TRK_ENTRIES];
   dir_lookup_t     lk_of                 [TRK_ENTRIES];
   bit              take_early = 1;
   int unsigned     early_count = 0;
@@ -485,8 +486,10 @@ module tb_wf_md;
   int unsigned     ce_count = 0;
   line_addr_t      meta_err_lines        [          $];
 
-  // The taken answer is combinational, so the entry's read is marked away from the clock edge
-  assign trk_dir_rd_taken = dir_trk_rd_valid && take_early && !has_read[dir_trk_rd_id]
+  // The taken answer is combinational, so the entry's read is marked away from the clock edge.
+  // A speculative read not yet accepted by the memory interface also counts as taken.
+  assign trk_dir_rd_taken = dir_trk_rd_valid && take_early
+      && (!has_read[dir_trk_rd_id] || !rd_accepted[dir_trk_rd_id])
       && (lk_of[dir_trk_rd_id].opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ,
           REQ_ATOMIC});
 
@@ -508,6 +511,7 @@ module tb_wf_md;
       if (trk_mem_wr_valid && mem_trk_wr_ready) void'(wr_q.pop_front());
       if (trk_mem_rd_valid && mem_trk_rd_ready) begin
         rd_open[trk_mem_rd.trk_id] = 1;
+        rd_accepted[trk_mem_rd.trk_id] = 1;
         void'(rd_q.pop_front());
       end
       if (mem_trk_rd_done_valid) rd_open[mem_trk_rd_done_id] = 0;
@@ -579,7 +583,7 @@ module tb_wf_md;
 
       // The head's read asked for by a waiting lookup, taken as the tracker takes it: only for a
       // read-type request that has no read of its own in this use
-      if (trk_dir_rd_taken) begin
+      if (trk_dir_rd_taken && !has_read[dir_trk_rd_id]) begin
         early_taken = 1;
         early_id = dir_trk_rd_id;
         early_count++;
@@ -647,6 +651,7 @@ module tb_wf_md;
     have_res[id] = 0;
     cmpl_sent[id] = 0;
     has_read[id] = spec;
+    rd_accepted[id] = 0;
     lk_of[id] = '{trk_id: id, opcode: op, req_agent: agent_id_t'(agent), req_txn: '0,
                   line_addr: line};
     lk_q.push_back('{
@@ -720,6 +725,7 @@ module tb_wf_md;
       rd_open[i]   = 0;
       cmpl_sent[i] = 0;
       has_read[i]  = 0;
+      rd_accepted[i] = 0;
     end
     take_early = 1;
     early_count = 0;
