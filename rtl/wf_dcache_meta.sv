@@ -30,9 +30,6 @@ module wf_dcache_meta
     // A writeback was created: metadata that no lookup waits for may be older than it
     input logic flush,
 
-    // The lookup's entry is read in D0 and its metadata is used in D1
-    input  logic     look_rd_valid,
-    input  trk_id_t  look_rd_id,
     input  trk_id_t  look_id,
     output logic     look_valid,
     output md_meta_t look_meta,
@@ -57,45 +54,25 @@ module wf_dcache_meta
 );
 
   typedef struct packed {
-    logic     bad;
-    logic     ce;
-    md_meta_t state;
-  } stored_meta_t;
-
-  typedef struct packed {
     req_opcode_e opcode;
     agent_id_t   req_agent;
     agent_txn_t  req_txn;
     line_addr_t  line_addr;
   } wait_payload_t;
 
-  trk_vec_t rd_open_q;
-  trk_vec_t own_open_q;
-  trk_vec_t need_read_q;
-  trk_vec_t have_q;
-  trk_vec_t wait_q;
-  trk_vec_t replayed_q;
-  trk_vec_t committed_q;
-  trk_vec_t cmpl_seen_q;
-  trk_vec_t asked_q;
-  trk_vec_t ask;
-  // Metadata and waiting requests per entry, in register files
-  localparam int unsigned RF_W = 64;
-  localparam int unsigned STORED_W = $bits(stored_meta_t);
-  localparam int unsigned PAYLOAD_W = $bits(wait_payload_t);
-
-  logic                       meta_wr_en;
-  stored_meta_t               meta_wr;
-  logic          [  RF_W-1:0] meta_rd_data;
-  stored_meta_t               meta_rd;
-  logic                       meta_byp_q;
-  stored_meta_t               meta_byp_data_q;
-  stored_meta_t               look_stored;
-
-  logic                       payload_rd_en;
-  trk_id_t                    payload_rd_id;
-  logic          [  RF_W-1:0] payload_rd_data;
-  wait_payload_t              payload_rd;
+  trk_vec_t                   rd_open_q;
+  trk_vec_t                   own_open_q;
+  trk_vec_t                   need_read_q;
+  trk_vec_t                   have_q;
+  trk_vec_t                   wait_q;
+  trk_vec_t                   replayed_q;
+  trk_vec_t                   committed_q;
+  trk_vec_t                   cmpl_seen_q;
+  trk_vec_t                   asked_q;
+  trk_vec_t                   ask;
+  md_meta_t                   meta_q             [TRK_ENTRIES];
+  logic          [       1:0] flag_q             [TRK_ENTRIES];
+  wait_payload_t              payload_q          [TRK_ENTRIES];
 
   // Arrival register and decode. Read ends are delayed with it, so an end never runs ahead of
   // the metadata of its read.
@@ -115,14 +92,12 @@ module wf_dcache_meta
   trk_id_t                    replay_grant_id;
   logic                       replay_load;
   logic                       replay_valid_q;
-  trk_id_t                    replay_id_q;
+  dir_lookup_t                replay_lookup_q;
 
   trk_vec_t                   read_grant;
   logic                       read_grant_valid;
   trk_id_t                    read_grant_id;
   logic                       read_load;
-  logic                       read_fetch_q;
-  trk_id_t                    read_fetch_id_q;
   logic                       read_valid_q;
   mem_rd_req_t                read_q;
 
@@ -266,76 +241,33 @@ module wf_dcache_meta
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (here_use) begin
+        meta_q[entry] <= arrive_state;
+        flag_q[entry] <= {arrive_meta_q.err || arrive_ue, arrive_ce};
+      end
+      if (here_wait) begin
+        payload_q[entry] <= '{
+            opcode: wait_lookup.opcode,
+            req_agent: wait_lookup.req_agent,
+            req_txn: wait_lookup.req_txn,
+            line_addr: wait_lookup.line_addr
+        };
+      end
+    end
+
     assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry];
   end
 
   // At most one lookup waits per cycle, so the ask names the waiting entry
   assign dir_trk_rd_valid = (ask != '0);
-  assign dir_trk_rd_id = wait_lookup.trk_id;
-
-  // Metadata of the entries. The RAM is read in D0. An arrival written in that same cycle is
-  // not in the read data yet, so it is carried beside the RAM into D1.
-  assign meta_wr_en = arrive_q && !arrive_meta_q.stale && !committed_q[arrive_meta_q.trk_id];
-  assign meta_wr = '{bad: arrive_meta_q.err || arrive_ue, ce: arrive_ce, state: arrive_state};
-
-  wf_rf_128x64 u_meta_rf (
-      .clk    (clk),
-      .rd_en  (look_rd_valid),
-      .rd_addr(look_rd_id),
-      .rd_data(meta_rd_data),
-      .wr_en  (meta_wr_en),
-      .wr_addr(arrive_meta_q.trk_id),
-      .wr_data(RF_W'(meta_wr)),
-      .wr_mask('1)
-  );
-
-  assign meta_rd = meta_rd_data[STORED_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_byp_q <= 1'b0;
-    end else if (look_rd_valid) begin
-      meta_byp_q <= meta_wr_en && (arrive_meta_q.trk_id == look_rd_id);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (look_rd_valid && meta_wr_en) begin
-      meta_byp_data_q <= meta_wr;
-    end
-  end
+  assign dir_trk_rd_id    = wait_lookup.trk_id;
 
   // Lookup in D1
-  assign look_stored = meta_byp_q ? meta_byp_data_q : meta_rd;
-  assign look_valid  = have_q[look_id];
-  assign look_meta   = look_stored.state;
-  assign look_bad    = look_stored.bad;
-  assign look_ce     = look_stored.ce;
-
-  // Requests of waiting lookups, written when they start to wait. One read a cycle serves the
-  // replay, whose lookup is the read data itself, and the metadata-only reads, which copy the
-  // line out. A metadata-only read uses the port only while no replay holds its output.
-  wf_rf_128x64 u_payload_rf (
-      .clk(clk),
-      .rd_en(payload_rd_en),
-      .rd_addr(payload_rd_id),
-      .rd_data(payload_rd_data),
-      .wr_en(wait_valid),
-      .wr_addr(wait_lookup.trk_id),
-      .wr_data(RF_W'(wait_payload_t
-'{
-          opcode: wait_lookup.opcode,
-          req_agent: wait_lookup.req_agent,
-          req_txn: wait_lookup.req_txn,
-          line_addr: wait_lookup.line_addr
-      }
-      )),
-      .wr_mask('1)
-  );
-
-  assign payload_rd = payload_rd_data[PAYLOAD_W-1:0];
-  assign payload_rd_en = replay_load || read_load;
-  assign payload_rd_id = replay_load ? replay_grant_id : read_grant_id;
+  assign look_valid = have_q[look_id];
+  assign look_meta  = meta_q[look_id];
+  assign look_bad   = flag_q[look_id][1];
+  assign look_ce    = flag_q[look_id][0];
 
   // Replay register toward D0
   wf_trk_pick #(
@@ -364,18 +296,18 @@ module wf_dcache_meta
 
   always_ff @(posedge clk) begin
     if (replay_load) begin
-      replay_id_q <= replay_grant_id;
+      replay_lookup_q <= '{
+          trk_id: replay_grant_id,
+          opcode: payload_q[replay_grant_id].opcode,
+          req_agent: payload_q[replay_grant_id].req_agent,
+          req_txn: payload_q[replay_grant_id].req_txn,
+          line_addr: payload_q[replay_grant_id].line_addr
+      };
     end
   end
 
-  assign replay_valid = replay_valid_q;
-  assign replay_lookup = '{
-          trk_id: replay_id_q,
-          opcode: payload_rd.opcode,
-          req_agent: payload_rd.req_agent,
-          req_txn: payload_rd.req_txn,
-          line_addr: payload_rd.line_addr
-      };
+  assign replay_valid  = replay_valid_q;
+  assign replay_lookup = replay_lookup_q;
 
   // Metadata-only reads of heads without a read
   wf_trk_pick #(
@@ -390,43 +322,28 @@ module wf_dcache_meta
       .grant_id   (read_grant_id)
   );
 
-  // One metadata-only read at a time: its line is fetched, then copied into the request
-  assign read_load = read_grant_valid && !replay_load && !(replay_valid_q && !replay_take)
-      && !read_fetch_q && !read_valid_q;
+  assign read_load = read_grant_valid && (!read_valid_q || mem_dir_rd_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_fetch_q <= 1'b0;
       read_valid_q <= 1'b0;
-    end else begin
-      read_fetch_q <= read_load;
-      if (read_fetch_q) begin
-        read_valid_q <= 1'b1;
-      end else if (mem_dir_rd_ready) begin
-        read_valid_q <= 1'b0;
-      end
+    end else if (read_load) begin
+      read_valid_q <= 1'b1;
+    end else if (mem_dir_rd_ready) begin
+      read_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_load) begin
-      read_fetch_id_q <= read_grant_id;
-    end
-    if (read_fetch_q) begin
       read_q <= '{
-          trk_id: read_fetch_id_q,
-          line_addr: payload_rd.line_addr,
+          trk_id: read_grant_id,
+          line_addr: payload_q[read_grant_id].line_addr,
           spec: 1'b0,
           meta_only: 1'b1
       };
     end
   end
-
-  // The register files are wider than what they keep
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_bits;
-  assign unused_bits = ^{meta_rd_data[RF_W-1:STORED_W], payload_rd_data[RF_W-1:PAYLOAD_W]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign dir_mem_rd_valid = read_valid_q;
   assign dir_mem_rd = read_q;

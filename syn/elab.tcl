@@ -2,7 +2,7 @@
 yosys -import
 
 set flow $::env(FLOW_HOME)
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64} {
   yosys read_liberty -lib $flow/platforms/asap7/lib/NLDM/$macro.lib
 }
 

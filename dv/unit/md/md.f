@@ -7,7 +7,6 @@ rtl/wf_secded_enc.sv
 rtl/wf_secded_dec.sv
 rtl/wf_sram_64x256.sv
 rtl/wf_trk_pick.sv
-rtl/wf_rf_128x64.sv
 rtl/wf_sram_256x256.sv
 rtl/wf_dir_ram.sv
 rtl/wf_dir_row_dec.sv

@@ -87,7 +87,6 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
   once; a woken read head has the tracker issue its line read at its first pass, so it also
   reads once, and other heads without a read get a metadata-only read
 - Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
-- Metadata and waiting requests of the 128 tracker entries in two `fakeregfile_128x64`
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
@@ -189,7 +188,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `first_cycle__md`: the test waits for the SF sweep of 256 cycles, and the MD sweep is 64 cycles by the specification.
 - The MD build runs only the read, error, reset, register and target tests of the list; Upgrade, Victim, eviction-race, atomic and I/O tests run in SF only, so the MD write-back of a line left in I is not tested at the top level.
 - The MD targets are measured on directory-cache hits only: the forward latency of a miss (owner known only from memory metadata, a known miss of the 6-cycle requirement by design) and the data channel with a directory cache full of dirty entries are not measured yet.
-- MD's metadata table keeps the metadata and waiting requests of its 128 entries in two `fakeregfile_128x64` (about 10,000 bits that were flops), but its eight control bits per entry, the busy-way table (set, way and valid per tracker entry, searched by every lookup) and the shared park table stay in flops; the busy-way table still carries SF-sized set and way fields in MD.
+- MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - The directory park table keeps the lookup of every parked entry (59 bits by 128 entries, about 7,500 flops) in flops. The payload should move to a `fakeregfile_128x64` behind a wrapper, written at park and read one cycle after the replay winner is picked, while the set, order and state fields stay in flops because every cycle searches them. The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The snoop engine reports an unexpected snoop response and unexpected snoop data of one cycle as one event, so ERR_PROTO counts one where the specification counts two.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
