@@ -80,11 +80,14 @@ Built and tested in the SF variant:
 Built and tested in the MD variant (every request type, with directed and random top-level
 tests of the directory-cache writeback and the metadata errors):
 
-- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each, with the
-  SF write queue, busy ways, pseudo-LRU and parking, and a 64-cycle init sweep
+- Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each (the SF
+  array wrapper and row codec with MD sizes), with the SF write queue, busy ways and parking,
+  an 8-way pseudo-LRU tree, and a 64-cycle init sweep
 - Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
   for its own read's metadata and replays without parking, so a streaming miss reads its line
-  once; heads without a read get a metadata-only read
+  once; a woken read head has the tracker issue its line read at its first pass, so it also
+  reads once, and other heads without a read get a metadata-only read
+- Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
@@ -116,8 +119,8 @@ delay target. Flop and macro counts match the flat netlist, but the cell counts 
 and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
 
 The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
-(fabric 6, memory interface 11, directory pipeline 8 with one of them in `wf_evict`, tracker 4 and
-top level 1), and one row for each unit that landed later (`wf_atomic`, `wf_io_order`,
+(fabric 6, memory interface 11, directory pipeline 7 with one of them in `wf_evict`, tracker 4, MD
+pipeline 1 and top level 1), and one row for each unit that landed later (`wf_atomic`, `wf_io_order`,
 `wf_dcache_wb` and `wf_dir_pipe_md`), drawn over its file alone with
 `dv/mutants/draw.sh 1 <seed> <file>` before any run. Rows leave only when they do not build or
 their line is gone, and a replacement is drawn for each.
@@ -200,21 +203,19 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park).
 - `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles. With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.1%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `md_stream_one_read__md`: a read head allocated while about 64 reads are in flight gets a metadata-only read and then a second line read, against one read per line (174 of 640 lines sent at once, and 196 on their second read); lines sent in waves of 32 are read once.
-- `random_md_writeback__md`, `random_md_writeback__2md`, `random_md_mixed__md`: the tracker checker `a_kill_before_commit` fires in random traffic with directory-cache writebacks and Victims that leave lines in I.
+- `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
+- `random_md_mixed__md`: MD sends a line's own metadata writeback (a transaction that leaves it in I) at once, even while a dropped speculative read of the line is still on AXI, and the memory model reports a read of the line while its write is outstanding; the specification does not say whether that write must wait for the read.
 - The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
-- MD reads a woken head's line twice when it misses the directory cache (metadata first, data after the commit), because the tracker issues no read before the commit.
-- MD's pseudo-LRU is the 12-way tree with four ways held busy, so ways 6 and 7 are chosen as often as ways 0 to 5 together.
-- MD keeps its per-entry metadata, waiting lookups and committed states (about 13,000 flops over 128 tracker entries) in flops; they should move to RAM behind a wrapper.
-- The EVICT event counter stays at zero in MD: the directory-cache writeback that starts MD evictions is not counted.
+- MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
-- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M24 and M29 equivalent.
-- Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
-- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
+- Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
+- Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
+- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
