@@ -19,7 +19,7 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests top-tests targets model mutants mutants-run mutants-eqy synth synth-units clean
+.PHONY: all ci lint elab test unit-tests top-tests targets model mutants mutants-run mutants-eqy synth synth-units pnr clean
 
 all: lint elab test
 
@@ -87,6 +87,10 @@ mutants-eqy:
 # Full-size synthesis of both variants and the timing before placement (outside CI)
 synth synth-units:
 	$(MAKE) --no-print-directory -f syn/synth.mk $@ BUILD=$(BUILD) JOBS=$(JOBS)
+
+# Place and route unit by unit, and the checks on a synthesized netlist (outside CI)
+pnr:
+	$(MAKE) --no-print-directory -f syn/pnr.mk pnr BUILD=$(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,67 @@
+# Place and route of each unit in the OpenROAD flow, from the synthesis config and SDC
+SHELL         := /bin/bash
+BUILD         ?= build
+NUM_CORES     ?= 2
+PNR_VARIANT   ?= sf
+PNR_TOP       ?= wf_fab_egress
+PNR_MAX_CELLS ?= 40000
+PNR_UNITS     ?= wf_fab_egress wf_regs wf_fab_ingress wf_snoop wf_data_buf wf_mem_if wf_dir_pipe \
+                 wf_tracker
+PNR_GATE_UNIT ?= wf_fab_egress
+PNR_GATE_TB   ?= fabric
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(abspath syn/config.mk) \
+           WORK_HOME=$(abspath $(BUILD))/pnr \
+           DESIGN_NAME=$(PNR_TOP) \
+           WF_VARIANT=$(PNR_VARIANT) \
+           NUM_CORES=$(NUM_CORES)
+PNR_REPORTS = $(abspath $(BUILD))/pnr/reports/asap7/$(PNR_TOP)_$(PNR_VARIANT)/base
+PNR_GATE_NETLIST = $(BUILD)/pnr/results/asap7/$(PNR_GATE_UNIT)_$(PNR_VARIANT)/base/1_2_yosys.v
+
+.PHONY: pnr pnr-one pnr-size pnr-gate pnr-synth
+
+# Every unit runs in turn, then the netlist checks, and the summary names what failed
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f syn/pnr.mk pnr-one PNR_TOP=$$unit PNR_VARIANT=$(PNR_VARIANT) \
+	    BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  echo; echo "== $$unit $(PNR_VARIANT)"; \
+	  cat $(abspath $(BUILD))/pnr/reports/asap7/$${unit}_$(PNR_VARIANT)/base/pnr_summary.txt 2> /dev/null || \
+	    echo "no layout summary"; \
+	done; \
+	echo; $(MAKE) --no-print-directory -f syn/pnr.mk pnr-gate PNR_VARIANT=$(PNR_VARIANT) BUILD=$(BUILD) \
+	  NUM_CORES=$(NUM_CORES) || failed="$$failed gate-level"; \
+	test -z "$$failed" || { echo "pnr: failed in$$failed"; exit 1; }
+
+# One unit: synthesis, a size check, the flow to the end, and our sign-off check on the result
+pnr-one: pnr-size
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=7_check
+
+# A unit past the cell limit stops here, because none has a size parameter to shrink it by
+pnr-size:
+	$(MAKE) --no-print-directory -f syn/pnr.mk pnr-synth PNR_TOP=$(PNR_TOP) PNR_VARIANT=$(PNR_VARIANT) \
+	  BUILD=$(BUILD) NUM_CORES=$(NUM_CORES)
+	@mkdir -p $(PNR_REPORTS)
+	@cells=$$(awk '/cells$$/ && !done { print $$1; done = 1 }' $(PNR_REPORTS)/synth_stat.txt); \
+	echo "$(PNR_TOP): $$cells cells after synthesis"; \
+	if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
+	  echo "Cells after synthesis: $$cells, above the $(PNR_MAX_CELLS) that route here" \
+	    > $(PNR_REPORTS)/pnr_summary.txt; \
+	  cat $(PNR_REPORTS)/pnr_summary.txt; exit 1; \
+	fi
+
+# The synthesized netlist of one unit: reset from X in Icarus, and its unit testbench in Verilator
+pnr-gate:
+	$(MAKE) --no-print-directory -f syn/pnr.mk pnr-synth PNR_TOP=$(PNR_GATE_UNIT) PNR_VARIANT=$(PNR_VARIANT) \
+	  BUILD=$(BUILD) NUM_CORES=$(NUM_CORES)
+	dv/gate/xreset.sh $(PNR_GATE_UNIT) $(PNR_GATE_NETLIST) $(BUILD)/gate
+	JOBS=$(NUM_CORES) dv/gate/unit_tb.sh $(PNR_GATE_TB) $(PNR_GATE_UNIT) $(PNR_GATE_NETLIST) $(BUILD)/gate/$(PNR_GATE_TB)
+
+pnr-synth:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	$(PNR_FLOW) synth
