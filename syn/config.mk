@@ -36,3 +36,7 @@ export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY    ?= 0.45
+
+# Hold is repaired on estimated parasitics, and the extracted ones after routing can take a few
+# ps back (wf_fab_egress ended at -0.6 ps at BC), so we repair hold to 20 ps above zero.
+export HOLD_SLACK_MARGIN ?= 20
