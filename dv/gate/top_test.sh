@@ -19,7 +19,9 @@ grep -v -e "^rtl/$unit.sv\$" rtl/wf_sf.f > "$folder/design.f"
 } >> "$folder/design.f"
 grep -v -e "^rtl/${unit}_chk.sv\$" rtl/wf_chk.f > "$folder/chk.f"
 
-JOBS=${JOBS:-2} dv/build_tb.sh "$folder/obj" -GVARIANT=0 -f "$folder/design.f" -f "$folder/chk.f" \
+# The model is built without optimization, because gcc takes hours on the gate-level slice and
+# only a few tests run on it
+MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" JOBS=${JOBS:-2} dv/build_tb.sh "$folder/obj" -GVARIANT=0 -f "$folder/design.f" -f "$folder/chk.f" \
   -f dv/tb/tb.f --top-module tb_top > "$folder/build.log" 2>&1 || { tail -30 "$folder/build.log"; exit 1; }
 
 failed=0
