@@ -100,6 +100,7 @@ Built and tested in the MD variant (ReadShared and ReadUnique):
 | `make ci` | What `.ci/run` runs: lint, elab, test and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
+| `make pnr` | Place and route of each unit in the OpenROAD flow from the same config and SDC, a sign-off check of each routed unit, and the checks on a synthesized netlist (outside CI) |
 
 A testbench is built once per run and variant. `dv/build_tb.sh` recompiles only the C++ files that
 changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
@@ -131,9 +132,10 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
+| `dv/gate/` | Checks on a synthesized netlist: reset from X in Icarus, and unit and top-level tests with one unit replaced by its netlist |
 | `model/` | Murphi models |
 | `doc/` | Protocol, interface and design review |
-| `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
+| `syn/` | Elaboration check, OpenROAD flow configuration, timing constraints, place and route and its sign-off check |
 | `sw/` | Register header |
 
 ## Measured results
@@ -174,6 +176,63 @@ buffer through the read-data event into the drop scheduler's round-robin mask (-
 the fast corner is -19 ps on register-to-register paths with ideal clocks, before clock-tree
 synthesis.
 
+### Place and route
+
+The full SF slice (about 400,000 cells and 44 macros) is far larger than what routes on one of
+our machines, where about 30,000 cells take an hour, so `make pnr` takes the slice unit by unit.
+Each unit of `PNR_UNITS` (the eight units of `make synth-units`) is synthesized alone from
+`syn/config.mk` and `syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000
+cells then runs through the stock flow to `finish` at 2.5 ns. Every port but the clock has a
+maximum delay of 30% and a minimum delay of 5% of the period. A unit's `rst_n` is the output of
+the slice's reset synchronizer, so it keeps those delays and its recovery and removal checks;
+only in `wf_home`, where `rst_n` enters the synchronizer, is it a false path.
+
+`syn/pnr_check.tcl` then reads the final database with the flow's RC extraction and passes the
+unit only if every net with two or more pins is routed, the detailed router left no DRC
+violation, every input has a delay and every endpoint is constrained, and setup, hold, recovery
+and removal slack are all at least zero at WC and at BC. Its figures go to
+`build/pnr/reports/asap7/<unit>_sf/base/pnr_summary.txt`, with the worst paths next to them.
+`make pnr PNR_UNITS=wf_fab_egress` runs one unit, and `NUM_CORES` (2 by default) sets the
+flow's threads.
+
+No unit has a size parameter: the tracker's 128 entries, the 64 read slots and the directory
+sizes are constants of `wf_pkg` that the whole slice shares. A unit above 40,000 cells can
+therefore be taken neither whole nor at a reduced size, and `make pnr` stops it after synthesis
+and counts it as failed.
+
+| Unit | Cells after synthesis | Taken | Result |
+| --- | --- | --- | --- |
+| `wf_fab_egress` | 6,844 | whole | routed, figures below |
+| `wf_tracker` | 133,649 in the synthesis above | not taken | over the limit, without a size parameter |
+| `wf_regs`, `wf_fab_ingress`, `wf_snoop`, `wf_data_buf`, `wf_mem_if`, `wf_dir_pipe` | not synthesized alone yet | | not run |
+
+`wf_fab_egress` was routed twice. The first run repaired hold to zero on estimated parasitics,
+and after extraction one path (a credit counter's flop back to itself) was 0.6 ps short at BC.
+The flow now repairs hold to 2 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). A margin of 5 ps or
+more stops at the flow's limit on inserted buffers, because about a thousand register paths of
+the unit have between 0 and 5 ps of hold slack under the 50 ps clock uncertainty.
+
+| Figure | First run, no hold margin | Second run, 2 ps hold margin |
+| --- | --- | --- |
+| Standard cells after layout | 7,617 | RUN2_CELLS |
+| Routed nets | 7,983 of 7,983 | RUN2_NETS |
+| Router DRC violations | 0 | RUN2_DRC |
+| Setup WNS and TNS, WC | +652.0 ps, 0 | RUN2_WC_SETUP |
+| Hold WNS and TNS, WC | +24.2 ps, 0 | RUN2_WC_HOLD |
+| Setup WNS and TNS, BC | +841.3 ps, 0 | RUN2_BC_SETUP |
+| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | RUN2_BC_HOLD |
+
+The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
+`wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
+at X and `rst_n` low before the first clock edge. All nine valid and ready outputs must be known
+in reset and in each of the 64 cycles after it, while credits and the buffer's read-ready toggle
+at random. `dv/gate/unit_tb.sh` runs the fabric unit testbench in Verilator with `wf_fab_egress`
+replaced by the same netlist (its bound checker is left out, because it reads internal signals).
+Both pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in
+Icarus, and `fabric: 22 passed, 0 failed`. With `rst_n` held high from the start the Icarus
+check fails as it should, with the outputs at X. A top-level test on the flat netlist of the
+whole slice has not been run, because its synthesis takes about three hours.
+
 ## Known issues
 
 Every item is one line and its reason. A top-level test named here may fail without failing
@@ -200,4 +259,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- Coverage, formal proofs and `make pnr` are not run. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- Coverage and formal proofs are not run, and `make pnr` has run on `wf_fab_egress` alone. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
