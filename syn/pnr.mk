@@ -9,6 +9,7 @@ PNR_UNITS     ?= wf_fab_egress wf_regs wf_fab_ingress wf_snoop wf_data_buf wf_me
                  wf_tracker
 PNR_GATE_UNIT ?= wf_fab_egress
 PNR_GATE_TB   ?= fabric
+PNR_GATE_TESTS ?= random_small
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -55,12 +56,14 @@ pnr-size:
 	  cat $(PNR_REPORTS)/pnr_summary.txt; exit 1; \
 	fi
 
-# The synthesized netlist of one unit: reset from X in Icarus, and its unit testbench in Verilator
+# The synthesized netlist of one unit: reset from X in Icarus, then its unit testbench and top-level
+# tests in Verilator with the netlist in place of the unit's RTL
 pnr-gate:
 	$(MAKE) --no-print-directory -f syn/pnr.mk pnr-synth PNR_TOP=$(PNR_GATE_UNIT) PNR_VARIANT=$(PNR_VARIANT) \
 	  BUILD=$(BUILD) NUM_CORES=$(NUM_CORES)
 	dv/gate/xreset.sh $(PNR_GATE_UNIT) $(PNR_GATE_NETLIST) $(BUILD)/gate
 	JOBS=$(NUM_CORES) dv/gate/unit_tb.sh $(PNR_GATE_TB) $(PNR_GATE_UNIT) $(PNR_GATE_NETLIST) $(BUILD)/gate/$(PNR_GATE_TB)
+	JOBS=$(NUM_CORES) dv/gate/top_test.sh $(PNR_GATE_UNIT) $(PNR_GATE_NETLIST) $(BUILD)/gate/top $(PNR_GATE_TESTS)
 
 pnr-synth:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }

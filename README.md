@@ -227,11 +227,14 @@ The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates th
 at X and `rst_n` low before the first clock edge. All nine valid and ready outputs must be known
 in reset and in each of the 64 cycles after it, while credits and the buffer's read-ready toggle
 at random. `dv/gate/unit_tb.sh` runs the fabric unit testbench in Verilator with `wf_fab_egress`
-replaced by the same netlist (its bound checker is left out, because it reads internal signals).
-Both pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in
-Icarus, and `fabric: 22 passed, 0 failed`. With `rst_n` held high from the start the Icarus
-check fails as it should, with the outputs at X. A top-level test on the flat netlist of the
-whole slice has not been run, because its synthesis takes about three hours.
+replaced by the same netlist (its bound checker is left out, because it reads internal signals),
+and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the tests of
+`PNR_GATE_TESTS` (`random_small` by default).
+All pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in Icarus,
+`fabric: 22 passed, 0 failed`, and the top-level tests `random_small` (960 completions, 77,837
+checks) and `rs_dir_e_dirty`. With `rst_n` held high from the start the Icarus check fails as it
+should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
+its synthesis takes about three hours.
 
 ## Known issues
 
