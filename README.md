@@ -206,21 +206,24 @@ and counts it as failed.
 | `wf_tracker` | 133,649 in the synthesis above | not taken | over the limit, without a size parameter |
 | `wf_regs`, `wf_fab_ingress`, `wf_snoop`, `wf_data_buf`, `wf_mem_if`, `wf_dir_pipe` | not synthesized alone yet | | not run |
 
-`wf_fab_egress` was routed twice. The first run repaired hold to zero on estimated parasitics,
-and after extraction one path (a credit counter's flop back to itself) was 0.6 ps short at BC.
-The flow now repairs hold to 2 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). A margin of 5 ps or
-more stops at the flow's limit on inserted buffers, because about a thousand register paths of
-the unit have between 0 and 5 ps of hold slack under the 50 ps clock uncertainty.
+`wf_fab_egress` was routed with no hold margin first. The flow repaired hold to zero on
+estimated parasitics, and after extraction one path (a credit counter's flop back to itself) was
+0.6 ps short at BC, so the unit failed the check. The flow now repairs hold to 2 ps
+(`HOLD_SLACK_MARGIN` in `syn/config.mk`). A margin of 5 ps or more stops at the flow's limit on
+inserted buffers, because about a thousand register paths of the unit have between 0 and 5 ps of
+hold slack under the 50 ps clock uncertainty. The run with the 2 ps margin passed clock-tree
+synthesis and global routing with no setup or hold violation but had not finished detailed
+routing when these figures were taken.
 
-| Figure | First run, no hold margin | Second run, 2 ps hold margin |
-| --- | --- | --- |
-| Standard cells after layout | 7,617 | RUN2_CELLS |
-| Routed nets | 7,983 of 7,983 | RUN2_NETS |
-| Router DRC violations | 0 | RUN2_DRC |
-| Setup WNS and TNS, WC | +652.0 ps, 0 | RUN2_WC_SETUP |
-| Hold WNS and TNS, WC | +24.2 ps, 0 | RUN2_WC_HOLD |
-| Setup WNS and TNS, BC | +841.3 ps, 0 | RUN2_BC_SETUP |
-| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | RUN2_BC_HOLD |
+| Figure, first run | Value |
+| --- | --- |
+| Standard cells after layout | 7,617 |
+| Routed nets | 7,983 of 7,983 |
+| Router DRC violations | 0 |
+| Setup WNS and TNS, WC | +652.0 ps, 0 |
+| Hold WNS and TNS, WC | +24.2 ps, 0 |
+| Setup WNS and TNS, BC | +841.3 ps, 0 |
+| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps |
 
 The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
 `wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
@@ -230,6 +233,7 @@ at random. `dv/gate/unit_tb.sh` runs the fabric unit testbench in Verilator with
 replaced by the same netlist (its bound checker is left out, because it reads internal signals),
 and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the tests of
 `PNR_GATE_TESTS` (`random_small` by default).
+
 All pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in Icarus,
 `fabric: 22 passed, 0 failed`, and the top-level tests `random_small` (960 completions, 77,837
 checks) and `rs_dir_e_dirty`. With `rst_n` held high from the start the Icarus check fails as it
