@@ -266,5 +266,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- Coverage and formal proofs are not run, and `make pnr` has run on `wf_fab_egress` alone. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- Coverage and formal proofs are not run. `make pnr` has run on `wf_fab_egress` alone, which missed hold at BC by 0.6 ps without a repair margin; its run with the 2 ps margin has not finished. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
 - `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
