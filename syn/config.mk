@@ -38,7 +38,7 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY    ?= 0.45
 
 # Hold is repaired on estimated parasitics, and the extracted ones after routing can take a few
-# ps back (wf_fab_egress ended at -0.6 ps at BC), so we repair hold to 2 ps above zero. At 5 ps
-# the repair ran into the flow's buffer limit, because about a thousand register paths of
-# wf_fab_egress sit within 5 ps of zero with the 50 ps clock uncertainty.
+# ps back, so we repair hold to 2 ps above zero. At 5 ps the repair ran into the flow's buffer
+# limit, because about a thousand register paths of wf_fab_egress sit within 5 ps of zero with
+# the 50 ps clock uncertainty. Two of its paths still end 0.6 ps short at BC after extraction.
 export HOLD_SLACK_MARGIN ?= 2

@@ -206,24 +206,24 @@ and counts it as failed.
 | `wf_tracker` | 133,649 in the synthesis above | not taken | over the limit, without a size parameter |
 | `wf_regs`, `wf_fab_ingress`, `wf_snoop`, `wf_data_buf`, `wf_mem_if`, `wf_dir_pipe` | not synthesized alone yet | | not run |
 
-`wf_fab_egress` was routed with no hold margin first. The flow repaired hold to zero on
-estimated parasitics, and after extraction one path (a credit counter's flop back to itself) was
-0.6 ps short at BC, so the unit failed the check. The flow now repairs hold to 2 ps
-(`HOLD_SLACK_MARGIN` in `syn/config.mk`). A margin of 5 ps or more stops at the flow's limit on
-inserted buffers, because about a thousand register paths of the unit have between 0 and 5 ps of
-hold slack under the 50 ps clock uncertainty. The run with the 2 ps margin passed clock-tree
-synthesis and global routing with no setup or hold violation but had not finished detailed
-routing when these figures were taken.
+`wf_fab_egress` routes cleanly and meets setup with a wide margin, but misses hold at BC by
+0.6 ps. The flow repairs hold on parasitics estimated from global routing, and after extraction
+two paths of the outbound credit counters (a counter bit's flop back to itself through one gate)
+come out 0.6 ps and 0.1 ps short. The first run had no hold margin. The second repaired hold to
+2 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`) and left the same paths with the same slack,
+because they were more than 2 ps above zero before extraction. A margin of 5 ps or more stops at
+the flow's limit on inserted buffers, because about a thousand register paths of the unit have
+between 0 and 5 ps of hold slack under the 50 ps clock uncertainty.
 
-| Figure, first run | Value |
-| --- | --- |
-| Standard cells after layout | 7,617 |
-| Routed nets | 7,983 of 7,983 |
-| Router DRC violations | 0 |
-| Setup WNS and TNS, WC | +652.0 ps, 0 |
-| Hold WNS and TNS, WC | +24.2 ps, 0 |
-| Setup WNS and TNS, BC | +841.3 ps, 0 |
-| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps |
+| Figure | No hold margin | 2 ps hold margin |
+| --- | --- | --- |
+| Standard cells after layout | 7,617 | 7,658 |
+| Routed nets | 7,983 of 7,983 | 8,024 of 8,024 |
+| Router DRC violations | 0 | 0 |
+| Setup WNS and TNS, WC | +652.0 ps, 0 | +650.2 ps, 0 |
+| Hold WNS and TNS, WC | +24.2 ps, 0 | +24.5 ps, 0 |
+| Setup WNS and TNS, BC | +841.3 ps, 0 | +842.2 ps, 0 |
+| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | -0.6 ps, -0.7 ps |
 
 The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
 `wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
@@ -266,5 +266,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic, and `wf_dcache_ram`, `wf_sram_64x256` and `wf_dcache_row_dec` repeat their SF counterparts with other sizes; they should become shared modules with size parameters.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- Coverage and formal proofs are not run. `make pnr` has run on `wf_fab_egress` alone, which missed hold at BC by 0.6 ps without a repair margin; its run with the 2 ps margin has not finished. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
+- Coverage and formal proofs are not run. `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. A whole `.ci/run` (`make ci`) took 26 minutes on an 8-core machine, against its aim of ten; the top-level testbench builds and the memory-interface mutants, whose bench runs long under a fault, take most of it.
 - `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
