@@ -106,6 +106,7 @@ tests of the directory-cache writeback and the metadata errors):
 | `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
+| `make pnr` | Place and route of each unit in the OpenROAD flow from the same config and SDC, a sign-off check of each routed unit, and the checks on a synthesized netlist (outside CI) |
 
 A testbench is built once per run and variant, with Verilator's line coverage on, and each test
 writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
@@ -140,10 +141,11 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 | `dv/tests/` | Test list and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `dv/coverage/` | Coverage scope, exclusions and the merge and report script |
+| `dv/gate/` | Checks on a synthesized netlist: reset from X in Icarus, and unit and top-level tests with one unit replaced by its netlist |
 | `formal/` | Proof harnesses and SymbiYosys jobs |
 | `model/` | Murphi models |
 | `doc/` | Protocol, interface, design review, the test plan (`verification.rst`) and the formal proofs (`formal.rst`) |
-| `syn/` | Elaboration check, OpenROAD flow configuration and timing constraints |
+| `syn/` | Elaboration check, OpenROAD flow configuration, timing constraints, place and route and its sign-off check |
 | `sw/` | Register header |
 
 ## Measured results
@@ -196,6 +198,70 @@ buffer through the read-data event into the drop scheduler's round-robin mask (-
 the fast corner is -19 ps on register-to-register paths with ideal clocks, before clock-tree
 synthesis.
 
+### Place and route
+
+The full SF slice (about 400,000 cells and 44 macros) is far larger than what routes on one of
+our machines, where about 30,000 cells take an hour, so `make pnr` takes the slice unit by unit.
+Each unit of `PNR_UNITS` (the eight units of `make synth-units`) is synthesized alone from
+`syn/config.mk` and `syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000
+cells then runs through the stock flow to `finish` at 2.5 ns. Every port but the clock has a
+maximum delay of 30% and a minimum delay of 5% of the period. A unit's `rst_n` is the output of
+the slice's reset synchronizer, so it keeps those delays and its recovery and removal checks;
+only in `wf_home`, where `rst_n` enters the synchronizer, is it a false path.
+
+`syn/pnr_check.tcl` then reads the final database with the flow's RC extraction and passes the
+unit only if every net with two or more pins is routed, the detailed router left no DRC
+violation, every input has a delay and every endpoint is constrained, and setup, hold, recovery
+and removal slack are all at least zero at WC and at BC. Its figures go to
+`build/pnr/reports/asap7/<unit>_sf/base/pnr_summary.txt`, with the worst paths next to them.
+`make pnr PNR_UNITS=wf_fab_egress` runs one unit, and `NUM_CORES` (2 by default) sets the
+flow's threads.
+
+No unit has a size parameter: the tracker's 128 entries, the 64 read slots and the directory
+sizes are constants of `wf_pkg` that the whole slice shares. A unit above 40,000 cells can
+therefore be taken neither whole nor at a reduced size, and `make pnr` stops it after synthesis
+and counts it as failed.
+
+| Unit | Cells after synthesis | Taken | Result |
+| --- | --- | --- | --- |
+| `wf_fab_egress` | 6,844 | whole | routed, figures below |
+| `wf_tracker` | 133,649 in the synthesis above | not taken | over the limit, without a size parameter |
+| `wf_regs`, `wf_fab_ingress`, `wf_snoop`, `wf_data_buf`, `wf_mem_if`, `wf_dir_pipe` | not synthesized alone yet | | not run |
+
+`wf_fab_egress` routes cleanly and meets setup with a wide margin, but misses hold at BC by
+0.6 ps. The flow repairs hold on parasitics estimated from global routing, and after extraction
+two paths of the outbound credit counters (a counter bit's flop back to itself through one gate)
+come out 0.6 ps and 0.1 ps short. The first run had no hold margin. The second repaired hold to
+2 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`) and left the same paths with the same slack,
+because they were more than 2 ps above zero before extraction. A margin of 5 ps or more stops at
+the flow's limit on inserted buffers, because about a thousand register paths of the unit have
+between 0 and 5 ps of hold slack under the 50 ps clock uncertainty.
+
+| Figure | No hold margin | 2 ps hold margin |
+| --- | --- | --- |
+| Standard cells after layout | 7,617 | 7,658 |
+| Routed nets | 7,983 of 7,983 | 8,024 of 8,024 |
+| Router DRC violations | 0 | 0 |
+| Setup WNS and TNS, WC | +652.0 ps, 0 | +650.2 ps, 0 |
+| Hold WNS and TNS, WC | +24.2 ps, 0 | +24.5 ps, 0 |
+| Setup WNS and TNS, BC | +841.3 ps, 0 | +842.2 ps, 0 |
+| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | -0.6 ps, -0.7 ps |
+
+The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
+`wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
+at X and `rst_n` low before the first clock edge. All nine valid and ready outputs must be known
+in reset and in each of the 64 cycles after it, while credits and the buffer's read-ready toggle
+at random. `dv/gate/unit_tb.sh` runs the fabric unit testbench in Verilator with `wf_fab_egress`
+replaced by the same netlist (its bound checker is left out, because it reads internal signals),
+and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the tests of
+`PNR_GATE_TESTS` (`random_small` by default).
+
+All pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in Icarus,
+`fabric: 22 passed, 0 failed`, and the top-level tests `random_small` (960 completions, 77,837
+checks) and `rs_dir_e_dirty`. With `rst_n` held high from the start the Icarus check fails as it
+should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
+its synthesis takes about three hours.
+
 ## Known issues
 
 Every item is one line and its reason. A top-level test named here may fail without failing
@@ -220,3 +286,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
+- `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
+- `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
