@@ -154,6 +154,8 @@ module wf_tracker
   trk_vec_t rel_take;
   logic alloc_lk_taken;
   logic alloc_rd_taken;
+  logic drop_out_valid;
+  logic drop_squash_q;
 
   // Port events per entry
   trk_vec_t alloc_vec;
@@ -674,7 +676,8 @@ module wf_tracker
       .out_ready(mem_trk_rd_ready)
   );
 
-  // Drops of unwanted reads
+  // Drops of unwanted reads. The pick leaves out the late R data, so a drop picked in the
+  // cycle its read data lands is squashed at the output instead.
   wf_trk_sched #(
       .T(trk_id_t),
       .N(N)
@@ -688,11 +691,21 @@ module wf_tracker
       .byp_id   ('0),
       .take     (drop_take),
       .byp_take (),
-      .out_valid(trk_mem_drop_valid),
+      .out_valid(drop_out_valid),
       .out_data (trk_mem_drop_id),
       .out_id   (),
       .out_ready(1'b1)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_squash_q <= 1'b0;
+    end else begin
+      drop_squash_q <= ((drop_take & rd_data_vec) != '0);
+    end
+  end
+
+  assign trk_mem_drop_valid = drop_out_valid && !drop_squash_q;
 
   // Memory writes
   wf_trk_sched #(
@@ -808,9 +821,11 @@ module wf_tracker
 
   assign wake_vec = id_decode(cmpl_succ_valid, cmpl_succ);
 
-  // Release
+  // Release. The staged pick takes the 128-way search off the path into the pool room flags,
+  // and the pool counts the entry free in the same cycle as the entry array does.
   wf_trk_pick #(
-      .N(N)
+      .N     (N),
+      .STAGED(1'b1)
   ) u_rel_pick (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -821,7 +836,12 @@ module wf_tracker
       .grant_id   (rel_id)
   );
 
-  assign rel_pool = ent_pool[rel_id];
+  always_comb begin
+    rel_pool = POOL_SHARED;
+    for (int i = 0; i < N; i++) begin
+      rel_pool = pool_e'(rel_pool | (rel_take[i] ? ent_pool[i] : '0));
+    end
+  end
 
   // Active entries, errors and events
   always_ff @(posedge clk or negedge rst_n) begin

@@ -490,10 +490,10 @@ module wf_trk_entry
   assign atm_op = atm_op_q;
   assign atm_offset = atm_offset_q;
 
-  // Candidates; a drop is withheld once the read data has landed
+  // Candidates. A drop picked in the cycle its read data lands is squashed by the tracker.
   assign cand_lk = flags_q.lk_pend;
   assign cand_rd = flags_q.rd_pend;
-  assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen && !rd_data;
+  assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen;
   // An ordered I/O write hands its data over only in its agent's turn. An atomic writes memory
   // once its result is in the slot, and answers once that write is held.
   assign cand_wr = flags_q.wr_want && !flags_q.pull_wait && !flags_q.snp_wait

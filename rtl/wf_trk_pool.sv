@@ -34,6 +34,9 @@ module wf_trk_pool
 );
 
   localparam int unsigned SUM_W = TRK_CNT_W + 2;
+  localparam int STEP_BIAS = 2;
+  localparam int unsigned STEPS = 6;
+  localparam int unsigned STEP_W = 3;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
   logic [TRK_CNT_W-1:0] used_n[NUM_POOLS];
@@ -43,8 +46,19 @@ module wf_trk_pool
   logic [TRK_CNT_W-1:0] shr_n[NUM_RPOOLS];
   logic [NUM_RPOOLS-1:0] room_q;
   logic [NUM_RPOOLS-1:0] room_n;
-  logic [SUM_W-1:0] shared_claim_n;
   logic [SUM_W-1:0] shared_claim_q;
+  logic [SUM_W-1:0] own_claim_q[NUM_RPOOLS];
+  logic [STEPS-1:0] own_below[NUM_RPOOLS];
+  logic [STEPS-1:0] shared_below;
+  logic [STEP_W-1:0] own_step[NUM_RPOOLS];
+  logic [STEP_W-1:0] own_step_n[NUM_RPOOLS];
+  logic [STEP_W-1:0] shared_step;
+  logic alloc_own;
+  logic alloc_same_rsv;
+  logic cancel_rsv;
+  logic cancel_shr;
+  logic grant_to_rsv;
+  logic grant_to_shr;
   logic evict_room;
   logic shared_room;
 
@@ -92,7 +106,53 @@ module wf_trk_pool
   assign hold_take   = hold_want && (evict_room || shared_room);
   assign hold_pool   = evict_room ? POOL_EVICT : POOL_SHARED;
 
-  // Release, then allocation and cancel, then grant, then hold
+  // Steps of one cycle, against the claims registered at its start. Room is one of a few
+  // compares of registered claims with constants, picked by the step, which keeps the release
+  // pick and the ingress inputs off the adders. Steps are biased by two, the most a claim can
+  // fall in one cycle.
+  always_comb begin
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      own_claim_q[p] = SUM_W'(used_q[own_pool(req_pool_e'(p))]) + SUM_W'(rsv_q[p]);
+      for (int k = 0; k < STEPS; k++) begin
+        own_below[p][k] = (own_size(req_pool_e'(p)) != '0) &&
+            (int'(own_claim_q[p]) + k < int'(own_size(req_pool_e'(p))) + STEP_BIAS);
+      end
+    end
+    for (int k = 0; k < STEPS; k++) begin
+      shared_below[k] = (int'(shared_claim_q) + k < int'(POOL_SHARED_SIZE) - 1 + STEP_BIAS);
+    end
+  end
+
+  assign alloc_own = alloc_valid && (alloc_pool != POOL_SHARED);
+  assign alloc_same_rsv = alloc_own && alloc_granted && (alloc_rpool == cancel_rpool);
+  assign cancel_rsv = cancel_valid && (rsv_q[cancel_rpool] > TRK_CNT_W'(alloc_same_rsv));
+  assign cancel_shr = cancel_valid && !cancel_rsv;
+
+  // A grant claims its own pool when release, allocation and cancel leave it room
+  always_comb begin
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      own_step[p] = STEP_W'(STEP_BIAS)
+          + STEP_W'(alloc_own && !alloc_granted && (alloc_rpool == req_pool_e'(p)))
+          - STEP_W'(rel_valid && (rel_pool == own_pool(req_pool_e'(p))) &&
+          (own_size(req_pool_e'(p)) != '0)) -
+          STEP_W'(cancel_rsv && (cancel_rpool == req_pool_e'(p)));
+    end
+  end
+
+  assign grant_to_rsv = grant_valid && own_below[grant_rpool][own_step[grant_rpool]];
+  assign grant_to_shr = grant_valid && !grant_to_rsv;
+
+  always_comb begin
+    shared_step = STEP_W'(STEP_BIAS) + STEP_W'(alloc_valid && !alloc_granted && !alloc_own)
+        - STEP_W'(rel_valid && (rel_pool == POOL_SHARED)) - STEP_W'(cancel_shr)
+        + STEP_W'(grant_to_shr) + STEP_W'(hold_take && (hold_pool == POOL_SHARED));
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      own_step_n[p] = own_step[p] + STEP_W'(grant_to_rsv && (grant_rpool == req_pool_e'(p)));
+      room_n[p] = own_below[p][own_step_n[p]] || shared_below[shared_step];
+    end
+  end
+
+  // Counts: release, then allocation and cancel, then grant, then hold
   always_comb begin
     used_n = used_q;
     rsv_n  = rsv_q;
@@ -105,47 +165,31 @@ module wf_trk_pool
     if (alloc_valid) begin
       used_n[alloc_pool] = used_n[alloc_pool] + 1'b1;
       if (alloc_granted) begin
-        if (alloc_pool == POOL_SHARED) begin
-          shr_n[alloc_rpool] = shr_n[alloc_rpool] - 1'b1;
-        end else begin
+        if (alloc_own) begin
           rsv_n[alloc_rpool] = rsv_n[alloc_rpool] - 1'b1;
+        end else begin
+          shr_n[alloc_rpool] = shr_n[alloc_rpool] - 1'b1;
         end
       end
     end
 
     // A cancelled claim is given back the way a granted allocation would have taken it over
-    if (cancel_valid) begin
-      if (rsv_n[cancel_rpool] != '0) begin
-        rsv_n[cancel_rpool] = rsv_n[cancel_rpool] - 1'b1;
-      end else begin
-        shr_n[cancel_rpool] = shr_n[cancel_rpool] - 1'b1;
-      end
+    if (cancel_rsv) begin
+      rsv_n[cancel_rpool] = rsv_n[cancel_rpool] - 1'b1;
+    end
+    if (cancel_shr) begin
+      shr_n[cancel_rpool] = shr_n[cancel_rpool] - 1'b1;
     end
 
-    if (grant_valid) begin
-      if (used_n[own_pool(grant_rpool)] + rsv_n[grant_rpool] < own_size(grant_rpool)) begin
-        rsv_n[grant_rpool] = rsv_n[grant_rpool] + 1'b1;
-      end else begin
-        shr_n[grant_rpool] = shr_n[grant_rpool] + 1'b1;
-      end
+    if (grant_to_rsv) begin
+      rsv_n[grant_rpool] = rsv_n[grant_rpool] + 1'b1;
+    end
+    if (grant_to_shr) begin
+      shr_n[grant_rpool] = shr_n[grant_rpool] + 1'b1;
     end
 
     if (hold_take) begin
       used_n[hold_pool] = used_n[hold_pool] + 1'b1;
-    end
-  end
-
-  // Room for the next cycle.
-  // The last shared entry is held back because the ingress may admit a request of one pool
-  // and grant a credit of another in the same cycle, both from the same room value.
-  always_comb begin
-    shared_claim_n = SUM_W'(used_n[POOL_SHARED]);
-    for (int p = 0; p < NUM_RPOOLS; p++) begin
-      shared_claim_n = shared_claim_n + SUM_W'(shr_n[p]);
-    end
-    for (int p = 0; p < NUM_RPOOLS; p++) begin
-      room_n[p] = (used_n[own_pool(req_pool_e'(p))] + rsv_n[p] < own_size(req_pool_e'(p))) ||
-          (shared_claim_n < SUM_W'(POOL_SHARED_SIZE - 1));
     end
   end
 
