@@ -141,6 +141,7 @@ module wf_tracker
   trk_vec_t cand_rsp;
   trk_vec_t cand_cmpl;
   trk_vec_t cand_rel;
+  trk_vec_t cand_rel_next;
   trk_vec_t cand_atm;
   trk_vec_t atm_take;
   trk_vec_t atm_done_vec;
@@ -577,7 +578,8 @@ module wf_tracker
         .cand_rsp      (cand_rsp[i]),
         .cand_atm      (cand_atm[i]),
         .cand_cmpl     (cand_cmpl[i]),
-        .cand_rel      (cand_rel[i])
+        .cand_rel      (cand_rel[i]),
+        .cand_rel_next (cand_rel_next[i])
     );
 
     assign lk_data[i] = '{
@@ -822,7 +824,8 @@ module wf_tracker
   assign wake_vec = id_decode(cmpl_succ_valid, cmpl_succ);
 
   // Release. The staged pick takes the 128-way search off the path into the pool room flags,
-  // and the pool counts the entry free in the same cycle as the entry array does.
+  // and picks its group winners from the next cycle's candidates, so no release is later than
+  // with a flat pick. The pool counts the entry free in the same cycle as the entry array does.
   wf_trk_pick #(
       .N     (N),
       .STAGED(1'b1)
@@ -830,6 +833,7 @@ module wf_tracker
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (cand_rel),
+      .req_next   (cand_rel_next),
       .advance    (rel_valid),
       .grant      (rel_take),
       .grant_valid(rel_valid),

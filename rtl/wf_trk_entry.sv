@@ -111,7 +111,8 @@ module wf_trk_entry
     output logic cand_rsp,
     output logic cand_atm,
     output logic cand_cmpl,
-    output logic cand_rel
+    output logic cand_rel,
+    output logic cand_rel_next
 );
 
   // Progress flags of the entry; every flag is zero when the entry is free
@@ -514,5 +515,7 @@ module wf_trk_entry
       && !flags_q.atm_wait;
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free
       && !flags_q.evc_busy;
+  assign cand_rel_next = flags_n.valid && flags_n.completed && !flags_n.rd_busy
+      && !flags_n.wr_free && !flags_n.evc_busy;
 
 endmodule

@@ -1,9 +1,9 @@
 // Round-robin pick of one tracker entry, with the winner's index.
 // The staged pick splits the entries into groups of GROUP. Each group registers its own
-// round-robin winner, and a round robin over the registered winners grants one per cycle. A
-// winner that is no longer requested is skipped, and the group picks again from the requests
-// minus this cycle's grant, so a group can be granted in back-to-back cycles. A new request is
-// granted one cycle later than with the flat pick.
+// round-robin winner, chosen from the requests of the next cycle (req_next), and a round robin
+// over the registered winners grants one per cycle. A winner that is no longer requested is
+// skipped. A request is granted in the same cycle as with the flat pick when req_next is exact,
+// and one cycle later when req_next is tied to req.
 module wf_trk_pick #(
     parameter int unsigned N = 128,
     parameter bit STAGED = 1'b0,
@@ -13,6 +13,10 @@ module wf_trk_pick #(
     input  logic            clk,
     input  logic            rst_n,
     input  logic [   N-1:0] req,
+    // Only the staged pick reads the next requests
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [   N-1:0] req_next = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            advance,
     output logic [   N-1:0] grant,
     output logic            grant_valid,
@@ -97,9 +101,9 @@ module wf_trk_pick #(
       logic [GROUP-1:0] pick;
       logic [IDX_W-1:0] pick_idx;
 
-      // The grant of this cycle is still requested until the next edge
+      // Where req_next is tied to req, the grant of this cycle is still requested
       assign mask_n = taken[g] ? ~((win_vec_q[g] << 1) - 1'b1) : mask_q[g];
-      assign group_req = req[g*GROUP+:GROUP] & ~(taken[g] ? win_vec_q[g] : '0);
+      assign group_req = req_next[g*GROUP+:GROUP] & ~(taken[g] ? win_vec_q[g] : '0);
       assign group_req_masked = group_req & mask_n;
       assign pick = (group_req_masked != '0) ? (group_req_masked & ~(group_req_masked - 1'b1)) :
           (group_req & ~(group_req - 1'b1));

@@ -172,7 +172,7 @@ The failing paths of the slice all end in the tracker: from an entry's valid fla
 128-entry release pick to the pool's room flags (-209 ps), and from the memory interface's R
 buffer through the read-data event into the drop scheduler's round-robin mask (-152 ps). Hold at
 the fast corner is -19 ps on register-to-register paths with ideal clocks, before clock-tree
-synthesis.
+synthesis. These figures predate the tracker's two-level release pick.
 
 ## Known issues
 
@@ -194,7 +194,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - INJECT.UE corrupts the next directory entry written, but a row is written whole, so the entry that takes the error is not always the one of the lookup's line; `doc/interface.rst` does not yet say which entry it is.
 - No top-level test sends poisoned dirty data from a caching agent (SNP_RESP_DATA), and a read error poisons whole bursts in the AXI memory model, so per-beat poison is tested only through RUSER.
-- Timing misses 2.5 ns before placement: the full-size SF slice has -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone has -223 ps. Counting releases in the pool a cycle later shortens the first path but made target_contention_retry fail, so it is not in; the likely fix is a two-level pick (16 groups of 8 with registered group winners).
+- Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M24 and M29 equivalent.
 - Mutant rows M01, M09, M17 and M21 left the table (M01 and M17 do not build, and the lines of M09 and M21 are gone), and M31, M32, M33 and M38 were drawn in their places.
