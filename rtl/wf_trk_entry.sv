@@ -115,7 +115,8 @@ module wf_trk_entry
     output logic cand_rsp,
     output logic cand_atm,
     output logic cand_cmpl,
-    output logic cand_rel
+    output logic cand_rel,
+    output logic cand_rel_next
 );
 
   // Progress flags of the entry; every flag is zero when the entry is free
@@ -510,10 +511,10 @@ module wf_trk_entry
   assign atm_op = atm_op_q;
   assign atm_offset = atm_offset_q;
 
-  // Candidates; a drop is withheld once the read data has landed
+  // Candidates. A drop picked in the cycle its read data lands is squashed by the tracker.
   assign cand_lk = flags_q.lk_pend;
   assign cand_rd = flags_q.rd_pend;
-  assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen && !rd_data;
+  assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen;
   // An ordered I/O write hands its data over only in its agent's turn. An atomic writes memory
   // once its result is in the slot, and answers once that write is held.
   assign cand_wr = flags_q.wr_want && !flags_q.pull_wait && !flags_q.snp_wait
@@ -534,5 +535,7 @@ module wf_trk_entry
       && !flags_q.atm_wait;
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free
       && !flags_q.evc_busy;
+  assign cand_rel_next = flags_n.valid && flags_n.completed && !flags_n.rd_busy
+      && !flags_n.wr_free && !flags_n.evc_busy;
 
 endmodule
