@@ -95,7 +95,7 @@ formal: $(FORMAL_JOBS:%=formal-%)
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	cd formal && sby -f -j 1 --prefix $(abspath $(BUILD))/formal/$* $*.sby \
-	  > $(abspath $(BUILD))/formal/$*.log 2>&1 || { grep "DONE (" $(BUILD)/formal/$*.log; exit 1; }
+	  > $(abspath $(BUILD))/formal/$*.log 2>&1 || { grep "DONE (\|error" $(abspath $(BUILD))/formal/$*.log; exit 1; }
 	@grep "DONE (" $(BUILD)/formal/$*.log
 	@! grep "DONE (" $(BUILD)/formal/$*.log | grep -v "DONE (PASS"
 

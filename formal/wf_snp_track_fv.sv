@@ -24,7 +24,8 @@ module wf_snp_track_fv
   snp_done_t snp_trk_done;
   logic      snp_evc_done_valid;
   snp_done_t snp_evc_done;
-  err_evt_t  track_err;
+  err_evt_t  track_rsp_err;
+  err_evt_t  track_dat_err;
 
   wf_snp_track u_track (
       .clk               (clk),
@@ -44,7 +45,8 @@ module wf_snp_track_fv
       .snp_trk_done      (snp_trk_done),
       .snp_evc_done_valid(snp_evc_done_valid),
       .snp_evc_done      (snp_evc_done),
-      .track_err         (track_err)
+      .track_rsp_err     (track_rsp_err),
+      .track_dat_err     (track_dat_err)
   );
 
   // Start in reset
