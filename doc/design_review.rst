@@ -147,7 +147,8 @@ marked planned is not written yet, and the entry says what it must show.
        the bank bits. The first fold alone left an 8 KB stride in one bank for 256 lines, and
        ``stride_8k`` measured 0.50 lookups per cycle before the second was added.
      - ``dir_pipe`` (one-bank lookup rate), ``stride_8k`` and ``stride_8k__md`` (an 8 KB-stride
-       read stream at one request per cycle)
+       read stream at one request per cycle; the MD run is a known issue, because each MD miss
+       takes a second pass when its metadata returns)
    * - 14
      - D2 as written is about 2.85 ns against a 2.5 ns clock.
      - M

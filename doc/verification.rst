@@ -352,27 +352,19 @@ followed by ``make coverage``.
      - Result
      - Goal
    * - RTL lines (Verilator line points)
-     - 96.5% (530 of 549)
+     - 95.7% (555 of 580)
      - 90%
    * - RTL branches
-     - 97.7% (903 of 924)
+     - 98.8% (945 of 956)
      - 90%
-   * - RTL source lines (``rtl.info``, for reference)
-     - 98.8% (2,388 of 2,418)
-     -
    * - Cover bins, 24 excluded
-     - 72.6% (323 of 445)
+     - 80.7% (359 of 445)
      - every bin
 
-The files furthest from full coverage are ``wf_dir_pipe_md.sv`` (79.3% of branches),
-``wf_trk_pool.sv`` (61.1% of lines) and ``wf_ing_req.sv`` (83.3% of lines), besides the RAM
-simulation models, whose ``+wf_sram_zero`` start is not used by any test. Of the 122 bins not
-hit, 49 are misses that find S or E, which only MD can produce and which MD tests reach only for
-reads, and 27 are hits on a line in state I. The other 46 pair forwards, invalidations, Upgrade
-acknowledgements and snoop data with states that no test produces together with them (I or S
-for forwards, I or E for invalidations), the reserved tracker entries with requests other than
-ReadShared and I/O reads, and a few rows with waiters behind them. Which of these are
-unreachable is for the protocol model to decide.
+The largest blocks not run are the pseudo-LRU's tree-bound function, which is evaluated only at
+elaboration, the default arm of the ingress grant decode and the RAM models' ``+wf_sram_zero`` start,
+which no test uses. Of the 86 bins not hit, 45 are in the commit cross and 34 pair a message type
+with a directory state. Which of these are unreachable is for the protocol model to decide.
 
 Mutants
 -------

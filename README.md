@@ -54,7 +54,8 @@ Built and tested in the SF variant:
 - Tracker of 128 entries with one allocation per cycle, line chains over unfinished entries,
   a second search port for line kills, class reservations and schedulers for memory reads,
   data responses and releases
-- Directory pipeline over 8 banks of `fakeram7_256x256` (2,048 sets by 12 ways), SECDED on
+- Directory pipeline over 8 banks of `fakeram7_256x256` (2,048 sets by 12 ways, the set index
+  folded so that power-of-two strides spread over the banks), SECDED on
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
   table, pseudo-LRU, parking with oldest-first replay (the parked lookups in a
   `fakeregfile_128x64`), correction write-back of single-bit errors and the 256-cycle init sweep
@@ -165,9 +166,9 @@ runs them and prints the measurements.
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
-| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 lookups started per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.1% (missed) | `target_dat_busy_wb` |
-| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted per cycle, 36% of the hits looked up without delay (missed) | | `target_evict_unrelated` |
+| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 0.69 new lookups started per cycle (missed) | `stride_8k` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.5% (missed) | `target_dat_busy_wb` |
+| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted and 0.38 looked up per cycle, 41% of the hits looked up without delay, the worst 20 cycles late (missed) | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
 ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
@@ -270,13 +271,18 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park).
-- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait up to 33 cycles. With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.1%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
+- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait (0.38 lookups per cycle and 41% of the hits on time, the worst 20 cycles late). With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
+- `stride_8k__md`: the 8 KB-stride burst of misses starts 0.69 new lookups per cycle against one (accepted 1.00), because in MD every miss takes a second D0 pass when its metadata returns and that replay goes ahead of new heads; D0 is busy in every cycle (0.69 starts and 0.38 decisions per cycle). The test does not yet separate the replays, so whether the banks limit MD has not been shown.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
 - `random_md_mixed__md`: MD sends a line's own metadata writeback (a transaction that leaves it in I) at once, even while a dropped speculative read of the line is still on AXI, and the memory model reports a read of the line while its write is outstanding; the specification does not say whether that write must wait for the read.
 - The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
+- A woken MD head that misses the directory cache now has the tracker issue its line read at the head's first pass, an architecture change that has had no design review.
+- A duplicate SNP_RESP_DATA beat that passes the ingress check is written into the data buffer before the snoop engine drops it, where the specification drops it without effect; the test sends identical data, so it does not show.
+- Snoop-engine protocol errors log line 0, where the specification logs the line of the entry.
+- Per-beat WUSER poison on writes is checked by the poison tests against the injected beats, not by the reference model, which does not track write poison.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
@@ -285,7 +291,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `cover_bins`: `make coverage` misses the test plan's cover bins: 323 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 96.5% and branches at 97.7% against 90%. Of the 122 holes, 49 are directory misses that find S or E, which only MD produces and MD tests reach only for reads, and 27 are hits on a line in state I; `doc/verification.rst` lists the rest, and the protocol model has not yet been asked which are unreachable.
+- `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
