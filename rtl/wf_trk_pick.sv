@@ -53,9 +53,7 @@ module wf_trk_pick #(
     logic [IDX_W-1:0] win_idx_q[GROUPS];
     logic [GROUP-1:0] win_vec_q[GROUPS];
     logic [GROUP-1:0] mask_q[GROUPS];
-    logic [GROUPS-1:0] group_mask_q;
     logic [GROUPS-1:0] live;
-    logic [GROUPS-1:0] live_masked;
     logic [GROUPS-1:0] group_grant;
     logic [GROUPS-1:0] taken;
     logic [GRP_W-1:0] group_id;
@@ -66,10 +64,17 @@ module wf_trk_pick #(
       assign live[g] = ((req[g*GROUP+:GROUP] & win_vec_q[g]) != '0);
     end
 
-    assign live_masked = live & group_mask_q;
-    assign group_grant = (live_masked != '0) ? (live_masked & ~(live_masked - 1'b1)) :
-        (live & ~(live - 1'b1));
-    assign grant_valid = (live != '0);
+    wf_rr_arb #(
+        .N(GROUPS)
+    ) u_group_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (live),
+        .grant      (group_grant),
+        .grant_valid(grant_valid),
+        .advance    (advance)
+    );
+
     assign taken = advance ? group_grant : '0;
 
     always_comb begin
@@ -84,14 +89,6 @@ module wf_trk_pick #(
     end
 
     assign grant_id = {group_id, idx_sel};
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        group_mask_q <= '1;
-      end else if (advance && grant_valid) begin
-        group_mask_q <= ~((group_grant << 1) - 1'b1);
-      end
-    end
 
     // First level, one round robin per group
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
