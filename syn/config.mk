@@ -14,8 +14,7 @@ export SDC_FILE           = $(WF_ROOT)/syn/wf_home.sdc
 export SYNTH_HDL_FRONTEND = slang
 export ADDER_MAP_FILE    :=
 
-# Flat synthesis, so constants and unused outputs are optimized across units. We turn FSM
-# extraction off because it enumerates every input of a state register and stalls for many
+# We turn FSM extraction off because it enumerates every input of a state register and stalls for many
 # minutes on the 64-way slot pick in the memory read tracker.
 export SYNTH_ARGS         = -noabc -nofsm
 
@@ -24,6 +23,19 @@ export SYNTH_ARGS         = -noabc -nofsm
 # 4,096-bit limit for register arrays, which is meant to catch RAMs left out of the macros.
 export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_HIERARCHICAL = 0
+
+# The slice keeps its units as modules through mapping, so ABC maps one unit at a time. One ABC run
+# over the flat slice took about two hours of processor time and the units together take far less.
+# Yosys names a unit by its module, the top and the instance path.
+WF_UNITS_sf = wf_dir_pipe$$wf_home.g_sf.u_dir_pipe wf_evict$$wf_home.g_sf.u_evict
+WF_UNITS_md = wf_dir_pipe_md$$wf_home.g_md.u_dir_pipe
+WF_UNITS    = wf_fab_ingress$$wf_home.u_ingress wf_tracker$$wf_home.u_tracker \
+              wf_snoop$$wf_home.u_snoop wf_mem_if$$wf_home.u_mem_if wf_atomic$$wf_home.u_atomic \
+              wf_io_order$$wf_home.u_io_order wf_data_buf$$wf_home.u_data_buf \
+              wf_fab_egress$$wf_home.u_egress wf_regs$$wf_home.u_regs $(WF_UNITS_$(WF_VARIANT))
+ifeq ($(DESIGN_NAME),wf_home)
+export SYNTH_KEEP_MODULES = $(WF_UNITS)
+endif
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

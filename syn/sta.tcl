@@ -25,6 +25,41 @@ if {$cells == 0} {
   error "no standard cell in the synthesized netlist"
 }
 
+# Counts per unit kept as a module in synthesis. OpenROAD joins the levels of such a unit's
+# instance names with a slash, while Yosys has already flattened everything inside it with dots.
+set unit_counts [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock] && ![$master isCore]} {
+    continue
+  }
+  set name [$inst getName]
+  set unit "(top)"
+  if {[regexp {^([^/]+)/} $name -> prefix]} {
+    set unit $prefix
+  }
+  if {![dict exists $unit_counts $unit]} {
+    dict set unit_counts $unit {0 0 0}
+  }
+  lassign [dict get $unit_counts $unit] unit_cells unit_flops unit_macros
+  if {[$master isBlock]} {
+    incr unit_macros
+  } else {
+    incr unit_cells
+    if {[$master isSequential]} {
+      incr unit_flops
+    }
+  }
+  dict set unit_counts $unit [list $unit_cells $unit_flops $unit_macros]
+}
+set report [open $report_dir/synth_units.txt w]
+puts $report [format "%-14s %10s %8s %7s" Instance Cells Flops Macros]
+foreach unit [lsort [dict keys $unit_counts]] {
+  puts $report [format "%-14s %10d %8d %7d" $unit {*}[dict get $unit_counts $unit]]
+}
+puts $report [format "%-14s %10d %8d %7d" Total $cells $flops $macros]
+close $report
+
 # Slack at each corner
 set wns [dict create]
 set tns [dict create]

@@ -41,13 +41,11 @@ synth: synth-check
 	done; \
 	test -z "$$failed" || { echo "synth: negative setup slack or an error in$$failed"; exit 1; }
 
-# One variant: the flow's synthesis step, then our timing and unit scripts in its environment
+# One variant: the flow's synthesis step, then our timing and counts in its environment
 synth-one: synth-check
 	$(SYNTH_FLOW) synth
-	$(SYNTH_FLOW) run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/units.tcl)" > $(SYNTH_LOGS)/1_3_units.log 2>&1 || \
-	  { tail -20 $(SYNTH_LOGS)/1_3_units.log; exit 1; }
-	@test -s $(SYNTH_REPORTS)/synth_units.txt || { echo "synth: no unit counts written"; exit 1; }
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_4_sta
+	@test -s $(SYNTH_REPORTS)/synth_units.txt || { echo "synth: no unit counts written"; exit 1; }
 
 # Every unit alone, from the same config, and a summary of the failures at the end
 synth-units: synth-check
