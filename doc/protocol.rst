@@ -347,7 +347,10 @@ the home transaction id.
 5. The eviction completes when every holder has answered and any dirty data
    is held by the memory interface. Lookups parked on V then replay.
 6. The tracker entry is freed once the memory interface no longer needs the
-   data buffer slot.
+   data buffer slot. The tracker frees eviction entries beside the one
+   request entry it releases per cycle, because a slice that accepts a
+   request in every cycle releases one in every cycle too, and evictions
+   sharing that turn would fill the pool.
 
 A lookup for V that arrives while the eviction is in flight parks and
 drops its speculative read. When it replays, V misses and the request is

@@ -3,7 +3,8 @@
 // head, which reads memory speculatively and looks up the directory. The commit result sets the
 // flags the entry waits on, schedulers drive every outbound port from them, and an entry
 // completes when its flags clear, wakes its successor, and is released once memory lets go.
-// Up to two free entries are held for evictions, which borrow only their data slots.
+// Up to two free entries are held for evictions, which borrow only their data slots and are
+// released on a port of their own.
 module wf_tracker
   import wf_pkg::*;
 (
@@ -242,6 +243,11 @@ module wf_tracker
   pool_e hold_pool;
   trk_vec_t evc_take_vec;
   trk_vec_t evc_rel_vec;
+  pool_e evc_rel_pool;
+  logic evc_free_valid_q;
+  trk_id_t evc_free_id_q;
+  pool_e evc_free_pool_q;
+  trk_vec_t evc_free_vec;
 
   // Completion, wake and release
   trk_id_t cmpl_succ;
@@ -335,7 +341,7 @@ module wf_tracker
       };
 
   // Free entry for the next cycle, picked from the next valid vector without held entries
-  assign valid_n = (ent_valid | alloc_vec | evc_take_vec) & ~rel_take;
+  assign valid_n = (ent_valid | alloc_vec | evc_take_vec) & ~rel_take & ~evc_free_vec;
   assign free_vec_n = ~valid_n & ~held_vec_n;
   assign free_onehot_n = free_vec_n & (~free_vec_n + 1'b1);
 
@@ -422,6 +428,32 @@ module wf_tracker
   assign trk_dir_evc_held = held_count_q;
   assign trk_dir_evc_id   = held_id_q[0];
 
+  // Eviction releases. The entry and its pool are freed in the cycle after the engine lets go,
+  // from registers, so the engine's pick stays off the room flags. Requests release through the
+  // pick at one per cycle, and evictions beside them would otherwise take that turn.
+  always_comb begin
+    evc_rel_pool = POOL_SHARED;
+    for (int i = 0; i < N; i++) begin
+      evc_rel_pool = pool_e'(evc_rel_pool | (evc_rel_vec[i] ? ent_pool[i] : '0));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evc_free_valid_q <= 1'b0;
+      evc_free_id_q    <= '0;
+      evc_free_pool_q  <= POOL_SHARED;
+    end else begin
+      evc_free_valid_q <= evc_trk_rel_valid;
+      if (evc_trk_rel_valid) begin
+        evc_free_id_q   <= evc_trk_rel_id;
+        evc_free_pool_q <= evc_rel_pool;
+      end
+    end
+  end
+
+  assign evc_free_vec = id_decode(evc_free_valid_q, evc_free_id_q);
+
   // Pools
   wf_trk_pool u_pool (
       .clk          (clk),
@@ -436,6 +468,8 @@ module wf_tracker
       .cancel_rpool (ing_trk_cancel_rpool),
       .rel_valid    (rel_valid),
       .rel_pool     (rel_pool),
+      .evc_rel_valid(evc_free_valid_q),
+      .evc_rel_pool (evc_free_pool_q),
       .hold_want    (hold_want),
       .hold_take    (hold_take),
       .hold_pool    (hold_pool),
@@ -527,7 +561,7 @@ module wf_tracker
         .evc_take      (evc_take_vec[i]),
         .evc_line      (dir_trk_evc.line_addr),
         .evc_pool      (held_pool_q[0]),
-        .evc_rel       (evc_rel_vec[i]),
+        .evc_free      (evc_free_vec[i]),
         .res           (res_vec[i]),
         .res_data      (dir_res),
         .cmpl_take     (cmpl_take[i]),
@@ -865,7 +899,7 @@ module wf_tracker
       err_q    <= '0;
     end else begin
       active_q <= active_q + TRK_CNT_W'(ing_trk_req_valid) + TRK_CNT_W'(dir_trk_evc_valid)
-          - TRK_CNT_W'(rel_valid);
+          - TRK_CNT_W'(rel_valid) - TRK_CNT_W'(evc_free_valid_q);
       err_q.hit <= ack_bad ? NUM_ERR_CLS'(1) << ERR_PROTO : '0;
       err_q.line_addr <= ent_valid[ack_id] ? ent_line[ack_id] : '0;
       err_q.agent <= ing_trk_rsp.src;

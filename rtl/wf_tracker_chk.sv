@@ -68,13 +68,13 @@ module wf_tracker_chk
     input trk_vec_t                    ent_succ_valid,
     input trk_vec_t                    ent_rd_busy,
     input trk_vec_t                    ent_evc,
-    input req_opcode_e                 ent_opcode    [TRK_ENTRIES],
+    input req_opcode_e                 ent_opcode      [TRK_ENTRIES],
     input trk_vec_t                    held_vec_q,
-    input trk_id_t                     held_id_q     [   EVC_HELD],
+    input trk_id_t                     held_id_q       [   EVC_HELD],
     input trk_vec_t                    hold_vec,
     input logic                        hold_take,
-    input trk_id_t                     ent_succ      [TRK_ENTRIES],
-    input line_addr_t                  ent_line      [TRK_ENTRIES],
+    input trk_id_t                     ent_succ        [TRK_ENTRIES],
+    input line_addr_t                  ent_line        [TRK_ENTRIES],
     input trk_id_t                     free_id_q,
     input logic                        free_any_q,
     input logic                        alloc_head,
@@ -84,9 +84,11 @@ module wf_tracker_chk
     input trk_vec_t                    cmpl_take,
     input logic                        rel_valid,
     input trk_id_t                     rel_id,
-    input logic        [TRK_CNT_W-1:0] pool_used     [  NUM_POOLS],
-    input logic        [TRK_CNT_W-1:0] pool_grant_rsv[ NUM_RPOOLS],
-    input logic        [TRK_CNT_W-1:0] pool_grant_shr[ NUM_RPOOLS],
+    input logic                        evc_free_valid_q,
+    input trk_id_t                     evc_free_id_q,
+    input logic        [TRK_CNT_W-1:0] pool_used       [  NUM_POOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_rsv  [ NUM_RPOOLS],
+    input logic        [TRK_CNT_W-1:0] pool_grant_shr  [ NUM_RPOOLS],
     input trk_vec_t                    ent_unlinked,
     input logic                        defer_valid,
     input trk_id_t                     defer_id,
@@ -442,6 +444,20 @@ module wf_tracker_chk
   a_evc_rel_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       evc_trk_rel_valid |-> ent_valid[evc_trk_rel_id] && ent_evc[evc_trk_rel_id]);
+  a_evc_free_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evc_trk_rel_valid |=> evc_free_valid_q && evc_free_id_q == $past(
+      evc_trk_rel_id
+  ));
+  a_evc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evc_free_valid_q |-> ent_valid[evc_free_id_q] && ent_evc[evc_free_id_q]);
+  a_evc_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) evc_free_valid_q |=> !ent_valid[$past(
+      evc_free_id_q
+  )]);
+  a_rel_pick_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !ent_evc[rel_id]);
 
   // Eviction entries stay out of chains, lookups and every flow
   a_evc_not_chained :
@@ -597,6 +613,8 @@ bind wf_tracker wf_tracker_chk u_chk (
     .cmpl_take             (cmpl_take),
     .rel_valid             (rel_valid),
     .rel_id                (rel_id),
+    .evc_free_valid_q      (evc_free_valid_q),
+    .evc_free_id_q         (evc_free_id_q),
     .pool_used             (pool_used),
     .pool_grant_rsv        (pool_grant_rsv),
     .pool_grant_shr        (pool_grant_shr),

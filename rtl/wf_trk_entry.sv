@@ -40,7 +40,7 @@ module wf_trk_entry
     input logic       evc_take,
     input line_addr_t evc_line,
     input pool_e      evc_pool,
-    input logic       evc_rel,
+    input logic       evc_free,
 
     // Commit, completion and release
     input logic        res,
@@ -153,7 +153,6 @@ module wf_trk_entry
     logic             wr_held;
     logic             wr_free;
     logic             evc;
-    logic             evc_busy;
     logic             unlinked;
     logic             io_ordered;
     logic             pull_late;
@@ -390,10 +389,7 @@ module wf_trk_entry
     // An eviction entry ignores every flow event and waits for its release
     if (flags_q.evc) begin
       flags_n = flags_q;
-      if (evc_rel) begin
-        flags_n.evc_busy = 1'b0;
-      end
-      if (rel_take) begin
+      if (evc_free) begin
         flags_n = '0;
       end
     end
@@ -405,7 +401,6 @@ module wf_trk_entry
       flags_n.committed = 1'b1;
       flags_n.completed = 1'b1;
       flags_n.evc       = 1'b1;
-      flags_n.evc_busy  = 1'b1;
     end
 
     // Allocation
@@ -533,9 +528,10 @@ module wf_trk_entry
       && !flags_q.ack_wait && !flags_q.snp_wait && !flags_q.rsp_wait && !flags_q.pull_wait
       && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in)
       && !flags_q.atm_wait;
+  // Eviction entries are released on their own port and never by the pick
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free
-      && !flags_q.evc_busy;
+      && !flags_q.evc;
   assign cand_rel_next = flags_n.valid && flags_n.completed && !flags_n.rd_busy
-      && !flags_n.wr_free && !flags_n.evc_busy;
+      && !flags_n.wr_free && !flags_n.evc;
 
 endmodule

@@ -2,7 +2,8 @@
 // A request is charged to its own reserved pool while that pool has an unclaimed entry and to the
 // shared pool otherwise. A grant claims an entry the same way when it is given, and the granted
 // request later takes the claim over, or the ingress cancels the claim when it refuses the request.
-// Room is registered and counts claims, not just entries in use.
+// Room is registered and counts claims, not just entries in use. Eviction entries come back on a
+// release port of their own, registered, beside the one request release per cycle.
 module wf_trk_pool
   import wf_pkg::*;
 (
@@ -23,6 +24,9 @@ module wf_trk_pool
     input logic  rel_valid,
     input pool_e rel_pool,
 
+    input logic  evc_rel_valid,
+    input pool_e evc_rel_pool,
+
     input  logic  hold_want,
     output logic  hold_take,
     output pool_e hold_pool,
@@ -34,8 +38,8 @@ module wf_trk_pool
 );
 
   localparam int unsigned SUM_W = TRK_CNT_W + 2;
-  localparam int STEP_BIAS = 2;
-  localparam int unsigned STEPS = 6;
+  localparam int STEP_BIAS = 3;
+  localparam int unsigned STEPS = 7;
   localparam int unsigned STEP_W = 3;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
@@ -61,6 +65,7 @@ module wf_trk_pool
   logic grant_to_shr;
   logic evict_room;
   logic shared_room;
+  logic evc_rel_shared;
 
   function automatic pool_e own_pool(req_pool_e rpool);
     case (rpool)
@@ -108,7 +113,7 @@ module wf_trk_pool
 
   // Steps of one cycle, against the claims registered at its start. Room is one of a few
   // compares of registered claims with constants, picked by the step, which keeps the release
-  // pick and the ingress inputs off the adders. Steps are biased by two, the most a claim can
+  // pick and the ingress inputs off the adders. Steps are biased by three, the most a claim can
   // fall in one cycle.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
@@ -139,11 +144,15 @@ module wf_trk_pool
     end
   end
 
-  assign grant_to_rsv = grant_valid && own_below[grant_rpool][own_step[grant_rpool]];
-  assign grant_to_shr = grant_valid && !grant_to_rsv;
+  assign grant_to_rsv   = grant_valid && own_below[grant_rpool][own_step[grant_rpool]];
+  assign grant_to_shr   = grant_valid && !grant_to_rsv;
+
+  // The eviction release is registered, so it joins the early terms
+  assign evc_rel_shared = evc_rel_valid && (evc_rel_pool == POOL_SHARED);
 
   always_comb begin
-    shared_step = STEP_W'(STEP_BIAS) + STEP_W'(alloc_valid && !alloc_granted && !alloc_own)
+    shared_step = STEP_W'(STEP_BIAS) - STEP_W'(evc_rel_shared)
+        + STEP_W'(alloc_valid && !alloc_granted && !alloc_own)
         - STEP_W'(rel_valid && (rel_pool == POOL_SHARED)) - STEP_W'(cancel_shr)
         + STEP_W'(grant_to_shr) + STEP_W'(hold_take && (hold_pool == POOL_SHARED));
     for (int p = 0; p < NUM_RPOOLS; p++) begin
@@ -152,7 +161,7 @@ module wf_trk_pool
     end
   end
 
-  // Counts: release, then allocation and cancel, then grant, then hold
+  // Counts: releases, then allocation and cancel, then grant, then hold
   always_comb begin
     used_n = used_q;
     rsv_n  = rsv_q;
@@ -160,6 +169,9 @@ module wf_trk_pool
 
     if (rel_valid) begin
       used_n[rel_pool] = used_n[rel_pool] - 1'b1;
+    end
+    if (evc_rel_valid) begin
+      used_n[evc_rel_pool] = used_n[evc_rel_pool] - 1'b1;
     end
 
     if (alloc_valid) begin

@@ -371,6 +371,9 @@ module tb_wf_tracker;
   int n_upgrades;
   int n_upg_fail;
   int n_evc;
+  int evc_free_id = -1;
+  int n_rel_pair;
+  int evc_free_next = -1;
   int n_evc_streak;
   int evc_streak;
 
@@ -659,6 +662,8 @@ module tb_wf_tracker;
     pending_head_q.delete();
     kill_plan_q.delete();
     evc_rel_q.delete();
+    evc_free_id = -1;
+    evc_free_next = -1;
     m_held = 0;
     m_held_pool.delete();
     held_exp_valid = 1'b0;
@@ -1606,12 +1611,15 @@ module tb_wf_tracker;
     if (dir_trk_evc_valid) begin
       on_evict_take();
     end
+    evc_free_id   = evc_free_next;
+    evc_free_next = -1;
     if (evc_trk_rel_valid) begin
       req_c r = occupant[evc_trk_rel_id];
       check(r != null && r.evc && r.evc_rel_cyc < 0, $sformatf(
             "eviction release of entry %0d that is not an eviction entry", evc_trk_rel_id));
       if (r != null) begin
         r.evc_rel_cyc = cyc;
+        evc_free_next = int'(evc_trk_rel_id);
       end
     end
 
@@ -1703,9 +1711,14 @@ module tb_wf_tracker;
       evc_streak = 0;
     end
 
-    // Release, then the pool model for the next cycle
+    // Releases, then the pool model for the next cycle. An eviction entry is freed in the cycle
+    // after the engine lets it go, beside any request release.
     if (u_dut.rel_valid) begin
       on_release(int'(u_dut.rel_id));
+    end
+    if (evc_free_id >= 0) begin
+      on_release(evc_free_id);
+      n_rel_pair += int'(u_dut.rel_valid);
     end
     if (ing_trk_req_valid) begin
       m_used[reqs[$].pool]++;
@@ -1861,6 +1874,7 @@ module tb_wf_tracker;
     n_upg_fail = 0;
     n_evc = 0;
     n_evc_streak = 0;
+    n_rel_pair = 0;
     defaults();
   endtask
 
@@ -2437,6 +2451,7 @@ module tb_wf_tracker;
     check(n_evc_streak >= 30, $sformatf("evictions taken back to back for %0d cycles", n_evc_streak
           ));
     wait_idle(50000);
+    check(n_rel_pair > 0, "no eviction entry released in the cycle of a request release");
     check(trk_dir_evc_held == EVC_HELD_CNT_W'(EVC_HELD), "two entries held again once idle");
     end_test();
   endtask
