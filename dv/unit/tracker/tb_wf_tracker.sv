@@ -404,6 +404,30 @@ module tb_wf_tracker;
     return int'($urandom_range(99)) < pct;
   endfunction
 
+  // A new request of the agent for the line, to the ingress queue
+  function automatic void enqueue(req_c r, int agent, line_addr_t line);
+    r.src = agent_id_t'(agent);
+    r.txn = agent_txn_next[agent];
+    agent_txn_next[agent] = agent_txn_next[agent] + 1'b1;
+    r.line = line;
+    r.idx = next_idx++;
+    agent_line_busy[agent][line] = 1'b1;
+    new_q.push_back(r);
+    sent_count++;
+  endfunction
+
+  // The requester's CompAck, due between lo and hi cycles from now
+  function automatic void schedule_ack(req_c r, int lo, int hi);
+    ev_c e = new;
+    e.r = r;
+    e.due = cyc + urand(lo, hi);
+    e.src = r.src;
+    e.txn = agent_txn_t'(r.id);
+    e.opcode = RSP_COMP_ACK;
+    e.good = 1'b1;
+    ack_q.push_back(e);
+  endfunction
+
   function automatic bit is_read(req_opcode_e op);
     return op == REQ_READ_SHARED || op == REQ_READ_UNIQUE || op == REQ_IO_READ;
   endfunction
@@ -772,14 +796,7 @@ module tb_wf_tracker;
         r.op = REQ_IO_READ;
         r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
       end
-      r.src = agent_id_t'(agent);
-      r.txn = agent_txn_next[agent];
-      agent_txn_next[agent] = agent_txn_next[agent] + 1'b1;
-      r.line = line;
-      r.idx = next_idx++;
-      agent_line_busy[agent][line] = 1'b1;
-      new_q.push_back(r);
-      sent_count++;
+      enqueue(r, agent, line);
       seq_line++;
       return;
     end
@@ -1146,14 +1163,7 @@ module tb_wf_tracker;
       snp_q.push_back(e);
     end
     if (dir_res.compack && dir_res.fwd) begin
-      e = new;
-      e.r = r;
-      e.due = cyc + urand(3, 3 + k_ack_delay);
-      e.src = r.src;
-      e.txn = agent_txn_t'(r.id);
-      e.opcode = RSP_COMP_ACK;
-      e.good = 1'b1;
-      ack_q.push_back(e);
+      schedule_ack(r, 3, 3 + k_ack_delay);
     end
   endtask
 
@@ -1324,14 +1334,7 @@ module tb_wf_tracker;
 
     // The requester answers UPG_ACK once it has it and its InvAcks
     if (r.res.compack) begin
-      e = new;
-      e.r = r;
-      e.due = cyc + urand(1, 1 + k_ack_delay);
-      e.src = r.src;
-      e.txn = agent_txn_t'(r.id);
-      e.opcode = RSP_COMP_ACK;
-      e.good = 1'b1;
-      ack_q.push_back(e);
+      schedule_ack(r, 1, 1 + k_ack_delay);
     end
   endtask
 
@@ -1677,17 +1680,9 @@ module tb_wf_tracker;
     end
     if (egr_trk_dat_sent_valid && occupant[egr_trk_dat_sent_id] != null) begin
       req_c r = occupant[egr_trk_dat_sent_id];
-      ev_c  e;
       r.sent_cyc = cyc;
       if (r.res.compack) begin
-        e = new;
-        e.r = r;
-        e.due = cyc + urand(1, 1 + k_ack_delay);
-        e.src = r.src;
-        e.txn = agent_txn_t'(r.id);
-        e.opcode = RSP_COMP_ACK;
-        e.good = 1'b1;
-        ack_q.push_back(e);
+        schedule_ack(r, 1, 1 + k_ack_delay);
       end
     end
     if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
@@ -1784,6 +1779,42 @@ module tb_wf_tracker;
     k_hold = 1'b0;
     k_check_spec_timing = 1'b0;
     k_check_lookup_timing = 1'b0;
+  endtask
+
+  // Knob sets shared by several tests
+  // Ready and answer delays everywhere, with kills, holders unknown and bad CompAcks
+  task automatic knobs_backpressure();
+    k_dir_ready_pct = 60;
+    k_rd_ready_pct = 50;
+    k_wr_ready_pct = 50;
+    k_dat_ready_pct = 50;
+    k_rsp_ready_pct = 50;
+    k_hu_pct = 10;
+    k_kill_pct = 5;
+    k_bad_ack_pct = 3;
+    k_ack_delay = 20;
+  endtask
+
+  // A stream of new lines held open until every pool is full
+  task automatic knobs_fill_slice();
+    k_seq_lines = 1'b1;
+    k_req_total = 220;
+    k_req_pct = 100;
+    k_w_rs = 60;
+    k_w_ru = 0;
+    k_w_vic = 20;
+    k_w_io = 20;
+    k_hold = 1'b1;
+  endtask
+
+  // Caching reads only, with the directory and memory read ports always ready
+  task automatic knobs_reads_only();
+    k_w_rs = 50;
+    k_w_ru = 50;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_rd_ready_pct = 100;
+    k_dir_ready_pct = 100;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -2024,14 +2055,7 @@ module tb_wf_tracker;
   task automatic t_pools();
     int peak;
     start_test("pools");
-    k_seq_lines = 1'b1;
-    k_req_total = 220;
-    k_req_pct = 100;
-    k_w_rs = 60;
-    k_w_ru = 0;
-    k_w_vic = 20;
-    k_w_io = 20;
-    k_hold = 1'b1;
+    knobs_fill_slice();
     apply_reset(3);
     repeat (600) step();
     peak = int'(trk_ras_active);
@@ -2063,12 +2087,7 @@ module tb_wf_tracker;
     k_seq_lines = 1'b1;
     k_req_total = 64;
     k_req_pct = 100;
-    k_w_rs = 50;
-    k_w_ru = 50;
-    k_w_vic = 0;
-    k_w_io = 0;
-    k_rd_ready_pct = 100;
-    k_dir_ready_pct = 100;
+    knobs_reads_only();
     k_mem_lat_min = 20;
     k_mem_lat_max = 60;
     k_dat_ready_pct = 0;
@@ -2088,15 +2107,7 @@ module tb_wf_tracker;
     k_lines = (seed_offset == 1) ? 12 : 40;
     k_req_total = 1500;
     k_req_pct = 70;
-    k_dir_ready_pct = 60;
-    k_rd_ready_pct = 50;
-    k_wr_ready_pct = 50;
-    k_dat_ready_pct = 50;
-    k_rsp_ready_pct = 50;
-    k_hu_pct = 10;
-    k_kill_pct = 5;
-    k_bad_ack_pct = 3;
-    k_ack_delay = 20;
+    knobs_backpressure();
     apply_reset(3);
     wait_idle(200000);
     end_test();
@@ -2111,14 +2122,7 @@ module tb_wf_tracker;
     req_c r = new;
     r.op = op;
     r.rpool = (op == REQ_VICTIM_CLEAN || op == REQ_VICTIM_DIRTY) ? RPOOL_VICTIM : RPOOL_COH;
-    r.src = agent_id_t'(agent);
-    r.txn = agent_txn_next[agent];
-    agent_txn_next[agent] = agent_txn_next[agent] + 1'b1;
-    r.line = line;
-    r.idx = next_idx++;
-    agent_line_busy[agent][line] = 1'b1;
-    new_q.push_back(r);
-    sent_count++;
+    enqueue(r, agent, line);
     k_req_total++;
     return r;
   endfunction
@@ -2419,12 +2423,7 @@ module tb_wf_tracker;
     k_lines = 4;
     k_req_total = 150;
     k_req_pct = 40;
-    k_w_rs = 50;
-    k_w_ru = 50;
-    k_w_vic = 0;
-    k_w_io = 0;
-    k_rd_ready_pct = 100;
-    k_dir_ready_pct = 100;
+    knobs_reads_only();
     k_check_lookup_timing = 1'b1;
     k_evc_life_min = 20;
     k_evc_life_max = 120;
@@ -2445,14 +2444,7 @@ module tb_wf_tracker;
   // shared entries nobody has claimed
   task automatic t_eviction_pools();
     start_test("eviction_pools");
-    k_seq_lines = 1'b1;
-    k_req_total = 220;
-    k_req_pct = 100;
-    k_w_rs = 60;
-    k_w_ru = 0;
-    k_w_vic = 20;
-    k_w_io = 20;
-    k_hold = 1'b1;
+    knobs_fill_slice();
     k_evc_pct = 20;
     k_evc_life_min = 100;
     k_evc_life_max = 400;
@@ -2476,15 +2468,7 @@ module tb_wf_tracker;
     k_w_vic = 15;
     k_w_upg = 15;
     k_w_io = 10;
-    k_dir_ready_pct = 60;
-    k_rd_ready_pct = 50;
-    k_wr_ready_pct = 50;
-    k_dat_ready_pct = 50;
-    k_rsp_ready_pct = 50;
-    k_hu_pct = 10;
-    k_kill_pct = 5;
-    k_bad_ack_pct = 3;
-    k_ack_delay = 20;
+    knobs_backpressure();
     k_evc_pct = 10;
     apply_reset(3);
     wait_idle(200000);
