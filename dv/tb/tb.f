@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/wf_tb_pkg.sv
 dv/tb/wf_tb_ref_model.sv
 dv/tb/wf_tb_cov.sv

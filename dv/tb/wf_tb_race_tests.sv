@@ -16,85 +16,15 @@ module wf_tb_race_tests
   localparam int BUSY_WAYS = SF_WAYS - 1;
   localparam int BUSY_HOLD = 300;
 
-  // Helpers
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
+  `include "wf_tb_helpers.svh"
 
-  task automatic wait_idle();
-    @(posedge clk);
-    while (!tb_idle()) @(posedge clk);
-  endtask
-
-  function automatic int last_rec(int agent, line_addr_t line_addr, req_opcode_e opcode,
-                                  int first);
-    for (int i = req_log.size() - 1; i >= first; i--)
-    if (req_log[i].agent == agent && req_log[i].line_addr == line_addr &&
-        req_log[i].opcode == opcode)
-      return i;
-    return -1;
-  endfunction
-
-  task automatic run_req(int agent, req_opcode_e opcode, line_addr_t line_addr, output int idx);
-    int first;
-    first = req_log.size();
-    push_req(agent, opcode, line_addr, tb_cycle);
-    idx = -1;
-    while (idx < 0 || !req_log[idx].done) begin
-      @(posedge clk);
-      idx = last_rec(agent, line_addr, opcode, first);
-    end
-  endtask
-
-  task automatic store_now(int agent, line_addr_t line_addr);
-    push_cmd(agent, CMD_STORE, line_addr, tb_cycle);
-    while (agent_cmd_q[agent].size() != 0) @(posedge clk);
-  endtask
-
+  // Helpers of these tests
   function automatic int rows(row_e row);
     return tb_top.u_mon.model.row_hits[row];
   endfunction
 
   function automatic int evictions();
     return tb_top.u_mon.model.evictions_started;
-  endfunction
-
-  function automatic void expect_rec(int idx, grant_state_e grant, int src, int ack_cnt,
-                                     string what);
-    if (idx < 0) begin
-      tb_error($sformatf("%s: request not found", what));
-      return;
-    end
-    tb_check(
-        req_log[idx].done && req_log[idx].grant == grant && req_log[idx].data_src == src &&
-             req_log[idx].ack_cnt == ack_cnt,
-        $sformatf(
-        "%s: agent %0d %s line %h got %s from %0d with %0d acks, expected %s from %0d with %0d",
-        what,
-        req_log[idx].agent,
-        req_log[idx].opcode.name(),
-        req_log[idx].line_addr,
-        req_log[idx].grant.name(),
-        req_log[idx].data_src,
-        req_log[idx].ack_cnt,
-        grant.name(),
-        src,
-        ack_cnt
-        ));
-  endfunction
-
-  function automatic void expect_copy(int agent, line_addr_t line_addr, grant_state_e state,
-                                      string what);
-    tb_check(copy_of(agent, line_addr) == state, $sformatf(
-             "%s: agent %0d holds line %h %s, expected %s",
-             what,
-             agent,
-             line_addr,
-             copy_of(
-                 agent, line_addr
-             ).name(),
-             state.name()
-             ));
   endfunction
 
   // Requests of one agent leave it one per cycle; a hold delays the agent's next REQ
@@ -526,12 +456,6 @@ module wf_tb_race_tests
   localparam int RATE_SETS = 100;
   localparam int RATE_WINDOW = 64;
 
-  task automatic read_evt(perf_event_e event_id, output logic [31:0] value);
-    bit err;
-    tb_top.u_apb.apb_read(APB_ADDR_W'(12'h200 + 4 * int'(event_id)), value, err);
-    if (err) tb_error("apb: PSLVERR on a read of EVT_COUNT");
-  endtask
-
   task automatic t_target_evict_rate(output string reason);
     logic [31:0] parks;
     logic [31:0] parks_after;
@@ -554,7 +478,7 @@ module wf_tb_race_tests
     tb_top.wait_axi_quiet();
     first = req_log.size();
     evictions_before = evictions();
-    read_evt(PERF_DIR_PARK, parks);
+    read_event_count(PERF_DIR_PARK, parks);
     for (int s = 0; s < RATE_SETS; s++)
       push_req(s % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(1000 + s, 20), tb_cycle);
 
@@ -581,7 +505,7 @@ module wf_tb_race_tests
     lookup_rate = real'(looked_up) / real'(RATE_WINDOW);
     evict_rate = real'(evicted) / real'(RATE_WINDOW);
     wait_idle();
-    read_evt(PERF_DIR_PARK, parks_after);
+    read_event_count(PERF_DIR_PARK, parks_after);
     $display(
         "MEASURE target_evict_rate %0.2f requests accepted, %0.2f lookups and %0.2f evictions per cycle over %0d cycles (target 1), %0d parks in the stream of %0d",
         accept_rate, lookup_rate, evict_rate, RATE_WINDOW, parks_after - parks, RATE_SETS);
@@ -640,15 +564,12 @@ module wf_tb_race_tests
       lat = tb_top.u_mem.first_ar_cycle[probe] - req_log[idx].first_send_cycle;
       if (lat > worst) worst = lat;
     end
-    $display(
-        "MEASURE target_ar_latency_evict worst %0d cycles from REQ to ARVALID while evictions are created (target 3)",
-        worst);
     tb_check(evictions() - evictions_before == 32, $sformatf(
              "target_ar_latency_evict: %0d evictions for 32 misses in full sets",
              evictions() - evictions_before
              ));
-    tb_check(worst <= 3, $sformatf("target_ar_latency_evict missed: %0d cycles", worst));
-    if (worst > 3) reason = $sformatf("target missed: AR after %0d cycles, target 3", worst);
+    judge_latency("target_ar_latency_evict", "REQ to ARVALID while evictions are created", "AR",
+                  worst, 3, reason);
   endtask
 
   // The random tests of these features must have exercised them
@@ -709,20 +630,7 @@ module wf_tb_race_tests
         knob_rnd_ru_pct = 50;
         knob_rnd_upgrade_pct = 60;
         knob_rnd_store_pct = 20;
-        knob_fab_delay_max = 25;
-        knob_fab_idle_pct = 30;
-        knob_fab_retry_ready_pct = 50;
-        knob_fab_crd_ret_max = 3;
-        knob_fab_snp_depth = 3;
-        knob_fab_rsp_depth = 2;
-        knob_fab_dat_depth = 4;
-        knob_axi_lat_min = 2;
-        knob_axi_lat_max = 120;
-        knob_axi_arready_pct = 60;
-        knob_axi_awready_pct = 50;
-        knob_axi_wready_pct = 60;
-        knob_axi_rvalid_pct = 70;
-        knob_axi_bvalid_pct = 60;
+        knobs_backpressure();
       end
       default: ;
     endcase
@@ -743,20 +651,12 @@ module wf_tb_race_tests
         knob_fab_delay_max = 1;
         knob_fab_reorder   = 0;
       end
-      "target_ar_latency_evict": begin
-        knob_fab_delay_min = 1;
-        knob_fab_delay_max = 1;
-        knob_axi_lat_min   = 10;
-        knob_axi_lat_max   = 10;
-      end
+      "target_ar_latency_evict": knobs_fixed_latency(10);
       "target_evict_rate": begin
-        knob_fab_delay_min = 1;
-        knob_fab_delay_max = 1;
+        knobs_fixed_latency(10);
         knob_fab_snp_depth = 32;
         knob_fab_rsp_depth = 32;
         knob_fab_dat_depth = 63;
-        knob_axi_lat_min   = 10;
-        knob_axi_lat_max   = 10;
       end
       default: ;
     endcase

@@ -12,15 +12,7 @@ module wf_tb_stream_tests
   localparam int WB_LINES = 128;
   localparam int WB_WINDOW = 3000;
 
-  // Helpers
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic wait_idle();
-    @(posedge clk);
-    while (!tb_idle()) @(posedge clk);
-  endtask
+  `include "wf_tb_helpers.svh"
 
   // Line n of a stream at a byte stride, all in this slice
   function automatic line_addr_t stride_line(int n, longint stride, longint base);
@@ -158,11 +150,8 @@ module wf_tb_stream_tests
     if (!owns(name)) return 0;
     case (name)
       "stride_8k": begin
-        knob_fab_delay_min = 1;
-        knob_fab_delay_max = 1;
+        knobs_fixed_latency(10);
         knob_fab_dat_depth = 63;
-        knob_axi_lat_min   = 10;
-        knob_axi_lat_max   = 10;
       end
       "target_dat_busy_wb": begin
         knob_en_victim = 1;

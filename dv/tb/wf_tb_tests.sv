@@ -35,11 +35,9 @@ module wf_tb_tests
   localparam int HOME = int'(HOME_ID);
   localparam int MD_SWEEP_CYCLES = 64;
 
-  // Helpers
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
+  `include "wf_tb_helpers.svh"
 
+  // Helpers of these tests
   task automatic wait_ready(output string reason);
     int waited;
     waited = 0;
@@ -54,66 +52,6 @@ module wf_tb_tests
     return tb_top.u_fabric.req_crd[CLS_COH];
   endfunction
 
-  task automatic wait_idle(output string reason);
-    reason = "";
-    @(posedge clk);
-    while (!tb_idle()) @(posedge clk);
-  endtask
-
-  // Issue one request and wait for it; returns its record
-  task automatic do_req(int agent, req_opcode_e opcode, line_addr_t line_addr, output int idx);
-    int first;
-    first = req_log.size();
-    push_req(agent, opcode, line_addr, tb_cycle);
-    idx = -1;
-    while (idx < 0) begin
-      @(posedge clk);
-      for (int i = first; i < req_log.size(); i++)
-      if (req_log[i].agent == agent && req_log[i].line_addr == line_addr && req_log[i].done)
-        idx = i;
-    end
-  endtask
-
-  // Check a completed request against the decision table
-  function automatic void expect_grant(int idx, grant_state_e grant, int src, int ack_cnt,
-                                       string what);
-    tb_check(
-        req_log[idx].grant == grant && req_log[idx].data_src == src &&
-             req_log[idx].ack_cnt == ack_cnt,
-        $sformatf(
-        "%s: agent %0d %s line %h got %s from %0d with %0d acks, expected %s from %0d with %0d",
-        what,
-        req_log[idx].agent,
-        req_log[idx].opcode.name(),
-        req_log[idx].line_addr,
-        req_log[idx].grant.name(),
-        req_log[idx].data_src,
-        req_log[idx].ack_cnt,
-        grant.name(),
-        src,
-        ack_cnt
-        ));
-  endfunction
-
-  function automatic void expect_state(int agent, line_addr_t line_addr, grant_state_e state,
-                                       string what);
-    tb_check(state_of(agent, line_addr) == state, $sformatf(
-             "%s: agent %0d holds line %h %s, expected %s",
-             what,
-             agent,
-             line_addr,
-             state_of(
-                 agent, line_addr
-             ).name(),
-             state.name()
-             ));
-  endfunction
-
-  task automatic store_now(int agent, line_addr_t line_addr);
-    push_cmd(agent, CMD_STORE, line_addr, tb_cycle);
-    while (agent_cmd_q[agent].size() != 0) @(posedge clk);
-  endtask
-
   // Make agents 0..n-1 share a line (first gets E, the others are forwarded or read memory)
   task automatic make_sharers(line_addr_t line_addr, int first, int count);
     int idx;
@@ -121,57 +59,9 @@ module wf_tb_tests
   endtask
 
   // Registers
-  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
-
-  function automatic logic [APB_ADDR_W-1:0] reg_err(int cls, int word);
-    return APB_ADDR_W'(12'h100 + 16 * cls + 4 * word);
-  endfunction
-
-  function automatic logic [APB_ADDR_W-1:0] reg_evt(int e);
-    return APB_ADDR_W'(12'h200 + 4 * e);
-  endfunction
-
   function automatic logic [31:0] id_value();
     return {16'h5746, 7'd0, 1'(tb_variant_md), 4'd0, 4'(knob_slice)};
   endfunction
-
-  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-    bit err;
-    tb_top.u_apb.apb_read(addr, data, err);
-    tb_check(!err, $sformatf("apb: PSLVERR on read of %h", addr));
-  endtask
-
-  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
-    bit err;
-    tb_top.u_apb.apb_write(addr, data, err);
-    tb_check(!err, $sformatf("apb: PSLVERR on write of %h", addr));
-  endtask
-
-  task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, logic [31:0] mask,
-                            string what);
-    logic [31:0] data;
-    reg_read(addr, data);
-    tb_check((data & mask) == (expected & mask), $sformatf(
-             "%s: register %h reads %h, expected %h under mask %h", what, addr, data, expected, mask
-             ));
-  endtask
-
-  // One error log: valid, overflow, agent, address and count
-  task automatic expect_err_log(err_class_e cls, line_addr_t line_addr, int agent, int count,
-                                bit overflow, string what);
-    addr_t pa;
-    pa = {line_addr, {LINE_OFS_W{1'b0}}};
-    expect_reg(reg_err(int'(cls), 2), {1'b1, overflow, 25'd0, 5'(agent)}, 32'hC000_001F, {
-               what, " ERR_INFO"});
-    expect_reg(reg_err(int'(cls), 0), pa[31:0], '1, {what, " ERR_ADDR_LO"});
-    expect_reg(reg_err(int'(cls), 1), {16'd0, pa[47:32]}, '1, {what, " ERR_ADDR_HI"});
-    expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, {what, " ERR_COUNT"});
-  endtask
 
   task automatic expect_no_errors(string what, int skip = -1);
     for (int c = 0; c < NUM_ERR_CLS; c++) begin
@@ -346,7 +236,7 @@ module wf_tb_tests
           push_req(a, REQ_READ_UNIQUE, l, tb_cycle);
         else if (state_of(a, l) == GS_I) push_req(a, REQ_READ_SHARED, l, tb_cycle);
       end
-      wait_idle(reason);
+      wait_idle();
       for (int a = 0; a < NUM_CACHE_AGENTS; a++)
       if (state_of(a, l) inside {GS_E, GS_M}) store_now(a, l);
     end
@@ -467,7 +357,7 @@ module wf_tb_tests
                req_log[i].done ? "completed" : "did not complete"
                ));
     end
-    wait_idle(reason);
+    wait_idle();
     for (int i = first; i < req_log.size(); i++)
       if (needs_held(chan, i, owned))
         tb_check(req_log[i].complete_cycle >= hold_end, $sformatf(
@@ -597,7 +487,7 @@ module wf_tb_tests
                tb_top.u_fabric.rst_release,
                release_cycle
                ));
-      wait_idle(reason);
+      wait_idle();
       // inbound RSP and DAT credits come at once, without waiting for the sweep
       tb_check(
           tb_top.u_fabric.rsp_crd_full_cycle >= 0 &&
@@ -657,9 +547,7 @@ module wf_tb_tests
       if (lat > worst) worst = lat;
       wait_cycles(5);
     end
-    $display("MEASURE target_ar_latency worst %0d cycles from REQ to ARVALID (target 3)", worst);
-    tb_check(worst <= 3, $sformatf("target_ar_latency missed: %0d cycles", worst));
-    if (worst > 3) reason = $sformatf("target missed: AR after %0d cycles, target 3", worst);
+    judge_latency("target_ar_latency", "REQ to ARVALID", "AR", worst, 3, reason);
   endtask
 
   task automatic t_target_fwd_latency(output string reason);
@@ -682,9 +570,7 @@ module wf_tb_tests
       if (lat > worst) worst = lat;
       wait_cycles(5);
     end
-    $display("MEASURE target_fwd_latency worst %0d cycles from REQ to forward (target 6)", worst);
-    tb_check(worst <= 6, $sformatf("target_fwd_latency missed: %0d cycles", worst));
-    if (worst > 6) reason = $sformatf("target missed: forward after %0d cycles, target 6", worst);
+    judge_latency("target_fwd_latency", "REQ to forward", "forward", worst, 6, reason);
   endtask
 
   task automatic t_target_dat_busy(output string reason);
@@ -859,7 +745,7 @@ module wf_tb_tests
       do_req((i + 3) % 16, REQ_READ_SHARED, make_line(120 + i, 1), idx);
       do_req((i + 5) % 16, REQ_READ_UNIQUE, make_line(120 + i, 1), idx);
     end
-    wait_idle(reason);
+    wait_idle();
     tb_top.wait_axi_quiet();
     expect_reg(reg_evt(int'(PERF_REQ_ACCEPT)),
                32'(tb_top.u_fabric.req_sent_count -
@@ -973,20 +859,7 @@ module wf_tb_tests
         knob_rnd_max_out = 3;
         if (name == "random_bp") begin
           knob_rnd_lines = 24;
-          knob_fab_delay_max = 25;
-          knob_fab_idle_pct = 30;
-          knob_fab_retry_ready_pct = 50;
-          knob_fab_crd_ret_max = 3;
-          knob_fab_snp_depth = 3;
-          knob_fab_rsp_depth = 2;
-          knob_fab_dat_depth = 4;
-          knob_axi_lat_min = 2;
-          knob_axi_lat_max = 120;
-          knob_axi_arready_pct = 60;
-          knob_axi_awready_pct = 50;
-          knob_axi_wready_pct = 60;
-          knob_axi_rvalid_pct = 70;
-          knob_axi_bvalid_pct = 60;
+          knobs_backpressure();
         end
         if (name == "random_init") knob_mem_init = 1;
         if (name == "reset_mid") knob_chk_reset_edge = 1;
@@ -1015,12 +888,7 @@ module wf_tb_tests
         knob_fab_rsp_depth  = 2;
         knob_fab_dat_depth  = 2;
       end
-      "target_ar_latency", "target_fwd_latency": begin
-        knob_fab_delay_min = 1;
-        knob_fab_delay_max = 1;
-        knob_axi_lat_min   = 10;
-        knob_axi_lat_max   = 10;
-      end
+      "target_ar_latency", "target_fwd_latency": knobs_fixed_latency(10);
       "target_dat_busy": begin
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;

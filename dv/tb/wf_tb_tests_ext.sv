@@ -15,10 +15,8 @@ module wf_tb_tests_ext
   localparam int HOME = int'(HOME_ID);
   localparam int IO0 = IO_AGENT_BASE;
   localparam int IO1 = IO_AGENT_BASE + 1;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+
+  `include "wf_tb_helpers.svh"
 
   // Port observations the tests judge by
   int invwb_count[line_addr_t];
@@ -73,48 +71,33 @@ module wf_tb_tests_ext
     endcase
   endfunction
 
-  // Helpers
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic wait_idle();
-    @(posedge clk);
-    while (!tb_idle()) @(posedge clk);
-  endtask
-
-  function automatic void push_io(int agent, req_opcode_e opcode, line_addr_t line_addr,
-                                  line_data_t data = '0, line_be_t be = '0, bit [1:0] poison = '0);
+  // Helpers of these tests
+  function automatic void push_full(int agent, req_opcode_e opcode, line_addr_t line_addr,
+                                    atomic_op_e op, logic [63:0] value, line_data_t data,
+                                    line_be_t be, bit fixed, int word, logic [63:0] compare);
     tb_cmd_t c;
     c.kind = CMD_REQ;
     c.cycle = tb_cycle;
     c.opcode = opcode;
     c.line_addr = line_addr;
-    c.atomic_op = ATM_ADD;
-    c.value = 64'(poison);
+    c.atomic_op = op;
+    c.value = value;
     c.io_data = data;
     c.io_be = be;
-    c.fixed = 0;
-    c.word = 0;
-    c.compare = '0;
+    c.fixed = fixed;
+    c.word = word;
+    c.compare = compare;
     agent_cmd_q[agent].push_back(c);
+  endfunction
+
+  function automatic void push_io(int agent, req_opcode_e opcode, line_addr_t line_addr,
+                                  line_data_t data = '0, line_be_t be = '0, bit [1:0] poison = '0);
+    push_full(agent, opcode, line_addr, ATM_ADD, 64'(poison), data, be, 1'b0, 0, '0);
   endfunction
 
   function automatic void push_atomic(int agent, line_addr_t line_addr, atomic_op_e op, int word,
                                       logic [63:0] operand, logic [63:0] compare);
-    tb_cmd_t c;
-    c.kind = CMD_REQ;
-    c.cycle = tb_cycle;
-    c.opcode = REQ_ATOMIC;
-    c.line_addr = line_addr;
-    c.atomic_op = op;
-    c.value = operand;
-    c.io_data = '0;
-    c.io_be = '0;
-    c.fixed = 1;
-    c.word = word;
-    c.compare = compare;
-    agent_cmd_q[agent].push_back(c);
+    push_full(agent, REQ_ATOMIC, line_addr, op, operand, '0, '0, 1'b1, word, compare);
   endfunction
 
   // The record of agent's request for a line issued at or after index first, once done
@@ -146,10 +129,6 @@ module wf_tb_tests_ext
     wait_rec(agent, line_addr, first, idx);
   endtask
 
-  task automatic do_req(int agent, req_opcode_e opcode, line_addr_t line_addr, output int idx);
-    tb_top.u_tests.do_req(agent, opcode, line_addr, idx);
-  endtask
-
   // Store a value to one word of a line the agent owns: the store lands on a random word, so
   // the word is found afterwards
   task automatic store_word(int agent, line_addr_t line_addr, logic [63:0] value, output int word);
@@ -178,54 +157,6 @@ module wf_tb_tests_ext
     value = base;
     for (int b = 0; b < LINE_BYTES; b++) if (be[b]) value[b*8+:8] = over[b*8+:8];
     return value;
-  endfunction
-
-  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-    tb_top.u_tests.reg_read(addr, data);
-  endtask
-
-  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
-    tb_top.u_tests.reg_write(addr, data);
-  endtask
-
-  task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, logic [31:0] mask,
-                            string what);
-    tb_top.u_tests.expect_reg(addr, expected, mask, what);
-  endtask
-
-  function automatic logic [APB_ADDR_W-1:0] reg_err(int cls, int word);
-    return APB_ADDR_W'(12'h100 + 16 * cls + 4 * word);
-  endfunction
-
-  function automatic logic [APB_ADDR_W-1:0] reg_evt(int e);
-    return APB_ADDR_W'(12'h200 + 4 * e);
-  endfunction
-
-  // One error log: VALID, OVERFLOW and agent, the address when it is defined, and the count
-  task automatic expect_log(err_class_e cls, bit check_addr, line_addr_t line_addr, int agent,
-                            int count, bit overflow, string what);
-    addr_t pa;
-    pa = {line_addr, {LINE_OFS_W{1'b0}}};
-    expect_reg(reg_err(int'(cls), 2), {1'b1, overflow, 25'd0, 5'(agent)}, 32'hC000_001F, $sformatf(
-               "%s %s ERR_INFO", what, cls.name()));
-    if (check_addr) begin
-      expect_reg(reg_err(int'(cls), 0), pa[31:0], '1, $sformatf("%s %s ERR_ADDR_LO", what, cls.name()
-                 ));
-      expect_reg(reg_err(int'(cls), 1), {16'd0, pa[47:32]}, '1, $sformatf(
-                 "%s %s ERR_ADDR_HI", what, cls.name()));
-    end
-    expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, $sformatf(
-               "%s %s ERR_COUNT", what, cls.name()));
-  endtask
-
-  task automatic expect_count(err_class_e cls, int count, string what);
-    expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, $sformatf(
-               "%s %s ERR_COUNT", what, cls.name()));
-  endtask
-
-  function automatic void expect_state(int agent, line_addr_t line_addr, grant_state_e state,
-                                       string what);
-    tb_top.u_tests.expect_state(agent, line_addr, state, what);
   endfunction
 
   // A broadcast of holders unknown: one INV_WB to every caching agent for the line
@@ -728,7 +659,7 @@ module wf_tb_tests_ext
       expect_state(5, l, (k == 0) ? GS_M : (k == 1) ? GS_E : GS_S, "owner after an I/O read");
       // the directory still names the owner, so the next reader is forwarded to it
       do_req(7, REQ_READ_SHARED, l, idx);
-      tb_top.u_tests.expect_grant(idx, GS_S, (k < 2) ? 5 : HOME, 0, "reader after an I/O read");
+      expect_grant(idx, GS_S, (k < 2) ? 5 : HOME, 0, "reader after an I/O read");
     end
   endtask
 
@@ -806,7 +737,7 @@ module wf_tb_tests_ext
       // the next lookup of the set hits a good way: it is served as usual and finds the error
       before_c = invwb_of(c);
       do_req(12, REQ_READ_SHARED, c, idx);
-      tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit that finds the error");
+      expect_grant(idx, GS_S, 9, 0, "hit that finds the error");
       tb_check(invwb_of(c) == before_c, "hit that finds the error: INV_WB sent");
       wait_cycles(10);
       expect_log(ERR_DIR_UE, 1, c, 12, 1, 0, "hit that finds the error");
@@ -828,7 +759,7 @@ module wf_tb_tests_ext
       push_req(8, REQ_READ_SHARED, b, tb_cycle);
       wait_rec(8, b, first, idx);
       expect_broadcast(b, before_b, "miss that finds the error");
-      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "miss that finds the error");
+      expect_grant(idx, GS_E, HOME, 0, "miss that finds the error");
       wait_idle();
       wait_cycles(10);
       expect_log(ERR_DIR_UE, 1, b, 8, 1, 0, "miss that finds the error");
@@ -840,7 +771,7 @@ module wf_tb_tests_ext
       fab_hold_next[15][CH_RSP] += 150;
       do_req(11, REQ_READ_UNIQUE, a, idx);
       expect_broadcast(a, before_a, "line whose entry was lost");
-      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "line whose entry was lost");
+      expect_grant(idx, GS_E, HOME, 0, "line whose entry was lost");
     end else begin
       // the chain successor looks up its own line and finds the error; its grant installs the
       // line again, so the requests behind it hit
@@ -854,10 +785,10 @@ module wf_tb_tests_ext
     before_c = invwb_of(c);
     if (point != 4) begin
       do_req(12, REQ_READ_SHARED, c, idx);
-      tb_top.u_tests.expect_grant(idx, GS_S, 9, 0, "hit in a degraded set");
+      expect_grant(idx, GS_S, 9, 0, "hit in a degraded set");
     end
     do_req(13, REQ_READ_UNIQUE, d, idx);
-    tb_top.u_tests.expect_grant(idx, GS_M, 10, 0, "hit in a degraded set");
+    expect_grant(idx, GS_M, 10, 0, "hit in a degraded set");
     tb_check(invwb_of(c) == before_c && invwb_of(d) == 0, "hit in a degraded set: INV_WB sent");
 
     // later misses broadcast too, and the error is logged once
@@ -1436,12 +1367,6 @@ module wf_tb_tests_ext
     return 1;
   endfunction
 
-  task automatic read_event_count(perf_event_e event_id, output logic [31:0] value);
-    bit err;
-    tb_top.u_apb.apb_read(APB_ADDR_W'(12'h200 + 4 * int'(event_id)), value, err);
-    if (err) tb_error("apb: PSLVERR on a read of EVT_COUNT");
-  endtask
-
   task automatic t_target_evict_unrelated(output string reason);
     line_addr_t set_lines[UNREL_SETS][$];
     int next_tag[UNREL_SETS];
@@ -1726,14 +1651,11 @@ module wf_tb_tests_ext
       "target_evict_unrelated": begin
         knob_en_upgrade = 1;
         knob_en_victim = 1;
-        knob_fab_delay_min = 1;
-        knob_fab_delay_max = 1;
+        knobs_fixed_latency(10);
         knob_fab_reorder = 0;
         knob_fab_snp_depth = 32;
         knob_fab_rsp_depth = 32;
         knob_fab_dat_depth = 63;
-        knob_axi_lat_min = 10;
-        knob_axi_lat_max = 10;
         knob_fab_snp_resp_delay = 60;
       end
       "poison_slot_reuse", "retry_other_slice", "retry_granted_other_slice": knob_watchdog = 5000;
@@ -1749,20 +1671,7 @@ module wf_tb_tests_ext
         knob_rnd_atomic_pct = 20;
         knob_en_io = 1;
         knob_rnd_io_reqs = 60;
-        knob_fab_delay_max = 25;
-        knob_fab_idle_pct = 30;
-        knob_fab_retry_ready_pct = 50;
-        knob_fab_crd_ret_max = 3;
-        knob_fab_snp_depth = 3;
-        knob_fab_rsp_depth = 2;
-        knob_fab_dat_depth = 4;
-        knob_axi_lat_min = 2;
-        knob_axi_lat_max = 120;
-        knob_axi_arready_pct = 60;
-        knob_axi_awready_pct = 50;
-        knob_axi_wready_pct = 60;
-        knob_axi_rvalid_pct = 70;
-        knob_axi_bvalid_pct = 60;
+        knobs_backpressure();
       end
       default: owned = u_ras.configure(name);
     endcase
