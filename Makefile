@@ -26,8 +26,8 @@ all: lint elab test
 # The checks of make ci, side by side. The mutants start once the clean unit testbenches are built,
 # because each mutant recompiles only what its change touches in a copy of them. Coverage merges what
 # the tests leave behind, so it waits for them. The two top-level builds head the longest chain
-# (build, tests, coverage), so they get four compile jobs each. With -k a failing check does not stop
-# the others, and the run still fails.
+# (build, tests, coverage), so they share eight compile jobs, and the MD build takes over those of
+# SF once SF is built. With -k a failing check does not stop the others, and the run still fails.
 CI_CHECKS ?= lint elab test coverage formal mutants
 
 ci:

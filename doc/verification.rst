@@ -256,7 +256,7 @@ Running
 
 One top-level test or a few are run with ``TESTS='<regex>' BUILD=build dv/run_tests.sh``. The
 variables ``JOBS`` (compile jobs, which the two variant builds share), ``TEST_JOBS`` (top-level
-tests run at once) and ``BUILD`` (the build folder) are taken by the make targets as well. A test's log is
+tests run at once per variant) and ``BUILD`` (the build folder) are taken by the make targets as well. A test's log is
 ``build/top/<name>.log``, its wall time ``build/top/time/<name>`` and its coverage
 ``build/top/cov/<name>.dat``. To see a failure, rerun the test by hand with ``+verbose=1``:
 

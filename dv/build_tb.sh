@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
 # Verilates a testbench into <folder> and compiles only the C++ files that changed since the last build there.
 # Usage: dv/build_tb.sh <folder> <verilator arguments>
+# JOBS=0 takes the compile jobs from the calling make's jobserver.
 set -eu
 obj=$1
 shift
 generated=$obj.gen
 
+# Functions are split at 1,000 statements and files at 5,000. gcc's time grows faster than the size
+# of a function, and one clocked function of the MD slice otherwise held a file that took longer to
+# compile than all the others together.
 rm -rf "$generated"
-verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --Mdir "$generated" "$@"
+verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --output-split 5000 --output-split-cfuncs 1000 \
+  --Mdir "$generated" "$@"
 
 # Keep the old time stamp of every unchanged file, so make recompiles only what the change touched. A
 # mutant copy starts from the clean build's folder and so costs one or two object files.
@@ -26,4 +31,6 @@ for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
   printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST :=\n' "$name" "$name" >> "$obj/unoptimized.mk"
 done
 
-make -s -C "$obj" -f Vtb.mk -f unoptimized.mk -j "${JOBS:-2}"
+jobs=(-j "${JOBS:-2}")
+[[ "${JOBS:-2}" == 0 ]] && jobs=()
+make -s -C "$obj" -f Vtb.mk -f unoptimized.mk "${jobs[@]}"

@@ -7,8 +7,36 @@ build=$(realpath -m "${BUILD:-build}/top")
 jobs=${JOBS:-$(nproc)}
 test_jobs=${TEST_JOBS:-$(nproc)}
 list=dv/tests/tests.list
-mkdir -p "$build"
 
+run_one() {
+  local name=$1 variant=$2
+  local start
+  shift 2
+  rm -f "$build/cov/$name.dat"
+  start=$(date +%s)
+  timeout 600 "$build/$variant/tb" +test="$name" "$@" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$build/cov/$name.dat" > "$build/$name.log" 2>&1
+  echo "$name $(($(date +%s) - start))" > "$build/time/$name"
+}
+
+# One variant: its build, instrumented for line and branch coverage, then its tests, each of which
+# writes its own coverage data. The make below starts one of these per variant.
+if [[ "${1:-}" == --variant ]]; then
+  variant=$2
+  param=0
+  [[ "$variant" == md ]] && param=1
+  rm -f "$build/$variant.built"
+  JOBS=0 dv/build_tb.sh "$build/$variant" --coverage-line --coverage-user dv/coverage/tb.vlt -GVARIANT=$param \
+    -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1 ||
+    exit 0
+  touch "$build/$variant.built"
+  export -f run_one
+  export build
+  awk -v variant="$variant" '$2 == variant' "$build/selected.txt" | xargs -P "$test_jobs" -L 1 bash -c 'run_one "$@"' _
+  exit 0
+fi
+
+mkdir -p "$build"
 known=$(sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`[a-z0-9_]*`' | tr -d '`' | sort -u)
 
 # Selection
@@ -37,43 +65,28 @@ if [[ ${#selected[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# One build per variant, the variants side by side and sharing the jobs. The build is instrumented for
-# line and branch coverage, and every test writes its own data for make coverage.
-declare -A builder
-variant_jobs=$((jobs / ${#needed[@]}))
-[[ $variant_jobs -lt 1 ]] && variant_jobs=1
+# The variants side by side. Their builds share one pool of JOBS compile jobs through make's
+# jobserver, so the build still running gets the jobs the other has finished with, and each
+# variant's tests start as soon as its own build is done (the SF tests run while MD compiles).
+mkdir -p "$build/cov" "$build/time"
+printf '%s\n' "${selected[@]}" > "$build/selected.txt"
+{
+  echo "all: ${!needed[*]}"
+  for variant in "${!needed[@]}"; do
+    printf '%s:\n\t+@"%s" --variant %s\n' "$variant" "$(realpath "$0")" "$variant"
+  done
+  echo ".PHONY: all ${!needed[*]}"
+} > "$build/variants.mk"
+make -s -j "$jobs" -f "$build/variants.mk" all
+
 for variant in "${!needed[@]}"; do
-  param=0
-  [[ "$variant" == md ]] && param=1
-  JOBS=$variant_jobs dv/build_tb.sh "$build/$variant" --coverage-line --coverage-user dv/coverage/tb.vlt -GVARIANT=$param \
-    -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1 &
-  builder[$variant]=$!
-done
-for variant in "${!builder[@]}"; do
-  if ! wait "${builder[$variant]}"; then
-    wait
+  if [[ ! -f "$build/$variant.built" ]]; then
     tail -30 "$build/$variant.build.log"
     echo "top-level testbench for $variant does not build"
     echo "0 passed, 1 failed"
     exit 1
   fi
 done
-
-run_one() {
-  local name=$1 variant=$2
-  local start
-  shift 2
-  rm -f "$build/cov/$name.dat"
-  start=$(date +%s)
-  timeout 600 "$build/$variant/tb" +test="$name" "$@" +verilator+rand+reset+2 \
-    +verilator+coverage+file+"$build/cov/$name.dat" > "$build/$name.log" 2>&1
-  echo "$name $(($(date +%s) - start))" > "$build/time/$name"
-}
-export -f run_one
-export build
-mkdir -p "$build/cov" "$build/time"
-
-printf '%s\n' "${selected[@]}" | xargs -P "$test_jobs" -L 1 bash -c 'run_one "$@"' _
 
 # Results in list order
 passed=0
