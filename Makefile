@@ -27,8 +27,10 @@ all: lint elab test
 # because each mutant recompiles only what its change touches in a copy of them. Coverage merges what
 # the tests leave behind, so it waits for them. The two top-level builds head the longest chain
 # (build, tests, coverage), so they share eight compile jobs, and the MD build takes over those of
-# SF once SF is built. With -k a failing check does not stop the others, and the run still fails.
-CI_CHECKS ?= lint elab test coverage formal mutants
+# SF once SF is built. Make hands out its slots in the order of the goals and prerequisites, so the
+# top-level tests come first and the unit builds that the mutants wait for next. With -k a failing
+# check does not stop the others, and the run still fails.
+CI_CHECKS ?= test mutants formal lint elab coverage
 
 ci:
 	$(MAKE) -k -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=8 $(CI_CHECKS)
@@ -49,7 +51,7 @@ elab-%:
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 # Tests: unit testbenches, then the top-level suite
-test: unit-tests top-tests
+test: top-tests unit-tests
 
 unit-tests: $(UNIT_TESTS:%=unit-%)
 
