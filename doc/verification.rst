@@ -431,6 +431,19 @@ are the ones to compare.
 
 Line coverage adds about 9% to the C++ that Verilator writes for the top-level testbench (102.5 MB
 in 122 files against 94.1 MB in 114 for SF). Its counters also slow the tests by an amount not
-measured yet, but no second build or run is needed, because the same build runs the tests. The top-level builds head the longest chain (build, tests, coverage). The two variants are
-built side by side, sharing ``JOBS``, and ``make ci`` gives them eight jobs. One build per variant
-serves the tests, coverage and the mutants' seed objects, so nothing runs twice.
+measured yet, but no second build or run is needed, because the same build runs the tests.
+
+The top-level builds head the longest chain (build, tests, coverage), so ``make ci`` starts them
+first. ``dv/build_tb.sh`` has Verilator split functions at 1,000 statements and files at 5,000,
+because gcc's time grows faster than the size of a function. With Verilator's default of 20,000
+for both, one clocked function of the MD slice (the park table and the memory read path, 18,600
+lines with 2,225 line counters) took 93 s of CPU at ``-Os``, where the largest such function after
+the split takes 32 s; the MD model went from 134 files to 380 for the same 135 MB. The two variants
+are built by one make, so they share ``JOBS`` through its jobserver and MD takes over the jobs of
+SF once SF is built, and the tests of each variant start as soon as its own build is done. One
+build per variant serves the tests, coverage and the mutants' seed objects, so nothing runs twice.
+
+Two parts do not shrink this way. The coroutine of the initial block that runs the tests (33 MB of
+C++ in one function, built at ``-O0``) cannot be split, and the sixteen caching agents are compiled
+once each (32 MB of the MD model), because ``AGENT`` is a parameter of ``wf_tb_cache_agent``, so
+every instance is a module of its own.

@@ -293,7 +293,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
-- A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table's per-entry logic with its coverage counters).
+- A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table and the memory read path with their coverage counters, 93 s of CPU at `-Os`). The testbench builds now split functions at 1,000 statements, which brings the largest such file to 32 s of CPU, the two top-level builds share one pool of compile jobs, each variant's tests start when its own build is done, and `make ci` starts the top-level chain first. A whole `.ci/run` with these changes has not been timed: the one attempt was stopped at a machine load of 33, when the two top-level verilations were getting about 6% of a core each.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
 - `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
