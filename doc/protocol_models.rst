@@ -4,7 +4,7 @@ Model checking
 The protocol and the SF directory pipeline are written in Murphi and checked
 with rumur: ``model/wf_protocol.m`` for the messages and
 ``model/wf_dir_pipe.m`` for the pipeline, cycle by cycle. ``make model`` runs
-seven configurations of the two and fails if rumur reports an error or a
+eight configurations of the two and fails if rumur reports an error or a
 check runs past five minutes. ``make -C model faults`` reruns them with each
 fix in turn taken out and passes only if rumur then reports the expected
 violation. Fault runs use one thread, so that their counterexamples are
@@ -53,6 +53,26 @@ D3 and completion, a CompAck overtaking a FwdShared writeback, and an I/O
 write waiting for its predecessor. A cover that is never reached fails the
 run.
 
+The model also answers which points of the test plan's coverage crosses
+(*Verification*, section "Coverage") the protocol can reach. A commit
+samples whether its lookup hit and the state it found, and a message samples
+the state its transaction found, which the model keeps with the transaction.
+These checks hold in every configuration:
+
+* the never-rule "a commit hits an entry in state I", because every
+  transaction that leaves its line in I frees the entry, and the invariant
+  that a valid entry names one owner in E or at least one sharer in S;
+* a forward (FWD_SHARED, FWD_UNIQUE or FWD_ONCE) comes only from a commit that
+  found E;
+* an INV comes only from a commit that found S, and so does an UPG_ACK
+  (from a conforming agent, which never upgrades a line it owns);
+* a transaction that found S gets no SNP_RESP_DATA, because sharers hold
+  clean copies and a victim buffer that served a FwdShared is clean.
+
+Each of them fails as it should when its state is changed to one the
+protocol does reach (a hit in S, or a forward after a commit that found S).
+``protocol_cover`` checks them on two lines with every request type.
+
 The model leaves out the MD variant, retry and credits, tracker, data slot
 and queue capacity, data beats, poison and AXI errors, more than one
 eviction at a time, ReadUnique from S and requests from the recorded owner
@@ -67,12 +87,14 @@ outstanding), and each configuration caps the requests in flight.
 ===================== ================================================================= ========= =======
 Configuration         Contents                                                          States    Check
 ===================== ================================================================= ========= =======
-``protocol_line``     One line. Agent 2 also sends I/O reads, full and partial I/O      447,783   16 s
+``protocol_line``     One line. Agent 2 also sends I/O reads, full and partial I/O      455,649   84 s
                       writes and atomics. One uncorrectable error may strike at any
                       point. Up to 3 requests in flight.
 ``protocol_evict``    Two lines, three caching agents, up to 2 requests in flight.      1,255,062 102 s
 ``protocol_io``       Two lines, agent 0 caching, agents 1 and 2 I/O agents sending     289,882   22 s
                       full-line writes, up to 4 requests in flight.
+``protocol_cover``    Two lines. Agent 2 also sends I/O reads, full-line I/O writes     2,428,925 1,329 s
+                      and atomics. Up to 2 requests in flight.
 ===================== ================================================================= ========= =======
 
 Pipeline model
@@ -123,8 +145,12 @@ Configuration       Contents                                       States  Check
 The check times above come from one ``make model`` run from an empty build
 folder, which took 4 minutes 39 seconds in all with rumur and the C
 compiler, on an 8-core machine shared with other jobs (load about 8). They
-include the liveness checks. ``protocol_evict`` takes the longest, about a
-third of the limit, so a heavily loaded machine can push it over.
+include the liveness checks. ``protocol_evict`` takes the longest of them,
+about a third of the limit, so a heavily loaded machine can push it over.
+``protocol_line`` and ``protocol_cover`` were run alone after the coverage
+checks were added, with two threads each on a loaded machine, and their rows
+give those runs. ``protocol_cover`` has a limit of 40 minutes of its own,
+because its liveness check alone takes about a quarter of an hour.
 
 Findings
 ~~~~~~~~

@@ -16,13 +16,19 @@ protocol_evict := wf_protocol LINE_COUNT=2 IO_AGENTS=0 ATOMICS=false \
 protocol_io    := wf_protocol LINE_COUNT=2 IO_AGENTS=2 IO_AGENTS_CACHE=false IO_READS=false \
                   IO_PARTIAL_WRITES=false ATOMICS=false INJECT_DIRECTORY_ERROR=false \
                   MAX_REQUESTS=4
+# two lines with every request type, for the coverage plan's never-rules and invariants
+protocol_cover := wf_protocol LINE_COUNT=2 IO_AGENTS=1 IO_AGENTS_CACHE=true IO_READS=true \
+                  IO_PARTIAL_WRITES=false ATOMICS=true INJECT_DIRECTORY_ERROR=false \
+                  MAX_REQUESTS=2
+# the liveness proof of this run alone takes about a quarter of an hour
+$(OUT)/protocol_cover.pass: LIMIT := 2400
 pipe_sets      := wf_dir_pipe SET_COUNT=2 WAY_COUNT=1 LINE_COUNT=3 SET0_LINES=2
 pipe_ways      := wf_dir_pipe SET_COUNT=1 WAY_COUNT=2 LINE_COUNT=3 SET0_LINES=3
 # the same with D1 copying the newest queued row instead of drained rows
 pipe_sets_copy := $(pipe_sets) D1_COPIES_QUEUED_ROW=true DRAIN_VISIBLE_CYCLES=0
 pipe_ways_copy := $(pipe_ways) D1_COPIES_QUEUED_ROW=true DRAIN_VISIBLE_CYCLES=0
 
-RUNS := protocol_line protocol_evict protocol_io pipe_sets pipe_ways pipe_sets_copy \
+RUNS := protocol_line protocol_evict protocol_io protocol_cover pipe_sets pipe_ways pipe_sets_copy \
         pipe_ways_copy
 
 # Each fault run undoes one fix and must end with the error named after it

@@ -127,6 +127,7 @@ type
     hold_reply: boolean;
     broadcast: boolean;
     comp_ack_owed: boolean;
+    found: dir_state_t;
   end;
 
   line_home_t: record
@@ -356,6 +357,7 @@ begin
   t.hold_reply := false;
   t.broadcast := false;
   t.comp_ack_owed := false;
+  undefine t.found;
 end;
 
 procedure free_dir_entry();
@@ -517,6 +519,7 @@ begin
   alias t: home[l].tr do
     t.active := true;
     t.broadcast := broadcast;
+    t.found := st;
 
     -- holders unknown: invalidate everyone, grant after the last answer
     if broadcast then
@@ -1334,6 +1337,50 @@ invariant "memory is current when no dirty copy exists"
 
 liveness "every request completes"
   quiescent();
+
+-- Combinations of the coverage plan that the protocol never produces. A
+-- commit samples its directory lookup (hit or miss) and the state it found,
+-- and a message samples the state its transaction found. An eviction is not
+-- a transaction here, and the testbench samples its messages as found in I.
+
+ruleset l: line_t do
+  rule "never: a commit hits an entry in state I"
+    can_decide(l) & dir_hit(l) & dir.state = DIR_I
+  ==>
+  begin
+    error "a commit hits an entry in state I";
+  endrule;
+endruleset;
+
+invariant "a valid entry names its holders"
+  dir.valid ->
+    ((dir.state = DIR_S & exists a: agent_t do dir.vec[a] endexists) |
+     (dir.state = DIR_E &
+      exists a: agent_t do dir.vec[a] &
+        forall b: agent_t do b != a -> !dir.vec[b] endforall
+      endexists));
+
+invariant "a forward comes only from a commit that found E"
+  forall a: agent_t do forall l: line_t do
+    (snp[a][l].op = FWD_SHARED | snp[a][l].op = FWD_UNIQUE | snp[a][l].op = FWD_ONCE) ->
+      (home[l].tr.active & home[l].tr.found = DIR_E)
+  endforall endforall;
+
+invariant "an Inv comes only from a commit that found S"
+  forall a: agent_t do forall l: line_t do
+    snp[a][l].op = INV -> (home[l].tr.active & home[l].tr.found = DIR_S)
+  endforall endforall;
+
+invariant "an UpgAck comes only from a commit that found S"
+  forall a: agent_t do forall l: line_t do
+    home_rsp[a][l].op = UPG_ACK -> (home[l].tr.active & home[l].tr.found = DIR_S)
+  endforall endforall;
+
+invariant "a transaction that found S gets no dirty snoop response"
+  forall a: agent_t do forall l: line_t do
+    (snp_resp[a][l].op = SNP_RESP_DATA & home[l].tr.active & home[l].tr.resp_owed[a]) ->
+      home[l].tr.found != DIR_S
+  endforall endforall;
 
 -- corner cases that must be reachable
 
