@@ -100,9 +100,16 @@ module wf_tb_cov
   cg_commit commit_cov = new;
   cg_msg msg_cov = new;
 
+  // Commits by chain cross point, read by tests that aim at one
+  int chain_count[string];
+
   function automatic void sample_commit(int depth, int occupancy, bit hit, dir_state_e state,
                                         req_opcode_e opcode, int row);
+    string key;
     commit_cov.sample(depth, occupancy, hit, state, opcode, row);
+    key = $sformatf("%s/%s/%0d/%0d", opcode.name(), state.name(), (depth >= 2) ? 2 : depth, hit);
+    if (chain_count.exists(key)) chain_count[key]++;
+    else chain_count[key] = 1;
   endfunction
 
   function automatic void sample_msg(int code, dir_state_e state, int depth);

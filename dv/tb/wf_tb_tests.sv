@@ -32,6 +32,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_cover_tests u_cover (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
   localparam int MD_SWEEP_CYCLES = 64;
 
@@ -1048,6 +1053,7 @@ module wf_tb_tests
       end
       default: begin
         if (u_md.configure(name)) return 1;
+        if (u_cover.configure(name)) return 1;
         if (u_races.configure(name)) return 1;
         if (u_stream.configure(name)) return 1;
         if (name.len() > 5 && name.substr(0, 4) == "case_") begin
@@ -1109,6 +1115,10 @@ module wf_tb_tests
       default: begin
         if (u_md.owns(name)) begin
           u_md.run(name, reason);
+          return;
+        end
+        if (u_cover.owns(name)) begin
+          u_cover.run(name, reason);
           return;
         end
         if (u_races.owns(name)) begin
