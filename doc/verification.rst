@@ -175,6 +175,15 @@ from random values.
        ``case_other_slice``, and ``case_model_*``
      - Timed stimulus read from ``dv/tests/cases``. The ``case_model_*`` files replay the
        counterexamples of the Murphi models (*Model checking*, section "Findings")
+   * - Coverage
+     - ``cover_chain``, ``cover_unknown``, ``cover_mix``, ``cover_load``,
+       ``case_cover_owner``, ``case_cover_unknown_s``, ``case_cover_unknown_e``,
+       ``case_cover_upgrade_lost``
+     - Every request type against every directory state with none, one and three requests
+       queued behind it, each scenario checked to commit at the cross point it aims at; the same
+       after a double-bit error in the line's own entry, which makes an SF lookup miss on a line
+       held S or E; reads from the recorded owner; an Upgrade that finds the line shared by
+       others; and random traffic of every type on three lines and with the tracker near full
    * - Targets
      - ``target_ar_latency``, ``target_fwd_latency``, ``target_dat_busy``,
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
@@ -335,11 +344,22 @@ Simulation*, section "Coverage Metric on Formal Spec". They are sampled by the m
 
 Covergroup figures are read from the coverage data, because ``get_coverage()`` returns 0 in
 Verilator. Every bin must be hit unless a line of ``dv/coverage/waivers.tsv`` (with ``bin`` in
-its line column and a glob over bin names) excludes it with the reason. Only bins that can never
-be sampled are excluded so far: the retry-path messages and ``RSP_ERR`` belong to no chain, so the
-monitor samples them with state I and depth 0 only. A bin that the protocol seems unable to reach
-stays a hole until the protocol model shows it unreachable. The bins not hit are listed in
-``build/coverage/holes.txt``.
+its line column and a glob over bin names) excludes it with the reason. Two kinds of bin are
+excluded. The retry-path messages and ``RSP_ERR`` belong to no chain, so the monitor samples
+them with state I and depth 0 only. The others are combinations that the protocol never
+produces, and each is excluded only once the protocol model proves it (*Model checking*,
+section "Protocol model"):
+
+* a lookup that hits an entry in state I (27 bins of ``x_chain``), because a transaction that
+  leaves its line in I frees the entry;
+* a forward after a commit that found I or S (18 bins), an INV after one that found I or E (6),
+  an UPG_ACK after one that found I (3), and SNP_RESP_DATA to a transaction that found S (3).
+
+Note that a holders-unknown transaction is sampled with the state the model's directory holds for
+the line, so an SF lookup that misses on a line held S or E is reached by injecting a
+double-bit error into the line's own entry (``case_cover_unknown_s`` and ``_e``), and the
+messages of such a transaction, like those of an eviction, are sampled as found in I. The bins not
+hit are listed in ``build/coverage/holes.txt``.
 
 The figures below come from one ``make test`` of both variants and every unit testbench,
 followed by ``make coverage``.
@@ -364,7 +384,21 @@ followed by ``make coverage``.
 The largest blocks not run are the pseudo-LRU's tree-bound function, which is evaluated only at
 elaboration, the default arm of the ingress grant decode and the RAM models' ``+wf_sram_zero`` start,
 which no test uses. Of the 86 bins not hit, 45 are in the commit cross and 34 pair a message type
-with a directory state. Which of these are unreachable is for the protocol model to decide.
+with a directory state.
+
+Those 86 have since been sorted. The protocol model proves 57 of them unreachable (the 27 hits in
+state I and the 30 message bins listed above), and the coverage tests hit 26: 18 misses in the
+commit cross that find S or E, 7 of ``x_load`` and ``x_row_depth`` (commits at the reserved
+tracker occupancy, and reads and Victims from the recorded owner with requests queued behind
+them), and SNP_RESP_DATA with one waiter to a transaction whose holders are unknown. The
+count of 18 assumes that the 45 commit holes held all 27 hits in state I, which the SF runs never
+sample. Three stay open, ``rsp_upg_ack`` after a commit that found E, with each depth.
+The home sends that UPG_ACK to an Upgrade from the recorded owner, which only a non-conforming
+agent sends, and the testbench's caching agent treats an UPG_ACK for a line it holds E as an
+error, so no test can send one yet. This was measured on the SF build alone, with the SF tests
+of ``dv/tests/tests.list`` and the new ones, merged as ``make coverage`` merges them: 385 of the
+388 bins that are not excluded are hit. ``make coverage`` over both variants and the unit
+testbenches has not been run since, and the figures in the table above are from before.
 
 Mutants
 -------

@@ -291,7 +291,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
+- `cover_bins`: three cover bins of the test plan are not hit, `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other 83 of the 86 holes are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof, measured on the SF build (385 of 388 bins); `make coverage` over both variants has not been rerun.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
 - A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table's per-entry logic with its coverage counters).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
