@@ -56,8 +56,10 @@ run.
 The model also answers which points of the test plan's coverage crosses
 (*Verification*, section "Coverage") the protocol can reach. A commit
 samples whether its lookup hit and the state it found, and a message samples
-the state its transaction found, which the model keeps with the transaction.
-These checks hold in every configuration:
+the state its transaction found. The checks of the first item below run in
+every configuration. The others need the state each transaction found, which
+adds states, so only ``protocol_line`` and ``protocol_cover`` keep it
+(``TRACK_FOUND_STATE``).
 
 * the never-rule "a commit hits an entry in state I", because every
   transaction that leaves its line in I frees the entry, and the invariant
@@ -87,13 +89,13 @@ outstanding), and each configuration caps the requests in flight.
 ===================== ================================================================= ========= =======
 Configuration         Contents                                                          States    Check
 ===================== ================================================================= ========= =======
-``protocol_line``     One line. Agent 2 also sends I/O reads, full and partial I/O      455,649   84 s
+``protocol_line``     One line. Agent 2 also sends I/O reads, full and partial I/O      455,649   139 s
                       writes and atomics. One uncorrectable error may strike at any
                       point. Up to 3 requests in flight.
 ``protocol_evict``    Two lines, three caching agents, up to 2 requests in flight.      1,255,062 102 s
 ``protocol_io``       Two lines, agent 0 caching, agents 1 and 2 I/O agents sending     289,882   22 s
                       full-line writes, up to 4 requests in flight.
-``protocol_cover``    Two lines. Agent 2 also sends I/O reads, full-line I/O writes     2,428,925 1,329 s
+``protocol_cover``    Two lines. Agent 2 also sends I/O reads, full-line I/O writes     2,428,925 1,061 s
                       and atomics. Up to 2 requests in flight.
 ===================== ================================================================= ========= =======
 
@@ -147,10 +149,14 @@ folder, which took 4 minutes 39 seconds in all with rumur and the C
 compiler, on an 8-core machine shared with other jobs (load about 8). They
 include the liveness checks. ``protocol_evict`` takes the longest of them,
 about a third of the limit, so a heavily loaded machine can push it over.
-``protocol_line`` and ``protocol_cover`` were run alone after the coverage
-checks were added, with two threads each on a loaded machine, and their rows
-give those runs. ``protocol_cover`` has a limit of 40 minutes of its own,
-because its liveness check alone takes about a quarter of an hour.
+The configurations were run again after the coverage checks were added, on
+a machine with a load of about 22. ``protocol_line`` (one thread) and
+``protocol_cover`` (two threads) passed, and their rows give those runs.
+``protocol_io`` passed with the same number of states. ``protocol_evict``
+explored all its states without an error but ran past the limit in its
+liveness check, with one thread and again with two. ``protocol_cover`` has a
+limit of 40 minutes of its own, because its liveness check alone takes about
+a quarter of an hour.
 
 Findings
 ~~~~~~~~

@@ -10,7 +10,7 @@ LIMIT  ?= 300
 # A run is a model followed by the constants it overrides
 protocol_line  := wf_protocol LINE_COUNT=1 IO_AGENTS=1 IO_AGENTS_CACHE=true IO_READS=true \
                   IO_PARTIAL_WRITES=true ATOMICS=true INJECT_DIRECTORY_ERROR=true \
-                  MAX_REQUESTS=3
+                  MAX_REQUESTS=3 TRACK_FOUND_STATE=true
 protocol_evict := wf_protocol LINE_COUNT=2 IO_AGENTS=0 ATOMICS=false \
                   INJECT_DIRECTORY_ERROR=false MAX_REQUESTS=2
 protocol_io    := wf_protocol LINE_COUNT=2 IO_AGENTS=2 IO_AGENTS_CACHE=false IO_READS=false \
@@ -19,7 +19,7 @@ protocol_io    := wf_protocol LINE_COUNT=2 IO_AGENTS=2 IO_AGENTS_CACHE=false IO_
 # two lines with every request type, for the coverage plan's never-rules and invariants
 protocol_cover := wf_protocol LINE_COUNT=2 IO_AGENTS=1 IO_AGENTS_CACHE=true IO_READS=true \
                   IO_PARTIAL_WRITES=false ATOMICS=true INJECT_DIRECTORY_ERROR=false \
-                  MAX_REQUESTS=2
+                  MAX_REQUESTS=2 TRACK_FOUND_STATE=true
 # the liveness proof of this run alone takes about a quarter of an hour
 $(OUT)/protocol_cover.pass: LIMIT := 2400
 pipe_sets      := wf_dir_pipe SET_COUNT=2 WAY_COUNT=1 LINE_COUNT=3 SET0_LINES=2

@@ -32,6 +32,11 @@ const
   VICTIM_CLEAN_AFTER_PULL: true;
   LINK_IO_IN_SEQUENCE: true;
 
+  -- Keep the directory state each transaction found, for the coverage
+  -- invariants on messages. It adds states, so only the runs that check
+  -- them keep it.
+  TRACK_FOUND_STATE: false;
+
 type
   agent_t: 0..AGENT_COUNT-1;
   line_t: scalarset(LINE_COUNT);
@@ -519,7 +524,9 @@ begin
   alias t: home[l].tr do
     t.active := true;
     t.broadcast := broadcast;
-    t.found := st;
+    if TRACK_FOUND_STATE then
+      t.found := st;
+    endif;
 
     -- holders unknown: invalidate everyone, grant after the last answer
     if broadcast then
@@ -1361,22 +1368,26 @@ invariant "a valid entry names its holders"
       endexists));
 
 invariant "a forward comes only from a commit that found E"
+  TRACK_FOUND_STATE ->
   forall a: agent_t do forall l: line_t do
     (snp[a][l].op = FWD_SHARED | snp[a][l].op = FWD_UNIQUE | snp[a][l].op = FWD_ONCE) ->
       (home[l].tr.active & home[l].tr.found = DIR_E)
   endforall endforall;
 
 invariant "an Inv comes only from a commit that found S"
+  TRACK_FOUND_STATE ->
   forall a: agent_t do forall l: line_t do
     snp[a][l].op = INV -> (home[l].tr.active & home[l].tr.found = DIR_S)
   endforall endforall;
 
 invariant "an UpgAck comes only from a commit that found S"
+  TRACK_FOUND_STATE ->
   forall a: agent_t do forall l: line_t do
     home_rsp[a][l].op = UPG_ACK -> (home[l].tr.active & home[l].tr.found = DIR_S)
   endforall endforall;
 
 invariant "a transaction that found S gets no dirty snoop response"
+  TRACK_FOUND_STATE ->
   forall a: agent_t do forall l: line_t do
     (snp_resp[a][l].op = SNP_RESP_DATA & home[l].tr.active & home[l].tr.resp_owed[a]) ->
       home[l].tr.found != DIR_S
