@@ -355,7 +355,7 @@ section "Protocol model"):
 * a forward after a commit that found I or S (18 bins), an INV after one that found I or E (6),
   an UPG_ACK after one that found I (3), and SNP_RESP_DATA to a transaction that found S (3).
 
-Note that a holders-unknown transaction is sampled with the state the model's directory holds for
+Note that a holders-unknown commit is sampled with the state the reference model holds for
 the line, so an SF lookup that misses on a line held S or E is reached by injecting a
 double-bit error into the line's own entry (``case_cover_unknown_s`` and ``_e``), and the
 messages of such a transaction, like those of an eviction, are sampled as found in I. The bins not
