@@ -1170,8 +1170,8 @@ reports them as separate sources. The sources are numbered as follows.
      - Memory interface, R
      - ERR_AXI_RD
    * - 5
-     - Data buffer
-     - ERR_BUF_PAR
+     - Data buffer, egress reads
+     - ERR_BUF_PAR of a read for the egress
    * - 6
      - Ingress, RSP
      - ERR_PROTO of a response
@@ -1189,12 +1189,17 @@ reports them as separate sources. The sources are numbered as follows.
      - ERR_PROTO of an I/O write out of sequence range
    * - 11
      - Snoop engine, data
-     - ERR_PROTO of a SNP_RESP_DATA beat
+     - ERR_PROTO of a SNP_RESP_DATA beat that the buffer kept waiting while its entry stopped
+       waiting for it (the ingress drops and logs every other unexpected beat)
+   * - 12
+     - Data buffer, memory reads
+     - ERR_BUF_PAR of a read for a memory write or for the atomics unit
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
 their own lines, and an unexpected response and an unexpected data beat that the ingress or the
-snoop engine finds in one cycle add two to the ERR_PROTO count. A write that clears a log or a count and an error
+snoop engine finds in one cycle add two to the ERR_PROTO count. Likewise, bad parity on both of
+the data buffer's read ports in one cycle adds two to the ERR_BUF_PAR count. A write that clears a log or a count and an error
 that reaches the registers on the same clock edge leave the error logged (a new log with VALID
 set and OVERFLOW clear) or counted (a count of one), so no error is lost to a clear. Event counters behave the same way toward a clearing
 write.

@@ -544,8 +544,18 @@ COMP when its predecessor completes, so one agent's writes reach memory one
 at a time. A write whose io_seq is eight or more ahead of the agent's
 oldest incomplete write, or whose place is taken, breaks the limit of
 eight. It is logged as ERR_PROTO and served without order: it links at
-once, completes on its own, and a partial one is written as a whole line.
-The agent's counts do not move past it.
+once and completes on its own. The agent's counts do not move past it.
+A partial one still keeps its byte enables, because they are held per data
+buffer slot rather than per place, so memory is written with them as for
+any other partial write.
+
+The byte enables of every pulled beat go into a register file with one
+row per data buffer slot, and a partial write's row is read when its
+memory write is offered to the memory interface. The register file answers
+a cycle later, so a partial write over memory reaches the memory interface
+one cycle after it is offered. Full writes, partial writes whose line a
+holder returned dirty and all other writes are written whole and pass at
+once.
 
 The home orders only one agent's writes to one slice. An agent that needs a
 write to one slice to follow a write to another waits for the first COMP
@@ -569,7 +579,10 @@ The home logs and drops, without changing any transaction:
 * WR_DATA for an entry that has not pulled from that agent.
 
 A duplicate cannot stand in for a missing response, because the snoop
-engine records which targets still owe one.
+engine records which targets still owe one. It also records which beats of
+SNP_RESP_DATA have arrived, and the ingress asks it before writing a beat
+into the data buffer, so a repeated beat is dropped there and the beat
+already held is kept.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -30,7 +30,8 @@ module wf_data_buf
     output logic       buf_mem_rd_ready,
     output buf_rdata_t buf_mem_rdata,
 
-    output err_evt_t buf_ras_err
+    output err_evt_t buf_ras_err,
+    output err_evt_t buf_mem_ras_err
 );
 
   localparam int unsigned BANKS = 4;
@@ -93,7 +94,8 @@ module wf_data_buf
 
   logic                        egr_bad;
   logic                        mem_bad;
-  err_evt_t                    err_q;
+  err_evt_t                    egr_err_q;
+  err_evt_t                    mem_err_q;
 
   // Reset sweep
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,26 +273,32 @@ module wf_data_buf
   assign buf_mem_rdata.poison = mem_rd_poison_q || bank_par_err[mem_rd_bank_q];
 
   // One parity log per bad read. Stored poison was logged where it arose, so only parity
-  // errors count here. The buffer knows no address, so the log's line field carries
-  // {slot, beat} instead.
+  // errors count here. The two read ports report separately, so two bad reads of one cycle are
+  // two errors. The buffer knows no address, so the log's line field carries {slot, beat}.
   assign egr_bad = egr_rd_valid_q && bank_par_err[egr_rd_bank_q];
   assign mem_bad = mem_rd_valid_q && bank_par_err[mem_rd_bank_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_q <= '0;
+      egr_err_q <= '0;
+      mem_err_q <= '0;
     end else begin
-      err_q.hit <= '0;
-      err_q.hit[ERR_BUF_PAR] <= egr_bad || mem_bad;
-      if (egr_bad || mem_bad) begin
-        err_q.line_addr <= {
-          {(LINE_ADDR_W - TRK_ID_W - 1) {1'b0}}, egr_bad ? egr_rd_addr_q : mem_rd_addr_q
-        };
-        err_q.agent <= HOME_ID;
+      egr_err_q.hit <= '0;
+      egr_err_q.hit[ERR_BUF_PAR] <= egr_bad;
+      if (egr_bad) begin
+        egr_err_q.line_addr <= {{(LINE_ADDR_W - TRK_ID_W - 1) {1'b0}}, egr_rd_addr_q};
+        egr_err_q.agent     <= HOME_ID;
+      end
+      mem_err_q.hit <= '0;
+      mem_err_q.hit[ERR_BUF_PAR] <= mem_bad;
+      if (mem_bad) begin
+        mem_err_q.line_addr <= {{(LINE_ADDR_W - TRK_ID_W - 1) {1'b0}}, mem_rd_addr_q};
+        mem_err_q.agent     <= HOME_ID;
       end
     end
   end
 
-  assign buf_ras_err = err_q;
+  assign buf_ras_err     = egr_err_q;
+  assign buf_mem_ras_err = mem_err_q;
 
 endmodule

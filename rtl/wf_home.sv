@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 12;
+  localparam int unsigned NUM_ERR_SRC = 13;
 
   logic rst_sync_n;
 
@@ -236,6 +236,13 @@ module wf_home
   trk_vec_t              io_trk_turn;
   line_be_t              io_mem_wr_be;
   mem_wr_req_t           trk_mem_wr_be;
+  logic                  io_mem_wr_hold;
+  logic                  trk_mem_wr_offer;
+  logic                  mem_trk_wr_take;
+  trk_id_t               snp_trk_rsp_err_id;
+  line_addr_t            trk_snp_rsp_err_line;
+  trk_id_t               snp_trk_dat_err_id;
+  line_addr_t            trk_snp_dat_err_line;
   logic                  trk_atm_alloc_valid;
   atm_alloc_t            trk_atm_alloc;
   logic                  atm_trk_room;
@@ -269,6 +276,7 @@ module wf_home
   err_evt_t              mem_ras_err;
   err_evt_t              mem_wr_ras_err;
   err_evt_t              buf_ras_err;
+  err_evt_t              buf_mem_ras_err;
   perf_vec_t             ing_perf;
   perf_vec_t             trk_perf;
   perf_vec_t             dir_perf;
@@ -368,7 +376,7 @@ module wf_home
       .trk_mem_drop_id       (trk_mem_drop_id),
       .trk_mem_wr_valid      (trk_mem_wr_valid),
       .trk_mem_wr            (trk_mem_wr),
-      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .mem_trk_wr_ready      (mem_trk_wr_take),
       .mem_trk_rdata_valid   (mem_trk_rdata_valid),
       .mem_trk_rdata         (mem_trk_rdata),
       .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
@@ -410,6 +418,10 @@ module wf_home
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
       .trk_egr_rsp           (trk_egr_rsp),
       .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .snp_trk_rsp_err_id    (snp_trk_rsp_err_id),
+      .trk_snp_rsp_err_line  (trk_snp_rsp_err_line),
+      .snp_trk_dat_err_id    (snp_trk_dat_err_id),
+      .trk_snp_dat_err_line  (trk_snp_dat_err_line),
       .trk_buf_alloc_valid   (trk_buf_alloc_valid),
       .trk_buf_alloc_id      (trk_buf_alloc_id),
       .trk_ras_active        (trk_ras_active),
@@ -587,6 +599,7 @@ module wf_home
       .ing_snp_rsp       (ing_snp_rsp),
       .ing_datchk_id     (ing_datchk_id),
       .ing_datchk_src    (ing_datchk_src),
+      .ing_datchk_beat   (ing_buf_wr.beat),
       .snp_ing_datchk_ok (snp_ing_datchk_ok),
       .ing_dat_done_valid(ing_dat_done_valid),
       .ing_dat_done      (ing_dat_done),
@@ -595,6 +608,10 @@ module wf_home
       .snp_evc_done_valid(snp_evc_done_valid),
       .snp_evc_done      (snp_evc_done),
       .snp_dir_stall     (snp_dir_stall),
+      .snp_trk_rsp_err_id  (snp_trk_rsp_err_id),
+      .trk_snp_rsp_err_line(trk_snp_rsp_err_line),
+      .snp_trk_dat_err_id  (snp_trk_dat_err_id),
+      .trk_snp_dat_err_line(trk_snp_dat_err_line),
       .snp_ras_err       (snp_ras_err),
       .snp_dat_ras_err   (snp_dat_ras_err),
       .snp_perf          (snp_perf)
@@ -610,7 +627,7 @@ module wf_home
       .mem_trk_rd_ready     (mem_trk_rd_ready),
       .trk_mem_drop_valid   (trk_mem_drop_valid),
       .trk_mem_drop_id      (trk_mem_drop_id),
-      .trk_mem_wr_valid     (trk_mem_wr_valid),
+      .trk_mem_wr_valid     (trk_mem_wr_offer),
       .trk_mem_wr           (trk_mem_wr_be),
       .mem_trk_wr_ready     (mem_trk_wr_ready),
       .mem_trk_rdata_valid  (mem_trk_rdata_valid),
@@ -750,8 +767,11 @@ module wf_home
       .ing_buf_wr         (ing_buf_wr),
       .ing_buf_wr_opcode  (ing_dat_done.opcode),
       .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .trk_io_wr_valid    (trk_mem_wr_valid),
       .trk_io_wr_id       (trk_mem_wr.trk_id),
+      .trk_io_wr_taken    (mem_trk_wr_take && trk_mem_wr_offer),
       .io_mem_wr_be       (io_mem_wr_be),
+      .io_mem_wr_hold     (io_mem_wr_hold),
       .io_ras_err         (io_ras_err)
   );
 
@@ -760,6 +780,9 @@ module wf_home
     trk_mem_wr_be    = trk_mem_wr;
     trk_mem_wr_be.be = io_mem_wr_be;
   end
+
+  assign trk_mem_wr_offer = trk_mem_wr_valid && !io_mem_wr_hold;
+  assign mem_trk_wr_take  = mem_trk_wr_ready && !io_mem_wr_hold;
 
   wf_data_buf u_data_buf (
       .clk             (clk),
@@ -781,7 +804,8 @@ module wf_home
       .mem_buf_rd      (atm_buf_rd),
       .buf_mem_rd_ready(buf_atm_rd_ready),
       .buf_mem_rdata   (buf_mem_rdata),
-      .buf_ras_err     (buf_ras_err)
+      .buf_ras_err     (buf_ras_err),
+      .buf_mem_ras_err (buf_mem_ras_err)
   );
 
   wf_fab_egress u_egress (
@@ -836,6 +860,7 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        buf_mem_ras_err,
         snp_dat_ras_err,
         io_ras_err,
         atm_ras_err,

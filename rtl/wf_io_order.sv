@@ -3,8 +3,8 @@
 // write to link and of the next write to complete. A write that arrives in turn links at its
 // allocation, a later one waits and is offered to the tracker once its predecessor has linked.
 // The turn to hand data to memory, wake the chain and send COMP passes at each completion.
-// Each place also collects the byte enables of a partial write, which become its WSTRB unless a
-// holder returned the line dirty and the pulled bytes were merged over it.
+// Byte enables of pulled beats are kept per data buffer slot in a register file, so every partial
+// write, ordered or not, is written with its own WSTRB unless a holder returned the line dirty.
 module wf_io_order
   import wf_pkg::*;
 (
@@ -37,9 +37,12 @@ module wf_io_order
     input dat_opcode_e ing_buf_wr_opcode,
     input logic        buf_ing_wr_ready,
 
-    // Byte enables of the memory write being issued
+    // Byte enables of the memory write being issued, which waits while they are read
+    input  logic     trk_io_wr_valid,
     input  trk_id_t  trk_io_wr_id,
+    input  logic     trk_io_wr_taken,
     output line_be_t io_mem_wr_be,
+    output logic     io_mem_wr_hold,
 
     output err_evt_t io_ras_err
 );
@@ -51,40 +54,44 @@ module wf_io_order
   typedef logic [PLACES-1:0] place_vec_t;
 
   // Places per agent
-  place_vec_t                                 place_valid_q       [NUM_IO_AGENTS];
-  place_vec_t                                 place_linked_q      [NUM_IO_AGENTS];
-  trk_id_t                                    place_trk_q         [NUM_IO_AGENTS] [PLACES];
-  io_seq_t                                    link_next_q         [NUM_IO_AGENTS];
-  io_seq_t                                    done_next_q         [NUM_IO_AGENTS];
+  place_vec_t                     place_valid_q       [NUM_IO_AGENTS];
+  place_vec_t                     place_linked_q      [NUM_IO_AGENTS];
+  trk_id_t                        place_trk_q         [NUM_IO_AGENTS] [PLACES];
+  io_seq_t                        link_next_q         [NUM_IO_AGENTS];
+  io_seq_t                        done_next_q         [NUM_IO_AGENTS];
 
   // Arrival
-  io_seq_t                                    arrive_distance;
-  place_t                                     arrive_place;
-  logic                                       arrive_in_window;
-  logic                                       arrive_ok;
-  logic                                       arrive_bad;
+  io_seq_t                        arrive_distance;
+  place_t                         arrive_place;
+  logic                           arrive_in_window;
+  logic                           arrive_ok;
+  logic                           arrive_bad;
 
   // Links and turns
-  logic       [NUM_IO_AGENTS-1:0]             link_cand;
-  logic       [NUM_IO_AGENTS-1:0]             link_grant;
-  logic                                       link_fire;
-  io_agent_t                                  link_agent;
-  logic                                       link_second_first_q;
-  logic                                       link_hold_q;
-  io_agent_t                                  link_hold_agent_q;
-  logic       [NUM_IO_AGENTS-1:0]             turn_valid;
-  trk_id_t                                    turn_trk            [NUM_IO_AGENTS];
-  logic       [NUM_IO_AGENTS-1:0]             done_hit;
+  logic       [NUM_IO_AGENTS-1:0] link_cand;
+  logic       [NUM_IO_AGENTS-1:0] link_grant;
+  logic                           link_fire;
+  io_agent_t                      link_agent;
+  logic                           link_second_first_q;
+  logic                           link_hold_q;
+  io_agent_t                      link_hold_agent_q;
+  logic       [NUM_IO_AGENTS-1:0] turn_valid;
+  trk_id_t                        turn_trk            [NUM_IO_AGENTS];
+  logic       [NUM_IO_AGENTS-1:0] done_hit;
 
   // Byte enables
-  line_be_t                                   place_be_q          [NUM_IO_AGENTS] [PLACES];
-  place_vec_t                                 place_partial_q     [NUM_IO_AGENTS];
-  place_vec_t                                 place_dirty_q       [NUM_IO_AGENTS];
-  logic                                       beat_fire;
-  logic       [NUM_IO_AGENTS-1:0][PLACES-1:0] beat_match;
-  logic       [NUM_IO_AGENTS-1:0][PLACES-1:0] wr_match;
+  trk_vec_t                       slot_partial_q;
+  trk_vec_t                       slot_dirty_q;
+  logic                           beat_fire;
+  logic                           be_wr_en;
+  line_be_t                       be_wr_mask;
+  logic                           be_needed;
+  logic                           be_rd_en;
+  logic                           be_rd_valid_q;
+  trk_id_t                        be_rd_id_q;
+  line_be_t                       be_rd_data;
 
-  err_evt_t                                   err_q;
+  err_evt_t                       err_q;
 
   // A write is taken in order only inside the agent's window of eight, in a free place
   assign arrive_distance = trk_io_arrive.seq - done_next_q[trk_io_arrive.io_agent];
@@ -182,54 +189,65 @@ module wf_io_order
   end
 
   // Byte enables of pulled beats, and whether a holder sent the line dirty
+  // A slot stops being partial once its write is taken or its entry completes. Both beats of a pull always arrive, a beat with no enabled byte included, so each beat
+  // writes its half of the slot's row and the row needs no clearing.
   assign beat_fire = ing_buf_wr_valid && buf_ing_wr_ready;
-
-  always_comb begin
-    io_mem_wr_be = '1;
-    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
-      for (int p = 0; p < PLACES; p++) begin
-        beat_match[a][p] = beat_fire && place_valid_q[a][p] && (place_trk_q[a][p] == ing_buf_wr.slot);
-        wr_match[a][p] = place_valid_q[a][p] && (place_trk_q[a][p] == trk_io_wr_id);
-        if (wr_match[a][p] && place_partial_q[a][p] && !place_dirty_q[a][p]) begin
-          io_mem_wr_be = place_be_q[a][p];
-        end
-      end
-    end
-  end
+  assign be_wr_en = beat_fire && (ing_buf_wr_opcode == DAT_WR_DATA);
+  assign be_wr_mask = ing_buf_wr.beat ? {{BE_W{1'b1}}, {BE_W{1'b0}}} : {{BE_W{1'b0}}, {BE_W{1'b1}}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
-        place_partial_q[a] <= '0;
-        place_dirty_q[a]   <= '0;
-      end
+      slot_partial_q <= '0;
+      slot_dirty_q   <= '0;
     end else begin
-      for (int a = 0; a < NUM_IO_AGENTS; a++) begin
-        for (int p = 0; p < PLACES; p++) begin
-          if (beat_match[a][p] && (ing_buf_wr_opcode == DAT_SNP_RESP_DATA)) begin
-            place_dirty_q[a][p] <= 1'b1;
-          end
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (trk_io_arrive_valid && (trk_io_arrive.trk_id == trk_id_t'(i))) begin
+          slot_partial_q[i] <= trk_io_arrive.partial;
+        end else if ((trk_io_wr_taken && (trk_io_wr_id == trk_id_t'(i))) ||
+                     (trk_io_done_valid && (trk_io_done_id == trk_id_t'(i)))) begin
+          slot_partial_q[i] <= 1'b0;
         end
-        if (trk_io_arrive_valid && arrive_ok && (trk_io_arrive.io_agent == io_agent_t'(a))) begin
-          place_partial_q[a][arrive_place] <= trk_io_arrive.partial;
-          place_dirty_q[a][arrive_place]   <= 1'b0;
+        if (trk_io_arrive_valid && (trk_io_arrive.trk_id == trk_id_t'(i))) begin
+          slot_dirty_q[i] <= 1'b0;
+        end else if (beat_fire && (ing_buf_wr_opcode == DAT_SNP_RESP_DATA) &&
+                     (ing_buf_wr.slot == trk_id_t'(i))) begin
+          slot_dirty_q[i] <= 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
-      for (int p = 0; p < PLACES; p++) begin
-        if (trk_io_arrive_valid && arrive_ok && (trk_io_arrive.io_agent == io_agent_t'(a))
-            && (arrive_place == place_t'(p))) begin
-          place_be_q[a][p] <= '0;
-        end else if (beat_match[a][p] && (ing_buf_wr_opcode == DAT_WR_DATA)) begin
-          place_be_q[a][p][BE_W*ing_buf_wr.beat+:BE_W] <= ing_buf_wr.be;
-        end
+  // Strobe read
+  // The register file answers a cycle after the read, so a partial write is held from the
+  // memory interface for one cycle while its row is read. Other writes pass at once.
+  assign be_needed = slot_partial_q[trk_io_wr_id] && !slot_dirty_q[trk_io_wr_id];
+  assign be_rd_en  = trk_io_wr_valid && be_needed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_rd_valid_q <= 1'b0;
+      be_rd_id_q    <= '0;
+    end else begin
+      be_rd_valid_q <= be_rd_en;
+      if (be_rd_en) begin
+        be_rd_id_q <= trk_io_wr_id;
       end
     end
   end
+
+  wf_rf_128x64 u_be_rf (
+      .clk    (clk),
+      .rd_en  (be_rd_en),
+      .rd_addr(trk_io_wr_id),
+      .rd_data(be_rd_data),
+      .wr_en  (be_wr_en),
+      .wr_addr(ing_buf_wr.slot),
+      .wr_data({ing_buf_wr.be, ing_buf_wr.be}),
+      .wr_mask(be_wr_mask)
+  );
+
+  assign io_mem_wr_hold = be_rd_en && !(be_rd_valid_q && (be_rd_id_q == trk_io_wr_id));
+  assign io_mem_wr_be   = be_needed ? be_rd_data : '1;
 
   // A write outside the window or on a taken place breaks the agent's limit of eight
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,6 +21,7 @@ module wf_snoop
     input  rsp_msg_t  ing_snp_rsp,
     input  trk_id_t   ing_datchk_id,
     input  agent_id_t ing_datchk_src,
+    input  logic      ing_datchk_beat,
     output logic      snp_ing_datchk_ok,
     input  logic      ing_dat_done_valid,
     input  dat_done_t ing_dat_done,
@@ -30,6 +31,11 @@ module wf_snoop
     output logic      snp_evc_done_valid,
     output snp_done_t snp_evc_done,
     output logic      snp_dir_stall,
+
+    output trk_id_t    snp_trk_rsp_err_id,
+    input  line_addr_t trk_snp_rsp_err_line,
+    output trk_id_t    snp_trk_dat_err_id,
+    input  line_addr_t trk_snp_dat_err_line,
 
     output err_evt_t  snp_ras_err,
     output err_evt_t  snp_dat_ras_err,
@@ -73,6 +79,7 @@ module wf_snoop
       .ing_snp_rsp       (ing_snp_rsp),
       .ing_datchk_id     (ing_datchk_id),
       .ing_datchk_src    (ing_datchk_src),
+      .ing_datchk_beat   (ing_datchk_beat),
       .snp_ing_datchk_ok (snp_ing_datchk_ok),
       .ing_dat_done_valid(ing_dat_done_valid),
       .ing_dat_done      (ing_dat_done),
@@ -85,15 +92,27 @@ module wf_snoop
   );
 
   // Error and event outputs
+  // The tracker holds the line of every entry, so an error takes its line from there, or 0
+  // when the entry is free.
   perf_vec_t perf_d;
   perf_vec_t perf_q;
+  err_evt_t  rsp_err_d;
+  err_evt_t  dat_err_d;
   err_evt_t  rsp_err_q;
   err_evt_t  dat_err_q;
+
+  assign snp_trk_rsp_err_id = ing_snp_rsp.txn[TRK_ID_W-1:0];
+  assign snp_trk_dat_err_id = ing_dat_done.trk_id;
 
   always_comb begin
     perf_d               = '0;
     perf_d[PERF_SNP_FWD] = fwd_sent;
     perf_d[PERF_SNP_INV] = inv_sent;
+
+    rsp_err_d            = track_rsp_err;
+    rsp_err_d.line_addr  = trk_snp_rsp_err_line;
+    dat_err_d            = track_dat_err;
+    dat_err_d.line_addr  = trk_snp_dat_err_line;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,8 +121,8 @@ module wf_snoop
       dat_err_q <= '0;
       perf_q    <= '0;
     end else begin
-      rsp_err_q <= track_rsp_err;
-      dat_err_q <= track_dat_err;
+      rsp_err_q <= rsp_err_d;
+      dat_err_q <= dat_err_d;
       perf_q    <= perf_d;
     end
   end

@@ -195,6 +195,12 @@ module wf_snoop_chk
     assign trk_done_here = snp_trk_done_valid && (snp_trk_done.trk_id == trk_id_t'(entry));
     assign evc_done_here = snp_evc_done_valid && (snp_evc_done.trk_id == trk_id_t'(entry));
 
+    // The ingress drops a repeated beat, so none reaches the data buffer
+    a_no_repeated_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dat_here && (beats_q != '0) && (data_src_q == ref_dat_lane) |->
+        ((beats_q & ref_dat_beat) == '0));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed_q       <= '0;

@@ -21,6 +21,7 @@ module wf_snp_track
     input  rsp_msg_t  ing_snp_rsp,
     input  trk_id_t   ing_datchk_id,
     input  agent_id_t ing_datchk_src,
+    input  logic      ing_datchk_beat,
     output logic      snp_ing_datchk_ok,
     input  logic      ing_dat_done_valid,
     input  dat_done_t ing_dat_done,
@@ -60,7 +61,11 @@ module wf_snp_track
         ((beats_q[entry] == '0) || (data_src_q[entry] == lane));
   endfunction
 
-  assign snp_ing_datchk_ok = data_allowed(ing_datchk_id, ing_datchk_src);
+  // A repeated beat fails here, so it is dropped before it can overwrite the first one in the
+  // data buffer
+  assign snp_ing_datchk_ok = data_allowed(
+      ing_datchk_id, ing_datchk_src
+  ) && !beats_q[ing_datchk_id][ing_datchk_beat];
 
   // Inbound snoop data beat
   trk_id_t       dat_entry;

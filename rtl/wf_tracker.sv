@@ -107,6 +107,12 @@ module wf_tracker
     output rsp_msg_t     trk_egr_rsp,
     input  logic         egr_trk_rsp_ready,
 
+    // Lines of the entries named by the snoop engine's errors, tied off without a snoop engine
+    input  trk_id_t    snp_trk_rsp_err_id = '0,
+    output line_addr_t trk_snp_rsp_err_line,
+    input  trk_id_t    snp_trk_dat_err_id = '0,
+    output line_addr_t trk_snp_dat_err_line,
+
     output logic                      trk_buf_alloc_valid,
     output trk_id_t                   trk_buf_alloc_id,
     output logic      [TRK_CNT_W-1:0] trk_ras_active,
@@ -871,6 +877,9 @@ module wf_tracker
       err_q.agent <= ing_trk_rsp.src;
     end
   end
+
+  assign trk_snp_rsp_err_line = ent_valid[snp_trk_rsp_err_id] ? ent_line[snp_trk_rsp_err_id] : '0;
+  assign trk_snp_dat_err_line = ent_valid[snp_trk_dat_err_id] ? ent_line[snp_trk_dat_err_id] : '0;
 
   assign trk_ras_active = active_q;
   assign trk_ras_err = err_q;

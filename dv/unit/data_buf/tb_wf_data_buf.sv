@@ -34,6 +34,7 @@ module tb_wf_data_buf;
   logic       mem_rd_ready;
   buf_rdata_t mem_rdata;
   err_evt_t   ras_err;
+  err_evt_t   mem_ras_err;
 
   wf_data_buf u_dut (
       .clk                (clk),
@@ -55,7 +56,8 @@ module tb_wf_data_buf;
       .mem_buf_rd         (mem_rd),
       .buf_mem_rd_ready   (mem_rd_ready),
       .buf_mem_rdata      (mem_rdata),
-      .buf_ras_err        (ras_err)
+      .buf_ras_err        (ras_err),
+      .buf_mem_ras_err    (mem_ras_err)
   );
 
   // Results
@@ -88,10 +90,11 @@ module tb_wf_data_buf;
     bit         poison;
   } pending_t;
 
-  pending_t pend       [2];
-  bit       pend_bad   [2];
-  bit       err_due;
-  buf_rd_t  err_due_rd;
+  pending_t pend           [2];
+  bit       pend_bad       [2];
+  bit       err_due        [2];
+  buf_rd_t  err_due_rd     [2];
+  int       same_cycle_bad;
 
   function automatic void ref_reset();
     foreach (ref_data[s, b]) begin
@@ -102,7 +105,7 @@ module tb_wf_data_buf;
     ref_armed = 0;
     pend[0].valid = 0;
     pend[1].valid = 0;
-    err_due = 0;
+    err_due = '{0, 0};
   endfunction
 
   function automatic void ref_write(buf_wr_t wr, bit take_injection);
@@ -125,33 +128,35 @@ module tb_wf_data_buf;
     bit mem_rd_fire;
     bit take_ing;
     bit take_mem;
-    bit bad_read;
-    buf_rd_t bad_rd;
     if (!rst_n) begin
       ref_reset();
     end else begin
-      // error event of the reads checked last edge
-      if (ras_err.hit != '0) begin
-        seen_err_events++;
-        check(ras_err.hit == (NUM_ERR_CLS'(1) << ERR_BUF_PAR), "only parity errors are logged");
-        check(err_due, "parity error logged without a bad read");
-        if (err_due) begin
-          check(
-              ras_err.line_addr == line_addr_t'({err_due_rd.slot, err_due_rd.beat}) &&
-                    ras_err.agent == HOME_ID,
-              $sformatf(
-              "parity log names %h, expected slot %0d beat %0d",
-              ras_err.line_addr,
-              err_due_rd.slot,
-              err_due_rd.beat
-              ));
+      // error events of the reads checked last edge, one source per read port
+      for (int p = 0; p < 2; p++) begin
+        err_evt_t ev;
+        ev = (p == 0) ? ras_err : mem_ras_err;
+        if (ev.hit != '0) begin
+          seen_err_events++;
+          check(ev.hit == (NUM_ERR_CLS'(1) << ERR_BUF_PAR), "only parity errors are logged");
+          check(err_due[p], $sformatf(
+                "%s parity error logged without a bad read", (p == 0) ? "egress" : "memory"));
+          if (err_due[p]) begin
+            check(
+                ev.line_addr == line_addr_t'({err_due_rd[p].slot, err_due_rd[p].beat}) &&
+                      ev.agent == HOME_ID,
+                $sformatf(
+                "%s parity log names %h, expected slot %0d beat %0d",
+                (p == 0) ? "egress" : "memory",
+                ev.line_addr,
+                err_due_rd[p].slot,
+                err_due_rd[p].beat
+                ));
+          end
+        end else begin
+          check(!err_due[p], $sformatf("bad %s read not logged", (p == 0) ? "egress" : "memory"));
         end
-      end else begin
-        check(!err_due, "bad read not logged");
+        err_due[p] = 0;
       end
-      err_due  = 0;
-      bad_read = 0;
-      bad_rd   = '0;
       for (int p = 1; p >= 0; p--) begin
         if (pend[p].valid) begin
           buf_rdata_t got;
@@ -172,17 +177,14 @@ module tb_wf_data_buf;
                 ));
         end
       end
-      for (int p = 1; p >= 0; p--) begin
+      for (int p = 0; p < 2; p++) begin
         if (pend[p].valid && pend_bad[p]) begin
-          bad_read = 1;
-          bad_rd   = pend[p].rd;
+          err_due[p]    = 1;
+          err_due_rd[p] = pend[p].rd;
+          exp_err_events++;
         end
       end
-      if (bad_read) begin
-        err_due    = 1;
-        err_due_rd = bad_rd;
-        exp_err_events++;
-      end
+      if (pend[0].valid && pend_bad[0] && pend[1].valid && pend_bad[1]) same_cycle_bad++;
 
       mem_wr_fire   = mem_wr_valid && mem_wr_ready;
       ing_wr_fire   = ing_wr_valid && ing_wr_ready;
@@ -411,6 +413,7 @@ module tb_wf_data_buf;
     rst_n = 1'b0;
     exp_err_events = 0;
     seen_err_events = 0;
+    same_cycle_bad = 0;
     injections_taken = 0;
     idle_inputs();
     alloc_id = '0;
@@ -424,6 +427,7 @@ module tb_wf_data_buf;
     check(injections_taken > 50, $sformatf("%0d injections taken", injections_taken));
     check(seen_err_events == exp_err_events && exp_err_events > 50, $sformatf(
           "%0d parity logs, %0d bad reads", seen_err_events, exp_err_events));
+    check(same_cycle_bad > 0, "no cycle with two bad reads");
     $display("data_buf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "data buffer tests failed");
     $finish;

@@ -1189,6 +1189,8 @@ task automatic test_snoop_invwb_responses();
   wait_cycles(6);
   check(count_err(snp_err_log, ERR_PROTO) == 1 && snp_err_log[0].err.agent == 5'd2,
         "duplicate response");
+  check(snp_err_log.size() == 1 && snp_err_log[0].err.line_addr == line_addr_t'(32'h1234_0000 + 30),
+        "duplicate response logged with the line of its entry");
 
   dat_tx_q.push_back(mk_snp_data(5'd5, 30, 1'b0));
   dat_tx_q.push_back(mk_snp_data(5'd5, 30, 1'b1));
@@ -1309,15 +1311,19 @@ task automatic test_snoop_data_beats();
   check(done_log.size() == 1 && done_log[0].done.trk_id == 33 && done_log[0].done.dirty,
         "reordered beats");
 
-  // A repeated beat 0 does not count as beat 1
+  // A repeated beat 0 does not count as beat 1, and the ingress drops it unwritten
+  clear_logs();
   dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b0));
   dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b0));
   wait_cycles(20);
-  check(done_log.size() == 1, "done on a repeated beat");
-  check(count_err(snp_err_log, ERR_PROTO) == 1, "repeated beat not flagged");
+  check(done_log.size() == 0, "done on a repeated beat");
+  check(count_err(ing_err_log, ERR_PROTO) == 1 && snp_err_log.size() == 0,
+        "repeated beat not flagged by the ingress");
+  check(buf_wr_log.size() == 1, $sformatf("%0d buffer writes for a beat and its repeat",
+                                          buf_wr_log.size()));
   dat_tx_q.push_back(mk_snp_data(5'd8, 34, 1'b1));
   wait_cycles(6);
-  check(done_log.size() == 2 && done_log[1].done.trk_id == 34 && done_log[1].done.dirty,
+  check(done_log.size() == 1 && done_log[0].done.trk_id == 34 && done_log[0].done.dirty,
         "beat 1 completes");
 
   // Only one target of an entry may send data
@@ -1401,21 +1407,24 @@ task automatic test_snoop_same_cycle_errors();
   wait_cycles(8);
   check(snp_err_log.size() == 0 && done_log.size() == 0, "first answers");
 
-  // a stray response from agent 5 meets agent 3's repeated beat 0
+  // a stray response from agent 5 meets agent 3's repeated beat 0: the snoop engine logs the
+  // response and the ingress drops and logs the beat
+  clear_logs();
   rsp_tx_q.push_back(mk_snp_resp(5'd5, 42));
   dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b0));
   wait_cycles(8);
-  check(snp_rsp_log.size() == 2 && dat_done_log.size() == 2 &&
-            snp_rsp_log[1].cyc == dat_done_log[1].cyc,
-        "stray response and repeated beat did not meet in one cycle");
-  check(snp_err_log.size() == 2, $sformatf("%0d error events, expected 2", snp_err_log.size()));
-  if (snp_err_log.size() == 2) begin
-    check(snp_err_log[0].cyc == snp_err_log[1].cyc, "errors in different cycles");
+  check(snp_rsp_log.size() == 1 && dat_done_log.size() == 0 && buf_wr_log.size() == 0,
+        "stray response and repeated beat: response not seen or beat written");
+  check(snp_err_log.size() == 1 && ing_err_log.size() == 1, $sformatf(
+        "%0d snoop and %0d ingress error events, expected one each", snp_err_log.size(),
+        ing_err_log.size()));
+  if (snp_err_log.size() == 1 && ing_err_log.size() == 1) begin
     check(snp_err_log[0].source == 0 && snp_err_log[0].err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO) &&
-              snp_err_log[0].err.agent == 5'd5,
-          "response error: source, class or agent");
-    check(snp_err_log[1].source == 1 && snp_err_log[1].err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO) &&
-              snp_err_log[1].err.agent == 5'd3,
+              snp_err_log[0].err.agent == 5'd5 &&
+              snp_err_log[0].err.line_addr == line_addr_t'(32'h1234_0000 + 42),
+          "response error: source, class, agent or line");
+    check(ing_err_log[0].source == 2 && ing_err_log[0].err.hit == (NUM_ERR_CLS'(1) << ERR_PROTO) &&
+              ing_err_log[0].err.agent == 5'd3,
           "data error: source, class or agent");
   end
 
@@ -1424,8 +1433,8 @@ task automatic test_snoop_same_cycle_errors();
   rsp_tx_q.push_back(mk_snp_resp(5'd4, 42));
   dat_tx_q.push_back(mk_snp_data(5'd3, 42, 1'b0));
   wait_cycles(8);
-  check(count_err(snp_err_log, ERR_PROTO) == 2 && snp_err_log.size() == 2 &&
-            snp_err_log[0].cyc == snp_err_log[1].cyc,
+  check(count_err(snp_err_log, ERR_PROTO) == 1 && count_err(ing_err_log, ERR_PROTO) == 1 &&
+            buf_wr_log.size() == 0,
         "duplicate response and repeated beat");
   check(done_log.size() == 0, "done before beat 1");
 

@@ -76,6 +76,10 @@ module tb_wf_fabric;
   logic                          snp_evc_done_valid;
   snp_done_t                     snp_evc_done;
   logic                          snp_dir_stall;
+  trk_id_t                       snp_trk_rsp_err_id;
+  line_addr_t                    trk_snp_rsp_err_line;
+  trk_id_t                       snp_trk_dat_err_id;
+  line_addr_t                    trk_snp_dat_err_line;
   err_evt_t                      snp_ras_err;
   err_evt_t                      snp_dat_ras_err;
   perf_vec_t                     snp_perf;
@@ -149,31 +153,40 @@ module tb_wf_fabric;
   );
 
   wf_snoop u_snoop (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dir_res_valid     (dir_res_valid),
-      .dir_res           (dir_res),
-      .evc_snp_valid     (evc_snp_valid),
-      .evc_snp           (evc_snp),
-      .snp_egr_valid     (snp_egr_valid),
-      .snp_egr           (snp_egr),
-      .egr_snp_ready     (egr_snp_ready),
-      .ing_snp_rsp_valid (ing_snp_rsp_valid),
-      .ing_snp_rsp       (ing_snp_rsp),
-      .ing_datchk_id     (ing_datchk_id),
-      .ing_datchk_src    (ing_datchk_src),
-      .snp_ing_datchk_ok (snp_ing_datchk_ok),
-      .ing_dat_done_valid(ing_dat_done_valid),
-      .ing_dat_done      (ing_dat_done),
-      .snp_trk_done_valid(snp_trk_done_valid),
-      .snp_trk_done      (snp_trk_done),
-      .snp_evc_done_valid(snp_evc_done_valid),
-      .snp_evc_done      (snp_evc_done),
-      .snp_dir_stall     (snp_dir_stall),
-      .snp_ras_err       (snp_ras_err),
-      .snp_dat_ras_err   (snp_dat_ras_err),
-      .snp_perf          (snp_perf)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dir_res_valid       (dir_res_valid),
+      .dir_res             (dir_res),
+      .evc_snp_valid       (evc_snp_valid),
+      .evc_snp             (evc_snp),
+      .snp_egr_valid       (snp_egr_valid),
+      .snp_egr             (snp_egr),
+      .egr_snp_ready       (egr_snp_ready),
+      .ing_snp_rsp_valid   (ing_snp_rsp_valid),
+      .ing_snp_rsp         (ing_snp_rsp),
+      .ing_datchk_id       (ing_datchk_id),
+      .ing_datchk_src      (ing_datchk_src),
+      .ing_datchk_beat     (ing_buf_wr.beat),
+      .snp_ing_datchk_ok   (snp_ing_datchk_ok),
+      .ing_dat_done_valid  (ing_dat_done_valid),
+      .ing_dat_done        (ing_dat_done),
+      .snp_trk_done_valid  (snp_trk_done_valid),
+      .snp_trk_done        (snp_trk_done),
+      .snp_evc_done_valid  (snp_evc_done_valid),
+      .snp_evc_done        (snp_evc_done),
+      .snp_dir_stall       (snp_dir_stall),
+      .snp_trk_rsp_err_id  (snp_trk_rsp_err_id),
+      .trk_snp_rsp_err_line(trk_snp_rsp_err_line),
+      .snp_trk_dat_err_id  (snp_trk_dat_err_id),
+      .trk_snp_dat_err_line(trk_snp_dat_err_line),
+      .snp_ras_err         (snp_ras_err),
+      .snp_dat_ras_err     (snp_dat_ras_err),
+      .snp_perf            (snp_perf)
   );
+
+  // Every entry's line, as the results of mk_res name it
+  assign trk_snp_rsp_err_line = line_addr_t'(32'h1234_0000 + 32'(snp_trk_rsp_err_id));
+  assign trk_snp_dat_err_line = line_addr_t'(32'h1234_0000 + 32'(snp_trk_dat_err_id));
 
   wf_fab_egress u_egress (
       .clk                   (clk),

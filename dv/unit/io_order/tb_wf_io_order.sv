@@ -49,8 +49,11 @@ module tb_wf_io_order;
   buf_wr_t ing_buf_wr;
   dat_opcode_e ing_buf_wr_opcode;
   logic buf_ing_wr_ready;
+  logic trk_io_wr_valid;
   trk_id_t trk_io_wr_id;
+  logic trk_io_wr_taken;
   line_be_t io_mem_wr_be;
+  logic io_mem_wr_hold;
 
   wf_io_order u_dut (
       .clk                (clk),
@@ -70,8 +73,11 @@ module tb_wf_io_order;
       .ing_buf_wr         (ing_buf_wr),
       .ing_buf_wr_opcode  (ing_buf_wr_opcode),
       .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .trk_io_wr_valid    (trk_io_wr_valid),
       .trk_io_wr_id       (trk_io_wr_id),
+      .trk_io_wr_taken    (trk_io_wr_taken),
       .io_mem_wr_be       (io_mem_wr_be),
+      .io_mem_wr_hold     (io_mem_wr_hold),
       .io_ras_err         (io_ras_err)
   );
 
@@ -534,6 +540,56 @@ module tb_wf_io_order;
     ing_buf_wr_valid = 1'b0;
   endtask
 
+  // One memory write offered until taken. A partial write over memory is held for the cycle
+  // in which its strobes are read, and any other write is taken at once.
+  task automatic mem_write(input int id, input line_be_t be, input bit held, input string what);
+    @(negedge clk);
+    trk_io_wr_valid = 1'b1;
+    trk_io_wr_id = trk_id_t'(id);
+    #1;
+    check(io_mem_wr_hold == held, $sformatf("%s: held %0d in its first cycle", what, io_mem_wr_hold));
+    if (held) begin
+      @(negedge clk);
+      #1;
+      check(!io_mem_wr_hold, $sformatf("%s: still held in its second cycle", what));
+    end
+    check(io_mem_wr_be == be, $sformatf("%s: strobes %h, expected %h", what, io_mem_wr_be, be));
+    trk_io_wr_taken = 1'b1;
+    @(negedge clk);
+    trk_io_wr_valid = 1'b0;
+    trk_io_wr_taken = 1'b0;
+  endtask
+
+  // A partial write beyond the limit of eight keeps its own strobes, and its slot written whole
+  // afterwards by another entry gets a whole line again
+  task automatic ninth_partial(input int agent);
+    io_seq_t base;
+    int logs;
+    int id;
+    int ninth;
+    beat_be_t be0;
+    beat_be_t be1;
+    base = issue_seq[agent];
+    logs = err_logs;
+    issue_on = 0;
+    be0 = beat_be_t'($urandom);
+    be1 = beat_be_t'($urandom);
+    for (int k = 1; k < 8; k++) begin
+      arrive(agent, base + io_seq_t'(k), 1, id, 1);
+    end
+    arrive(agent, base + 8'd8, 2, ninth, 1);
+    @(negedge clk);
+    check(err_logs == logs + 1 && !ent[ninth].ordered, "the ninth partial write is out of order");
+    beat_in(ninth, 1'b0, DAT_WR_DATA, be0, 0);
+    beat_in(ninth, 1'b1, DAT_WR_DATA, be1, 1);
+    mem_write(ninth, {be1, be0}, 1, "ninth partial write");
+    mem_write(ninth, '1, 0, "a later write of the ninth's slot");
+    arrive(agent, base, 0, id);
+    drain("ninth partial write");
+    idle();
+    issue_seq[agent] = base + 8'd8;
+  endtask
+
   task automatic strobes(input int agent);
     int id_partial;
     int id_dirty;
@@ -558,19 +614,10 @@ module tb_wf_io_order;
     beat_in(id_full, 1'b0, DAT_WR_DATA, be0, 0);
     beat_in(id_full, 1'b1, DAT_WR_DATA, be1, 0);
     beat_in(id_other, 1'b0, DAT_WR_DATA, be0, 0);
-    @(negedge clk);
-    trk_io_wr_id = trk_id_t'(id_partial);
-    #1;
-    check(io_mem_wr_be == {be1, be0}, $sformatf("partial write strobes %h", io_mem_wr_be));
-    trk_io_wr_id = trk_id_t'(id_dirty);
-    #1;
-    check(io_mem_wr_be == '1, "partial write over a dirty line writes the whole line");
-    trk_io_wr_id = trk_id_t'(id_full);
-    #1;
-    check(io_mem_wr_be == '1, "full write writes the whole line");
-    trk_io_wr_id = trk_id_t'(id_other);
-    #1;
-    check(io_mem_wr_be == '1, "other entries write whole lines");
+    mem_write(id_partial, {be1, be0}, 1, "partial write strobes");
+    mem_write(id_dirty, '1, 0, "partial write over a dirty line writes the whole line");
+    mem_write(id_full, '1, 0, "full write writes the whole line");
+    mem_write(id_other, '1, 0, "other entries write whole lines");
     issue_seq[agent] = base + 8'd3;
     drain("strobes");
     idle();
@@ -582,7 +629,9 @@ module tb_wf_io_order;
     ing_buf_wr = '0;
     ing_buf_wr_opcode = DAT_WR_DATA;
     buf_ing_wr_ready = 1'b1;
+    trk_io_wr_valid = 1'b0;
     trk_io_wr_id = '0;
+    trk_io_wr_taken = 1'b0;
     trk_io_arrive_valid = 1'b0;
     trk_io_arrive = '0;
     trk_io_arrive_line = '0;
@@ -619,6 +668,8 @@ module tb_wf_io_order;
     strobes(1);
     ninth_write(1);
     run_random(5000, "after the ninth write");
+    ninth_partial(0);
+    run_random(5000, "after the ninth partial write");
 
     $display("io_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
