@@ -61,8 +61,7 @@ module wf_snp_track
         ((beats_q[entry] == '0) || (data_src_q[entry] == lane));
   endfunction
 
-  // A repeated beat fails here, so it is dropped before it can overwrite the first one in the
-  // data buffer
+  // A repeated beat fails here, so it never overwrites the held one in the data buffer
   assign snp_ing_datchk_ok = data_allowed(
       ing_datchk_id, ing_datchk_src
   ) && !beats_q[ing_datchk_id][ing_datchk_beat];
