@@ -194,7 +194,8 @@ marked planned is not written yet, and the entry says what it must show.
      - The snoop engine tracks pending responses by target, and CompAck must come from the
        entry's requester. Anything else is logged as ERR_PROTO and dropped.
      - ``fabric`` (a duplicate cannot stand in for a missing response), ``tracker`` (stray
-       CompAcks), ``regs`` (logs), ``ras_proto_same_cycle``
+       CompAcks), ``regs`` (logs), ``ras_proto_same_cycle``, ``ras_snoop_dup_data`` (a
+       repeated beat with other data leaves the held beat alone)
    * - 20
      - One waiting flag per agent and class gives one grant to an agent with three retried
        requests, and an eviction could take a granted entry.

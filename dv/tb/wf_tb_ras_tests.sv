@@ -422,6 +422,11 @@ module wf_tb_ras_tests
         knob_fab_delay_max = 1;
       end
       "poison_read_beat", "poison_fwd_dirty": knob_en_atomic = 1;
+      "ras_snoop_dup_data", "ras_snoop_err_line": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+      end
+      "io_ninth_partial", "ras_buf_parity": ;
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
       default: owned = 0;
     endcase
@@ -437,8 +442,225 @@ module wf_tb_ras_tests
       "poison_evict_dirty": t_poison_evict_dirty(reason);
       "poison_ue_dirty": t_poison_ue_dirty(reason);
       "dir_ue_own_line": t_dir_ue_own_line(reason);
+      "ras_snoop_dup_data": t_snoop_dup_data(reason);
+      "ras_snoop_err_line": t_snoop_err_line(reason);
+      "io_ninth_partial": t_io_ninth_partial(reason);
+      "ras_buf_parity": t_buf_parity(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
+  endtask
+
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+
+  // Agent 1 holds the line dirty and an I/O partial write snoops it. Beat 0 of agent 1's answer
+  // is held in the fabric, so the entry still waits for agent 1 after beat 1 is in; returns the
+  // entry and the dirty line.
+  task automatic answer_half_in(line_addr_t l, logic [63:0] value, line_be_t be,
+                                output trk_id_t entry, output line_data_t line);
+    int guard;
+    make_modified(1, l, value);
+    line = golden_read(l);
+    watch_agent = 1;
+    snp_data_beat1_seen = 0;
+    fab_hold_next[1][CH_DAT] += 300;
+    tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_WRITE_PARTIAL, l, tb_top.u_tests.u_ext.random_line(),
+                                 be);
+    guard = 0;
+    while (snp_data_beat1_seen == 0 && guard < 200) begin
+      @(posedge clk);
+      guard++;
+    end
+    tb_check(snp_data_beat1_seen == 1 && invwb_home_txn.exists(l), $sformatf(
+             "line %h: agent 1's beat 1 did not reach the home first", l));
+    entry = invwb_home_txn.exists(l) ? invwb_home_txn[l] : '0;
+    wait_cycles(5);
+  endtask
+
+  // A repeated SNP_RESP_DATA beat with other data, sent while its entry still waits for the
+  // other beat, is dropped unwritten: the merged line in memory keeps the first beat 1
+  task automatic t_snoop_dup_data(output string reason);
+    line_addr_t l;
+    trk_id_t entry;
+    line_data_t line;
+    line_data_t stored;
+    dat_msg_t dup;
+    reason = "";
+    l = make_line(580, 3);
+
+    // the I/O write enables bytes of beat 0 only, so beat 1 goes to memory from the snoop data
+    answer_half_in(l, 64'h5800_0000_0000_0001, line_be_t'(64'h0000_0000_00F0_0F0F), entry, line);
+    dup = '0;
+    dup.src = 5'd1;
+    dup.tgt = HOME_ID;
+    dup.opcode = DAT_SNP_RESP_DATA;
+    dup.txn = agent_txn_t'(entry);
+    dup.beat = 1'b1;
+    dup.state = GS_I;
+    dup.be = '1;
+    dup.data = ~line[DATA_W+:DATA_W];
+    agent_send(1, msg_dat(dat_with_home_txn(dup, entry)));
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    // the monitor's model has already judged the write-back against the first beats; memory
+    // must hold the tracked value of the line
+    tb_check(
+        mem_read(l) == golden_read(l), $sformatf(
+        "repeated beat: line %h holds %h in memory, expected %h", l, mem_read(l), golden_read(l)));
+    stored = mem_read(l);
+    tb_check(stored[DATA_W+:DATA_W] == line[DATA_W+:DATA_W],
+             "repeated beat: beat 1 in memory is not agent 1's first beat 1");
+    expect_log(ERR_PROTO, 0, '0, 1, 1, 0, "repeated snoop data beat");
+    tb_top.u_tests.expect_state(1, l, GS_I, "repeated beat: agent 1 after its InvWb");
+    watch_agent = -1;
+  endtask
+
+  // Protocol errors that the snoop engine finds carry the line of their entry, here SNP_RESPs
+  // from agents the entry does not wait for
+  task automatic t_snoop_err_line(output string reason);
+    line_addr_t l;
+    trk_id_t entry;
+    line_data_t line;
+    rsp_msg_t stray;
+    reason = "";
+    l = make_line(581, 3);
+    answer_half_in(l, 64'h5810_0000_0000_0001, line_be_t'(64'hFF00_0000_0000_00FF), entry, line);
+
+    stray = '0;
+    stray.src = 5'd9;
+    stray.tgt = HOME_ID;
+    stray.opcode = RSP_SNP_RESP;
+    stray.txn = agent_txn_t'(entry);
+    stray.state = GS_I;
+    agent_send(9, msg_rsp(rsp_with_home_txn(stray, entry)));
+    wait_cycles(20);
+    expect_log(ERR_PROTO, 1, l, 9, 1, 0, "SNP_RESP from an agent not snooped");
+
+    stray.src = 5'd10;
+    agent_send(10, msg_rsp(rsp_with_home_txn(stray, entry)));
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_log(ERR_PROTO, 1, l, 9, 2, 1, "second SNP_RESP from an agent not snooped");
+    tb_check(mem_read(l) == golden_read(l), $sformatf(
+             "snoop errors: line %h holds %h in memory, expected %h", l, mem_read(l), golden_read(l)
+             ));
+
+    // a new log after a clear holds the line of the second error's entry
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
+    l = make_line(582, 3);
+    answer_half_in(l, 64'h5820_0000_0000_0001, line_be_t'(64'h0000_0000_0000_00FF), entry, line);
+    stray.src = 5'd11;
+    agent_send(11, msg_rsp(rsp_with_home_txn(stray, entry)));
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_log(ERR_PROTO, 1, l, 11, 3, 0, "SNP_RESP from an agent not snooped, after a clear");
+    watch_agent = -1;
+  endtask
+
+  // A partial I/O write beyond the agent's limit of eight is logged and served without order,
+  // and memory is written with its own byte enables, or whole when a holder had the line dirty
+  task automatic t_io_ninth_partial(output string reason);
+    line_addr_t l[3];
+    io_seq_t next;
+    int idx;
+    reason = "";
+    for (int k = 0; k < 3; k++) l[k] = make_line(584 + k, 3);
+    make_modified(2, l[1], 64'h5850_0000_0000_0001);
+    wait_idle();
+
+    // the agent numbers the write eight past its oldest write without COMP, then goes on from
+    // where it was
+    for (int k = 0; k < 2; k++) begin
+      next = tb_top.g_io[0].u_agent.next_seq[knob_slice];
+      tb_top.g_io[0].u_agent.next_seq[knob_slice] = next + io_seq_t'(IO_MAX_OUTSTANDING);
+      tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, l[k],
+                                  tb_top.u_tests.u_ext.random_line(),
+                                  line_be_t'(64'h00F0_0000_FF00_0F01) << k, '0, idx);
+      tb_top.g_io[0].u_agent.next_seq[knob_slice] = next;
+      wait_idle();
+      tb_top.wait_axi_quiet();
+    end
+
+    // a write in turn afterwards is ordered
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, l[2], tb_top.u_tests.u_ext.random_line(),
+                                line_be_t'(64'h0102_0408_1020_4080), '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    for (int k = 0; k < 3; k++)
+      tb_check(mem_read(l[k]) == golden_read(l[k]), $sformatf(
+               "partial write %0d: line %h holds %h in memory, expected %h",
+               k,
+               l[k],
+               mem_read(
+                   l[k]
+               ),
+               golden_read(
+                   l[k]
+               )
+               ));
+    expect_log(ERR_PROTO, 1, l[0], IO0, 2, 1, "partial writes beyond the limit of eight");
+  endtask
+
+  // Home transaction of each COMP_DATA, by requester and transaction
+  trk_id_t comp_home_txn[int];
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top.home_fab_dat_valid && tb_top.home_fab_dat.opcode == DAT_COMP_DATA)
+      comp_home_txn[rec_key(
+        int'(tb_top.home_fab_dat.tgt), tb_top.home_fab_dat.txn
+      )] = tb_top.home_fab_dat.home_txn;
+  end
+
+  // INJECT.BUF spoils the parity of the next data buffer write: the read of that beat for
+  // COMP_DATA is poisoned and logged as ERR_BUF_PAR with {slot, beat} in the line field, the
+  // slot being the request's home transaction, and only that class's enable raises the interrupt
+  task automatic t_buf_parity(output string reason);
+    line_addr_t l;
+    int idx;
+    int key;
+    int beat;
+    trk_id_t slot;
+    reason = "";
+    l = make_line(590, 3);
+    tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h4);
+    expect_poison[l] = 1;
+    tb_top.u_mon.model.buf_parity_lines[l] = 1;
+    do_req(2, REQ_READ_SHARED, l, idx);
+    wait_idle();
+    wait_cycles(10);
+    key = rec_key(req_log[idx].agent, req_log[idx].txn);
+    tb_check(comp_poison.exists(key) && $countones(comp_poison[key]) == 1, $sformatf(
+             "buffer parity: COMP_DATA poisoned on beats %b, expected one beat",
+             comp_poison.exists(
+                 key
+             ) ? comp_poison[key] : 2'b00
+             ));
+    beat = (comp_poison.exists(key) && comp_poison[key][1]) ? 1 : 0;
+    slot = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    expect_log(ERR_BUF_PAR, 1, line_addr_t'({slot, 1'(beat)}), HOME, 1, 0, "buffer parity");
+
+    // the interrupt follows this class's enable only
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hBF);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "buffer parity: interrupt with every other class enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h40);
+    wait_cycles(2);
+    tb_check(tb_top.home_irq, "buffer parity: no interrupt with ERR_BUF_PAR enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h40);
+    wait_cycles(2);
+    tb_check(!tb_top.home_irq, "buffer parity: interrupt after the log was cleared");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // the injection was used up: the next line read through the buffer is clean
+    do_req(3, REQ_READ_SHARED, make_line(591, 3), idx);
+    expect_comp_poison(idx, 2'b00, "read after a buffer parity error");
+    wait_cycles(10);
+    expect_count(ERR_BUF_PAR, 1, "buffer parity");
   endtask
 
 endmodule

@@ -469,6 +469,9 @@ package wf_tb_ref_model;
 
     longint resp_done_cycle;
 
+    // An I/O write beyond its agent's limit of eight is served without order
+    bit io_unordered;
+
     // data
     bit needs_read;
     wf_ref_read rd;
@@ -792,6 +795,7 @@ package wf_tb_ref_model;
       l = line_of(t.line);
       l.chain.push_back(t);
       outstanding++;
+      if (msg.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL}) t.io_unordered = io_beyond_limit(t);
 
       // It parks on the eviction, drops its speculative read and reads again from D3. The
       // eviction is over for the model at its last answer, but for the home only once that
@@ -800,6 +804,24 @@ package wf_tb_ref_model;
       if ((l.evict != null || l.wq_data.size() != 0 || l.axi_writes != 0 ||
            (l.evict_end >= 0 && now - l.evict_end <= EVICT_TAIL)) && reads_at_alloc(msg.opcode))
         l.spares.push_back(t);
+    endfunction
+
+    // A write eight or more ahead of the agent's oldest write without COMP, or on the place of
+    // an ordered write without COMP, breaks the limit of eight. A well-behaved agent never sends
+    // one, because it counts its writes until their COMP arrives.
+    function bit io_beyond_limit(wf_ref_txn t);
+      int a;
+      a = int'(t.req.src) - IO_AGENT_BASE;
+      if (io_seq_t'(t.req.io_seq - next_comp_seq[a]) >= io_seq_t'(IO_MAX_OUTSTANDING)) return 1'b1;
+      foreach (by_key[k]) begin
+        if (by_key[k] != t && by_key[k].req.src == t.req.src && !by_key[k].io_unordered &&
+            by_key[k].req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL} &&
+            (by_key[k].status == TS_ARRIVED ||
+             (by_key[k].status == TS_COMMITTED && by_key[k].owes_requester())) &&
+            by_key[k].req.io_seq[2:0] == t.req.io_seq[2:0])
+          return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // Retry path
@@ -1293,7 +1315,7 @@ package wf_tb_ref_model;
                   "%s for %s before every holder answered", r.opcode.name(), t.name()));
           if (r.opcode == RSP_COMP) begin
             check(t.all_resp_in(), $sformatf("COMP for %s before every holder answered", t.name()));
-            if (int'(r.tgt) >= IO_AGENT_BASE && int'(r.tgt) < NUM_AGENTS) begin
+            if (int'(r.tgt) >= IO_AGENT_BASE && int'(r.tgt) < NUM_AGENTS && !t.io_unordered) begin
               check(t.req.io_seq == next_comp_seq[int'(r.tgt)-IO_AGENT_BASE], $sformatf(
                     "COMP for %s with sequence %0d, expected sequence %0d first",
                     t.name(),
@@ -1346,13 +1368,22 @@ package wf_tb_ref_model;
     endfunction
 
     // A read for this request whose data matches what the home sent
+    // Lines whose COMP_DATA may carry more poison than the memory read had, because a test
+    // injected a parity error into the data buffer beat that holds it
+    bit buf_parity_lines[line_addr_t];
+
+    function bit poison_matches(line_addr_t line_addr, logic [1:0] err, logic [1:0] poison);
+      if (poison === err) return 1'b1;
+      return buf_parity_lines.exists(line_addr) && ((err & ~poison) == '0);
+    endfunction
+
     function wf_ref_read find_read(wf_ref_txn t, dat_line_t d);
       wf_ref_line l;
       l = line_of(t.line);
       if (t.rd != null) return t.rd;
       foreach (l.reads[i]) begin
         if (!read_usable(t, l.reads[i])) continue;
-        if (l.reads[i].data !== d.data || l.reads[i].err !== d.poison) continue;
+        if (l.reads[i].data !== d.data || !poison_matches(t.line, l.reads[i].err, d.poison)) continue;
         return l.reads[i];
       end
       return null;
@@ -1466,7 +1497,7 @@ package wf_tb_ref_model;
                  ));
         end else begin
           if (t.rd == null) claim_read(t, rd);
-          check(rd.data === d.data && rd.err === d.poison, $sformatf(
+          check(rd.data === d.data && poison_matches(t.line, rd.err, d.poison), $sformatf(
                 "COMP_DATA for %s carries %h poison %b, memory returned %h error %b",
                 t.name(),
                 d.data,

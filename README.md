@@ -76,7 +76,9 @@ Built and tested in the SF variant:
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
-  into their line chains in that order so that two agents cannot deadlock
+  into their line chains in that order so that two agents cannot deadlock; the byte enables of
+  pulled beats are kept per data buffer slot in a `fakeregfile_128x64`, so a write beyond the
+  agent's limit of eight keeps them too
 
 Built and tested in the MD variant (every request type, with directed and random top-level
 tests of the directory-cache writeback and the metadata errors):
@@ -280,11 +282,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache now has the tracker issue its line read at the head's first pass, an architecture change that has had no design review.
-- A duplicate SNP_RESP_DATA beat that passes the ingress check is written into the data buffer before the snoop engine drops it, where the specification drops it without effect; the test sends identical data, so it does not show.
-- Snoop-engine protocol errors log line 0, where the specification logs the line of the entry.
 - Per-beat WUSER poison on writes is checked by the poison tests against the injected beats, not by the reference model, which does not track write poison.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
