@@ -15,6 +15,7 @@ module wf_snp_track_fv
     input rsp_msg_t  ing_snp_rsp,
     input trk_id_t   ing_datchk_id,
     input agent_id_t ing_datchk_src,
+    input logic      ing_datchk_beat,
     input logic      ing_dat_done_valid,
     input dat_done_t ing_dat_done
 );
@@ -38,6 +39,7 @@ module wf_snp_track_fv
       .ing_snp_rsp       (ing_snp_rsp),
       .ing_datchk_id     (ing_datchk_id),
       .ing_datchk_src    (ing_datchk_src),
+      .ing_datchk_beat   (ing_datchk_beat),
       .snp_ing_datchk_ok (snp_ing_datchk_ok),
       .ing_dat_done_valid(ing_dat_done_valid),
       .ing_dat_done      (ing_dat_done),
