@@ -54,6 +54,8 @@ module wf_tb_axi_mem
     logic [1:0]          poison;
     logic [1:0]          resp;
     logic [1:0]          err_beats;
+    // answered with the new contents once the overlapping write is applied
+    bit                  take_new;
   } rd_t;
 
   typedef struct {
@@ -82,6 +84,16 @@ module wf_tb_axi_mem
   w_t ws[$];
   b_t bs[$];
   int write_pending[line_addr_t];
+
+  // A line's contents from before its outstanding write, and whether that write is applied yet
+  typedef struct {
+    line_data_t        data;
+    logic [META_W-1:0] meta;
+    logic [1:0]        poison;
+    bit                applied;
+  } old_line_t;
+  old_line_t old_lines[line_addr_t];
+  longint reads_over_write;
   int out_cycles = 0;
   int rready_low = 0;
   localparam int RREADY_LOW_MAX = 200;
@@ -122,6 +134,7 @@ module wf_tb_axi_mem
     ws.delete();
     bs.delete();
     write_pending.delete();
+    old_lines.delete();
     read_ids.delete();
     write_ids.delete();
     r_busy = 0;
@@ -138,20 +151,37 @@ module wf_tb_axi_mem
     aw_count = 0;
     r_beats = 0;
     reads_open_max = 0;
+    reads_over_write = 0;
   end
+
+  function automatic logic [1:0] poison_of(line_addr_t line_addr);
+    return poison_store.exists(line_addr) ? poison_store[line_addr] : '0;
+  endfunction
+
+  function automatic logic [META_W-1:0] meta_of(line_addr_t line_addr);
+    return meta_store.exists(line_addr) ? meta_store[line_addr] : '0;
+  endfunction
 
   // Write whose address and both beats are in
   function automatic void apply_write();
     aw_t aw;
     w_t w0, w1;
     line_data_t data;
+    logic [1:0] wuser_beats;
+    logic [1:0] strobes;
     b_t b;
     if (aws.size() == 0 || ws.size() < aws[0].beats) return;
     aw   = aws.pop_front();
     data = mem_read(aw.line_addr);
     if (aw.beats == 1) tb_check(ws[0].strb == '0, "axi: metadata-only write with strobes");
+    wuser_beats = '0;
+    strobes = '0;
     for (int beat = 0; beat < aw.beats; beat++) begin
       w0 = ws.pop_front();
+      if (beat < 2) begin
+        wuser_beats[beat] = w0.poison;
+        strobes[beat] = w0.strb != '0;
+      end
       tb_check(w0.last == (beat == aw.beats - 1), $sformatf(
                "axi: WLAST %0d on beat %0d of a %0d-beat write", w0.last, beat, aw.beats));
       for (int i = 0; i < AXI_STRB_W; i++)
@@ -163,6 +193,20 @@ module wf_tb_axi_mem
     end
     mem_store[aw.line_addr] = data;
     meta_store[aw.line_addr] = aw.user;
+    if (old_lines.exists(aw.line_addr)) old_lines[aw.line_addr].applied = 1;
+    for (int i = 0; i < reads.size(); i++) begin
+      if (reads[i].line_addr != aw.line_addr || !reads[i].take_new) continue;
+      reads[i].data = data;
+      reads[i].meta = aw.user;
+      reads[i].poison = poison_of(aw.line_addr);
+      reads[i].take_new = 0;
+    end
+
+    // WUSER poison goes to the reference model for the writes the monitor passes it
+    if (aw.beats == 1) tb_check(wuser_beats == '0, $sformatf(
+                                "axi: metadata-only write of line %h with WUSER set", aw.line_addr));
+    else if (tb_variant_md == 0 || strobes != '0)
+      tb_top.u_mon.model.on_axi_wuser(aw.line_addr, wuser_beats);
     b.id = aw.id;
     b.line_addr = aw.line_addr;
     b.ready = tb_cycle + latency() / 2 + 1;
@@ -253,8 +297,6 @@ module wf_tb_axi_mem
             home_axi_arburst,
             home_axi_araddr
             ));
-        tb_check(!write_pending.exists(line_addr), $sformatf(
-                 "axi: read of line %h while its write is outstanding", line_addr));
         tb_check(home_axi_arcache == 4'b0011 && home_axi_arprot == 3'b000, $sformatf(
                  "axi: ARCACHE %b ARPROT %b", home_axi_arcache, home_axi_arprot));
         tb_check(!read_ids.exists(int'(home_axi_arid)), $sformatf(
@@ -265,8 +307,22 @@ module wf_tb_axi_mem
         rd.beats = int'(home_axi_arlen) + 1;
         rd.ready = tb_cycle + latency();
         rd.data = mem_read(line_addr);
-        rd.meta = meta_store.exists(line_addr) ? meta_store[line_addr] : '0;
-        rd.poison = poison_store.exists(line_addr) ? poison_store[line_addr] : '0;
+        rd.meta = meta_of(line_addr);
+        rd.poison = poison_of(line_addr);
+        rd.take_new = 0;
+        // Reads and writes are not ordered on AXI, so a read that meets an outstanding write of
+        // its line gets the old or the new contents at random. A read that picks the new ones
+        // before the write's data is in gets them once the write is applied, and the old ones if
+        // it is answered first.
+        if (write_pending.exists(line_addr)) begin
+          reads_over_write++;
+          if ($urandom_range(1) == 0 || !old_lines[line_addr].applied) begin
+            rd.data = old_lines[line_addr].data;
+            rd.meta = old_lines[line_addr].meta;
+            rd.poison = old_lines[line_addr].poison;
+          end
+          rd.take_new = !old_lines[line_addr].applied && $urandom_range(1) == 1;
+        end
         rd.resp = AXI_RESP_OKAY;
         rd.err_beats = '0;
         if (rerr_lines.exists(line_addr)) begin
@@ -311,6 +367,12 @@ module wf_tb_axi_mem
           tb_check(home_axi_awuser == '0, $sformatf("axi: AWUSER %h in SF", home_axi_awuser));
         write_ids[int'(home_axi_awid)] = 1;
         write_pending[line_addr] = 1;
+        old_lines[line_addr] = '{
+            data: mem_read(line_addr),
+            meta: meta_of(line_addr),
+            poison: poison_of(line_addr),
+            applied: 0
+        };
         aw.id = home_axi_awid;
         aw.line_addr = line_addr;
         aw.beats = int'(home_axi_awlen) + 1;
@@ -361,6 +423,7 @@ module wf_tb_axi_mem
       if (b_busy && home_axi_bready) begin
         b_busy = 0;
         write_pending.delete(b_cur.line_addr);
+        old_lines.delete(b_cur.line_addr);
         write_ids.delete(int'(b_cur.id));
       end
       if (!b_busy) begin

@@ -7,6 +7,7 @@
 /* verilator lint_off DECLFILENAME */
 package wf_tb_ref_model;
   import wf_pkg::*;
+  import wf_tb_pkg::md_set_of_line;
 
   typedef logic [8*LINE_BYTES-1:0] line_data_t;
 
@@ -478,6 +479,7 @@ package wf_tb_ref_model;
     bit have_wr;
     line_data_t wr_data;
     line_be_t wr_be;
+    logic [BEATS-1:0] wr_poison;
     bit write_made;
 
     function new(int txn_id);
@@ -558,6 +560,12 @@ package wf_tb_ref_model;
     // dirty data owed to memory, oldest first
     line_data_t wq_data[$];
     line_be_t wq_mask[$];
+    logic [BEATS-1:0] wq_poison[$];
+
+    // WUSER poison of each AXI write, as the model expects it and as memory saw it, in write
+    // order; an expected entry with X beats is not checked
+    logic [BEATS-1:0] wuser_expected[$];
+    logic [BEATS-1:0] wuser_seen[$];
     int same_data_credit;
     int axi_writes;
     bit axi_error;
@@ -591,6 +599,8 @@ package wf_tb_ref_model;
     int ue_armed;
     // MD: the holders-unknown table may have overflowed, so any miss may broadcast
     bit md_unknown_any;
+    // MD: INJECT.META armed, for the next lookup that decides from a metadata word in memory
+    bit meta_armed;
     bit degraded[sf_set_t];
 
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
@@ -674,6 +684,7 @@ package wf_tb_ref_model;
       by_key.delete();
       ue_armed = 0;
       md_unknown_any = 1'b0;
+      meta_armed = 1'b0;
       degraded.delete();
       ue_line.delete();
       ue_way0.delete();
@@ -907,10 +918,13 @@ package wf_tb_ref_model;
       end
     endfunction
 
-    // SF uncorrectable errors. The first lookup of a set after its entry was corrupted drops that
-    // entry and marks the set degraded. From then on a lookup whose line misses, or whose entry
-    // was dropped, has its holders unknown, and a lookup that hits a good way is served as usual.
-    function dir_expect_t expect_sf_ue(wf_ref_txn t, wf_ref_line l, dir_result_t r, sf_set_t set);
+    // Uncorrectable directory errors. The first lookup of a set after its entry was corrupted drops
+    // that entry and marks the set degraded. From then on a lookup whose line misses, or whose
+    // entry was dropped, has its holders unknown, and a lookup that hits a good way is served as
+    // usual. In MD the set is a directory-cache set, and a miss is a line the cache does not hold,
+    // which the model takes from the commit because it does not follow the cache's replacement.
+    function dir_expect_t expect_ue(wf_ref_txn t, wf_ref_line l, dir_result_t r, sf_set_t set,
+                                    bit miss, bit excused = 1'b0);
       bit unknown;
       if (ue_line.exists(set)) begin
         ue_lost[ue_line[set]] = 1'b1;
@@ -920,13 +934,13 @@ package wf_tb_ref_model;
       // the first hit that loses its holders names the line that was in way 0
       if (ue_way0.exists(set)) begin
         degraded[set] = 1'b1;
-        if (r.holders_unknown && l.state != DIR_I && !ue_lost.exists(t.line)) begin
+        if (r.holders_unknown && !miss && !ue_lost.exists(t.line)) begin
           ue_lost[t.line] = 1'b1;
           ue_way0.delete(set);
         end
       end
-      unknown = degraded.exists(set) && (l.state == DIR_I || ue_lost.exists(t.line));
-      if (r.holders_unknown && !unknown) begin
+      unknown = degraded.exists(set) && (miss || ue_lost.exists(t.line));
+      if (r.holders_unknown && !unknown && !excused) begin
         if (degraded.exists(set))
           fail($sformatf(
                "%s takes the holders-unknown flow although its line hits a good way of degraded set %0d",
@@ -951,6 +965,7 @@ package wf_tb_ref_model;
       int key;
       int depth;
       sf_set_t set;
+      bit miss;
 
       key = key_of(r.req_agent, r.req_txn);
       if (!by_key.exists(key) || by_key[key].status != TS_ARRIVED) begin
@@ -999,25 +1014,24 @@ package wf_tb_ref_model;
 
       // Expected result from the model's own directory. An injected double-bit error makes the
       // holders of the line that finds it unknown, and every later miss in its set as well.
-      set = sf_set_of(t.line);
-      if (sf_variant) begin
-        e = expect_sf_ue(t, l, r, set);
-      end else if (r.holders_unknown) begin
-        if (!sf_variant || !degraded.exists(set)) begin
-          if (ue_armed > 0) ue_armed--;
-          else if (!sf_variant && l.axi_error) l.axi_error = 1'b0;
-          else if (!sf_variant && md_unknown_any) ;
-          else
-            fail($sformatf(
-                 "%s takes the holders-unknown flow with no directory error injected", t.name()));
-          if (sf_variant) degraded[set] = 1'b1;
-        end
+      // MD also loses the holders of a miss to an injected metadata word, a read error on the
+      // state-supplying read, and a failed metadata write.
+      set = sf_variant ? sf_set_of(t.line) : sf_set_t'(md_set_of_line(t.line));
+      miss = sf_variant ? l.state == DIR_I : !r.hit;
+      if (!sf_variant && meta_armed && miss) begin
+        meta_armed = 1'b0;
+        void'(expect_ue(t, l, r, set, miss, 1'b1));
+        e = decide_unknown(t.req.opcode, t.req.src);
+      end else if (!sf_variant && r.holders_unknown && miss && (l.axi_error || md_unknown_any)) begin
+        l.axi_error = 1'b0;
+        void'(expect_ue(t, l, r, set, miss, 1'b1));
         e = decide_unknown(t.req.opcode, t.req.src);
       end else begin
-        e = decide(t.req.opcode, t.req.src, l.state, l.vec);
-        if (sf_variant && degraded.exists(set) && l.state == DIR_I)
-          fail($sformatf(
-               "%s misses in degraded set %0d without the holders-unknown flow", t.name(), set));
+        e = expect_ue(t, l, r, set, miss);
+        // a hit whose own line read is used carries the injected word without effect
+        if (meta_armed && !e.value.holders_unknown && reads_at_alloc(t.req.opcode) &&
+            e.value.mem_data)
+          meta_armed = 1'b0;
       end
       e.value.trk_id = r.trk_id;
       e.value.req_txn = t.req.txn;
@@ -1035,13 +1049,12 @@ package wf_tb_ref_model;
              ));
       if (e.row == ROW_UNKNOWN) fail($sformatf("no decision row for %s", t.name()));
 
-      // SF: the entry this commit writes takes an armed injection, and a commit that finds holders
-      // unknown installs its line again
-      // Every SF commit writes its row, and the error goes into the entry the commit hit or
-      // installed, or into way 0 when it did neither
-      if (sf_variant) begin
+      // Every commit writes its row, and an armed injection goes into the entry the commit hit
+      // or installed, or into way 0 when it did neither. A commit that finds holders unknown
+      // installs its line again.
+      begin
         bit hit;
-        hit = l.state != DIR_I && !ue_lost.exists(t.line);
+        hit = !miss && !ue_lost.exists(t.line);
         if (hit) dir_hits++;
         else dir_misses++;
         ue_lost.delete(t.line);
@@ -1560,7 +1573,7 @@ package wf_tb_ref_model;
           // the line goes to memory as it is, or as the base of a merge
           if (t.evict || t.exp.row == ROW_RS_FWD || (t.exp.value.holders_unknown &&
                                                      t.exp.row != ROW_ATOMIC && t.exp.row != ROW_IOWR))
-            queue_write(t, d.data, '1);
+            queue_write(t, d.data, '1, d.poison);
           make_writes(t);
           try_complete(t);
         end
@@ -1576,6 +1589,7 @@ package wf_tb_ref_model;
           t.have_wr = 1'b1;
           t.wr_data = d.data;
           t.wr_be   = d.be;
+          t.wr_poison = d.poison;
           if (t.exp.row == ROW_VIC_OWNER) mark_reads_stale(t.line);
           make_writes(t);
           try_complete(t);
@@ -1600,12 +1614,27 @@ package wf_tb_ref_model;
       if (!allow_stray_inbound) fail(msg);
     endfunction
 
-    function void queue_write(wf_ref_txn t, line_data_t data, line_be_t mask);
+    function void queue_write(wf_ref_txn t, line_data_t data, line_be_t mask,
+                              logic [BEATS-1:0] poison);
       wf_ref_line l;
       l = line_of(t.line);
       void'(shadow_of(t.line));
       l.wq_data.push_back(data);
       l.wq_mask.push_back(mask);
+      l.wq_poison.push_back(poison);
+    endfunction
+
+    // Poison of data buffer beats after a write with these byte enables: set by a poisoned beat
+    // that enables a byte, cleared by a clean beat that enables all of them, else kept
+    function logic [BEATS-1:0] poison_after(logic [BEATS-1:0] old_poison, line_be_t mask,
+                                            logic [BEATS-1:0] poison);
+      logic [BEATS-1:0] after;
+      for (int b = 0; b < BEATS; b++) begin
+        if (poison[b] && mask[b*BE_W+:BE_W] != '0) after[b] = 1'b1;
+        else if (!poison[b] && mask[b*BE_W+:BE_W] == '1) after[b] = 1'b0;
+        else after[b] = old_poison[b];
+      end
+      return after;
     endfunction
 
     // Memory writes that need both the pulled data and every holder's answer
@@ -1614,22 +1643,30 @@ package wf_tb_ref_model;
       line_data_t result;
       logic [63:0] old_word;
       logic [63:0] new_word;
+      logic [BEATS-1:0] base_poison;
       int w;
       wf_ref_read rd;
       if (t.write_made || t.evict) return;
       if (!t.have_wr || !t.all_resp_in()) return;
       case (t.exp.row)
         ROW_VIC_OWNER: begin
-          queue_write(t, t.wr_data, '1);
+          queue_write(t, t.wr_data, '1, poison_after('0, t.wr_be, t.wr_poison));
           t.write_made = 1'b1;
         end
         ROW_IOWR: begin
-          if (t.req.opcode == REQ_IO_WRITE) queue_write(t, t.wr_data, '1);
-          else if (t.have_dirty) queue_write(t, merge_bytes(t.dirty_data, t.wr_data, t.wr_be), '1);
-          else queue_write(t, t.wr_data, t.wr_be);
+          // the owner's answer and the write data meet in one slot in either order, and both
+          // orders leave the same poison
+          base_poison = t.have_dirty ? t.dirty_poison : '0;
+          if (t.req.opcode == REQ_IO_WRITE)
+            queue_write(t, t.wr_data, '1, poison_after(base_poison, t.wr_be, t.wr_poison));
+          else if (t.have_dirty)
+            queue_write(t, merge_bytes(t.dirty_data, t.wr_data, t.wr_be), '1,
+                        poison_after(base_poison, t.wr_be, t.wr_poison));
+          else queue_write(t, t.wr_data, t.wr_be, poison_after('0, t.wr_be, t.wr_poison));
           t.write_made = 1'b1;
         end
         ROW_ATOMIC: begin
+          base_poison = t.dirty_poison;
           if (t.have_dirty) base = t.dirty_data;
           else begin
             rd = t.rd;
@@ -1637,13 +1674,15 @@ package wf_tb_ref_model;
             if (rd == null) return;
             if (t.rd == null) claim_read(t, rd);
             base = rd.data;
+            base_poison = rd.err;
           end
           w = int'(t.req.addr[5:3]);
           old_word = base[w*64+:64];
           new_word = atomic_result(t.req.atomic_op, old_word, t.wr_data[63:0], t.wr_data[127:64]);
           result = base;
           result[w*64+:64] = new_word;
-          queue_write(t, result, '1);
+          // the result word is a clean partial write, so the beats keep the old line's poison
+          queue_write(t, result, '1, base_poison);
           t.write_made = 1'b1;
         end
         default: ;
@@ -1734,6 +1773,8 @@ package wf_tb_ref_model;
       bit known;
       int matched;
       int shortest;
+      logic [BEATS-1:0] poison;
+      logic [BEATS-1:0] shortest_poison;
       l = line_of(line_addr);
       known = !mem_unknown.exists(line_addr);
       shadow = shadow_of(line_addr);
@@ -1754,7 +1795,9 @@ package wf_tb_ref_model;
               shadow, data, strb
           )) begin
         l.same_data_credit--;
+        l.wuser_expected.push_back('x);
       end else if (matched < 0) begin
+        l.wuser_expected.push_back('x);
         if (l.wq_data.size() == 0)
           fail($sformatf(
                "memory write of line %h (strobes %h) with no dirty data owed to it", line_addr, strb
@@ -1773,15 +1816,49 @@ package wf_tb_ref_model;
           // take it as the oldest write gone wrong, so one fault is reported once
           void'(l.wq_data.pop_front());
           void'(l.wq_mask.pop_front());
+          void'(l.wq_poison.pop_front());
         end
       end else begin
+        // combined writes: each newer one over the slot of the oldest
         l.same_data_credit += matched - shortest;
+        // When equal data leaves the combined prefix open, its poison must not depend on it.
+        poison = '0;
+        shortest_poison = '0;
         for (int k = 0; k <= matched; k++) begin
+          poison = poison_after(poison, l.wq_mask[0], l.wq_poison[0]);
+          if (k == shortest) shortest_poison = poison;
           void'(l.wq_data.pop_front());
           void'(l.wq_mask.pop_front());
+          void'(l.wq_poison.pop_front());
         end
+        l.wuser_expected.push_back(poison === shortest_poison ? poison : 'x);
       end
       mem_shadow[line_addr] = merge_bytes(shadow, data, strb);
+      match_wuser(l);
+    endfunction
+
+    // WUSER poison of the beats of an AXI line write, as the memory took them
+    function void on_axi_wuser(line_addr_t line_addr, logic [BEATS-1:0] poison);
+      wf_ref_line l;
+      l = line_of(line_addr);
+      l.wuser_seen.push_back(poison);
+      match_wuser(l);
+    endfunction
+
+    function void match_wuser(wf_ref_line l);
+      logic [BEATS-1:0] expected;
+      logic [BEATS-1:0] seen;
+      while (l.wuser_expected.size() != 0 && l.wuser_seen.size() != 0) begin
+        expected = l.wuser_expected.pop_front();
+        seen = l.wuser_seen.pop_front();
+        if ($isunknown(expected)) continue;
+        check(seen === expected, $sformatf(
+              "memory write of line %h has WUSER poison %b on its beats, expected %b",
+              l.line,
+              seen,
+              expected
+              ));
+      end
     endfunction
 
     // AXI write address accepted: one write per line on AXI at a time
@@ -1826,6 +1903,9 @@ package wf_tb_ref_model;
           fail($sformatf(
                "line %h: %0d dirty writes never reached memory", l, lines[l].wq_data.size()));
         if (lines[l].axi_writes != 0) fail($sformatf("line %h: write response never came", l));
+        if (lines[l].wuser_seen.size() != 0)
+          fail($sformatf("line %h: %0d memory writes the model did not see", l,
+                         lines[l].wuser_seen.size()));
       end
       for (int a = 0; a < NUM_AGENTS; a++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
