@@ -19,7 +19,7 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
+.PHONY: all ci lint elab test unit-tests ref-model-selftest top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
 
 all: lint elab test
 
@@ -49,9 +49,18 @@ elab-%:
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 # Tests: unit testbenches, then the top-level suite
-test: unit-tests top-tests
+test: unit-tests ref-model-selftest top-tests
 
 unit-tests: $(UNIT_TESTS:%=unit-%)
+
+# The reference model on its own, against hand-written message sequences
+ref-model-selftest:
+	@mkdir -p $(BUILD)/selftest
+	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/selftest/obj rtl/wf_pkg.sv dv/tb/wf_tb_pkg.sv dv/tb/wf_tb_ref_model.sv \
+	  dv/tb/tb_ref_model_selftest.sv --top-module tb_ref_model_selftest \
+	  > $(BUILD)/selftest/build.log 2>&1 || { tail -30 $(BUILD)/selftest/build.log; exit 1; }
+	$(BUILD)/selftest/obj/tb > $(BUILD)/selftest/run.log 2>&1; grep '^RESULT' $(BUILD)/selftest/run.log
+	@grep -q '^RESULT ref_model_selftest PASS' $(BUILD)/selftest/run.log
 
 build-unit-%:
 	@mkdir -p $(BUILD)/unit/$*

@@ -73,14 +73,10 @@ expects for the line's state at that moment, and fails the test when any field d
 then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
 or write) and refuses any message that is not owed, sent twice or sent to the wrong agent.
 
-The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which is not part of
-``make test`` yet. It is built and run by hand:
-
-.. code-block:: sh
-
-   dv/build_tb.sh build/selftest/obj rtl/wf_pkg.sv dv/tb/wf_tb_pkg.sv dv/tb/wf_tb_ref_model.sv \
-       dv/tb/tb_ref_model_selftest.sv --top-module tb_ref_model_selftest
-   build/selftest/obj/tb
+The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which feeds it
+hand-written message sequences, some correct and some with one fault each, and expects the
+model to report exactly the faults. ``make test`` builds and runs it before the top-level tests
+(target ``ref-model-selftest``).
 
 Invariants
 ----------

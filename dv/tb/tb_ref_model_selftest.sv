@@ -16,8 +16,8 @@ module tb_ref_model_selftest;
   int scenario_failures;
 
   // Stimulus helpers
-  function automatic void start();
-    model = new(1'b1, SLICE);
+  function automatic void start(bit sf = 1'b1);
+    model = new(sf, SLICE);
   endfunction
 
   function automatic void at(longint cycle);
@@ -81,6 +81,83 @@ module tb_ref_model_selftest;
     r.mem_write = mem_write;
     r.holders_unknown = holders_unknown;
     return r;
+  endfunction
+
+  // Commits that several scenarios share
+  function automatic void commit_miss(trk_id_t trk, req_opcode_e opcode, agent_id_t agent,
+                                      agent_txn_t txn, line_addr_t line, bit wrong_next = 0);
+    model.on_commit(result(
+                    trk,
+                    opcode,
+                    agent,
+                    txn,
+                    line,
+                    DIR_I,
+                    '0,
+                    wrong_next ? DIR_S : DIR_E,
+                    agent_bit(agent),
+                    .mem_data(1),
+                    .grant(GS_E),
+                    .data_rsp(1),
+                    .compack(1)
+                    ));
+  endfunction
+
+  function automatic void commit_fwd_shared(trk_id_t trk, agent_id_t agent, agent_txn_t txn,
+                                            agent_id_t owner, bit owner_dirty);
+    model.on_commit(result(
+                    trk,
+                    REQ_READ_SHARED,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_E,
+                    agent_bit(owner),
+                    DIR_S,
+                    agent_bit(owner) | agent_bit(agent),
+                    .grant(GS_S),
+                    .fwd(1),
+                    .fwd_opcode(SNP_FWD_SHARED),
+                    .fwd_tgt(owner),
+                    .compack(1),
+                    .mem_write(owner_dirty)
+                    ));
+  endfunction
+
+  function automatic void commit_upgrade(trk_id_t trk, agent_id_t agent, agent_txn_t txn,
+                                         agent_vec_t prev_vec, bit acked);
+    model.on_commit(result(
+                    trk,
+                    REQ_UPGRADE,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_E,
+                    prev_vec,
+                    DIR_E,
+                    acked ? agent_bit(agent) : prev_vec,
+                    .rsp(1),
+                    .rsp_opcode(acked ? RSP_UPG_ACK : RSP_UPG_FAIL),
+                    .compack(acked)
+                    ));
+  endfunction
+
+  function automatic void commit_io_write(trk_id_t trk, agent_txn_t txn, line_addr_t line);
+    model.on_commit(result(
+                    trk,
+                    REQ_IO_WRITE,
+                    16,
+                    txn,
+                    line,
+                    DIR_I,
+                    '0,
+                    DIR_I,
+                    '0,
+                    .rsp(1),
+                    .rsp_opcode(RSP_COMP),
+                    .pull(1),
+                    .mem_write(1)
+                    ));
   endfunction
 
   function automatic void snp(agent_id_t tgt, snp_opcode_e opcode, line_addr_t line, trk_id_t trk,
@@ -148,12 +225,43 @@ module tb_ref_model_selftest;
   endfunction
 
   function automatic void data_in(agent_id_t src, dat_opcode_e opcode, agent_txn_t txn,
-                                  line_data_t data, line_be_t be = '1);
-    model.on_dat_in(dat(src, HOME_ID, opcode, txn, GS_I, 0, data, be));
+                                  line_data_t data, line_be_t be = '1, logic [1:0] poison = '0);
+    model.on_dat_in(dat(src, HOME_ID, opcode, txn, GS_I, 0, data, be, poison));
   endfunction
 
   function automatic wf_ref_read ar(line_addr_t line);
     return model.on_axi_ar(line);
+  endfunction
+
+  // A line write on AXI with the WUSER poison of its beats
+  function automatic void mem_write(line_addr_t line, line_data_t data, logic [1:0] wuser = '0);
+    model.on_axi_aw(line);
+    model.on_axi_write(line, data, '1);
+    model.on_axi_wuser(line, wuser);
+  endfunction
+
+  // Memory data, then COMP_DATA granting E and the requester's CompAck
+  function automatic void serve_from_memory(wf_ref_read rd, agent_id_t agent, agent_txn_t txn,
+                                            trk_id_t trk, longint cycle, line_data_t data = DATA_MEM);
+    at(cycle);
+    model.on_axi_r(rd, data, '0);
+    at(cycle + 2);
+    data_out(agent, txn, trk, GS_E, 0, data);
+    at(cycle + 10);
+    rsp_in(agent, RSP_COMP_ACK, trk);
+  endfunction
+
+  // Every caching agent is sent INV_WB from `first` on and answers from `answered` on
+  function automatic void broadcast(trk_id_t trk, agent_id_t req_agent, agent_txn_t req_txn,
+                                    longint first, longint answered);
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
+      at(first + longint'(a));
+      snp(agent_id_t'(a), SNP_INV_WB, LINE_A, trk, req_agent, req_txn);
+    end
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
+      at(answered + longint'(a));
+      rsp_in(agent_id_t'(a), RSP_SNP_RESP, trk);
+    end
   endfunction
 
   // Outcome of one scenario
@@ -191,21 +299,7 @@ module tb_ref_model_selftest;
     at(3);
     rd = ar(LINE_A);
     at(5);
-    model.on_commit(result(
-                    9,
-                    REQ_READ_SHARED,
-                    1,
-                    5,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    wrong_next ? DIR_S : DIR_E,
-                    16'h0002,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_miss(9, REQ_READ_SHARED, 1, 5, LINE_A, wrong_next);
     at(20);
     model.on_axi_r(rd, DATA_MEM, '0);
     at(22);
@@ -215,7 +309,8 @@ module tb_ref_model_selftest;
   endfunction
 
   // Build S{1,2} on LINE_A: agent 1 reads (E), agent 2 reads and agent 1 is forwarded to
-  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp);
+  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp,
+                                       logic [1:0] owner_poison = '0);
     wf_ref_read rd;
     read_shared_miss(0, 0, 0);
     at(40);
@@ -223,28 +318,12 @@ module tb_ref_model_selftest;
     at(43);
     rd = ar(LINE_A);
     at(45);
-    model.on_commit(result(
-                    10,
-                    REQ_READ_SHARED,
-                    2,
-                    6,
-                    LINE_A,
-                    DIR_E,
-                    16'h0002,
-                    DIR_S,
-                    16'h0006,
-                    .grant(GS_S),
-                    .fwd(1),
-                    .fwd_opcode(SNP_FWD_SHARED),
-                    .fwd_tgt(1),
-                    .compack(1),
-                    .mem_write(owner_dirty)
-                    ));
+    commit_fwd_shared(10, 2, 6, 1, owner_dirty);
     at(46);
     snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
     at(50);
     if (!skip_owner_resp) begin
-      if (owner_dirty) data_in(1, DAT_SNP_RESP_DATA, 10, DATA_DIRTY);
+      if (owner_dirty) data_in(1, DAT_SNP_RESP_DATA, 10, DATA_DIRTY, '1, owner_poison);
       else rsp_in(1, RSP_SNP_RESP, 10);
     end
     at(52);
@@ -294,13 +373,14 @@ module tb_ref_model_selftest;
     rsp_in(3, RSP_COMP_ACK, 11);
   endfunction
 
-  // Dirty owner on FwdShared: its line must reach memory
-  function automatic void fwd_shared_dirty(bit wrong_write, bit no_write);
-    build_shared(1, 0);
+  // Dirty owner on FwdShared: its line must reach memory, with the poison of its answer on WUSER
+  function automatic void fwd_shared_dirty(bit wrong_write, bit no_write,
+                                           logic [1:0] owner_poison = '0,
+                                           logic [1:0] wuser = '0);
+    build_shared(1, 0, owner_poison);
     if (!no_write) begin
       at(70);
-      model.on_axi_aw(LINE_A);
-      model.on_axi_write(LINE_A, wrong_write ? DATA_OTHER : DATA_DIRTY, '1);
+      mem_write(LINE_A, wrong_write ? DATA_OTHER : DATA_DIRTY, wuser);
       at(90);
       model.on_axi_b(LINE_A);
     end
@@ -315,22 +395,7 @@ module tb_ref_model_selftest;
     at(43);
     rd = ar(LINE_A);
     at(45);
-    model.on_commit(result(
-                    10,
-                    REQ_READ_SHARED,
-                    2,
-                    6,
-                    LINE_A,
-                    DIR_E,
-                    16'h0002,
-                    DIR_S,
-                    16'h0006,
-                    .grant(GS_S),
-                    .fwd(1),
-                    .fwd_opcode(SNP_FWD_SHARED),
-                    .fwd_tgt(1),
-                    .compack(1)
-                    ));
+    commit_fwd_shared(10, 2, 6, 1, 0);
     at(46);
     snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
     at(50);
@@ -432,40 +497,13 @@ module tb_ref_model_selftest;
     at(100);
     rsp_in(2, RSP_COMP_ACK, 11);
     at(110);
+    commit_upgrade(13, 1, 9, 16'h0004, wrongly_acked);
+    at(111);
     if (wrongly_acked) begin
-      model.on_commit(result(
-                      13,
-                      REQ_UPGRADE,
-                      1,
-                      9,
-                      LINE_A,
-                      DIR_E,
-                      16'h0004,
-                      DIR_E,
-                      16'h0002,
-                      .rsp(1),
-                      .rsp_opcode(RSP_UPG_ACK),
-                      .compack(1)
-                      ));
-      at(111);
       rsp_out(1, RSP_UPG_ACK, 9, 13, 0, GS_E);
       at(120);
       rsp_in(1, RSP_COMP_ACK, 13);
     end else begin
-      model.on_commit(result(
-                      13,
-                      REQ_UPGRADE,
-                      1,
-                      9,
-                      LINE_A,
-                      DIR_E,
-                      16'h0004,
-                      DIR_E,
-                      16'h0004,
-                      .rsp(1),
-                      .rsp_opcode(RSP_UPG_FAIL)
-                      ));
-      at(111);
       rsp_out(1, RSP_UPG_FAIL, 9, 13);
     end
   endfunction
@@ -482,28 +520,10 @@ module tb_ref_model_selftest;
     at(4);
     rd2 = ar(LINE_B);
     at(5);
-    model.on_commit(result(
-                    9,
-                    REQ_READ_SHARED,
-                    1,
-                    5,
-                    LINE_B,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0002,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_miss(9, REQ_READ_SHARED, 1, 5, LINE_B);
     at(20);
-    model.on_axi_r(rd, DATA_MEM, '0);
     model.on_axi_r(rd2, DATA_MEM, '0);
-    at(22);
-    data_out(1, 5, 9, GS_E, 0, DATA_MEM);
-    at(30);
-    rsp_in(1, RSP_COMP_ACK, 9);
+    serve_from_memory(rd, 1, 5, 9, 20);
   endfunction
 
   // Retry, credit grant and the granted reissue
@@ -526,21 +546,7 @@ module tb_ref_model_selftest;
     at(15);
     rd = ar(LINE_B);
     at(17);
-    model.on_commit(result(
-                    3,
-                    REQ_READ_UNIQUE,
-                    4,
-                    1,
-                    LINE_B,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0010,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_miss(3, REQ_READ_UNIQUE, 4, 1, LINE_B);
     at(30);
     model.on_axi_r(rd, DATA_MEM, 2'b10);
     at(31);
@@ -555,27 +561,14 @@ module tb_ref_model_selftest;
     at(0);
     req(1, REQ_READ_SHARED, LINE_OTHER_SLICE, 2);
     at(2);
-    if (committed)
-      model.on_commit(result(
-                      1,
-                      REQ_READ_SHARED,
-                      1,
-                      2,
-                      LINE_OTHER_SLICE,
-                      DIR_I,
-                      '0,
-                      DIR_E,
-                      16'h0002,
-                      .mem_data(1),
-                      .grant(GS_E),
-                      .data_rsp(1),
-                      .compack(1)
-                      ));
+    if (committed) commit_miss(1, REQ_READ_SHARED, 1, 2, LINE_OTHER_SLICE);
     rsp_out(1, RSP_ERR, 2, 0);
   endfunction
 
-  // Atomic add to an invalid line: operand pulled, old value returned, sum written
-  function automatic void atomic_add(bit wrong_sum);
+  // Atomic add to an invalid line: operand pulled, old value returned, sum written. The sum's
+  // beat keeps the poison of the line read, and so does the other beat.
+  function automatic void atomic_add(bit wrong_sum, logic [1:0] read_poison = '0,
+                                     logic [1:0] wuser = '0);
     wf_ref_read rd;
     line_data_t operand;
     line_data_t written;
@@ -608,15 +601,14 @@ module tb_ref_model_selftest;
     operand[63:0] = 64'd7;
     data_in(5, DAT_WR_DATA, 20, operand);
     at(25);
-    model.on_axi_r(rd, DATA_MEM, '0);
+    model.on_axi_r(rd, DATA_MEM, read_poison);
     at(27);
-    data_out(5, 3, 20, GS_I, 0, DATA_MEM);
+    data_out(5, 3, 20, GS_I, 0, DATA_MEM, read_poison);
     at(30);
     // word 6 of DATA_MEM is 64'ha5a50001_a5a50001, plus 7
     written = DATA_MEM;
     written[6*64+:64] = wrong_sum ? 64'ha5a5_0001_a5a5_0009 : 64'ha5a5_0001_a5a5_0008;
-    model.on_axi_aw(LINE_B);
-    model.on_axi_write(LINE_B, written, '1);
+    mem_write(LINE_B, written, wuser);
     at(40);
     model.on_axi_b(LINE_B);
   endfunction
@@ -669,8 +661,7 @@ module tb_ref_model_selftest;
     at(75);
     written = DATA_MEM;
     written[63:0] = operand[63:0];
-    model.on_axi_aw(LINE_A);
-    model.on_axi_write(LINE_A, written, '1);
+    mem_write(LINE_A, written);
     at(76);
     data_out(2, 6, 10, GS_I, 0, DATA_MEM);
     at(80);
@@ -687,21 +678,7 @@ module tb_ref_model_selftest;
     at(3);
     rd = ar(LINE_A);
     at(5);
-    model.on_commit(result(
-                    9,
-                    REQ_READ_SHARED,
-                    1,
-                    5,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0002,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_miss(9, REQ_READ_SHARED, 1, 5, LINE_A);
     at(20);
     model.on_axi_r(rd, DATA_MEM, '0);
     if (!before_data) begin
@@ -713,29 +690,10 @@ module tb_ref_model_selftest;
     at(28);
     rd2 = ar(LINE_B);
     at(30);
-    model.on_commit(result(
-                    3,
-                    REQ_READ_UNIQUE,
-                    1,
-                    5,
-                    LINE_B,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0002,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_miss(3, REQ_READ_UNIQUE, 1, 5, LINE_B);
     at(31);
     rsp_in(1, RSP_COMP_ACK, 9);
-    at(40);
-    model.on_axi_r(rd2, DATA_OTHER, '0);
-    at(42);
-    data_out(1, 5, 3, GS_E, 0, DATA_OTHER);
-    at(50);
-    rsp_in(1, RSP_COMP_ACK, 3);
+    serve_from_memory(rd2, 1, 5, 3, 40, DATA_OTHER);
   endfunction
 
   // Upgrade from the recorded owner is acknowledged with no invalidation
@@ -744,20 +702,7 @@ module tb_ref_model_selftest;
     at(40);
     req(1, REQ_UPGRADE, LINE_A, 7);
     at(45);
-    model.on_commit(result(
-                    12,
-                    REQ_UPGRADE,
-                    1,
-                    7,
-                    LINE_A,
-                    DIR_E,
-                    16'h0002,
-                    DIR_E,
-                    16'h0002,
-                    .rsp(1),
-                    .rsp_opcode(RSP_UPG_ACK),
-                    .compack(1)
-                    ));
+    commit_upgrade(12, 1, 7, 16'h0002, 1);
     at(46);
     rsp_out(1, RSP_UPG_ACK, 7, 12, 0, GS_E);
     at(50);
@@ -771,37 +716,9 @@ module tb_ref_model_selftest;
     req(16, REQ_IO_WRITE, LINE_A, 1, .io_seq(0));
     req(16, REQ_IO_WRITE, LINE_B, 2, .io_seq(1));
     at(5);
-    model.on_commit(result(
-                    30,
-                    REQ_IO_WRITE,
-                    16,
-                    1,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_I,
-                    '0,
-                    .rsp(1),
-                    .rsp_opcode(RSP_COMP),
-                    .pull(1),
-                    .mem_write(1)
-                    ));
+    commit_io_write(30, 1, LINE_A);
     at(6);
-    model.on_commit(result(
-                    31,
-                    REQ_IO_WRITE,
-                    16,
-                    2,
-                    LINE_B,
-                    DIR_I,
-                    '0,
-                    DIR_I,
-                    '0,
-                    .rsp(1),
-                    .rsp_opcode(RSP_COMP),
-                    .pull(1),
-                    .mem_write(1)
-                    ));
+    commit_io_write(31, 2, LINE_B);
     rsp_out(16, RSP_DATA_PULL, 1, 30);
     at(7);
     rsp_out(16, RSP_DATA_PULL, 2, 31);
@@ -809,10 +726,8 @@ module tb_ref_model_selftest;
     data_in(16, DAT_WR_DATA, 30, DATA_OTHER);
     data_in(16, DAT_WR_DATA, 31, DATA_DIRTY);
     at(15);
-    model.on_axi_aw(LINE_A);
-    model.on_axi_write(LINE_A, DATA_OTHER, '1);
-    model.on_axi_aw(LINE_B);
-    model.on_axi_write(LINE_B, DATA_DIRTY, '1);
+    mem_write(LINE_A, DATA_OTHER);
+    mem_write(LINE_B, DATA_DIRTY);
     at(40);
     model.on_axi_b(LINE_A);
     model.on_axi_b(LINE_B);
@@ -847,8 +762,9 @@ module tb_ref_model_selftest;
     end
   endfunction
 
-  // Injected double-bit error: every caching agent is written back before the grant, and the
-  // data comes from a read issued after the last answer
+  // Injected double-bit error. Agent 1's ReadShared installs line A and its entry takes the
+  // error, so the next lookup of A finds its holders unknown: every caching agent is written
+  // back before the grant, and the data comes from a read issued after the last answer.
   function automatic void holders_unknown(bit injected, bit early_data);
     wf_ref_read rd;
     wf_ref_read rd2;
@@ -859,6 +775,70 @@ module tb_ref_model_selftest;
     at(3);
     rd = ar(LINE_A);
     at(5);
+    commit_miss(9, REQ_READ_SHARED, 1, 5, LINE_A);
+    serve_from_memory(rd, 1, 5, 9, 20);
+
+    at(40);
+    req(2, REQ_READ_SHARED, LINE_A, 6);
+    at(43);
+    rd = ar(LINE_A);
+    at(45);
+    model.on_commit(result(
+                    10,
+                    REQ_READ_SHARED,
+                    2,
+                    6,
+                    LINE_A,
+                    DIR_I,
+                    '0,
+                    DIR_E,
+                    16'h0004,
+                    .grant(GS_E),
+                    .invwb(16'hffff),
+                    .data_rsp(1),
+                    .compack(1),
+                    .holders_unknown(1)
+                    ));
+    broadcast(10, 2, 6, 46, 70);
+    at(60);
+    model.on_axi_r(rd, DATA_MEM, '0);
+    if (!early_data) begin
+      at(90);
+      rd2 = ar(LINE_A);
+      at(100);
+      model.on_axi_r(rd2, DATA_MEM, '0);
+    end
+    at(102);
+    data_out(2, 6, 10, GS_E, 0, DATA_MEM);
+    at(110);
+    rsp_in(2, RSP_COMP_ACK, 10);
+  endfunction
+
+  // MD: with INJECT.META armed, a miss that decides from memory metadata finds its holders
+  // unknown; a read granted from memory without the broadcast is refused
+  function automatic void md_meta_injected(bit broadcast_sent);
+    wf_ref_read rd;
+    wf_ref_read rd2;
+    start(1'b0);
+    model.meta_armed = 1'b1;
+    at(0);
+    req(1, REQ_READ_SHARED, LINE_A, 5);
+    at(3);
+    rd = ar(LINE_A);
+    if (!broadcast_sent) begin
+      at(20);
+      model.on_axi_r(rd, DATA_MEM, '0);
+      at(22);
+      commit_miss(9, REQ_READ_SHARED, 1, 5, LINE_A);
+      at(24);
+      data_out(1, 5, 9, GS_E, 0, DATA_MEM);
+      at(30);
+      rsp_in(1, RSP_COMP_ACK, 9);
+      return;
+    end
+    at(20);
+    model.on_axi_r(rd, DATA_MEM, '0);
+    at(22);
     model.on_commit(result(
                     9,
                     REQ_READ_SHARED,
@@ -875,25 +855,14 @@ module tb_ref_model_selftest;
                     .compack(1),
                     .holders_unknown(1)
                     ));
-    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
-      at(6 + longint'(a));
-      snp(agent_id_t'(a), SNP_INV_WB, LINE_A, 9, 1, 5);
-    end
-    for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
-      at(30 + longint'(a));
-      rsp_in(agent_id_t'(a), RSP_SNP_RESP, 9);
-    end
-    at(20);
-    model.on_axi_r(rd, DATA_MEM, '0);
-    if (!early_data) begin
-      at(50);
-      rd2 = ar(LINE_A);
-      at(60);
-      model.on_axi_r(rd2, DATA_MEM, '0);
-    end
-    at(62);
-    data_out(1, 5, 9, GS_E, 0, DATA_MEM);
+    broadcast(9, 1, 5, 23, 50);
     at(70);
+    rd2 = ar(LINE_A);
+    at(80);
+    model.on_axi_r(rd2, DATA_MEM, '0);
+    at(82);
+    data_out(1, 5, 9, GS_E, 0, DATA_MEM);
+    at(90);
     rsp_in(1, RSP_COMP_ACK, 9);
   endfunction
 
@@ -910,27 +879,12 @@ module tb_ref_model_selftest;
       at(44);
       rd = ar(LINE_A);
       at(46);
-      model.on_commit(result(
-                      11,
-                      REQ_READ_SHARED,
-                      2,
-                      6,
-                      LINE_A,
-                      DIR_I,
-                      '0,
-                      DIR_E,
-                      16'h0004,
-                      .mem_data(1),
-                      .grant(GS_E),
-                      .data_rsp(1),
-                      .compack(1)
-                      ));
+      commit_miss(11, REQ_READ_SHARED, 2, 6, LINE_A);
     end
     at(50);
     data_in(1, DAT_SNP_RESP_DATA, 120, DATA_DIRTY);
     at(60);
-    model.on_axi_aw(LINE_A);
-    model.on_axi_write(LINE_A, DATA_DIRTY, '1);
+    mem_write(LINE_A, DATA_DIRTY);
     at(70);
     model.on_axi_b(LINE_A);
     if (early_commit) begin
@@ -984,6 +938,14 @@ module tb_ref_model_selftest;
     expect_errors("FwdShared to a dirty owner, wrong data written", 1, "memory write of line");
     fwd_shared_dirty(0, 1);
     expect_errors("FwdShared to a dirty owner, never written", 1, "never reached memory");
+    fwd_shared_dirty(0, 0, 2'b10, 2'b10);
+    expect_errors("FwdShared to a dirty owner answering beat 1 poisoned, written poisoned", 0);
+    fwd_shared_dirty(0, 0, 2'b10, 2'b00);
+    expect_errors("FwdShared to a dirty owner answering beat 1 poisoned, written clean", 1,
+                  "WUSER poison 00 on its beats, expected 10");
+    fwd_shared_dirty(0, 0, 2'b00, 2'b01);
+    expect_errors("FwdShared to a clean-data owner, written poisoned", 1,
+                  "WUSER poison 01 on its beats, expected 00");
 
     commit_while_busy();
     expect_errors("commit while the line is busy", 1, "still owes COMP_ACK");
@@ -1015,6 +977,11 @@ module tb_ref_model_selftest;
     expect_errors("atomic add to an invalid line", 0);
     atomic_add(1);
     expect_errors("atomic add, wrong sum written", 1, "memory write of line");
+    atomic_add(0, 2'b01, 2'b01);
+    expect_errors("atomic add over a read with beat 0 bad, written with beat 0 poisoned", 0);
+    atomic_add(0, 2'b01, 2'b10);
+    expect_errors("atomic add over a read with beat 0 bad, poison moved to beat 1", 1,
+                  "WUSER poison 10 on its beats, expected 01");
 
     io_writes_in_order(0);
     expect_errors("I/O writes completed in sequence order", 0);
@@ -1033,6 +1000,11 @@ module tb_ref_model_selftest;
     holders_unknown(1, 1);
     expect_errors("double-bit error, data read before the last answer", 1,
                   "matches no memory read");
+
+    md_meta_injected(1);
+    expect_errors("MD: injected metadata error, broadcast then memory", 0);
+    md_meta_injected(0);
+    expect_errors("MD: injected metadata error, granted from the metadata", 4, "holders_unknown");
 
     evict_owner(0);
     expect_errors("eviction of a dirty line", 0);
