@@ -16,6 +16,8 @@ module wf_tb_md_tests
   localparam int FILLER = 15;
   localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
 
   // Port observations
   int ar_lines[line_addr_t];
@@ -907,6 +909,140 @@ module wf_tb_md_tests
     expect_count(ERR_META, 0, "after reset");
   endtask
 
+  // INJECT.META arms one uncorrectable word for the next read that returns directory state. The
+  // reference model is told at the same write, and it expects the broadcast of the lookup that
+  // decides from that word.
+  task automatic inject_meta();
+    tb_top.u_mon.model.meta_armed = 1'b1;
+    reg_write(REG_INJECT, 32'h8);
+  endtask
+
+  task automatic clear_meta_log();
+    reg_write(REG_IRQ_STATUS, 32'h1 << int'(ERR_META));
+    reg_write(reg_err(int'(ERR_META), 3), 32'h0);
+  endtask
+
+  task automatic t_inject_meta(output string reason);
+    int idx;
+    int first;
+    int next_k;
+    int prior;
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    line_addr_t f;
+    line_addr_t g;
+    line_addr_t fresh[4];
+    reason = "";
+    next_k = 100;
+    a = make_md_line(90, 0);
+    b = make_md_line(91, 0);
+    c = make_md_line(92, 0);
+    f = make_md_line(93, 0);
+    g = make_md_line(94, 0);
+    for (int i = 0; i < 4; i++) fresh[i] = make_md_line(95 + i, 0);
+
+    // an uncached line: all 16 are asked, then the usual grant
+    inject_meta();
+    prior = invwb_of(c);
+    do_req(2, REQ_READ_SHARED, c, idx);
+    expect_broadcast(c, prior, "injected metadata error on an uncached line");
+    expect_grant(idx, GS_E, HOME, 0, "injected metadata error on an uncached line");
+    wait_cycles(10);
+    tb_top.u_tests.expect_err_log(ERR_META, c, 2, 1, 0, "injected metadata error on an uncached line");
+    expect_count(ERR_DIR_CE, 0, "injected metadata error on an uncached line");
+    clear_meta_log();
+
+    // A Modified in agent 1 and written back: the dirty answer to the broadcast serves the reader
+    do_req(1, REQ_READ_UNIQUE, a, idx);
+    store_now(1, a);
+    evict_line(a, next_k);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    inject_meta();
+    prior = invwb_of(a);
+    do_req(3, REQ_READ_SHARED, a, idx);
+    expect_broadcast(a, prior, "injected metadata error on a line Modified elsewhere");
+    expect_grant(idx, GS_E, HOME, 0, "injected metadata error on a line Modified elsewhere");
+    tb_check(copy_of(1, a) == GS_I, "injected metadata error: the old owner kept its copy");
+    wait_cycles(10);
+    tb_top.u_tests.expect_err_log(ERR_META, a, 3, 1, 0, "injected metadata error on a line Modified elsewhere");
+    clear_meta_log();
+
+    // a directory-cache hit whose read supplies the data uses the word up without effect
+    do_req(4, REQ_READ_SHARED, b, idx);
+    do_req(5, REQ_READ_SHARED, b, idx);
+    wait_idle();
+    inject_meta();
+    prior = invwb_of(b);
+    do_req(6, REQ_READ_SHARED, b, idx);
+    expect_no_broadcast(b, prior, "injected metadata error under a hit");
+    expect_grant(idx, GS_S, HOME, 0, "injected metadata error under a hit");
+    prior = invwb_of(fresh[0]);
+    do_req(7, REQ_READ_SHARED, fresh[0], idx);
+    expect_no_broadcast(fresh[0], prior, "miss after the hit used the injected error");
+    expect_grant(idx, GS_E, HOME, 0, "miss after the hit used the injected error");
+    wait_cycles(10);
+    expect_count(ERR_META, 0, "injected metadata error under a hit");
+
+    // a hit that forwards drops its read, so the error waits for the next miss
+    do_req(8, REQ_READ_UNIQUE, g, idx);
+    store_now(8, g);
+    wait_idle();
+    inject_meta();
+    prior = invwb_of(g);
+    do_req(9, REQ_READ_SHARED, g, idx);
+    expect_no_broadcast(g, prior, "injected metadata error under a forward");
+    expect_grant(idx, GS_S, 8, 0, "injected metadata error under a forward");
+    wait_idle();
+    prior = invwb_of(fresh[1]);
+    do_req(10, REQ_READ_SHARED, fresh[1], idx);
+    expect_broadcast(fresh[1], prior, "miss after a dropped read");
+    expect_grant(idx, GS_E, HOME, 0, "miss after a dropped read");
+    wait_cycles(10);
+    tb_top.u_tests.expect_err_log(ERR_META, fresh[1], 10, 1, 0, "miss after a dropped read");
+    clear_meta_log();
+
+    // META written twice while armed arms one error
+    inject_meta();
+    reg_write(REG_INJECT, 32'h8);
+    prior = invwb_of(fresh[2]);
+    do_req(11, REQ_READ_SHARED, fresh[2], idx);
+    expect_broadcast(fresh[2], prior, "first miss after META written twice");
+    prior = invwb_of(fresh[3]);
+    do_req(12, REQ_READ_SHARED, fresh[3], idx);
+    expect_no_broadcast(fresh[3], prior, "second miss after META written twice");
+    expect_grant(idx, GS_E, HOME, 0, "second miss after META written twice");
+    wait_cycles(10);
+    expect_count(ERR_META, 1, "META written twice");
+    clear_meta_log();
+
+    // the metadata-only read of an Upgrade that misses: answered as on I, and the ReadUnique
+    // that follows decides from the good word in memory
+    do_req(13, REQ_READ_SHARED, f, idx);
+    do_req(14, REQ_READ_SHARED, f, idx);
+    evict_line(f, next_k);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    inject_meta();
+    prior = invwb_of(f);
+    first = req_log.size();
+    push_req(13, REQ_UPGRADE, f, tb_cycle);
+    wait_idle();
+    tb_check(meta_reads(f) >= 1, "Upgrade after a writeback: no metadata-only read");
+    tb_check(invwb_of(f) - prior == NUM_CACHE_AGENTS, $sformatf(
+             "injected metadata error on an Upgrade: %0d INV_WB, expected 16", invwb_of(f) - prior));
+    idx = last_rec(13, f, REQ_UPGRADE, first);
+    expect_grant(idx, GS_I, HOME, 0, "Upgrade with an injected metadata error");
+    idx = last_rec(13, f, REQ_READ_UNIQUE, first);
+    expect_grant(idx, GS_E, HOME, 0, "ReadUnique after the failed Upgrade");
+    wait_cycles(10);
+    tb_top.u_tests.expect_err_log(ERR_META, f, 13, 1, 0, "Upgrade with an injected metadata error");
+    expect_count(ERR_DIR_CE, 0, "injected metadata errors");
+    expect_count(ERR_DIR_UE, 0, "injected metadata errors");
+    expect_count(ERR_AXI_RD, 0, "injected metadata errors");
+  endtask
+
   // REQ credits wait for CONTROL.MD_ENABLE; reset in mid-traffic with writebacks in flight
   task automatic t_reset_enable(output string reason);
     int idx;
@@ -1133,7 +1269,7 @@ module wf_tb_md_tests
                         "md_stream_one_read", "md_meta_read_error", "md_meta_ecc",
                         "md_meta_write_error", "md_reset_enable", "target_ar_latency_miss",
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
-                        "random_md_mixed"};
+                        "random_md_mixed", "md_inject_meta"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1144,6 +1280,8 @@ module wf_tb_md_tests
         knob_watchdog = 5000;
       end
       "md_reset_enable": knob_chk_reset_edge = 1;
+      // reads come back after the lookups that drop them
+      "md_inject_meta": knob_axi_fixed_lat = 40;
       "target_ar_latency_miss": begin
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
@@ -1222,6 +1360,7 @@ module wf_tb_md_tests
       "md_meta_ecc": t_meta_ecc(reason);
       "md_meta_write_error": t_meta_write_error(reason);
       "md_reset_enable": t_reset_enable(reason);
+      "md_inject_meta": t_inject_meta(reason);
       "target_ar_latency_miss": t_target_ar_latency_miss(reason);
       "target_fwd_latency_miss": t_target_fwd_latency_miss(reason);
       "target_dat_busy_dirty": t_target_dat_busy_dirty(reason);
