@@ -203,28 +203,32 @@ module wf_tb_ras_tests
     stray_agent = -1;
   endtask
 
-  // A read error on some beats of a read poisons exactly those beats
+  // A read error on some beats of a read poisons exactly those beats. In MD each of these reads
+  // also supplies its line's state, so the error takes the broadcast flow and the line is read
+  // again, clean, after the last answer.
   task automatic t_poison_read_beat(output string reason);
     line_addr_t l[4];
     int idx;
+    bit md;
     reason = "";
+    md = tb_variant_md != 0;
     for (int k = 0; k < 4; k++) l[k] = make_line(480 + k, 1);
 
     tb_top.u_mem.rerr_beats[l[0]] = 2'b10;
     expect_poison[l[0]] = 1;
     do_req(2, REQ_READ_SHARED, l[0], idx);
-    expect_comp_poison(idx, 2'b10, "read error on beat 1");
+    expect_comp_poison(idx, md ? 2'b00 : 2'b10, "read error on beat 1");
 
     tb_top.u_mem.rerr_beats[l[1]] = 2'b01;
     expect_poison[l[1]] = 1;
     do_req(3, REQ_READ_UNIQUE, l[1], idx);
-    expect_comp_poison(idx, 2'b01, "read error on beat 0");
+    expect_comp_poison(idx, md ? 2'b00 : 2'b01, "read error on beat 0");
 
     tb_top.u_mem.rerr_beats[l[2]] = 2'b11;
     expect_poison[l[2]] = 1;
     tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_READ, l[2], '0, '0, '0, idx);
-    expect_comp_poison(idx, 2'b11, "I/O read with errors on both beats");
-    tb_check(req_log[idx].poison, "I/O read with errors on both beats: agent saw no poison");
+    expect_comp_poison(idx, md ? 2'b00 : 2'b11, "I/O read with errors on both beats");
+    tb_check(req_log[idx].poison != md, "I/O read with errors on both beats: agent's poison");
 
     // an atomic on word 1 (beat 0) over a read with a bad beat 1: the old word comes back
     // clean, and the result line goes to memory with beat 1 poisoned only
@@ -233,13 +237,14 @@ module wf_tb_ras_tests
     expect_comp_beat(idx, 0, 1'b0, "atomic beside a bad beat");
     wait_idle();
     tb_top.wait_axi_quiet();
-    expect_mem_poison(l[3], 2'b10, "atomic beside a bad beat");
+    expect_mem_poison(l[3], md ? 2'b00 : 2'b10, "atomic beside a bad beat");
 
     // memory itself is clean, so reading the line again is clean
     do_req(5, REQ_READ_SHARED, l[2], idx);
     expect_comp_poison(idx, 2'b00, "second read after a read error");
     wait_cycles(10);
     expect_log(ERR_AXI_RD, 1, l[0], HOME, 4, 1, "read errors on some beats");
+    if (md) expect_count(ERR_META, 4, "read errors on reads that supply the state");
   endtask
 
   // Dirty data answered poisoned to a forward reaches the requester poisoned, and is written
@@ -378,8 +383,8 @@ module wf_tb_ras_tests
     int before_a;
     int before_c;
     reason = "";
-    a = make_line(560, 1);
-    c = make_line(560, 2);
+    a = tb_variant_md != 0 ? make_md_line(70, 1) : make_line(560, 1);
+    c = tb_variant_md != 0 ? make_md_line(70, 2) : make_line(560, 2);
     make_modified(1, a, 64'hA5A5_0000_0000_0001);
     make_modified(9, c, 64'hC5C5_0000_0000_0001);
     wait_cycles(20);

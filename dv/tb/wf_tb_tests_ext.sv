@@ -732,6 +732,11 @@ module wf_tb_tests_ext
     end
   endtask
 
+  // Line k of a directory set: an SF set, or in MD a directory-cache set
+  function automatic line_addr_t ue_line(int set, int k);
+    return tb_variant_md != 0 ? make_md_line(set, k) : make_line(set, k);
+  endfunction
+
   // Uncorrectable directory error found while a transaction to the set is in flight. Set S has
   // line A (the transaction's), B and E (later misses), and C and D held Modified elsewhere.
   task automatic t_dir_ue(int point, output string reason);
@@ -748,10 +753,10 @@ module wf_tb_tests_ext
     int set;
     reason = "";
     set = 150 + point;
-    a = make_line(set, 1);
-    b = make_line(set, 2);
-    c = make_line(set, 3);
-    d = make_line(set, 4);
+    a = ue_line(set, 1);
+    b = ue_line(set, 2);
+    c = ue_line(set, 3);
+    d = ue_line(set, 4);
 
     // A is allocated first, so it takes the set's first way whichever entry of the next row
     // written the injection picks; then C and D are made Modified in agents 9 and 10
@@ -861,10 +866,10 @@ module wf_tb_tests_ext
     tb_check(invwb_of(c) == before_c && invwb_of(d) == 0, "hit in a degraded set: INV_WB sent");
 
     // later misses broadcast too, and the error is logged once
-    before_b = invwb_of(make_line(set, 6));
+    before_b = invwb_of(ue_line(set, 6));
     fab_hold_next[15][CH_RSP] += 150;
-    do_req(14, REQ_READ_SHARED, make_line(set, 6), idx);
-    expect_broadcast(make_line(set, 6), before_b, "later miss in a degraded set");
+    do_req(14, REQ_READ_SHARED, ue_line(set, 6), idx);
+    expect_broadcast(ue_line(set, 6), before_b, "later miss in a degraded set");
     wait_idle();
     wait_cycles(10);
     expect_count(ERR_DIR_UE, 1, "degraded set");
@@ -933,12 +938,15 @@ module wf_tb_tests_ext
     expect_log(ERR_DIR_CE, 1, make_line(761, 1), 2, 1, 0, "logs");
     expect_log(ERR_AXI_RD, 1, make_line(762, 1), HOME, 2, 1, "logs");
     expect_log(ERR_AXI_WR, 1, l, HOME, 1, 0, "logs");
+    // in MD both failed reads supplied their line's state, so each is also a metadata error
+    if (tb_variant_md != 0) expect_count(ERR_META, 2, "logs");
     for (int c = int'(ERR_DIR_UE); c < NUM_ERR_CLS; c++) begin
       if (c == int'(ERR_AXI_RD) || c == int'(ERR_AXI_WR)) continue;
+      if (c == int'(ERR_META) && tb_variant_md != 0) continue;
       expect_reg(reg_err(c, 2), 32'd0, 32'hC000_0000, $sformatf("logs class %0d idle", c));
       expect_count(err_class_e'(c), 0, "logs");
     end
-    expect_reg(REG_IRQ_STATUS, 32'h37, 32'hFF, "logs IRQ_STATUS");
+    expect_reg(REG_IRQ_STATUS, (tb_variant_md != 0) ? 32'hB7 : 32'h37, 32'hFF, "logs IRQ_STATUS");
 
     // interrupt follows VALID and its enable
     tb_check(!tb_top.home_irq, "logs: interrupt with no enable set");
@@ -948,7 +956,8 @@ module wf_tb_tests_ext
     reg_write(REG_IRQ_STATUS, 32'h20);
     wait_cycles(2);
     tb_check(!tb_top.home_irq, "logs: interrupt stays after its log was cleared");
-    expect_reg(REG_IRQ_STATUS, 32'h17, 32'hFF, "logs IRQ_STATUS after one clear");
+    expect_reg(REG_IRQ_STATUS, (tb_variant_md != 0) ? 32'h97 : 32'h17, 32'hFF,
+               "logs IRQ_STATUS after one clear");
     reg_write(REG_IRQ_ENABLE, 32'h08);
     wait_cycles(2);
     tb_check(!tb_top.home_irq, "logs: interrupt for a class with no error");
