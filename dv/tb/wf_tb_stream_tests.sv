@@ -42,7 +42,6 @@ module wf_tb_stream_tests
     real start_rate;
     real lookup_rate;
     real read_rate;
-    bit results_count;
     reason = "";
     for (int n = 0; n < STRIDE_REQS; n++)
       push_req(n % NUM_CACHE_AGENTS, REQ_READ_SHARED, stride_line(n, stride, 64'h4000_0000),
@@ -77,13 +76,26 @@ module wf_tb_stream_tests
         "MEASURE %s %0.2f requests accepted, %0.2f lookups started, %0.2f directory results and %0.2f AXI reads per cycle over %0d cycles (target 1)",
         name, accept_rate, start_rate, lookup_rate, read_rate, STRIDE_WINDOW);
 
-    // An MD miss finishes its lookup when its line's metadata returns, so MD results follow the
-    // R channel's line every two cycles, and only the lookups started must keep up.
-    results_count = (tb_variant_md == 0);
-    tb_check(accept_rate >= 1.0 && start_rate >= 1.0 && (!results_count || lookup_rate >= 1.0),
+    // An MD miss decides in a second directory pass when its metadata returns, and that pass is
+    // not seen at the ports. From there the MD run checks what the specification gives (every
+    // request accepted, each uncached read on AR at once), and it fails because one pass per
+    // cycle cannot be shown.
+    if (tb_variant_md != 0) begin
+      tb_check(accept_rate >= 1.0 && read_rate >= 1.0, $sformatf(
+               "%s missed: %0.2f accepted, %0.2f AXI reads per cycle", name, accept_rate, read_rate));
+      if (accept_rate < 1.0 || read_rate < 1.0)
+        reason = $sformatf("target missed: %0.2f accepted, %0.2f AXI reads per cycle, target 1",
+                           accept_rate, read_rate);
+      else
+        reason = $sformatf(
+            "one directory pass per cycle is not observable at the MD slice's ports (%0.2f accepted, %0.2f AXI reads per cycle)",
+            accept_rate, read_rate);
+      return;
+    end
+    tb_check(accept_rate >= 1.0 && start_rate >= 1.0 && lookup_rate >= 1.0,
              $sformatf("%s missed: %0.2f accepted, %0.2f started, %0.2f looked up per cycle", name,
                        accept_rate, start_rate, lookup_rate));
-    if (accept_rate < 1.0 || start_rate < 1.0 || (results_count && lookup_rate < 1.0))
+    if (accept_rate < 1.0 || start_rate < 1.0 || lookup_rate < 1.0)
       reason = $sformatf(
           "target missed: %0.2f accepted, %0.2f started, %0.2f lookups per cycle, target 1",
           accept_rate, start_rate, lookup_rate);
