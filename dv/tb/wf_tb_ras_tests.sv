@@ -215,17 +215,17 @@ module wf_tb_ras_tests
     for (int k = 0; k < 4; k++) l[k] = make_line(480 + k, 1);
 
     tb_top.u_mem.rerr_beats[l[0]] = 2'b10;
-    expect_poison[l[0]] = 1;
+    if (!md) expect_poison[l[0]] = 1;
     do_req(2, REQ_READ_SHARED, l[0], idx);
     expect_comp_poison(idx, md ? 2'b00 : 2'b10, "read error on beat 1");
 
     tb_top.u_mem.rerr_beats[l[1]] = 2'b01;
-    expect_poison[l[1]] = 1;
+    if (!md) expect_poison[l[1]] = 1;
     do_req(3, REQ_READ_UNIQUE, l[1], idx);
     expect_comp_poison(idx, md ? 2'b00 : 2'b01, "read error on beat 0");
 
     tb_top.u_mem.rerr_beats[l[2]] = 2'b11;
-    expect_poison[l[2]] = 1;
+    if (!md) expect_poison[l[2]] = 1;
     tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_READ, l[2], '0, '0, '0, idx);
     expect_comp_poison(idx, md ? 2'b00 : 2'b11, "I/O read with errors on both beats");
     tb_check(req_log[idx].poison != md, "I/O read with errors on both beats: agent's poison");

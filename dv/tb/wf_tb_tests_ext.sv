@@ -917,10 +917,10 @@ module wf_tb_tests_ext
 
     // ERR_AXI_RD twice
     tb_top.u_mem.rerr_lines[make_line(762, 1)] = 1;
-    expect_poison[make_line(762, 1)] = 1;
+    if (tb_variant_md == 0) expect_poison[make_line(762, 1)] = 1;
     do_req(3, REQ_READ_SHARED, make_line(762, 1), idx);
     tb_top.u_mem.rerr_lines[make_line(763, 1)] = 1;
-    expect_poison[make_line(763, 1)] = 1;
+    if (tb_variant_md == 0) expect_poison[make_line(763, 1)] = 1;
     do_req(4, REQ_READ_SHARED, make_line(763, 1), idx);
 
     // ERR_AXI_WR: the write-back of a dirty line after a forward
@@ -1146,7 +1146,8 @@ module wf_tb_tests_ext
     for (int i = 0; i < 6; i++) begin
       l = make_line(850 + a * 6 + i, 2);
       tb_top.u_mem.rerr_lines[l] = 1;
-      expect_poison[l] = 1;
+      // in MD the read supplies the state, so the line is read again clean after the broadcast
+      if (tb_variant_md == 0) expect_poison[l] = 1;
       push_req(a, REQ_READ_SHARED, l, tb_cycle);
     end
     wait_idle();
