@@ -247,6 +247,9 @@ module wf_tb_axi_mem
     return cands[$urandom_range(cands.size()-1)];
   endfunction
 
+  final if (reads_over_write != 0)
+    $display("axi: %0d reads met an outstanding write of their line", reads_over_write);
+
   always @(posedge clk) begin
     if (!rst_n || dut_was_in_reset()) begin
       out_cycles = 0;
