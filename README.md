@@ -98,7 +98,7 @@ tests of the directory-cache writeback and the metadata errors):
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the SF and MD builds (`rtl/wf_sf.f`, `rtl/wf_md.f`, with the bound checkers of `rtl/wf_chk.f`); waivers with their reasons are in `rtl/lint.vlt` |
 | `make elab` | Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Unit testbenches (`dv/unit/`), then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
+| `make test` | Unit testbenches (`dv/unit/`), the reference model's self-test, then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover bins of the test plan, merged from the data that the last `make test` left in `build/`; fails below 90% of lines or branches or on a bin not hit, exclusions with their reasons in `dv/coverage/waivers.tsv` |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
@@ -166,7 +166,7 @@ runs them and prints the measurements.
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
-| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 0.69 new lookups started per cycle (missed) | `stride_8k` |
+| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.5% (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted and 0.38 looked up per cycle, 41% of the hits looked up without delay, the worst 20 cycles late (missed) | | `target_evict_unrelated` |
 
@@ -182,6 +182,11 @@ because their lines stay cached after the first miss. The `_miss` and `_dirty` r
 directory-cache misses: each probe of `target_ar_latency_miss` installs into a set of eight
 dirty entries, `target_fwd_latency_miss` reads a Modified line whose entry was written back, and
 `target_dat_busy_dirty` measures after 4,352 installs, when every set is full of dirty entries.
+The RAS, poison, retry and directory-error tests also run on MD with the outcomes the
+specification gives MD, where a read error or a bad metadata word on a read that supplies a
+line's state takes the broadcast flow. The SF eviction tests have no MD rows, because MD has
+no eviction engine; the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests are their
+MD counterparts.
 
 Timing was measured on the full-size SF slice as it stood before the eviction engine, atomics,
 I/O ordering and MD were added (`make -f syn/synth.mk synth`, the step behind `make synth`,
@@ -273,16 +278,14 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park).
 - `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait (0.38 lookups per cycle and 41% of the hits on time, the worst 20 cycles late). With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
-- `stride_8k__md`: the 8 KB-stride burst of misses starts 0.69 new lookups per cycle against one (accepted 1.00), because in MD every miss takes a second D0 pass when its metadata returns and that replay goes ahead of new heads; D0 is busy in every cycle (0.69 starts and 0.38 decisions per cycle). The test does not yet separate the replays, so whether the banks limit MD has not been shown.
+- `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
+- `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
-- `random_md_mixed__md`: MD sends a line's own metadata writeback (a transaction that leaves it in I) at once, even while a dropped speculative read of the line is still on AXI, and the memory model reports a read of the line while its write is outstanding; the specification does not say whether that write must wait for the read.
-- The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache now has the tracker issue its line read at the head's first pass, an architecture change that has had no design review.
 - A duplicate SNP_RESP_DATA beat that passes the ingress check is written into the data buffer before the snoop engine drops it, where the specification drops it without effect; the test sends identical data, so it does not show.
 - Snoop-engine protocol errors log line 0, where the specification logs the line of the entry.
-- Per-beat WUSER poison on writes is checked by the poison tests against the injected beats, not by the reference model, which does not track write poison.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - An I/O partial write beyond an agent's eight outstanding writes is written as a whole line, because it has no place to keep its byte enables.
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
@@ -292,7 +295,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
-- The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
 - A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table's per-entry logic with its coverage counters).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
