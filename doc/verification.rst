@@ -178,7 +178,12 @@ from random values.
      - The performance targets, each measured and failed when missed (``make targets``)
 
 The MD build runs the tests of the directory-state, ordering, error, reset, random, case-file
-and target groups that apply to it, under names ending in ``__md``.
+and target groups that apply to it, under names ending in ``__md``. In the error group MD has
+outcomes of its own: a read error on a read that supplies a line's state takes the broadcast
+flow and logs ERR_META, and the line is then read again, clean. ``md_inject_meta`` arms
+INJECT.META on an idle slice and checks each case of the injection (a miss, a hit that uses its
+read, a hit that drops it, an Upgrade's metadata-only read) against the reference model, which is
+told of the injection when the register is written.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
