@@ -280,6 +280,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
+- `random_md_mixed__2md`: on seed 2 the reference model refuses a memory write of line `080000080c3` at cycle 18022 whose 64-bit word 1 differs from the expected line (the rest matches), which points at an atomic result or its old line; no read met an outstanding write in that run, and the cause has not been traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
