@@ -73,14 +73,10 @@ expects for the line's state at that moment, and fails the test when any field d
 then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
 or write) and refuses any message that is not owed, sent twice or sent to the wrong agent.
 
-The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which is not part of
-``make test`` yet. It is built and run by hand:
-
-.. code-block:: sh
-
-   dv/build_tb.sh build/selftest/obj rtl/wf_pkg.sv dv/tb/wf_tb_pkg.sv dv/tb/wf_tb_ref_model.sv \
-       dv/tb/tb_ref_model_selftest.sv --top-module tb_ref_model_selftest
-   build/selftest/obj/tb
+The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which feeds it
+hand-written message sequences, some correct and some with one fault each, and expects the
+model to report exactly the faults. ``make test`` builds and runs it before the top-level tests
+(target ``ref-model-selftest``).
 
 Invariants
 ----------
@@ -191,7 +187,12 @@ from random values.
      - The performance targets, each measured and failed when missed (``make targets``)
 
 The MD build runs the tests of the directory-state, ordering, error, reset, random, case-file
-and target groups that apply to it, under names ending in ``__md``.
+and target groups that apply to it, under names ending in ``__md``. In the error group MD has
+outcomes of its own: a read error on a read that supplies a line's state takes the broadcast
+flow and logs ERR_META, and the line is then read again, clean. ``md_inject_meta`` arms
+INJECT.META on an idle slice and checks each case of the injection (a miss, a hit that uses its
+read, a hit that drops it, an Upgrade's metadata-only read) against the reference model, which is
+told of the injection when the register is written.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
