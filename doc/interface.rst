@@ -871,6 +871,9 @@ Ordering on AXI:
   issued on AW is combined with it, newer bytes over older, and one to a line whose write is
   already issued waits for its B.
 * A read of a line with a write pending (queued or awaiting B) is held until that B.
+* An MD metadata writeback is not held for reads of its line that are already issued. Such a
+  read may return the line from before or after the write, and the home uses neither its data
+  nor its metadata.
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged

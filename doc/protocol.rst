@@ -456,12 +456,16 @@ its first pass waits, and so does a read-type head whose own read has
 ended or cannot be reissued.
 
 Metadata counts only for the use of the tracker entry that read it. It is
-dropped when the entry commits, and metadata that no waiting lookup has
-claimed is dropped whenever a writeback is created, since it may be older
-than that writeback. A read that is already past its write lookup when a
-metadata write of its line arrives returns its metadata marked stale, and
-a waiting lookup whose reads all end without usable metadata reads on its
-own.
+dropped when the entry commits, and when a writeback of its own line is
+created while no waiting lookup has claimed it, since it may be older than
+that writeback. A word of the line that memory returned in the cycle the
+writeback was created counts as older and is dropped as well. A writeback
+leaves the metadata of every other line alone, so a head whose read
+returned before its first pass keeps its word however many writebacks of
+other lines are created meanwhile. A read that is already past its write
+lookup when a metadata write of its line arrives returns its metadata
+marked stale, and a waiting lookup whose reads all end without usable
+metadata reads on its own.
 
 Installing and writing back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -476,6 +480,17 @@ and the write's place in the memory interface's pending-write table, stay
 until the write's B. Later reads of the line wait behind that write in the
 memory interface, and the tracker marks the speculative data of the line's
 uncommitted entries unusable in the same cycle.
+
+The write goes out on AW without waiting for reads of its line that are
+already on AXI. AXI orders neither channel against the other, so such a
+read may return the line as it was before or after the write, and nothing
+uses its data or its metadata. The speculative reads of the line's
+uncommitted entries have just been made unusable, the memory interface
+marks the metadata of every read of the line it still holds stale, and no
+committed transaction of the line is in progress. An eviction cannot meet
+one, because a committed transaction holds its way busy until it completes,
+and a transaction's own writeback is created at its commit, so any read it
+issues later waits for the write's B.
 
 A lookup that takes its state from the writeback queue reinstalls the line
 dirty, and that queue entry then supplies state to no later lookup, so a

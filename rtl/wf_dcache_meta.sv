@@ -27,8 +27,8 @@ module wf_dcache_meta
     input logic    cmpl_valid,
     input trk_id_t cmpl_id,
 
-    // A writeback was created: metadata that no lookup waits for may be older than it
-    input logic flush,
+    // Entries of the line a writeback was created for, whose metadata may be older than it
+    input trk_vec_t kill,
 
     input  trk_id_t  look_id,
     output logic     look_valid,
@@ -69,6 +69,7 @@ module wf_dcache_meta
   trk_vec_t                   committed_q;
   trk_vec_t                   cmpl_seen_q;
   trk_vec_t                   asked_q;
+  trk_vec_t                   kill_q;
   trk_vec_t                   ask;
   md_meta_t                   meta_q             [TRK_ENTRIES];
   logic          [       1:0] flag_q             [TRK_ENTRIES];
@@ -108,6 +109,17 @@ module wf_dcache_meta
     end else begin
       arrive_q <= mem_meta_valid;
       done_q   <= trk_rd_done_valid;
+    end
+  end
+
+  // A word that arrives the cycle after a writeback of its line left memory before that write,
+  // and the memory interface marks it stale only from the next cycle on, so the kill is also
+  // applied to it one cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= kill;
     end
   end
 
@@ -153,6 +165,8 @@ module wf_dcache_meta
     logic here_wait;
     logic here_issue;
     logic here_pick;
+    logic here_kill;
+    logic arrive_kill;
     logic rd_open_n;
     logic own_open_n;
     logic have_n;
@@ -169,18 +183,20 @@ module wf_dcache_meta
     assign here_wait = wait_valid && (wait_lookup.trk_id == TRK_ID_W'(entry));
     assign here_issue = read_load && read_grant[entry];
     assign here_pick = replay_load && replay_grant[entry];
+    assign here_kill = kill[entry] && !wait_q[entry];
+    assign arrive_kill = here_kill || (kill_q[entry] && !wait_q[entry]);
 
     // Open reads after this cycle's returns
     assign rd_open_n = (rd_open_q[entry] && !here_done && !(here_arrive && !here_own)) || here_spec;
     assign own_open_n = own_open_q[entry] && !here_own;
-    assign have_n = (have_q[entry] && !(flush && !wait_q[entry])) || here_use;
+    assign have_n = (have_q[entry] && !here_kill) || (here_use && !arrive_kill);
     assign no_read = !have_n && !rd_open_n && !own_open_n && !need_read_q[entry];
 
     // A read the tracker took counts as open until it goes out. A writeback may cancel it, so
     // the claim is given up then and the entry falls back to reading on its own.
     assign ask[entry] = here_wait && no_read && !asked_q[entry];
     assign asked_n = ((asked_q[entry] && !here_spec) || (ask[entry] && trk_dir_rd_taken))
-        && !flush && !here_commit;
+        && !kill[entry] && !here_commit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

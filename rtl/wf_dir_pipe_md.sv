@@ -39,6 +39,9 @@ module wf_dir_pipe_md
     output trk_id_t dir_trk_rd_id,
     input  logic    trk_dir_rd_taken,
 
+    // Tracker entries whose line a writeback kills in this cycle
+    input trk_vec_t trk_dir_kill_hit,
+
     output logic        wb_mem_wr_valid,
     output mem_wr_req_t wb_mem_wr,
     output md_wb_idx_t  wb_mem_wr_idx,
@@ -731,7 +734,7 @@ module wf_dir_pipe_md
       .commit_id        (res_d3.trk_id),
       .cmpl_valid       (trk_dir_cmpl_valid),
       .cmpl_id          (trk_dir_cmpl_id),
-      .flush            (valid_d3 && evict_d3),
+      .kill             (trk_dir_kill_hit),
       .look_id          (lookup_d1.trk_id),
       .look_valid       (have_meta_d1),
       .look_meta        (mem_meta_d1),

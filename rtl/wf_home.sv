@@ -129,6 +129,7 @@ module wf_home
   logic                  dir_trk_rd_valid;
   trk_id_t               dir_trk_rd_id;
   logic                  trk_dir_rd_taken;
+  trk_vec_t              trk_dir_kill_hit;
 
   // Snoop engine
   logic                  snp_trk_done_valid;
@@ -359,6 +360,7 @@ module wf_home
       .dir_trk_rd_valid      (dir_trk_rd_valid),
       .dir_trk_rd_id         (dir_trk_rd_id),
       .trk_dir_rd_taken      (trk_dir_rd_taken),
+      .trk_dir_kill_hit      (trk_dir_kill_hit),
       .snp_trk_done_valid    (snp_trk_done_valid),
       .snp_trk_done          (snp_trk_done),
       .trk_mem_rd_valid      (trk_mem_rd_valid),
@@ -495,7 +497,7 @@ module wf_home
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_md;
-    assign unused_md = ^{trk_dir_rd_taken, mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
+    assign unused_md = ^{trk_dir_rd_taken, trk_dir_kill_hit, mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
         mem_wb_merged_valid, mem_wb_merged_idx, wb_trk_kill_valid, wb_trk_kill_line};
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_md
@@ -524,6 +526,7 @@ module wf_home
         .dir_trk_rd_valid     (dir_trk_rd_valid),
         .dir_trk_rd_id        (dir_trk_rd_id),
         .trk_dir_rd_taken     (trk_dir_rd_taken),
+        .trk_dir_kill_hit     (trk_dir_kill_hit),
         .wb_mem_wr_valid      (wb_mem_wr_valid),
         .wb_mem_wr            (wb_mem_wr),
         .wb_mem_wr_idx        (wb_mem_wr_idx),

@@ -42,6 +42,7 @@ module wf_tracker
     input  logic        dir_trk_rd_valid,
     input  trk_id_t     dir_trk_rd_id,
     output logic        trk_dir_rd_taken,
+    output trk_vec_t    trk_dir_kill_hit,
 
     input logic      snp_trk_done_valid,
     input snp_done_t snp_trk_done,
@@ -496,6 +497,9 @@ module wf_tracker
   // Read of a head that waits for its metadata in MD, taken if the entry has none
   assign early_rd_vec = id_decode(dir_trk_rd_valid, dir_trk_rd_id);
   assign trk_dir_rd_taken = dir_trk_rd_valid && ent_early_ok[dir_trk_rd_id];
+
+  // MD: entries whose line a writeback kills, for the metadata table
+  assign trk_dir_kill_hit = ent_kill_hit;
 
   // Entry array
   for (genvar i = 0; i < N; i++) begin : g_ent

@@ -27,6 +27,7 @@ module tb_wf_md;
   logic                            dir_trk_rd_valid;
   trk_id_t                         dir_trk_rd_id;
   logic                            trk_dir_rd_taken;
+  trk_vec_t                        trk_dir_kill_hit;
   logic                            wb_mem_wr_valid;
   mem_wr_req_t                     wb_mem_wr;
   md_wb_idx_t                      wb_mem_wr_idx;
@@ -112,6 +113,7 @@ module tb_wf_md;
       .dir_trk_rd_valid     (dir_trk_rd_valid),
       .dir_trk_rd_id        (dir_trk_rd_id),
       .trk_dir_rd_taken     (trk_dir_rd_taken),
+      .trk_dir_kill_hit     (trk_dir_kill_hit),
       .wb_mem_wr_valid      (wb_mem_wr_valid),
       .wb_mem_wr            (wb_mem_wr),
       .wb_mem_wr_idx        (wb_mem_wr_idx),
@@ -493,6 +495,14 @@ module tb_wf_md;
       && (lk_of[dir_trk_rd_id].opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ,
           REQ_ATOMIC});
 
+  // A writeback kills the entries of its line that have not committed
+  always_comb begin
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      trk_dir_kill_hit[i] = wb_trk_kill_valid && busy_id[i] && !have_res[i]
+          && (lk_of[i].line_addr == wb_trk_kill_line);
+    end
+  end
+
   always @(negedge clk) begin
     if (early_taken) has_read[early_id] = 1;
     early_taken = 0;
@@ -665,6 +675,31 @@ module tb_wf_md;
                    },
                    spec: spec});
     if (spec) rd_q.push_back('{trk_id: id, line_addr: line, spec: 1'b1, meta_only: 1'b0});
+  endtask
+
+  // The entry's speculative read goes out now and its lookup only when released, as for a head
+  // whose lookup queues in the tracker
+  task automatic issue_read_first(input req_opcode_e op, input int unsigned agent,
+                                  input line_addr_t line, output trk_id_t id);
+    int found;
+    found = free_id();
+    while (found < 0) begin
+      @(negedge clk);
+      found = free_id();
+    end
+    id = trk_id_t'(found);
+    busy_id[id] = 1;
+    have_res[id] = 0;
+    cmpl_sent[id] = 0;
+    has_read[id] = 1;
+    rd_accepted[id] = 0;
+    lk_of[id] = '{trk_id: id, opcode: op, req_agent: agent_id_t'(agent), req_txn: '0,
+                  line_addr: line};
+    rd_q.push_back('{trk_id: id, line_addr: line, spec: 1'b1, meta_only: 1'b0});
+  endtask
+
+  task automatic release_lookup(input trk_id_t id);
+    lk_q.push_back('{lookup: lk_of[id], spec: 1'b1});
   endtask
 
   task automatic wait_result(input trk_id_t id, input int unsigned limit, output bit ok);
@@ -933,6 +968,64 @@ module tb_wf_md;
           "64 misses commit within %0d cycles of the first", last - start));
   endtask
 
+  task automatic test_early_meta();
+    trk_id_t own_ids[MD_WAYS];
+    trk_id_t other_id;
+    line_addr_t other;
+    line_addr_t victim;
+    int unsigned victim_n;
+    int unsigned waited;
+    dir_result_t res;
+    bit ok;
+    bit all_ok;
+    reset_all();
+
+    // Reads of a line outside the set and of the eight dirty lines of set 15 return before their
+    // lookups start
+    fill_set(15, 0);
+    other = line_in_set(70, 0);
+    mem_meta[other] = meta_code(DIR_S, 16'h0006);
+    ref_dir[other] = '{state: DIR_S, vec: 16'h0006};
+    issue_read_first(REQ_READ_SHARED, 9, other, other_id);
+    for (int n = 0; n < MD_WAYS; n++) begin
+      issue_read_first(REQ_READ_SHARED, 10, line_in_set(15, n), own_ids[n]);
+    end
+    repeat (read_latency + 40) @(negedge clk);
+
+    // A ninth line writes one of the eight back, and that writeback reaches its B
+    lookup(REQ_READ_SHARED, 11, line_in_set(15, 8), 1'b1, res);
+    waited = 0;
+    while ((wb_writes_total() == 0 || u_pipe.u_wb.used_q != 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(wb_writes_total() == 1, "the ninth line writes one victim back");
+    victim = '0;
+    victim_n = 0;
+    foreach (aw_meta_count[line]) victim = line;
+    for (int n = 0; n < MD_WAYS; n++) if (line_in_set(15, n) == victim) victim_n = n;
+
+    // Every lookup decides from the right state (checked against the reference on each result)
+    release_lookup(other_id);
+    for (int n = 0; n < MD_WAYS; n++) release_lookup(own_ids[n]);
+    all_ok = 1;
+    wait_result(other_id, 2000, ok);
+    all_ok &= ok;
+    for (int n = 0; n < MD_WAYS; n++) begin
+      wait_result(own_ids[n], 2000, ok);
+      all_ok &= ok;
+    end
+    check(all_ok, "every held lookup commits");
+    check(count_of(ar_count, other) == 1 && count_of(ar_meta_count, other) == 0,
+          "metadata that arrived before a writeback of another line still decides");
+    check(ok && results[own_ids[victim_n]].fwd && results[own_ids[victim_n]].fwd_tgt == victim_n,
+          "the written-back line forwards to its owner");
+    check(count_of(ar_meta_count, victim) == 1, $sformatf(
+          "metadata older than its line's writeback is dropped and read again, saw %0d reads",
+          count_of(ar_meta_count, victim)));
+    quiesce();
+  endtask
+
   task automatic test_writeback_queue();
     dir_result_t res;
     line_addr_t victim;
@@ -1101,6 +1194,7 @@ module tb_wf_md;
     test_no_spec_read();
     test_streaming();
     test_writeback_queue();
+    test_early_meta();
     test_retry_and_unknown();
     test_overflow();
     test_data_write_meta();

@@ -173,6 +173,7 @@ module tb_wf_tracker;
       .dir_trk_rd_valid      (1'b0),
       .dir_trk_rd_id         ('0),
       .trk_dir_rd_taken      (),
+      .trk_dir_kill_hit      (),
       .snp_trk_done_valid    (snp_trk_done_valid),
       .snp_trk_done          (snp_trk_done),
       .trk_mem_rd_valid      (trk_mem_rd_valid),
