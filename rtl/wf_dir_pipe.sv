@@ -84,17 +84,13 @@ module wf_dir_pipe
   dir_lookup_t                     lookup_d1;
   sf_set_t                         set_d1;
   logic                            replay_d1;
-  sf_entry_t   [      SF_WAYS-1:0] ram_entry_d1;
-  sf_rowmeta_t                     ram_meta_d1;
-  logic                            ram_single_err_d1;
-  sf_way_vec_t                     ram_entry_double_err_d1;
-  logic                            ram_meta_double_err_d1;
-  sf_entry_t   [      SF_WAYS-1:0] queued_entry_d1;
-  sf_rowmeta_t                     queued_meta_d1;
   sf_way_vec_t                     table_busy_d1;
   logic                            table_parked_d1;
   sf_entry_t   [      SF_WAYS-1:0] entry_d1;
   sf_rowmeta_t                     meta_d1;
+  logic                            single_err_d1;
+  sf_way_vec_t                     entry_double_err_d1;
+  logic                            meta_double_err_d1;
   sf_way_vec_t                     busy_d1;
   logic                            parked_d1;
   logic                            ahead_same_set_d1;
@@ -119,10 +115,6 @@ module wf_dir_pipe
 
   sf_tag_t                         tag_d2;
   logic                            use_ahead_d2;
-  sf_way_vec_t                     valid_ahead_d2;
-  sf_way_vec_t                     match_ahead_d2;
-  sf_way_vec_t                     valid_own_d2;
-  sf_way_vec_t                     match_own_d2;
   sf_entry_t   [      SF_WAYS-1:0] row_entry_d2;
   sf_rowmeta_t                     row_meta_d2;
   sf_way_vec_t                     way_valid_d2;
@@ -162,8 +154,7 @@ module wf_dir_pipe
   sf_way_t                         way_d2;
   logic                            write_d2;
   logic                            frees_way_d2;
-  sf_entry_t   [      SF_WAYS-1:0] new_entry_d2;
-  sf_rowmeta_t                     new_meta_d2;
+  sf_entry_t                       install_entry_d2;
   dir_result_t                     res_d2;
 
   // D3
@@ -293,20 +284,20 @@ module wf_dir_pipe
   // D1
   // ---------------------------------------------------------------------------------------------
 
-  wf_dir_row_dec u_ram_dec (
-      .code            (ram_rd_data[SF_ROW_USED_W-1:0]),
-      .entry           (ram_entry_d1),
-      .meta            (ram_meta_d1),
-      .single_err      (ram_single_err_d1),
-      .entry_double_err(ram_entry_double_err_d1),
-      .meta_double_err (ram_meta_double_err_d1)
+  // The write queue copy is taken here, while a row draining in this cycle is still queued,
+  // so a drain between this lookup's read and its D2 is never missed and drained rows need no
+  // hold. The D3 row of the lookup two ahead is in the queue lookup as its push, and the row
+  // of the lookup just ahead is merged in D2.
+  wf_dir_merge u_merge (
+      .ram_code        (ram_rd_data[SF_ROW_USED_W-1:0]),
+      .queued          (wq_look_hit),
+      .queued_code     (wq_look_code),
+      .entry           (entry_d1),
+      .meta            (meta_d1),
+      .single_err      (single_err_d1),
+      .entry_double_err(entry_double_err_d1),
+      .meta_double_err (meta_double_err_d1)
   );
-
-  // Queued rows were encoded from clean data, so their data bits are taken without a check
-  for (genvar way = 0; way < SF_WAYS; way++) begin : g_queued_way
-    assign queued_entry_d1[way] = wq_look_code[way*SF_ENTRY_W+:SF_ENTRY_DATA_W];
-  end
-  assign queued_meta_d1 = wq_look_code[SF_WAYS*SF_ENTRY_W+:SF_ROWMETA_DATA_W];
 
   wf_dir_busy u_busy (
       .clk       (clk),
@@ -322,13 +313,6 @@ module wf_dir_pipe
       .look_set  (set_d1),
       .look_busy (table_busy_d1)
   );
-
-  // The write queue copy is taken here, while a row draining in this cycle is still queued,
-  // so a drain between this lookup's read and its D2 is never missed and drained rows need no
-  // hold. The D3 row of the lookup two ahead is in the queue lookup as its push, and the row
-  // of the lookup just ahead is merged in D2.
-  assign entry_d1 = wq_look_hit ? queued_entry_d1 : ram_entry_d1;
-  assign meta_d1 = wq_look_hit ? queued_meta_d1 : ram_meta_d1;
 
   // A hit marks its way busy even when it leaves the entry alone (a failed Upgrade or a stale
   // Victim), because the line must not be back-invalidated before the transaction completes
@@ -360,9 +344,9 @@ module wf_dir_pipe
       replay_d2           <= replay_d1;
       entry_d2            <= entry_d1;
       meta_d2             <= meta_d1;
-      single_err_d2       <= !wq_look_hit && ram_single_err_d1;
-      entry_double_err_d2 <= wq_look_hit ? '0 : ram_entry_double_err_d1;
-      meta_double_err_d2  <= !wq_look_hit && ram_meta_double_err_d1;
+      single_err_d2       <= single_err_d1;
+      entry_double_err_d2 <= entry_double_err_d1;
+      meta_double_err_d2  <= meta_double_err_d1;
       busy_d2             <= busy_d1;
       parked_d2           <= parked_d1;
       ahead_same_set_d2   <= ahead_same_set_d1;
@@ -377,41 +361,30 @@ module wf_dir_pipe
 
   assign tag_d2 = sf_tag_of(lookup_d2.line_addr);
 
-  // Each source is compared on its own and chosen late
-  assign use_ahead_d2 = ahead_same_set_d2 && write_d3;
-
-  always_comb begin
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      valid_ahead_d2[way] = (entry_d3[way].state != DIR_I);
-      match_ahead_d2[way] = valid_ahead_d2[way] && (entry_d3[way].tag == tag_d2);
-      valid_own_d2[way]   = (entry_d2[way].state != DIR_I) && !entry_double_err_d2[way];
-      match_own_d2[way]   = valid_own_d2[way] && (entry_d2[way].tag == tag_d2);
-    end
-  end
-
-  assign row_entry_d2 = use_ahead_d2 ? entry_d3 : entry_d2;
-  assign row_meta_d2  = use_ahead_d2 ? meta_d3 : meta_d2;
-  assign way_valid_d2 = use_ahead_d2 ? valid_ahead_d2 : valid_own_d2;
-  assign match_d2     = use_ahead_d2 ? match_ahead_d2 : match_own_d2;
-
-  // RAM errors count only when the RAM copy is the one used
-  assign ue_way_d2    = use_ahead_d2 ? '0 : entry_double_err_d2;
-  assign ue_meta_d2   = !use_ahead_d2 && meta_double_err_d2;
-  assign ce_d2        = !use_ahead_d2 && single_err_d2;
-  assign ue_d2        = (ue_way_d2 != '0) || ue_meta_d2;
-
-  // Hit
-  assign hit_d2       = (match_d2 != '0);
-  always_comb begin
-    hit_way_d2    = '0;
-    prev_entry_d2 = '0;
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (match_d2[way]) begin
-        hit_way_d2    = hit_way_d2 | sf_way_t'(way);
-        prev_entry_d2 = prev_entry_d2 | row_entry_d2[way];
-      end
-    end
-  end
+  wf_dir_match u_match (
+      .tag                 (tag_d2),
+      .ahead_same_set      (ahead_same_set_d2),
+      .ahead_write         (write_d3),
+      .own_entry           (entry_d2),
+      .own_meta            (meta_d2),
+      .own_single_err      (single_err_d2),
+      .own_entry_double_err(entry_double_err_d2),
+      .own_meta_double_err (meta_double_err_d2),
+      .ahead_entry         (entry_d3),
+      .ahead_meta          (meta_d3),
+      .use_ahead           (use_ahead_d2),
+      .row_entry           (row_entry_d2),
+      .row_meta            (row_meta_d2),
+      .way_valid           (way_valid_d2),
+      .match               (match_d2),
+      .ue_way              (ue_way_d2),
+      .ue_meta             (ue_meta_d2),
+      .ce                  (ce_d2),
+      .ue                  (ue_d2),
+      .hit                 (hit_d2),
+      .hit_way             (hit_way_d2),
+      .hit_entry           (prev_entry_d2)
+  );
 
   // Busy ways include the way the lookup just ahead takes in D3 now
   assign busy_all_d2 = busy_d2
@@ -495,23 +468,26 @@ module wf_dir_pipe
   assign evict_d2 = took_way_d2 && !hit_d2 && !victim_free_d2;
   assign way_d2 = hit_d2 ? hit_way_d2 : victim_way_d2;
 
-  // New row, written whole. A corrected or degraded row is written even by a parking lookup.
-  always_comb begin
-    for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      if (took_way_d2 && (way_d2 == sf_way_t'(way))) begin
-        new_entry_d2[way] = '{tag: tag_d2, state: res_d2.next_state, vec: res_d2.next_vec};
-      end else if (ue_way_d2[way]) begin
-        new_entry_d2[way] = '0;
-      end else begin
-        new_entry_d2[way] = row_entry_d2[way];
-      end
-    end
-  end
+  // New row. A corrected or degraded row is written even by a parking lookup.
+  assign install_entry_d2 = '{tag: tag_d2, state: res_d2.next_state, vec: res_d2.next_vec};
 
-  assign new_meta_d2 = '{
-          degraded: degraded_d2,
-          plru: took_way_d2 ? plru_touched_d2 : plru_base_d2
-      };
+  wf_dir_row_write u_row_write (
+      .clk          (clk),
+      .load         (valid_d2),
+      .row_entry    (row_entry_d2),
+      .ue_way       (ue_way_d2),
+      .install      (took_way_d2),
+      .way          (way_d2),
+      .install_entry(install_entry_d2),
+      .degraded     (degraded_d2),
+      .touch        (took_way_d2),
+      .plru_base    (plru_base_d2),
+      .plru_touched (plru_touched_d2),
+      .entry_d3     (entry_d3),
+      .meta_d3      (meta_d3),
+      .code_d3      (wq_push_code)
+  );
+
   assign write_d2 = !park_d2 || ce_d2 || ue_d2;
   assign frees_way_d2 = (ue_way_d2 != '0) || (took_way_d2 && hit_d2 && (res_d2.next_state == DIR_I));
 
@@ -545,8 +521,6 @@ module wf_dir_pipe
   always_ff @(posedge clk) begin
     if (valid_d2) begin
       res_d3       <= res_d2;
-      entry_d3     <= new_entry_d2;
-      meta_d3      <= new_meta_d2;
       park_d3      <= park_d2;
       write_d3     <= write_d2;
       took_way_d3  <= took_way_d2;
@@ -566,12 +540,6 @@ module wf_dir_pipe
   // ---------------------------------------------------------------------------------------------
   // D3
   // ---------------------------------------------------------------------------------------------
-
-  wf_dir_row_enc u_enc (
-      .entry(entry_d3),
-      .meta (meta_d3),
-      .code (wq_push_code)
-  );
 
   assign wq_push = valid_d3 && write_d3;
 
@@ -664,12 +632,13 @@ module wf_dir_pipe
   end
 `endif
 
-  // Row padding and check bits of queued copies are not read, and the queue count and
-  // victim flag are for the bound checker
+  // Row padding and the hit entry's tag are not read, and the queue count and victim flag are
+  // for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.inject_meta,
-      cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], wq_look_code, wq_count, victim_valid_d2};
+      cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], prev_entry_d2.tag, wq_count,
+      victim_valid_d2};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

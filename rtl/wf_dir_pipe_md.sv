@@ -103,17 +103,13 @@ module wf_dir_pipe_md
   dir_lookup_t                     lookup_d1;
   md_set_t                         set_d1;
   logic                            replay_d1;
-  md_entry_t   [      MD_WAYS-1:0] ram_entry_d1;
-  sf_rowmeta_t                     ram_meta_d1;
-  logic                            ram_single_err_d1;
-  md_way_vec_t                     ram_entry_double_err_d1;
-  logic                            ram_meta_double_err_d1;
-  md_entry_t   [      MD_WAYS-1:0] queued_entry_d1;
-  sf_rowmeta_t                     queued_meta_d1;
   sf_way_vec_t                     table_busy_d1;
   logic                            table_parked_d1;
   md_entry_t   [      MD_WAYS-1:0] entry_d1;
   sf_rowmeta_t                     meta_d1;
+  logic                            single_err_d1;
+  md_way_vec_t                     entry_double_err_d1;
+  logic                            meta_double_err_d1;
   md_way_vec_t                     busy_d1;
   logic                            parked_d1;
   logic                            ahead_same_set_d1;
@@ -155,15 +151,9 @@ module wf_dir_pipe_md
   logic                            mem_meta_bad_d2;
 
   md_tag_t                         tag_d2;
-  logic                            use_ahead_d2;
-  md_way_vec_t                     valid_ahead_d2;
-  md_way_vec_t                     match_ahead_d2;
-  md_way_vec_t                     valid_own_d2;
-  md_way_vec_t                     match_own_d2;
   md_entry_t   [      MD_WAYS-1:0] row_entry_d2;
   sf_rowmeta_t                     row_meta_d2;
   md_way_vec_t                     way_valid_d2;
-  md_way_vec_t                     match_d2;
   md_way_vec_t                     ue_way_d2;
   logic                            ue_meta_d2;
   logic                            ce_d2;
@@ -205,8 +195,7 @@ module wf_dir_pipe_md
   logic                            write_d2;
   logic                            frees_way_d2;
   logic                            meta_err_d2;
-  md_entry_t   [      MD_WAYS-1:0] new_entry_d2;
-  sf_rowmeta_t                     new_meta_d2;
+  md_entry_t                       install_entry_d2;
   dir_result_t                     res_d2;
 
   // D3
@@ -365,24 +354,21 @@ module wf_dir_pipe_md
   // D1
   // ---------------------------------------------------------------------------------------------
 
-  wf_dir_row_dec #(
-      .WAYS(MD_WAYS),
-      .WAY_DATA_W(MD_ENTRY_DATA_W),
+  // As in SF, the queue copy is taken while a row draining in this cycle is still queued
+  wf_dir_merge #(
+      .entry_t  (md_entry_t),
+      .WAYS     (MD_WAYS),
       .WAY_ECC_W(MD_ENTRY_ECC_W)
-  ) u_ram_dec (
-      .code            (ram_rd_data[MD_ROW_USED_W-1:0]),
-      .entry           (ram_entry_d1),
-      .meta            (ram_meta_d1),
-      .single_err      (ram_single_err_d1),
-      .entry_double_err(ram_entry_double_err_d1),
-      .meta_double_err (ram_meta_double_err_d1)
+  ) u_merge (
+      .ram_code        (ram_rd_data[MD_ROW_USED_W-1:0]),
+      .queued          (wq_look_hit),
+      .queued_code     (wq_look_code),
+      .entry           (entry_d1),
+      .meta            (meta_d1),
+      .single_err      (single_err_d1),
+      .entry_double_err(entry_double_err_d1),
+      .meta_double_err (meta_double_err_d1)
   );
-
-  // Queued rows were encoded from clean data, so their data bits are taken without a check
-  for (genvar way = 0; way < MD_WAYS; way++) begin : g_queued_way
-    assign queued_entry_d1[way] = wq_look_code[way*MD_ENTRY_W+:MD_ENTRY_DATA_W];
-  end
-  assign queued_meta_d1 = wq_look_code[MD_WAYS*MD_ENTRY_W+:SF_ROWMETA_DATA_W];
 
   wf_dir_busy u_busy (
       .clk       (clk),
@@ -398,10 +384,6 @@ module wf_dir_pipe_md
       .look_set  (sf_set_t'(set_d1)),
       .look_busy (table_busy_d1)
   );
-
-  // As in SF, the queue copy is taken while a row draining in this cycle is still queued
-  assign entry_d1 = wq_look_hit ? queued_entry_d1 : ram_entry_d1;
-  assign meta_d1 = wq_look_hit ? queued_meta_d1 : ram_meta_d1;
 
   assign busy_d1 = table_busy_d1[MD_WAYS-1:0]
       | ((valid_d3 && busy_way_d3 && (set_d3 == set_d1)) ? md_way_vec_t'(1) << way_d3 : '0);
@@ -430,9 +412,9 @@ module wf_dir_pipe_md
       replay_d2           <= replay_d1;
       entry_d2            <= entry_d1;
       meta_d2             <= meta_d1;
-      single_err_d2       <= !wq_look_hit && ram_single_err_d1;
-      entry_double_err_d2 <= wq_look_hit ? '0 : ram_entry_double_err_d1;
-      meta_double_err_d2  <= !wq_look_hit && ram_meta_double_err_d1;
+      single_err_d2       <= single_err_d1;
+      entry_double_err_d2 <= entry_double_err_d1;
+      meta_double_err_d2  <= meta_double_err_d1;
       busy_d2             <= busy_d1;
       parked_d2           <= parked_d1;
       ahead_same_set_d2   <= ahead_same_set_d1;
@@ -454,40 +436,38 @@ module wf_dir_pipe_md
 
   assign tag_d2 = md_tag_of(lookup_d2.line_addr);
 
-  // Each row source is compared on its own and chosen late
-  assign use_ahead_d2 = ahead_same_set_d2 && write_d3;
-
-  always_comb begin
-    for (int unsigned way = 0; way < MD_WAYS; way++) begin
-      valid_ahead_d2[way] = (entry_d3[way].state != DIR_I);
-      match_ahead_d2[way] = valid_ahead_d2[way] && (entry_d3[way].tag == tag_d2);
-      valid_own_d2[way]   = (entry_d2[way].state != DIR_I) && !entry_double_err_d2[way];
-      match_own_d2[way]   = valid_own_d2[way] && (entry_d2[way].tag == tag_d2);
-    end
-  end
-
-  assign row_entry_d2 = use_ahead_d2 ? entry_d3 : entry_d2;
-  assign row_meta_d2  = use_ahead_d2 ? meta_d3 : meta_d2;
-  assign way_valid_d2 = use_ahead_d2 ? valid_ahead_d2 : valid_own_d2;
-  assign match_d2     = use_ahead_d2 ? match_ahead_d2 : match_own_d2;
-
-  assign ue_way_d2    = use_ahead_d2 ? '0 : entry_double_err_d2;
-  assign ue_meta_d2   = !use_ahead_d2 && meta_double_err_d2;
-  assign ce_d2        = !use_ahead_d2 && single_err_d2;
-  assign ue_d2        = (ue_way_d2 != '0) || ue_meta_d2;
-
-  // Hit
-  assign hit_d2       = (match_d2 != '0);
-  always_comb begin
-    hit_way_d2   = '0;
-    hit_entry_d2 = '0;
-    for (int unsigned way = 0; way < MD_WAYS; way++) begin
-      if (match_d2[way]) begin
-        hit_way_d2   = hit_way_d2 | md_way_t'(way);
-        hit_entry_d2 = hit_entry_d2 | row_entry_d2[way];
-      end
-    end
-  end
+  // The row source and way matches are for the SF checker
+  /* verilator lint_off PINCONNECTEMPTY */
+  wf_dir_match #(
+      .entry_t(md_entry_t),
+      .tag_t  (md_tag_t),
+      .WAYS   (MD_WAYS),
+      .WAY_W  (MD_WAY_W)
+  ) u_match (
+      .tag                 (tag_d2),
+      .ahead_same_set      (ahead_same_set_d2),
+      .ahead_write         (write_d3),
+      .own_entry           (entry_d2),
+      .own_meta            (meta_d2),
+      .own_single_err      (single_err_d2),
+      .own_entry_double_err(entry_double_err_d2),
+      .own_meta_double_err (meta_double_err_d2),
+      .ahead_entry         (entry_d3),
+      .ahead_meta          (meta_d3),
+      .use_ahead           (),
+      .row_entry           (row_entry_d2),
+      .row_meta            (row_meta_d2),
+      .way_valid           (way_valid_d2),
+      .match               (),
+      .ue_way              (ue_way_d2),
+      .ue_meta             (ue_meta_d2),
+      .ce                  (ce_d2),
+      .ue                  (ue_d2),
+      .hit                 (hit_d2),
+      .hit_way             (hit_way_d2),
+      .hit_entry           (hit_entry_d2)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // The lookup just ahead may be evicting this very line now
   assign wb_push_same_d2 = valid_d3 && evict_d3 && (evict_line_d3 == lookup_d2.line_addr);
@@ -591,28 +571,36 @@ module wf_dir_pipe_md
   assign changed_d2 = (res_d2.next_state != prev_d2.state) || (res_d2.next_vec != prev_d2.vec);
   assign dirty_d2 = changed_d2 || wb_hit_d2 || holders_unknown_d2 || (hit_d2 && hit_entry_d2.dirty);
 
-  // New row, written whole. A corrected or degraded row is written even by a waiting lookup.
-  always_comb begin
-    for (int unsigned way = 0; way < MD_WAYS; way++) begin
-      if (install_d2 && (way_d2 == md_way_t'(way))) begin
-        new_entry_d2[way] = '{
-            tag: tag_d2,
-            state: res_d2.next_state,
-            vec: res_d2.next_vec,
-            dirty: dirty_d2
-        };
-      end else if (ue_way_d2[way]) begin
-        new_entry_d2[way] = '0;
-      end else begin
-        new_entry_d2[way] = row_entry_d2[way];
-      end
-    end
-  end
-
-  assign new_meta_d2 = '{
-          degraded: degraded_d2,
-          plru: SF_PLRU_W'(took_way_d2 ? plru_touched_d2 : plru_base_d2)
+  // New row. A corrected or degraded row is written even by a waiting lookup.
+  assign install_entry_d2 = '{
+          tag: tag_d2,
+          state: res_d2.next_state,
+          vec: res_d2.next_vec,
+          dirty: dirty_d2
       };
+
+  wf_dir_row_write #(
+      .entry_t  (md_entry_t),
+      .WAYS     (MD_WAYS),
+      .WAY_W    (MD_WAY_W),
+      .WAY_ECC_W(MD_ENTRY_ECC_W)
+  ) u_row_write (
+      .clk          (clk),
+      .load         (valid_d2),
+      .row_entry    (row_entry_d2),
+      .ue_way       (ue_way_d2),
+      .install      (install_d2),
+      .way          (way_d2),
+      .install_entry(install_entry_d2),
+      .degraded     (degraded_d2),
+      .touch        (took_way_d2),
+      .plru_base    (SF_PLRU_W'(plru_base_d2)),
+      .plru_touched (SF_PLRU_W'(plru_touched_d2)),
+      .entry_d3     (entry_d3),
+      .meta_d3      (meta_d3),
+      .code_d3      (row_code_d3)
+  );
+
   assign write_d2 = took_way_d2 || ce_d2 || ue_d2;
   assign frees_way_d2 = (ue_way_d2 != '0) || (took_way_d2 && hit_d2 && (res_d2.next_state == DIR_I));
 
@@ -641,8 +629,6 @@ module wf_dir_pipe_md
       set_d3 <= set_d2;
       way_d3 <= way_d2;
       lookup_d3 <= lookup_d2;
-      entry_d3 <= new_entry_d2;
-      meta_d3 <= new_meta_d2;
       park_d3 <= park_d2;
       wait_d3 <= wait_d2;
       write_d3 <= write_d2;
@@ -672,16 +658,6 @@ module wf_dir_pipe_md
   // ---------------------------------------------------------------------------------------------
   // D3
   // ---------------------------------------------------------------------------------------------
-
-  wf_dir_row_enc #(
-      .WAYS(MD_WAYS),
-      .WAY_DATA_W(MD_ENTRY_DATA_W),
-      .WAY_ECC_W(MD_ENTRY_ECC_W)
-  ) u_enc (
-      .entry(entry_d3),
-      .meta (meta_d3),
-      .code (row_code_d3)
-  );
 
   // A hit holds its way busy even when its decision leaves the entry alone (a failed Upgrade, a
   // stale Victim), so the line is not written back while its transaction is in progress
@@ -821,12 +797,12 @@ module wf_dir_pipe_md
     dir_perf[PERF_EVICT]    = valid_d3 && victim_wb_d3;
   end
 
-  // Row padding and check bits of queued copies are not read, the queue count and victim flag
-  // are for the bound checker, and the spare bits of the SF-sized queue are always zero
+  // Row padding and the hit entry's tag are not read, the queue count and victim flag are for
+  // the bound checker, and the spare bits of the SF-sized queue are always zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{cfg.md_enable, cfg.irq_enable, ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W],
-      wq_look_code, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
+      hit_entry_d2.tag, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
       row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],
       trk_mem_rd, mem_trk_rd_done_id};
   /* verilator lint_on UNUSEDSIGNAL */

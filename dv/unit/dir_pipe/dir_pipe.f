@@ -8,6 +8,9 @@ rtl/wf_sram_64x256.sv
 rtl/wf_dir_ram.sv
 rtl/wf_dir_row_dec.sv
 rtl/wf_dir_row_enc.sv
+rtl/wf_dir_merge.sv
+rtl/wf_dir_match.sv
+rtl/wf_dir_row_write.sv
 rtl/wf_dir_popcount.sv
 rtl/wf_dir_decide.sv
 rtl/wf_dir_plru.sv
