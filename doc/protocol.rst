@@ -456,8 +456,8 @@ its first pass waits, and so does a read-type head whose own read has
 ended or cannot be reissued.
 
 Metadata counts only for the use of the tracker entry that read it. It is
-dropped when the entry commits, and when a writeback of its own line is
-created while no waiting lookup has claimed it, since it may be older than
+dropped when the entry commits, and when a writeback of the same line is
+created before a waiting lookup has claimed it, since it may be older than
 that writeback. A word of the line that memory returned in the cycle the
 writeback was created counts as older and is dropped as well. A writeback
 leaves the metadata of every other line alone, so a head whose read
@@ -486,8 +486,10 @@ already on AXI. AXI orders neither channel against the other, so such a
 read may return the line as it was before or after the write, and nothing
 uses its data or its metadata. The speculative reads of the line's
 uncommitted entries have just been made unusable, the memory interface
-marks the metadata of every read of the line it still holds stale, and no
-committed transaction of the line is in progress. An eviction cannot meet
+marks the metadata of every read of the line that is past its write lookup
+stale (a read still held behind an older write of the line looks the line
+up again and then waits for this write too), and no committed transaction
+of the line is in progress. An eviction cannot meet
 one, because a committed transaction holds its way busy until it completes,
 and a transaction's own writeback is created at its commit, so any read it
 issues later waits for the write's B.

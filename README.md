@@ -82,8 +82,8 @@ Built and tested in the MD variant (every request type, with directed and random
 tests of the directory-cache writeback and the metadata errors):
 
 - Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each (the SF
-  array wrapper and row codec with MD sizes), with the SF write queue, busy ways and parking,
-  an 8-way pseudo-LRU tree, and a 64-cycle init sweep
+  array wrapper, row codec and pipeline stage modules with MD sizes), with the SF write queue,
+  busy ways and parking, an 8-way pseudo-LRU tree, and a 64-cycle init sweep
 - Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
   for its own read's metadata and replays without parking, so a streaming miss reads its line
   once; a woken read head has the tracker issue its line read at its first pass, so it also
@@ -279,7 +279,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `random_md_mixed__md`: MD sends a line's own metadata writeback (a transaction that leaves it in I) at once, even while a dropped speculative read of the line is still on AXI, and the memory model reports a read of the line while its write is outstanding; the specification does not say whether that write must wait for the read.
 - The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
-- A woken MD head that misses the directory cache now has the tracker issue its line read at the head's first pass, an architecture change that has had no design review.
+- A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - A duplicate SNP_RESP_DATA beat that passes the ingress check is written into the data buffer before the snoop engine drops it, where the specification drops it without effect; the test sends identical data, so it does not show.
 - Snoop-engine protocol errors log line 0, where the specification logs the line of the entry.
 - Per-beat WUSER poison on writes is checked by the poison tests against the injected beats, not by the reference model, which does not track write poison.
@@ -288,8 +288,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
-- Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
-- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
+- Mutant rows M01, M09, M17, M21, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M24 and M39 are gone), and M31, M32, M33, M38, M39 and M40 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
 - The reference model's self-test (dv/tb/tb_ref_model_selftest.sv) runs outside `make test` and fails 2 of its 43 scenarios: both double-bit-error scenarios start the holders-unknown flow without an injected directory error, which the model now refuses.
