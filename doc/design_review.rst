@@ -255,3 +255,33 @@ A second review of the plan added four rows.
        directory-cache miss broadcasts until reset, and the overflow is logged as ERR_META.
      - ``md`` (nine failed metadata writes, then a miss that must broadcast),
        ``md_meta_write_error__md``
+
+One change to the architecture was made during design work, after both reviews, and no reviewer
+has seen it yet. It is listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 4 32 30
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 26
+     - In MD a read-type head woken from its chain has no speculative read. If its first pass
+       misses the directory cache, a metadata-only read and then a line read from D3 cost two
+       memory reads and two memory latencies, where a head allocated as head reads its line once.
+     - M
+     - The architecture changes: when the woken head's first pass finds no state, the pipeline
+       asks the tracker for the head's line read at that pass's D3, and the tracker issues it as
+       the head's speculative read. Its metadata decides the replay and its data serves the
+       request, or is dropped, under the rules for speculative data. It is issued after the head
+       became head, so the memory interface holds it behind every write of the chain, and a
+       writeback of the line created later makes it unusable. The tracker declines for a head
+       that is not read-type or whose read cannot be reissued, and the pipeline then reads the
+       metadata alone.
+     - ``md`` (a woken ReadShared of an E line and of an S line each read their line exactly
+       once and decide from its metadata, and a head the tracker declines gets one metadata-only
+       read), and among other traffic ``random_md_mixed__md`` (221 early reads taken on seed 1)
+       and ``md_stream_one_read__md`` (3), whose results the reference model checks

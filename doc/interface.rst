@@ -871,9 +871,10 @@ Ordering on AXI:
   issued on AW is combined with it, newer bytes over older, and one to a line whose write is
   already issued waits for its B.
 * A read of a line with a write pending (queued or awaiting B) is held until that B.
-* An MD metadata writeback is not held for reads of its line that are already issued. Such a
-  read may return the line from before or after the write, and the home uses neither its data
-  nor its metadata.
+* An MD metadata writeback is not held for reads of its line that the memory interface took
+  before it, and those reads are not held for the writeback either, so such a read may reach AR
+  before or after the write's AW and return the line from before or after the write. The home
+  uses neither its data nor its metadata.
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged

@@ -481,8 +481,9 @@ until the write's B. Later reads of the line wait behind that write in the
 memory interface, and the tracker marks the speculative data of the line's
 uncommitted entries unusable in the same cycle.
 
-The write goes out on AW without waiting for reads of its line that are
-already on AXI. AXI orders neither channel against the other, so such a
+The write goes out on AW without waiting for reads of its line that the
+memory interface took before it, whether they are already on AXI or still
+queued for AR. AXI orders neither channel against the other, so such a
 read may return the line as it was before or after the write, and nothing
 uses its data or its metadata. The speculative reads of the line's
 uncommitted entries have just been made unusable, the memory interface

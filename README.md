@@ -275,8 +275,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
 - `stride_8k__md`: the 8 KB-stride burst of misses starts 0.69 new lookups per cycle against one (accepted 1.00), because in MD every miss takes a second D0 pass when its metadata returns and that replay goes ahead of new heads; D0 is busy in every cycle (0.69 starts and 0.38 decisions per cycle). The test does not yet separate the replays, so whether the banks limit MD has not been shown.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
-- `random_md_mixed__md`: MD sends a line's own metadata writeback (a transaction that leaves it in I) at once, even while a dropped speculative read of the line is still on AXI, and the memory model reports a read of the line while its write is outstanding; the specification does not say whether that write must wait for the read.
+- `md_stream_one_read__md`: every line of the first pass is read once, but 18 lines of the second pass sent at once are read zero times: they hit in the directory cache and forward, and their speculative read, still queued in the tracker, is cancelled as the specification allows, which the test's one-read check does not accept yet.
+- `random_md_mixed__md`: a dropped speculative read that the memory interface took before a metadata writeback of its line reaches AR after that writeback's AW (cycle 7404 of seed 1); the specification allows this because neither its data nor its metadata is used, but the testbench still reports a read presented while its line's write is outstanding.
 - The RAS, poison, retry, directory-UE injection and SF eviction tests have no `__md` rows; MD's counterparts of the eviction tests are the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
