@@ -283,5 +283,6 @@ has seen it yet. It is listed here in the same form.
        metadata alone.
      - ``md`` (a woken ReadShared of an E line and of an S line each read their line exactly
        once and decide from its metadata, and a head the tracker declines gets one metadata-only
-       read), and among other traffic ``random_md_mixed__md`` (221 early reads taken on seed 1)
-       and ``md_stream_one_read__md`` (3), whose results the reference model checks
+       read), and among other traffic ``random_md_writeback__md`` (305 early reads taken),
+       ``random_md_writeback__2md`` (303), ``random_md_mixed__md`` (221) and
+       ``md_stream_one_read__md`` (3), whose results the reference model checks
