@@ -84,8 +84,8 @@ Built and tested in the MD variant (every request type, with directed and random
 tests of the directory-cache writeback and the metadata errors):
 
 - Directory cache of 512 sets by 8 ways over 8 banks of two `fakeram7_64x256` each (the SF
-  array wrapper and row codec with MD sizes), with the SF write queue, busy ways and parking,
-  an 8-way pseudo-LRU tree, and a 64-cycle init sweep
+  array wrapper, row codec and pipeline stage modules with MD sizes), with the SF write queue,
+  busy ways and parking, an 8-way pseudo-LRU tree, and a 64-cycle init sweep
 - Directory state in memory as a 24-bit SECDED metadata word on RUSER and AWUSER; a miss waits
   for its own read's metadata and replays without parking, so a streaming miss reads its line
   once; a woken read head has the tracker issue its line read at its first pass, so it also
@@ -284,15 +284,15 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_mixed__2md`: on seed 2 the reference model refuses a memory write of line `080000080c3` at cycle 18022 whose 64-bit word 1 differs from the expected line (the rest matches), which points at an atomic result or its old line; no read met an outstanding write in that run, and the cause has not been traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
+- `md_stream_one_read__md`: every line of the first pass is read once, but 18 lines of the second pass sent at once are read zero times: they hit in the directory cache and forward, and their speculative read, still queued in the tracker, is cancelled as the specification allows, which the test's one-read check does not accept yet.
+- `random_md_mixed__md`: a dropped speculative read that the memory interface took before a metadata writeback of its line reaches AR after that writeback's AW (cycle 7404 of seed 1); the specification allows this because neither its data nor its metadata is used, but the testbench still reports a read presented while its line's write is outstanding.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
-- A woken MD head that misses the directory cache now has the tracker issue its line read at the head's first pass, an architecture change that has had no design review.
+- A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
-- Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
-- `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
+- Mutant rows M01, M09, M17, M21, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M24 and M39 are gone), and M31, M32, M33, M38, M39 and M40 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit, `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other 83 of the 86 holes are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof, measured on the SF build (385 of 388 bins); `make coverage` over both variants has not been rerun.
 - A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table and the memory read path with their coverage counters, 93 s of CPU at `-Os`). The testbench builds now split functions at 1,000 statements, which brings the largest such file to 32 s of CPU, the two top-level builds share one pool of compile jobs, each variant's tests start when its own build is done, and `make ci` starts the top-level chain first. A whole `.ci/run` with these changes has not been timed: the one attempt was stopped at a machine load of 33, when the two top-level verilations were getting about 6% of a core each.
