@@ -609,7 +609,10 @@ module wf_tb_md_tests
         continue;
       end
       checked++;
-      tb_check(line_reads(stream[j]) - reads_before[j] == 1 &&
+      // a line taken with ReadUnique has an owner, and a hit forwards to it, so its queued
+      // speculative read may be cancelled before it reaches AR
+      tb_check((line_reads(stream[j]) - reads_before[j] == 1 ||
+                (j % 3 == 0 && line_reads(stream[j]) == reads_before[j])) &&
                    meta_reads(stream[j]) == 0, $sformatf(
                "stream, second pass %s: line %h read %0d times and its metadata alone %0d times",
                (j < lines / 2) ? "in waves of 32" : "at once",

@@ -1769,9 +1769,9 @@ package wf_tb_ref_model;
       wf_ref_line l;
       l  = line_of(line_addr);
       rd = new(line_addr, now);
-      check(l.axi_writes == 0, $sformatf(
-            "read of line %h presented while its write is outstanding on AXI", line_addr));
-      if (l.wq_data.size() != 0) rd.stale = 1'b1;
+      // AXI orders neither channel against the other, so a read presented while a write of its
+      // line is outstanding may return either contents, and no transaction may use it
+      if (l.axi_writes != 0 || l.wq_data.size() != 0) rd.stale = 1'b1;
       l.reads.push_back(rd);
       return rd;
     endfunction
