@@ -1,7 +1,8 @@
 // Memory interface: AXI4 master for speculative reads, drops and combined writes. Reads take
 // one of 64 slots, wait behind any pending write or placeholder of their line, and write their
 // beats into the entry's buffer slot. Writes sit in the pending-write table until their B, with
-// at most one per line on AXI. A write that meets a queued write of its line is combined by
+// at most one per line on AXI, but hold a write-queue entry and their data slot only until
+// their W beats have been read. A write that meets a queued write of its line is combined by
 // copying its enabled bytes over the older write's slot with a buffer read and a masked write
 // per beat, and OR-ing the byte masks. We chose this over per-write masks merged on the W path
 // because each AXI write then has exactly one slot and one mask, and combining is rare.
@@ -120,7 +121,6 @@ module wf_mem_if
   mem_wr_req_t wr_req;
   logic       wr_room;
   logic       pwt_rd_hit;
-  pwt_idx_t   pwt_rd_wait_idx;
   logic       pwt_rd_same_cycle;
   line_addr_t recheck_line;
   logic       pwt_recheck_hit;
@@ -130,13 +130,13 @@ module wf_mem_if
   merge_op_t  merge_op;
   logic       merge_room;
   logic       merge_done_valid;
-  pwt_idx_t   merge_done_idx;
+  wq_idx_t    merge_done_idx;
   logic       wseq_push;
-  pwt_idx_t   wseq_push_idx;
-  pwt_idx_t   wseq_idx;
+  w_order_t   wseq_push_order;
+  wq_idx_t    wseq_wq;
   trk_id_t    wseq_slot;
   line_be_t   wseq_be;
-  logic       wseq_meta_only;
+  logic       wseq_done;
   logic       b_err_valid;
   line_addr_t b_err_line;
 
@@ -294,7 +294,6 @@ module wf_mem_if
       .cancel_line     (evc_mem_cancel_line),
       .rd_line         (rd_req.line_addr),
       .rd_hit          (pwt_rd_hit),
-      .rd_wait_idx     (pwt_rd_wait_idx),
       .rd_same_cycle   (pwt_rd_same_cycle),
       .recheck_line    (recheck_line),
       .recheck_hit     (pwt_recheck_hit),
@@ -315,11 +314,11 @@ module wf_mem_if
       .home_axi_awprot (home_axi_awprot),
       .home_axi_awuser (home_axi_awuser),
       .wseq_push       (wseq_push),
-      .wseq_push_idx   (wseq_push_idx),
-      .wseq_idx        (wseq_idx),
+      .wseq_push_order (wseq_push_order),
+      .wseq_wq         (wseq_wq),
       .wseq_slot       (wseq_slot),
       .wseq_be         (wseq_be),
-      .wseq_meta_only  (wseq_meta_only),
+      .wseq_done       (wseq_done),
       .axi_home_bvalid (axi_home_bvalid),
       .home_axi_bready (home_axi_bready),
       .axi_home_bid    (axi_home_bid),
@@ -340,7 +339,6 @@ module wf_mem_if
       .stale_valid         (md_fire),
       .stale_line          (wb_mem_wr.line_addr),
       .pwt_rd_hit          (pwt_rd_hit),
-      .pwt_rd_wait_idx     (pwt_rd_wait_idx),
       .pwt_rd_same_cycle   (pwt_rd_same_cycle),
       .recheck_line        (recheck_line),
       .pwt_recheck_hit     (pwt_recheck_hit),
@@ -412,11 +410,11 @@ module wf_mem_if
       .clk            (clk),
       .rst_n          (rst_n),
       .wseq_push      (wseq_push),
-      .wseq_push_idx  (wseq_push_idx),
-      .wseq_idx       (wseq_idx),
+      .wseq_push_order(wseq_push_order),
+      .wseq_wq        (wseq_wq),
       .wseq_slot      (wseq_slot),
       .wseq_be        (wseq_be),
-      .wseq_meta_only (wseq_meta_only),
+      .wseq_done      (wseq_done),
       .rd_valid       (wseq_rd_valid),
       .rd             (wseq_rd),
       .rd_ready       (wseq_rd_ready),

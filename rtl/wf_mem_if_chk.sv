@@ -72,7 +72,11 @@ module wf_mem_if_chk
     input logic         w_fifo_ready,
     input logic         merge_push,
     input logic         merge_room,
-    input pwt_vec_t     pwt_md_entry
+    input pwt_vec_t     pwt_md_entry,
+    input pwt_vec_t     pwt_queued_data,
+    input pwt_vec_t     pwt_has_wq,
+    input logic         pwt_wq_take,
+    input wq_vec_t      pwt_wq_busy
 );
 
   localparam int unsigned AXI_IDS = 1 << AXI_ID_W;
@@ -309,7 +313,14 @@ module wf_mem_if_chk
   assert property (@(posedge clk) disable iff (!rst_n) !line_order_violation);
 
   a_write_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) write_entries <= MEM_WQ_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) write_entries <= MEM_WR_PENDING);
+
+  // A queued write with data keeps its write-queue entry until AW
+  a_wq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (pwt_queued_data & ~pwt_has_wq) == '0);
+
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pwt_wq_take |-> pwt_wq_busy != '1);
 
   // One eviction per line, so one placeholder per line
   a_one_hold_per_line :
@@ -432,5 +443,9 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .w_fifo_ready         (u_wseq.w_in_ready),
     .merge_push           (merge_push),
     .merge_room           (merge_room),
-    .pwt_md_entry         (u_pwt.md_entry_q)
+    .pwt_md_entry         (u_pwt.md_entry_q),
+    .pwt_queued_data      (u_pwt.is_queued & ~u_pwt.meta_only_q),
+    .pwt_has_wq           (u_pwt.has_wq_q),
+    .pwt_wq_take          (u_pwt.wq_take),
+    .pwt_wq_busy          (u_pwt.wq_busy_q)
 );

@@ -20,7 +20,7 @@ module wf_mem_merge
     input  logic    wr_ready,
 
     output logic     merge_done_valid,
-    output pwt_idx_t merge_done_idx
+    output wq_idx_t  merge_done_idx
 );
 
   localparam int unsigned MERGE_Q_CNT_W = $clog2(MERGE_Q_DEPTH + 1);
@@ -108,7 +108,7 @@ module wf_mem_merge
   end
 
   assign merge_done_valid = op_pop;
-  assign merge_done_idx   = op.dst_idx;
+  assign merge_done_idx   = op.dst_wq;
 
   logic unused_count;
   assign unused_count = ^op_count;

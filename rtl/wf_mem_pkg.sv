@@ -2,13 +2,15 @@
 package wf_mem_pkg;
   import wf_pkg::*;
 
-  // Pending-write table: one entry per queued or issued write and per placeholder. Beyond the
-  // tracker's writes it holds SF eviction placeholders or MD metadata writebacks, the larger.
-  localparam int unsigned PWT_ENTRIES = MEM_WQ_ENTRIES +
+  // Pending-write table: one entry per write from acceptance to B and per placeholder. Beyond
+  // the tracker's writes it holds SF eviction placeholders or MD metadata writebacks, the larger.
+  // The entry index is the AWID.
+  localparam int unsigned PWT_ENTRIES = MEM_WR_PENDING +
       ((MD_WB_ENTRIES > EVICT_SLOTS) ? MD_WB_ENTRIES : EVICT_SLOTS);
   localparam int unsigned MD_CNT_W = $clog2(MD_WB_ENTRIES + 1);
   localparam int unsigned PWT_IDX_W = $clog2(PWT_ENTRIES);
-  localparam int unsigned WQ_CNT_W = $clog2(MEM_WQ_ENTRIES + 1);
+  localparam int unsigned PEND_CNT_W = $clog2(MEM_WR_PENDING + 1);
+  localparam int unsigned WQ_IDX_W = $clog2(MEM_WQ_ENTRIES);
   localparam int unsigned MERGE_Q_DEPTH = 4;
   localparam int unsigned MERGE_CNT_W = 3;
   localparam int unsigned R_Q_DEPTH = 4;
@@ -16,6 +18,8 @@ package wf_mem_pkg;
 
   typedef logic [PWT_IDX_W-1:0] pwt_idx_t;
   typedef logic [PWT_ENTRIES-1:0] pwt_vec_t;
+  typedef logic [WQ_IDX_W-1:0] wq_idx_t;
+  typedef logic [MEM_WQ_ENTRIES-1:0] wq_vec_t;
   typedef logic [READ_SLOT_W-1:0] rd_slot_t;
   typedef logic [READ_SLOTS-1:0] rd_slot_vec_t;
   typedef logic [MERGE_CNT_W-1:0] merge_cnt_t;
@@ -43,8 +47,14 @@ package wf_mem_pkg;
     trk_id_t  src_slot;
     trk_id_t  dst_slot;
     line_be_t be;
-    pwt_idx_t dst_idx;
+    wq_idx_t  dst_wq;
   } merge_op_t;
+
+  // Issued write waiting for its W beats: its write-queue entry, or none if metadata only
+  typedef struct packed {
+    logic    meta_only;
+    wq_idx_t wq;
+  } w_order_t;
 
   // R beat waiting for its buffer write
   typedef struct packed {
@@ -93,6 +103,17 @@ package wf_mem_pkg;
     for (int i = 0; i < PWT_ENTRIES; i++) begin
       if (vec[i]) begin
         idx |= pwt_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic wq_idx_t wq_lowest(wq_vec_t vec);
+    wq_idx_t idx;
+    idx = '0;
+    for (int i = MEM_WQ_ENTRIES - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        idx = wq_idx_t'(i);
       end
     end
     return idx;

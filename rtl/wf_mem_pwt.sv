@@ -1,8 +1,10 @@
 // Pending-write table: every line with a write queued for AW, a write on AXI awaiting B, or a
-// placeholder. A new write combines into the line's queued write, takes over its placeholder,
-// or waits behind its issued write. Reads look the table up and wait for an entry to free.
-// An MD metadata writeback is a write without a slot: it is sent as one beat, hands its
-// metadata to a queued write of its line, and is sent once more after an error response.
+// placeholder. A write with data also holds one of the 16 write-queue entries (slot, byte
+// enables, merges) until its W beats have been read, after which only the line waits for B.
+// A new write combines into the line's queued write, takes over its placeholder, or waits
+// behind its issued write. Reads wait for an entry of their line to free. An MD metadata
+// writeback is a write without a slot: it is sent as one beat, hands its metadata to a queued
+// write of its line, and is sent once more after an error response.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -40,10 +42,9 @@ module wf_mem_pwt
     // Lookup of a new read, with writes and holds of this cycle counted as older
     input  line_addr_t rd_line,
     output logic       rd_hit,
-    output pwt_idx_t   rd_wait_idx,
     output logic       rd_same_cycle,
 
-    // Lookup of a waiting read after its entry freed
+    // Registered lookup: the answer for the line presented in the cycle before
     input  line_addr_t recheck_line,
     output logic       recheck_hit,
     output pwt_idx_t   recheck_wait_idx,
@@ -54,7 +55,7 @@ module wf_mem_pwt
     output logic      merge_push,
     output merge_op_t merge_op,
     input  logic      merge_done_valid,
-    input  pwt_idx_t  merge_done_idx,
+    input  wq_idx_t   merge_done_idx,
 
     // AW channel
     output logic                    home_axi_awvalid,
@@ -68,13 +69,13 @@ module wf_mem_pwt
     output logic [             2:0] home_axi_awprot,
     output logic [AXI_AWUSER_W-1:0] home_axi_awuser,
 
-    // W sequencing in AW order
+    // W sequencing in AW order; a write-queue entry frees once its beats are read
     output logic     wseq_push,
-    output pwt_idx_t wseq_push_idx,
-    input  pwt_idx_t wseq_idx,
+    output w_order_t wseq_push_order,
+    input  wq_idx_t  wseq_wq,
     output trk_id_t  wseq_slot,
     output line_be_t wseq_be,
-    output logic     wseq_meta_only,
+    input  logic     wseq_done,
 
     // B channel
     input  logic                axi_home_bvalid,
@@ -86,79 +87,96 @@ module wf_mem_pwt
     output line_addr_t b_err_line
 );
 
-  pwt_state_e                 state_q           [PWT_ENTRIES];
-  line_addr_t                 line_q            [PWT_ENTRIES];
-  trk_id_t                    slot_q            [PWT_ENTRIES];
-  line_be_t                   be_q              [PWT_ENTRIES];
-  pwt_vec_t                   pred_pending_q;
-  pwt_idx_t                   pred_idx_q        [PWT_ENTRIES];
-  merge_cnt_t                 merge_cnt_q       [PWT_ENTRIES];
-  logic        [WQ_CNT_W-1:0] write_cnt_q;
-  logic        [MD_CNT_W-1:0] md_cnt_q;
-  pwt_vec_t                   meta_only_q;
-  pwt_vec_t                   md_entry_q;
-  pwt_vec_t                   wb_valid_q;
-  pwt_vec_t                   retried_q;
-  pwt_vec_t                   reissue_q;
-  md_wb_idx_t                 wb_idx_q          [PWT_ENTRIES];
-  logic        [  META_W-1:0] meta_q            [PWT_ENTRIES];
-  logic                       aw_meta_only_q;
-  logic        [  META_W-1:0] aw_meta_q;
 
-  pwt_vec_t                   is_free;
-  pwt_vec_t                   is_hold;
-  pwt_vec_t                   is_queued;
-  pwt_vec_t                   is_issued;
-  pwt_vec_t                   wr_match;
-  pwt_vec_t                   rd_match;
-  pwt_vec_t                   recheck_match;
-  pwt_vec_t                   cancel_match;
+  // Table entries
+  pwt_state_e                   state_q           [PWT_ENTRIES];
+  line_addr_t                   line_q            [PWT_ENTRIES];
+  pwt_vec_t                     pred_pending_q;
+  pwt_idx_t                     pred_idx_q        [PWT_ENTRIES];
+  pwt_vec_t                     has_wq_q;
+  wq_idx_t                      wq_q              [PWT_ENTRIES];
+  logic        [PEND_CNT_W-1:0] pend_cnt_q;
+  logic        [  MD_CNT_W-1:0] md_cnt_q;
+  pwt_vec_t                     meta_only_q;
+  pwt_vec_t                     md_entry_q;
+  pwt_vec_t                     wb_valid_q;
+  pwt_vec_t                     retried_q;
+  pwt_vec_t                     reissue_q;
+  md_wb_idx_t                   wb_idx_q          [PWT_ENTRIES];
+  logic        [    META_W-1:0] meta_q            [PWT_ENTRIES];
+  logic                         aw_meta_only_q;
+  logic        [    META_W-1:0] aw_meta_q;
 
-  pwt_vec_t                   aw_eligible;
-  pwt_vec_t                   aw_grant;
-  logic                       aw_grant_valid;
-  logic                       aw_load;
-  pwt_vec_t                   aw_load_vec;
-  pwt_idx_t                   aw_load_idx;
-  logic                       awvalid_q;
-  pwt_idx_t                   aw_idx_q;
-  line_addr_t                 aw_line_q;
+  // Write-queue entries
+  wq_vec_t                      wq_busy_q;
+  trk_id_t                      wq_slot_q         [MEM_WQ_ENTRIES];
+  line_be_t                     wq_be_q           [MEM_WQ_ENTRIES];
+  merge_cnt_t                   wq_merge_cnt_q    [MEM_WQ_ENTRIES];
+  wq_vec_t                      wq_merging;
+  logic                         wq_take;
+  wq_idx_t                      wq_new;
 
-  logic                       b_fire;
-  pwt_idx_t                   b_idx;
-  logic                       b_hit;
-  logic                       b_err;
-  logic                       b_retry;
-  pwt_vec_t                   free_b;
-  pwt_vec_t                   retry_b;
-  logic                       md_done_valid_q;
-  md_wb_done_t                md_done_q;
-  logic                       md_merged_valid_q;
-  md_wb_idx_t                 md_merged_idx_q;
+  pwt_vec_t                     is_free;
+  pwt_vec_t                     is_hold;
+  pwt_vec_t                     is_queued;
+  pwt_vec_t                     is_issued;
+  pwt_vec_t                     merging;
+  pwt_vec_t                     wr_match;
+  pwt_vec_t                     rd_match;
+  pwt_vec_t                     recheck_match;
+  pwt_vec_t                     cancel_match;
 
-  logic                       in_fire;
-  line_addr_t                 in_line;
-  logic                       in_meta_valid;
-  logic        [  META_W-1:0] in_meta;
+  pwt_vec_t                     aw_eligible;
+  pwt_vec_t                     aw_grant;
+  logic                         aw_grant_valid;
+  logic                         aw_load;
+  pwt_vec_t                     aw_load_vec;
+  pwt_idx_t                     aw_load_idx;
+  logic                         awvalid_q;
+  pwt_idx_t                     aw_idx_q;
+  line_addr_t                   aw_line_q;
 
-  pwt_vec_t                   wr_queued_vec;
-  pwt_vec_t                   wr_hold_vec;
-  pwt_vec_t                   wr_pred_vec;
-  logic                       wr_combine;
-  logic                       wr_convert;
-  logic                       wr_alloc;
-  pwt_idx_t                   wr_queued_idx;
-  pwt_idx_t                   wr_hold_idx;
-  pwt_idx_t                   wr_new_idx;
-  pwt_idx_t                   wr_pred_idx;
-  pwt_vec_t                   wr_load_vec;
-  pwt_vec_t                   combine_vec;
-  pwt_vec_t                   consume_vec;
-  pwt_idx_t                   hold_idx;
-  pwt_vec_t                   hold_vec;
-  pwt_vec_t                   cancel_vec;
-  pwt_vec_t                   rd_live;
-  pwt_vec_t                   recheck_live;
+  logic                         b_fire;
+  pwt_idx_t                     b_idx;
+  logic                         b_hit;
+  logic                         b_err;
+  logic                         b_retry;
+  pwt_vec_t                     free_b;
+  pwt_vec_t                     retry_b;
+  logic                         md_done_valid_q;
+  md_wb_done_t                  md_done_q;
+  logic                         md_merged_valid_q;
+  md_wb_idx_t                   md_merged_idx_q;
+
+  logic                         in_fire;
+  line_addr_t                   in_line;
+  logic                         in_meta_valid;
+  logic        [    META_W-1:0] in_meta;
+
+  pwt_vec_t                     wr_queued_vec;
+  pwt_vec_t                     wr_hold_vec;
+  pwt_vec_t                     wr_pred_vec;
+  logic                         wr_combine;
+  logic                         wr_convert;
+  logic                         wr_alloc;
+  pwt_idx_t                     wr_queued_idx;
+  wq_idx_t                      wr_queued_wq;
+  pwt_idx_t                     wr_hold_idx;
+  pwt_idx_t                     wr_new_idx;
+  pwt_vec_t                     wr_load_vec;
+  pwt_vec_t                     combine_vec;
+  pwt_vec_t                     consume_vec;
+  pwt_idx_t                     hold_idx;
+  pwt_vec_t                     hold_vec;
+  pwt_vec_t                     cancel_vec;
+  pwt_vec_t                     rd_live;
+  pwt_vec_t                     recheck_live_q;
+  pwt_vec_t                     recheck_live;
+
+  logic                         load_valid_q;
+  pwt_idx_t                     load_idx_q;
+  pwt_vec_t                     load_pred_q;
+  pwt_vec_t                     load_pred_live;
 
   // The incoming write: from the tracker or a metadata writeback
   assign in_fire       = wr_fire || md_fire;
@@ -168,16 +186,20 @@ module wf_mem_pwt
 
   // State decode and line compares
   always_comb begin
+    for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
+      wq_merging[w] = (wq_merge_cnt_q[w] != '0);
+    end
     for (int e = 0; e < PWT_ENTRIES; e++) begin
       is_free[e] = (state_q[e] == PWT_FREE);
       is_hold[e] = (state_q[e] == PWT_HOLD);
       is_queued[e] = (state_q[e] == PWT_QUEUED);
       is_issued[e] = (state_q[e] == PWT_ISSUED);
+      merging[e] = has_wq_q[e] && wq_merging[wq_q[e]];
       wr_match[e] = !is_free[e] && (line_q[e] == in_line);
       rd_match[e] = !is_free[e] && (line_q[e] == rd_line);
       recheck_match[e] = !is_free[e] && (line_q[e] == recheck_line);
       cancel_match[e] = is_hold[e] && (line_q[e] == cancel_line);
-      aw_eligible[e]   = (is_queued[e] && !pred_pending_q[e] && (merge_cnt_q[e] == '0))
+      aw_eligible[e] = (is_queued[e] && !pred_pending_q[e] && !merging[e])
           || (is_issued[e] && reissue_q[e]);
     end
   end
@@ -202,7 +224,7 @@ module wf_mem_pwt
   assign b_fire = axi_home_bvalid && home_axi_bready;
   assign b_idx = axi_home_bid[PWT_IDX_W-1:0];
   assign b_hit         = b_fire && (AXI_ID_W'(b_idx) == axi_home_bid)
-      && (b_idx < PWT_IDX_W'(PWT_ENTRIES)) && is_issued[b_idx] && !reissue_q[b_idx];
+      && (32'(b_idx) < PWT_ENTRIES) && is_issued[b_idx] && !reissue_q[b_idx];
   assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
 
   // A failed metadata-only writeback is sent once more and keeps holding its line's reads
@@ -219,9 +241,9 @@ module wf_mem_pwt
   assign wr_convert = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec != '0);
   assign wr_alloc = in_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
   assign wr_queued_idx = pwt_onehot_idx(wr_queued_vec);
+  assign wr_queued_wq = wq_q[wr_queued_idx];
   assign wr_hold_idx = pwt_lowest(wr_hold_vec);
   assign wr_new_idx = pwt_lowest(is_free);
-  assign wr_pred_idx = pwt_onehot_idx(wr_pred_vec);
 
   always_comb begin
     wr_load_vec = '0;
@@ -236,6 +258,10 @@ module wf_mem_pwt
   assign combine_vec = wr_combine ? wr_queued_vec : '0;
   assign consume_vec = (wr_combine && wr_fire) ? wr_hold_vec : '0;
 
+  // A tracker write takes a write-queue entry unless it merges into a write that has one
+  assign wq_take = wr_fire && (!wr_combine || meta_only_q[wr_queued_idx]);
+  assign wq_new = wq_lowest(~wq_busy_q);
+
   // Placeholders take free entries from the top, writes from the bottom
   assign hold_idx = pwt_highest(is_free);
   assign hold_vec = (hold_valid && (is_free != '0)) ? (pwt_vec_t'(1) << hold_idx) : '0;
@@ -243,14 +269,22 @@ module wf_mem_pwt
 
   assign free_vec = free_b | consume_vec | cancel_vec;
 
-  // Read lookups skip entries freeing now
+  // A new read only learns whether its line is pending. Which entry it waits on comes from the
+  // registered lookup, so the table-wide compare feeds one bit into the read's first cycle.
   assign rd_live = rd_match & ~free_vec;
   assign rd_hit = (rd_live != '0);
-  assign rd_wait_idx = pwt_lowest(rd_live);
   assign rd_same_cycle = (in_fire && (in_line == rd_line)) ||
       (hold_valid && (hold_line == rd_line));
 
-  assign recheck_live = recheck_match & ~free_vec;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recheck_live_q <= '0;
+    end else begin
+      recheck_live_q <= recheck_match & ~free_vec;
+    end
+  end
+
+  assign recheck_live = recheck_live_q & ~free_vec;
   assign recheck_hit = (recheck_live != '0);
   assign recheck_wait_idx = pwt_lowest(recheck_live);
 
@@ -258,10 +292,8 @@ module wf_mem_pwt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
-        state_q[e]     <= PWT_FREE;
-        merge_cnt_q[e] <= '0;
+        state_q[e] <= PWT_FREE;
       end
-      pred_pending_q <= '0;
     end else begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (free_vec[e]) begin
@@ -275,19 +307,50 @@ module wf_mem_pwt
         end else if (aw_load_vec[e]) begin
           state_q[e] <= PWT_ISSUED;
         end
+      end
+    end
+  end
 
+  // Same-line order: a new entry is held back for one cycle while the older issued write of
+  // its line, if any, is taken from the registered compare. This keeps the index search off
+  // the write's acceptance cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      load_pred_q  <= '0;
+    end else begin
+      load_valid_q <= (wr_load_vec != '0);
+      load_pred_q  <= wr_pred_vec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_load_vec != '0) begin
+      load_idx_q <= wr_convert ? wr_hold_idx : wr_new_idx;
+    end
+  end
+
+  assign load_pred_live = load_pred_q & ~free_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_pending_q <= '0;
+    end else begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (wr_load_vec[e]) begin
-          pred_pending_q[e] <= (wr_pred_vec != '0);
+          pred_pending_q[e] <= 1'b1;
+        end else if (load_valid_q && (load_idx_q == pwt_idx_t'(e))) begin
+          pred_pending_q[e] <= (load_pred_live != '0);
         end else if (pred_pending_q[e] && free_b[pred_idx_q[e]]) begin
           pred_pending_q[e] <= 1'b0;
         end
-
-        if ((combine_vec[e] && !meta_only_q[e] && wr_fire)
-            != (merge_done_valid && (merge_done_idx == pwt_idx_t'(e)))) begin
-          merge_cnt_q[e] <= (combine_vec[e] && wr_fire) ? merge_cnt_q[e] + 1'b1
-              : merge_cnt_q[e] - 1'b1;
-        end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid_q) begin
+      pred_idx_q[load_idx_q] <= pwt_onehot_idx(load_pred_live);
     end
   end
 
@@ -300,6 +363,7 @@ module wf_mem_pwt
       wb_valid_q  <= '0;
       retried_q   <= '0;
       reissue_q   <= '0;
+      has_wq_q    <= '0;
     end else begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (wr_load_vec[e]) begin
@@ -322,6 +386,13 @@ module wf_mem_pwt
         end else if (aw_load_vec[e] || free_vec[e]) begin
           reissue_q[e] <= 1'b0;
         end
+
+        // The write-queue entry passes to the W sequencer at AW
+        if ((wr_load_vec[e] || combine_vec[e]) && wq_take) begin
+          has_wq_q[e] <= 1'b1;
+        end else if (wr_load_vec[e] || aw_load_vec[e]) begin
+          has_wq_q[e] <= 1'b0;
+        end
       end
     end
   end
@@ -334,37 +405,61 @@ module wf_mem_pwt
       if ((wr_load_vec[e] || combine_vec[e]) && md_fire) begin
         wb_idx_q[e] <= md_idx;
       end
-    end
-  end
-
-  // Entry payload, guarded by the state
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < PWT_ENTRIES; e++) begin
       if (wr_load_vec[e]) begin
         line_q[e] <= in_line;
       end else if (hold_vec[e]) begin
         line_q[e] <= hold_line;
       end
-      if (wr_load_vec[e]) begin
-        slot_q[e]     <= wr_slot;
-        be_q[e]       <= md_fire ? '0 : wr_be;
-        pred_idx_q[e] <= wr_pred_idx;
-      end else if (combine_vec[e] && wr_fire) begin
-        slot_q[e] <= meta_only_q[e] ? wr_slot : slot_q[e];
-        be_q[e]   <= be_q[e] | wr_be;
+      if ((wr_load_vec[e] || combine_vec[e]) && wq_take) begin
+        wq_q[e] <= wq_new;
       end
     end
   end
 
-  // Writes held, against the write queue size, and writebacks against their reservation
+  // Write queue: taken at acceptance, released when the W sequencer has read both beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_cnt_q <= '0;
-      md_cnt_q    <= '0;
+      wq_busy_q <= '0;
+      for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
+        wq_merge_cnt_q[w] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
+        if (wq_take && (wq_new == wq_idx_t'(w))) begin
+          wq_busy_q[w] <= 1'b1;
+        end else if (wseq_done && (wseq_wq == wq_idx_t'(w))) begin
+          wq_busy_q[w] <= 1'b0;
+        end
+
+        if ((merge_push && (wr_queued_wq == wq_idx_t'(w)))
+            != (merge_done_valid && (merge_done_idx == wq_idx_t'(w)))) begin
+          wq_merge_cnt_q[w] <= merge_push && (wr_queued_wq == wq_idx_t'(w))
+              ? wq_merge_cnt_q[w] + 1'b1 : wq_merge_cnt_q[w] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
+      if (wq_take && (wq_new == wq_idx_t'(w))) begin
+        wq_slot_q[w] <= wr_slot;
+        wq_be_q[w]   <= wr_be;
+      end else if (merge_push && (wr_queued_wq == wq_idx_t'(w))) begin
+        wq_be_q[w] <= wq_be_q[w] | wr_be;
+      end
+    end
+  end
+
+  // Writes from acceptance to B against their share of the table, writebacks against theirs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_cnt_q <= '0;
+      md_cnt_q   <= '0;
     end else begin
       if ((wr_convert || (wr_alloc && wr_fire)) != (free_b != '0 && !md_entry_q[b_idx])) begin
-        write_cnt_q <= (free_b != '0 && !md_entry_q[b_idx]) ? write_cnt_q - 1'b1
-            : write_cnt_q + 1'b1;
+        pend_cnt_q <= (free_b != '0 && !md_entry_q[b_idx]) ? pend_cnt_q - 1'b1
+            : pend_cnt_q + 1'b1;
       end
       if ((wr_alloc && md_fire) != (free_b != '0 && md_entry_q[b_idx])) begin
         md_cnt_q <= (free_b != '0 && md_entry_q[b_idx]) ? md_cnt_q - 1'b1 : md_cnt_q + 1'b1;
@@ -372,7 +467,7 @@ module wf_mem_pwt
     end
   end
 
-  assign wr_room = (write_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
+  assign wr_room = (pend_cnt_q != PEND_CNT_W'(MEM_WR_PENDING)) && (wq_busy_q != '1);
   assign md_room = (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
 
   // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one
@@ -403,9 +498,9 @@ module wf_mem_pwt
   assign merge_push = wr_combine && wr_fire && !meta_only_q[wr_queued_idx];
   assign merge_op = '{
           src_slot: wr_slot,
-          dst_slot: slot_q[wr_queued_idx],
+          dst_slot: wq_slot_q[wr_queued_wq],
           be: wr_be,
-          dst_idx: wr_queued_idx
+          dst_wq: wr_queued_wq
       };
 
   // AW register
@@ -437,10 +532,9 @@ module wf_mem_pwt
   assign home_axi_awuser = aw_meta_q;
 
   assign wseq_push = aw_load;
-  assign wseq_push_idx = aw_load_idx;
-  assign wseq_slot = slot_q[wseq_idx];
-  assign wseq_be = be_q[wseq_idx];
-  assign wseq_meta_only = meta_only_q[wseq_idx];
+  assign wseq_push_order = '{meta_only: meta_only_q[aw_load_idx], wq: wq_q[aw_load_idx]};
+  assign wseq_slot = wq_slot_q[wseq_wq];
+  assign wseq_be = wq_be_q[wseq_wq];
 
   assign home_axi_bready = run;
   assign b_err_valid = b_hit && b_err;

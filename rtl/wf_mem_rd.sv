@@ -1,6 +1,7 @@
 // Read slot table: 64 reads, each from acceptance to its last beat. A read whose line has a
-// pending write waits on one table entry, and when that entry frees it looks the line up again,
-// since later writes or an older entry of the line may still be there. A read with no hazard
+// pending write goes through the registered lookup, which names one table entry to wait on,
+// and when that entry frees it looks the line up again, since later writes or an older entry
+// of the line may still be there. A read with no hazard
 // goes straight to the AR register when nothing is queued ahead of it, so ARVALID follows the
 // request by one cycle. The read ID is the slot, and beats are counted per slot. A drop applies to
 // the reads of its entry accepted in earlier cycles, so a drop and a re-read may share a cycle.
@@ -26,7 +27,6 @@ module wf_mem_rd
 
     // Pending-write lookups
     input  logic       pwt_rd_hit,
-    input  pwt_idx_t   pwt_rd_wait_idx,
     input  logic       pwt_rd_same_cycle,
     output line_addr_t recheck_line,
     input  logic       pwt_recheck_hit,
@@ -94,6 +94,8 @@ module wf_mem_rd
   logic         recheck_valid_q;
   rd_slot_t     recheck_slot_q;
   line_addr_t   recheck_line_q;
+  logic         lookup_valid_q;
+  rd_slot_t     lookup_slot_q;
 
   rd_slot_vec_t arq_grant;
   logic         arq_grant_valid;
@@ -128,9 +130,7 @@ module wf_mem_rd
   assign fresh_bypass = rd_fire && fresh_go && ar_free && (is_arq == '0);
 
   always_comb begin
-    if (pwt_rd_hit) begin
-      alloc_state = RS_WAIT;
-    end else if (pwt_rd_same_cycle) begin
+    if (pwt_rd_hit || pwt_rd_same_cycle) begin
       alloc_state = RS_RECHECK;
     end else if (fresh_bypass) begin
       alloc_state = RS_AR;
@@ -139,7 +139,7 @@ module wf_mem_rd
     end
   end
 
-  // Recheck, one read per cycle: pick and fetch its line, then look it up
+  // Recheck, one read per cycle: pick and fetch its line, compare, then take the entry
   wf_rr_arb #(
       .N(READ_SLOTS)
   ) u_recheck_arb (
@@ -154,8 +154,10 @@ module wf_mem_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recheck_valid_q <= 1'b0;
+      lookup_valid_q  <= 1'b0;
     end else begin
       recheck_valid_q <= recheck_grant_valid;
+      lookup_valid_q  <= recheck_valid_q;
     end
   end
 
@@ -163,6 +165,9 @@ module wf_mem_rd
     if (recheck_grant_valid) begin
       recheck_slot_q <= slot_onehot_idx(recheck_grant);
       recheck_line_q <= line_q[slot_onehot_idx(recheck_grant)];
+    end
+    if (recheck_valid_q) begin
+      lookup_slot_q <= recheck_slot_q;
     end
   end
 
@@ -213,7 +218,7 @@ module wf_mem_rd
             end
           end
           RS_LOOKUP: begin
-            if (recheck_valid_q && (recheck_slot_q == rd_slot_t'(s))) begin
+            if (lookup_valid_q && (lookup_slot_q == rd_slot_t'(s))) begin
               state_q[s] <= pwt_recheck_hit ? RS_WAIT : RS_ARQ;
             end
           end
@@ -267,9 +272,7 @@ module wf_mem_rd
         spec_q[s]      <= trk_mem_rd.spec;
         meta_only_q[s] <= trk_mem_rd.meta_only;
       end
-      if (rd_fire && is_free[s] && (alloc_slot == rd_slot_t'(s)) && pwt_rd_hit) begin
-        wait_idx_q[s] <= pwt_rd_wait_idx;
-      end else if (recheck_valid_q && (recheck_slot_q == rd_slot_t'(s)) && pwt_recheck_hit) begin
+      if (lookup_valid_q && (lookup_slot_q == rd_slot_t'(s)) && pwt_recheck_hit) begin
         wait_idx_q[s] <= pwt_recheck_wait_idx;
       end
     end

@@ -1,5 +1,6 @@
-// W sequencer: reads each issued write's slot, beat by beat in AW order, into the W queue.
-// A metadata-only write has no slot and gets its single zero-strobe beat without a read.
+// W sequencer: reads each issued write's slot, beat by beat in AW order, into the W queue,
+// and releases the write-queue entry after the second read. A metadata-only write has no slot
+// and gets its single zero-strobe beat without a read.
 module wf_mem_wseq
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -8,11 +9,11 @@ module wf_mem_wseq
     input logic rst_n,
 
     input  logic     wseq_push,
-    input  pwt_idx_t wseq_push_idx,
-    output pwt_idx_t wseq_idx,
+    input  w_order_t wseq_push_order,
+    output wq_idx_t  wseq_wq,
     input  trk_id_t  wseq_slot,
     input  line_be_t wseq_be,
-    input  logic     wseq_meta_only,
+    output logic     wseq_done,
 
     output logic       rd_valid,
     output buf_rd_t    rd,
@@ -32,6 +33,7 @@ module wf_mem_wseq
 
   logic                       order_in_ready;
   logic                       order_valid;
+  w_order_t                   order_head;
   logic                       order_pop;
   logic     [ORDER_CNT_W-1:0] order_count;
   logic                       beat_q;
@@ -49,27 +51,30 @@ module wf_mem_wseq
   logic     [    W_CNT_W-1:0] w_count;
 
   wf_fifo #(
-      .T    (pwt_idx_t),
+      .T    (w_order_t),
       .DEPTH(PWT_ENTRIES)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (wseq_push),
-      .in_data  (wseq_push_idx),
+      .in_data  (wseq_push_order),
       .in_ready (order_in_ready),
       .out_valid(order_valid),
-      .out_data (wseq_idx),
+      .out_data (order_head),
       .out_ready(order_pop),
       .count    (order_count)
   );
 
+  assign wseq_wq = order_head.wq;
+
   // A read goes out only when the W queue has room for its data
   assign w_room = (w_count + W_CNT_W'(inflight_q)) < W_CNT_W'(W_Q_DEPTH);
-  assign rd_valid = order_valid && !wseq_meta_only && w_room;
+  assign rd_valid = order_valid && !order_head.meta_only && w_room;
   assign rd = '{slot: wseq_slot, beat: beat_q};
   assign rd_fire = rd_valid && rd_ready;
-  assign meta_push = order_valid && wseq_meta_only && w_room && !inflight_q;
+  assign meta_push = order_valid && order_head.meta_only && w_room && !inflight_q;
   assign order_pop = (rd_fire && beat_q) || meta_push;
+  assign wseq_done = rd_fire && beat_q;
   assign meta_beat = '{last: 1'b1, poison: 1'b0, strb: '0, data: '0};
 
   always_ff @(posedge clk or negedge rst_n) begin

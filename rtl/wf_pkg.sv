@@ -77,6 +77,7 @@ package wf_pkg;
   localparam int unsigned READ_SLOTS = 64;
   localparam int unsigned READ_SLOT_W = 6;
   localparam int unsigned MEM_WQ_ENTRIES = 16;
+  localparam int unsigned MEM_WR_PENDING = 64;
   localparam int unsigned EVICT_SLOTS = 16;
   localparam int unsigned MD_WB_ENTRIES = 64;
 

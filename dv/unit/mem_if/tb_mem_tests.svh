@@ -545,25 +545,87 @@ task automatic test_hold();
   check_counts("hold");
 endtask
 
-// The write queue takes MEM_WQ_ENTRIES writes, then refuses until one completes
+// With AW held back, the write queue takes MEM_WQ_ENTRIES writes beyond the one in the AW
+// register, whose beats are read into the W queue at once, then refuses until one is sent
 task automatic test_write_queue_full();
   trk_id_t t;
   int held;
   int start;
   start = writes_accepted;
   u_slave.freeze_aw = 1;
-  for (int n = 0; n < MEM_WQ_ENTRIES + 2; n++) begin
+  for (int n = 0; n < MEM_WQ_ENTRIES + 3; n++) begin
     get_trk(t);
     issue_write(t, test_line(1100 + n), '1, 0);
   end
   wait_cycles(60);
   held = writes_accepted - start;
-  check(held == MEM_WQ_ENTRIES, $sformatf("queue full: %0d writes held", held));
+  check(held == MEM_WQ_ENTRIES + 1, $sformatf("queue full: %0d writes held", held));
   check(trk_mem_wr_valid && !mem_trk_wr_ready, "queue full: next write refused");
   u_slave.freeze_aw = 0;
   wait_idle("queue full");
   check_memory("queue full");
   check_counts("queue full");
+endtask
+
+// With B held back, a write gives back its write-queue entry and slot once its W beats are
+// sent, and the table takes MEM_WR_PENDING writes in all
+task automatic test_write_pending_full();
+  trk_id_t t;
+  int held;
+  int freed;
+  int start;
+  int start_freed;
+  int start_aw;
+  start = writes_accepted;
+  start_freed = writes_freed;
+  start_aw = u_slave.aw_count;
+  u_slave.freeze_b = 1;
+  for (int n = 0; n < MEM_WR_PENDING + 2; n++) begin
+    get_trk(t);
+    issue_write(t, test_line(1300 + n), '1, 0);
+  end
+  wait_cycles(400);
+  held = writes_accepted - start;
+  freed = writes_freed - start_freed;
+  check(held == MEM_WR_PENDING, $sformatf("pending full: %0d writes held", held));
+  check(freed == MEM_WR_PENDING, $sformatf("pending full: %0d slots freed before B", freed));
+  check(u_slave.aw_count - start_aw == MEM_WR_PENDING, $sformatf(
+        "pending full: %0d writes on AXI", u_slave.aw_count - start_aw));
+  check(trk_mem_wr_valid && !mem_trk_wr_ready, "pending full: next write refused");
+  u_slave.freeze_b = 0;
+  wait_idle("pending full");
+  check_memory("pending full");
+  check_counts("pending full");
+endtask
+
+// A stream of full-line writes moves a line every two cycles with 100-cycle write responses
+task automatic test_write_stream();
+  localparam int Lines = 256;
+  trk_id_t t;
+  int start;
+  longint first_cyc;
+  longint elapsed;
+  start = writes_accepted;
+  u_slave.aw_ready_pct = 100;
+  u_slave.w_ready_pct  = 100;
+  u_slave.b_lat_min    = 100;
+  u_slave.b_lat_max    = 100;
+  first_cyc = -1;
+  for (int n = 0; n < Lines; n++) begin
+    get_trk(t);
+    issue_write(t, test_line(1400 + n), '1, 0);
+    if (first_cyc < 0) begin
+      first_cyc = cyc;
+    end
+  end
+  while (writes_accepted - start < Lines) @(posedge clk);
+  elapsed = cyc - first_cyc;
+  check(elapsed <= 2 * Lines + 120, $sformatf(
+        "write stream: %0d lines accepted in %0d cycles", Lines, elapsed));
+  wait_idle("write stream");
+  slave_defaults();
+  check_memory("write stream");
+  check_counts("write stream");
 endtask
 
 task automatic test_errors();
@@ -722,6 +784,8 @@ initial begin
   test_combine_during_w_stream();
   test_hold();
   test_write_queue_full();
+  test_write_pending_full();
+  test_write_stream();
   test_errors();
   test_random(6, 400);
   test_reset_mid();
