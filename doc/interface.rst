@@ -846,7 +846,9 @@ The home is an AXI4 master with 256-bit data. A line read or write is one burst.
      - Metadata in bits 23:0
 
 IDs are unique among the reads in flight and among the writes in flight, so the slave may
-return them in any order. Their values carry no other meaning. ``bready`` is high from the
+return them in any order. Their values carry no other meaning. Up to 64 data writes are in
+flight, each from its acceptance to its B. At most 16 of them still hold their data in the
+slice, from acceptance until both of their W beats have been read out of the data buffer. ``bready`` is high from the
 second cycle after reset on. ``rready`` is registered from the space in a small R buffer in
 front of the data buffer, so it also rises in the second cycle after reset and falls only while
 that buffer is full. Up to 64 reads are in flight, and a read may be issued speculatively and
@@ -915,7 +917,7 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
      - AWUSER holds the line's state as committed by the transaction that writes it
 
 Up to 64 metadata writebacks are in flight, each from its creation to its B, in addition to
-the 16 data writes. A lookup of a line with a writeback in flight takes its state from the
+the 64 data writes. A lookup of a line with a writeback in flight takes its state from the
 writeback and does not wait for the B.
 
 The slice loses track of a line's holders when its state-supplying read has an RRESP error or

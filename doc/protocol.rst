@@ -130,6 +130,34 @@ Completion rules
 * A transaction whose answer needs no acknowledgement (UPG_FAIL, VIC_ACK,
   COMP, or COMP_DATA in state I) has sent it before it completes.
 
+Writes to memory
+~~~~~~~~~~~~~~~~
+
+A write is held from the cycle the memory interface accepts it. It takes
+one of 16 write-queue entries, which keep the tracker entry's data slot, the
+byte enables and any pending combine. The entry and the slot are given back
+once both W beats have been read from the data buffer, so the tracker entry
+can be released long before memory answers. The write's line stays in the
+pending-write table until its B, and reads of the line wait for that B.
+The table holds 64 data writes, enough for a line every two cycles
+at a write latency of about 100 cycles, and beside them the 64 MD metadata
+writebacks or the 16 SF eviction placeholders. Its index is the AWID.
+
+The table is compared with every new read, every waiting read that looks
+again, and every new write, and at 128 entries these compares are kept
+apart from the logic that acts on them. A new read only learns in its
+first cycle whether its line is in the table, which is enough to send it to
+AR at once when it is not. A read that finds its line there (or meets a
+write or placeholder of its line in the same cycle) looks the line up
+again through a registered compare, which names the entry it then waits
+on. A write is compared in the cycle it is accepted and enters the table
+in the next, from the registered result. In that cycle a queued write of
+its line is kept from AW, so that it can still be combined, and the new
+entry itself goes to AW no earlier than one cycle later, once the
+registered compare has named the issued write of its line, if there is
+one. At most one write per line is on AXI, and a read never passes a write
+of its line that was held before the read was accepted.
+
 Speculative reads
 ~~~~~~~~~~~~~~~~~
 
@@ -459,7 +487,8 @@ Metadata counts only for the use of the tracker entry that read it. It is
 dropped when the entry commits, and metadata that no waiting lookup has
 claimed is dropped whenever a writeback is created, since it may be older
 than that writeback. A read that is already past its write lookup when a
-metadata write of its line arrives returns its metadata marked stale, and
+metadata write of its line enters the pending-write table (the cycle after
+the memory interface accepts it) returns its metadata marked stale, and
 a waiting lookup whose reads all end without usable metadata reads on its
 own.
 

@@ -129,6 +129,9 @@ module wf_mem_if
   logic       merge_push;
   merge_op_t  merge_op;
   logic       merge_room;
+  logic       merge_room_two;
+  logic       stale_valid;
+  line_addr_t stale_line;
   logic       merge_done_valid;
   wq_idx_t    merge_done_idx;
   logic       wseq_push;
@@ -239,10 +242,10 @@ module wf_mem_if
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // A metadata writeback is entered in the cycle it arrives, so other writes give way to it.
+  // A metadata writeback is accepted in the cycle it arrives, so other writes give way to it.
   // Eviction write-backs share the write port with the tracker, and the loser of a conflict
   // goes first next time. The tracker's ready does not depend on its own valid.
-  assign wr_accept = run_q && wr_room && merge_room && !wb_mem_wr_valid;
+  assign wr_accept = run_q && wr_room && merge_room_two && !wb_mem_wr_valid;
   assign mem_trk_wr_ready = wr_accept && !(evc_mem_wr_valid && evc_wr_first_q);
   assign mem_evc_wr_ready = wr_accept && (evc_wr_first_q || !trk_mem_wr_valid);
   assign evc_wr_fire = evc_mem_wr_valid && mem_evc_wr_ready;
@@ -288,6 +291,8 @@ module wf_mem_if
       .md_done         (mem_wb_done),
       .md_merged_valid (mem_wb_merged_valid),
       .md_merged_idx   (mem_wb_merged_idx),
+      .stale_valid     (stale_valid),
+      .stale_line      (stale_line),
       .hold_valid      (evc_mem_hold_valid),
       .hold_line       (evc_mem_hold_line),
       .cancel_valid    (evc_mem_cancel_valid),
@@ -336,8 +341,8 @@ module wf_mem_if
       .mem_trk_rd_ready    (rd_ready),
       .trk_mem_drop_valid  (trk_mem_drop_valid),
       .trk_mem_drop_id     (trk_mem_drop_id),
-      .stale_valid         (md_fire),
-      .stale_line          (wb_mem_wr.line_addr),
+      .stale_valid         (stale_valid),
+      .stale_line          (stale_line),
       .pwt_rd_hit          (pwt_rd_hit),
       .pwt_rd_same_cycle   (pwt_rd_same_cycle),
       .recheck_line        (recheck_line),
@@ -433,6 +438,7 @@ module wf_mem_if
       .merge_push      (merge_push),
       .merge_op        (merge_op),
       .merge_room      (merge_room),
+      .merge_room_two  (merge_room_two),
       .rd_valid        (merge_rd_valid),
       .rd              (merge_rd),
       .rd_ready        (merge_rd_ready),

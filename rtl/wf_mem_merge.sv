@@ -9,6 +9,7 @@ module wf_mem_merge
     input  logic      merge_push,
     input  merge_op_t merge_op,
     output logic      merge_room,
+    output logic      merge_room_two,
 
     output logic       rd_valid,
     output buf_rd_t    rd,
@@ -110,7 +111,7 @@ module wf_mem_merge
   assign merge_done_valid = op_pop;
   assign merge_done_idx   = op.dst_wq;
 
-  logic unused_count;
-  assign unused_count = ^op_count;
+  // Writes are applied a cycle after acceptance, so acceptance needs room for the op ahead too
+  assign merge_room_two = (op_count <= MERGE_Q_CNT_W'(MERGE_Q_DEPTH - 2));
 
 endmodule

@@ -11,6 +11,7 @@ package wf_mem_pkg;
   localparam int unsigned PWT_IDX_W = $clog2(PWT_ENTRIES);
   localparam int unsigned PEND_CNT_W = $clog2(MEM_WR_PENDING + 1);
   localparam int unsigned WQ_IDX_W = $clog2(MEM_WQ_ENTRIES);
+  localparam int unsigned WQ_CNT_W = $clog2(MEM_WQ_ENTRIES + 1);
   localparam int unsigned MERGE_Q_DEPTH = 4;
   localparam int unsigned MERGE_CNT_W = 3;
   localparam int unsigned R_Q_DEPTH = 4;

@@ -1,8 +1,9 @@
 // Pending-write table: every line with a write queued for AW, a write on AXI awaiting B, or a
 // placeholder. A write with data also holds one of the 16 write-queue entries (slot, byte
 // enables, merges) until its W beats have been read, after which only the line waits for B.
-// A new write combines into the line's queued write, takes over its placeholder, or waits
-// behind its issued write. Reads wait for an entry of their line to free. An MD metadata
+// A new write is compared with the table in its acceptance cycle and applied in the next: it
+// combines into the line's queued write, takes over its placeholder, or waits behind its issued
+// write. Reads wait for an entry of their line to free. An MD metadata
 // writeback is a write without a slot: it is sent as one beat, hands its metadata to a queued
 // write of its line, and is sent once more after an error response.
 module wf_mem_pwt
@@ -13,7 +14,7 @@ module wf_mem_pwt
     input logic rst_n,
     input logic run,
 
-    // Accepted write and its room
+    // Accepted write and its room. A write enters the table in the cycle after acceptance.
     input  logic                    wr_fire,
     input  line_addr_t              wr_line,
     input  trk_id_t                 wr_slot,
@@ -33,13 +34,17 @@ module wf_mem_pwt
     output logic                     md_merged_valid,
     output md_wb_idx_t               md_merged_idx,
 
+    // Metadata write entering the table, for reads already past their lookup
+    output logic       stale_valid,
+    output line_addr_t stale_line,
+
     // Placeholders
     input logic       hold_valid,
     input line_addr_t hold_line,
     input logic       cancel_valid,
     input line_addr_t cancel_line,
 
-    // Lookup of a new read, with writes and holds of this cycle counted as older
+    // Lookup of a new read, with writes and holds of this cycle and staged writes counted as older
     input  line_addr_t rd_line,
     output logic       rd_hit,
     output logic       rd_same_cycle,
@@ -97,6 +102,12 @@ module wf_mem_pwt
   wq_idx_t                      wq_q              [PWT_ENTRIES];
   logic        [PEND_CNT_W-1:0] pend_cnt_q;
   logic        [  MD_CNT_W-1:0] md_cnt_q;
+  logic        [  WQ_CNT_W-1:0] wq_cnt_q;
+  logic                         pend_dec;
+  logic                         pend_b;
+  logic                         md_dec;
+  logic                         md_b;
+  logic                         wq_dec;
   pwt_vec_t                     meta_only_q;
   pwt_vec_t                     md_entry_q;
   pwt_vec_t                     wb_valid_q;
@@ -148,6 +159,21 @@ module wf_mem_pwt
   logic                         md_merged_valid_q;
   md_wb_idx_t                   md_merged_idx_q;
 
+  // Write stage between acceptance and the table
+  logic                         acc_fire;
+  line_addr_t                   acc_line;
+  pwt_vec_t                     acc_match;
+  logic                         st_wr_q;
+  logic                         st_md_q;
+  line_addr_t                   st_line_q;
+  trk_id_t                      st_slot_q;
+  line_be_t                     st_be_q;
+  logic                         st_meta_valid_q;
+  logic        [    META_W-1:0] st_meta_q;
+  md_wb_idx_t                   st_md_idx_q;
+  pwt_vec_t                     st_match_q;
+  pwt_vec_t                     st_block;
+
   logic                         in_fire;
   line_addr_t                   in_line;
   logic                         in_meta_valid;
@@ -178,11 +204,52 @@ module wf_mem_pwt
   pwt_vec_t                     load_pred_q;
   pwt_vec_t                     load_pred_live;
 
-  // The incoming write: from the tracker or a metadata writeback
-  assign in_fire       = wr_fire || md_fire;
-  assign in_line       = md_fire ? md_line : wr_line;
-  assign in_meta_valid = md_fire || wr_meta_valid;
-  assign in_meta       = md_fire ? md_meta : wr_meta;
+  // Write stage: the accepted write, from the tracker or a metadata writeback, is compared
+  // with the table in its acceptance cycle and applied in the next. The registered match also
+  // takes the entry loaded by the write ahead of it. A placeholder of the acceptance cycle is
+  // newer than the write and is left out, as a cancel of that cycle is applied first.
+  assign acc_fire = wr_fire || md_fire;
+  assign acc_line = md_fire ? md_line : wr_line;
+
+  always_comb begin
+    for (int e = 0; e < PWT_ENTRIES; e++) begin
+      acc_match[e] = !is_free[e] && !free_vec[e] && (line_q[e] == acc_line);
+    end
+    if (in_fire && (in_line == acc_line)) begin
+      acc_match = acc_match | wr_load_vec;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_wr_q    <= 1'b0;
+      st_md_q    <= 1'b0;
+      st_match_q <= '0;
+    end else begin
+      st_wr_q    <= wr_fire;
+      st_md_q    <= md_fire;
+      st_match_q <= acc_fire ? acc_match : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_fire) begin
+      st_line_q       <= acc_line;
+      st_slot_q       <= wr_slot;
+      st_be_q         <= wr_be;
+      st_meta_valid_q <= md_fire || wr_meta_valid;
+      st_meta_q       <= md_fire ? md_meta : wr_meta;
+      st_md_idx_q     <= md_idx;
+    end
+  end
+
+  assign in_fire       = st_wr_q || st_md_q;
+  assign in_line       = st_line_q;
+  assign in_meta_valid = st_meta_valid_q;
+  assign in_meta       = st_meta_q;
+
+  // A queued entry that the staged write may combine with does not go to AW this cycle
+  assign st_block = in_fire ? st_match_q : '0;
 
   // State decode and line compares
   always_comb begin
@@ -195,12 +262,11 @@ module wf_mem_pwt
       is_queued[e] = (state_q[e] == PWT_QUEUED);
       is_issued[e] = (state_q[e] == PWT_ISSUED);
       merging[e] = has_wq_q[e] && wq_merging[wq_q[e]];
-      wr_match[e] = !is_free[e] && (line_q[e] == in_line);
       rd_match[e] = !is_free[e] && (line_q[e] == rd_line);
       recheck_match[e] = !is_free[e] && (line_q[e] == recheck_line);
       cancel_match[e] = is_hold[e] && (line_q[e] == cancel_line);
-      aw_eligible[e] = (is_queued[e] && !pred_pending_q[e] && !merging[e])
-          || (is_issued[e] && reissue_q[e]);
+      aw_eligible[e] = ((is_queued[e] && !pred_pending_q[e] && !merging[e])
+          || (is_issued[e] && reissue_q[e])) && !st_block[e];
     end
   end
 
@@ -233,12 +299,13 @@ module wf_mem_pwt
   assign retry_b = b_retry ? (pwt_vec_t'(1) << b_idx) : '0;
 
   // A write combines with the queued write of its line, else takes over the placeholder, else
-  // gets a new entry. An entry loading into AW this cycle counts as issued.
-  assign wr_queued_vec = wr_match & is_queued & ~aw_load_vec;
-  assign wr_hold_vec = wr_fire ? (wr_match & is_hold) : '0;
-  assign wr_pred_vec = wr_match & (is_issued | (is_queued & aw_load_vec)) & ~free_b;
+  // gets a new entry
+  assign wr_match = st_match_q;
+  assign wr_queued_vec = wr_match & is_queued;
+  assign wr_hold_vec = st_wr_q ? (wr_match & is_hold) : '0;
+  assign wr_pred_vec = wr_match & is_issued & ~free_b;
   assign wr_combine = in_fire && (wr_queued_vec != '0);
-  assign wr_convert = wr_fire && (wr_queued_vec == '0) && (wr_hold_vec != '0);
+  assign wr_convert = st_wr_q && (wr_queued_vec == '0) && (wr_hold_vec != '0);
   assign wr_alloc = in_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
   assign wr_queued_idx = pwt_onehot_idx(wr_queued_vec);
   assign wr_queued_wq = wq_q[wr_queued_idx];
@@ -256,10 +323,10 @@ module wf_mem_pwt
   end
 
   assign combine_vec = wr_combine ? wr_queued_vec : '0;
-  assign consume_vec = (wr_combine && wr_fire) ? wr_hold_vec : '0;
+  assign consume_vec = (wr_combine && st_wr_q) ? wr_hold_vec : '0;
 
   // A tracker write takes a write-queue entry unless it merges into a write that has one
-  assign wq_take = wr_fire && (!wr_combine || meta_only_q[wr_queued_idx]);
+  assign wq_take = st_wr_q && (!wr_combine || meta_only_q[wr_queued_idx]);
   assign wq_new = wq_lowest(~wq_busy_q);
 
   // Placeholders take free entries from the top, writes from the bottom
@@ -274,7 +341,9 @@ module wf_mem_pwt
   assign rd_live = rd_match & ~free_vec;
   assign rd_hit = (rd_live != '0);
   assign rd_same_cycle = (in_fire && (in_line == rd_line)) ||
-      (hold_valid && (hold_line == rd_line));
+      (acc_fire && (acc_line == rd_line)) || (hold_valid && (hold_line == rd_line));
+  assign stale_valid = st_md_q;
+  assign stale_line = st_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,15 +436,15 @@ module wf_mem_pwt
     end else begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (wr_load_vec[e]) begin
-          meta_only_q[e] <= md_fire;
-          md_entry_q[e]  <= md_fire;
-          wb_valid_q[e]  <= md_fire;
+          meta_only_q[e] <= st_md_q;
+          md_entry_q[e]  <= st_md_q;
+          wb_valid_q[e]  <= st_md_q;
           retried_q[e]   <= 1'b0;
         end else if (combine_vec[e]) begin
-          if (wr_fire) begin
+          if (st_wr_q) begin
             meta_only_q[e] <= 1'b0;
           end
-          if (md_fire) begin
+          if (st_md_q) begin
             wb_valid_q[e] <= 1'b1;
           end
         end else if (retry_b[e]) begin
@@ -402,8 +471,8 @@ module wf_mem_pwt
       if (wr_load_vec[e] || (combine_vec[e] && in_meta_valid)) begin
         meta_q[e] <= in_meta_valid ? in_meta : '0;
       end
-      if ((wr_load_vec[e] || combine_vec[e]) && md_fire) begin
-        wb_idx_q[e] <= md_idx;
+      if ((wr_load_vec[e] || combine_vec[e]) && st_md_q) begin
+        wb_idx_q[e] <= st_md_idx_q;
       end
       if (wr_load_vec[e]) begin
         line_q[e] <= in_line;
@@ -416,7 +485,7 @@ module wf_mem_pwt
     end
   end
 
-  // Write queue: taken at acceptance, released when the W sequencer has read both beats
+  // Write queue: taken when the write enters the table, released when the W sequencer has read both beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_busy_q <= '0;
@@ -443,31 +512,37 @@ module wf_mem_pwt
   always_ff @(posedge clk) begin
     for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
       if (wq_take && (wq_new == wq_idx_t'(w))) begin
-        wq_slot_q[w] <= wr_slot;
-        wq_be_q[w]   <= wr_be;
+        wq_slot_q[w] <= st_slot_q;
+        wq_be_q[w]   <= st_be_q;
       end else if (merge_push && (wr_queued_wq == wq_idx_t'(w))) begin
-        wq_be_q[w] <= wq_be_q[w] | wr_be;
+        wq_be_q[w] <= wq_be_q[w] | st_be_q;
       end
     end
   end
 
-  // Writes from acceptance to B against their share of the table, writebacks against theirs
+  // Room is counted from acceptance, and given back when the staged write needs no entry, at B
+  // and when a write's beats have been read
+  assign pend_dec = st_wr_q && wr_combine;
+  assign pend_b = (free_b != '0) && !md_entry_q[b_idx];
+  assign md_dec = st_md_q && wr_combine;
+  assign md_b = (free_b != '0) && md_entry_q[b_idx];
+  assign wq_dec = st_wr_q && !wq_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_cnt_q <= '0;
       md_cnt_q   <= '0;
+      wq_cnt_q   <= '0;
     end else begin
-      if ((wr_convert || (wr_alloc && wr_fire)) != (free_b != '0 && !md_entry_q[b_idx])) begin
-        pend_cnt_q <= (free_b != '0 && !md_entry_q[b_idx]) ? pend_cnt_q - 1'b1
-            : pend_cnt_q + 1'b1;
-      end
-      if ((wr_alloc && md_fire) != (free_b != '0 && md_entry_q[b_idx])) begin
-        md_cnt_q <= (free_b != '0 && md_entry_q[b_idx]) ? md_cnt_q - 1'b1 : md_cnt_q + 1'b1;
-      end
+      pend_cnt_q <= pend_cnt_q + PEND_CNT_W'(wr_fire) - PEND_CNT_W'(pend_dec)
+          - PEND_CNT_W'(pend_b);
+      md_cnt_q <= md_cnt_q + MD_CNT_W'(md_fire) - MD_CNT_W'(md_dec) - MD_CNT_W'(md_b);
+      wq_cnt_q <= wq_cnt_q + WQ_CNT_W'(wr_fire) - WQ_CNT_W'(wq_dec) - WQ_CNT_W'(wseq_done);
     end
   end
 
-  assign wr_room = (pend_cnt_q != PEND_CNT_W'(MEM_WR_PENDING)) && (wq_busy_q != '1);
+  assign wr_room = (pend_cnt_q != PEND_CNT_W'(MEM_WR_PENDING))
+      && (wq_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
   assign md_room = (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
 
   // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one
@@ -477,7 +552,7 @@ module wf_mem_pwt
       md_merged_valid_q <= 1'b0;
     end else begin
       md_done_valid_q   <= (free_b != '0) && wb_valid_q[b_idx];
-      md_merged_valid_q <= md_fire && wr_combine && wb_valid_q[wr_queued_idx];
+      md_merged_valid_q <= st_md_q && wr_combine && wb_valid_q[wr_queued_idx];
     end
   end
 
@@ -485,7 +560,7 @@ module wf_mem_pwt
     if (b_hit) begin
       md_done_q <= '{idx: wb_idx_q[b_idx], failed: b_err};
     end
-    if (md_fire) begin
+    if (st_md_q) begin
       md_merged_idx_q <= wb_idx_q[wr_queued_idx];
     end
   end
@@ -495,11 +570,11 @@ module wf_mem_pwt
   assign md_merged_valid = md_merged_valid_q;
   assign md_merged_idx = md_merged_idx_q;
 
-  assign merge_push = wr_combine && wr_fire && !meta_only_q[wr_queued_idx];
+  assign merge_push = wr_combine && st_wr_q && !meta_only_q[wr_queued_idx];
   assign merge_op = '{
-          src_slot: wr_slot,
+          src_slot: st_slot_q,
           dst_slot: wq_slot_q[wr_queued_wq],
-          be: wr_be,
+          be: st_be_q,
           dst_wq: wr_queued_wq
       };
 

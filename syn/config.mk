@@ -19,8 +19,8 @@ export ADDER_MAP_FILE    :=
 # minutes on the 64-way slot pick in the memory read tracker.
 export SYNTH_ARGS         = -noabc -nofsm
 
-# The pending-write table keeps its lines and byte enables in flops, because every lookup,
-# read and write compares all entries at once. At 80 entries two of its arrays pass the flow's
+# The pending-write table keeps its lines in flops, because every lookup, read and write
+# compares all entries at once. At 128 entries its line array (5,376 bits) passes the flow's
 # 4,096-bit limit for register arrays, which is meant to catch RAMs left out of the macros.
 export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_HIERARCHICAL = 0

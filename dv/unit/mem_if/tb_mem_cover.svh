@@ -11,15 +11,15 @@ always_comb begin
       u_mem_if.u_rd.pwt_rd_same_cycle;
   cover_now[2] = u_mem_if.u_rd.fresh_bypass;
   cover_now[3] = u_mem_if.u_rd.rd_fire && u_mem_if.u_rd.fresh_go && !u_mem_if.u_rd.fresh_bypass;
-  cover_now[4] = u_mem_if.u_rd.recheck_valid_q && u_mem_if.u_rd.pwt_recheck_hit;
-  cover_now[5] = u_mem_if.u_rd.recheck_valid_q && !u_mem_if.u_rd.pwt_recheck_hit;
+  cover_now[4] = u_mem_if.u_rd.lookup_valid_q && u_mem_if.u_rd.pwt_recheck_hit;
+  cover_now[5] = u_mem_if.u_rd.lookup_valid_q && !u_mem_if.u_rd.pwt_recheck_hit;
   cover_now[6] = u_mem_if.u_pwt.wr_combine;
   cover_now[7] = u_mem_if.u_pwt.wr_convert;
   cover_now[8] = u_mem_if.u_pwt.consume_vec != '0;
   cover_now[9] = u_mem_if.u_pwt.cancel_vec != '0;
   cover_now[10] = u_mem_if.u_pwt.wr_alloc && (u_mem_if.u_pwt.wr_pred_vec != '0);
-  cover_now[11] = u_mem_if.u_pwt.wr_fire && (u_mem_if.u_pwt.wr_match & u_mem_if.u_pwt.aw_load_vec
-      & u_mem_if.u_pwt.is_queued) != '0;
+  cover_now[11] = (u_mem_if.u_pwt.st_block & u_mem_if.u_pwt.is_queued
+      & ~u_mem_if.u_pwt.pred_pending_q) != '0;
   cover_now[12] = 1'b0;
   cover_now[13] = 1'b0;
   cover_now[14] = 1'b0;
@@ -68,7 +68,7 @@ initial begin
       "placeholder consumed by a combining write",
       "placeholder cancelled",
       "write waits for an older write's B",
-      "write meets its line's write loading into AW",
+      "write holds its line's queued write back from AW",
       "drop of a read waiting on a write",
       "drop of a read queued or on AR",
       "drop of a read before its first beat",
