@@ -130,8 +130,9 @@ marked planned is not written yet, and the entry says what it must show.
      - ``target_dat_busy``, ``atomic`` (atomics sharing the memory interface's ports with its
        own and inbound traffic), ``target_dat_busy_dirty__md`` (a metadata writeback for every
        install), ``target_dat_busy_wb`` and ``target_dat_busy_wb__md`` (the same with a dirty
-       Victim every two cycles, which fail: the 16 pending writes held until B carry about 0.3
-       lines per cycle with this memory, see the README's known issues)
+       Victim every two cycles; writes now give back their write-queue entry once their W beats
+       are read and the pending-write table keeps 64 of them until B, see the README's known
+       issues)
    * - 12
      - MD: most modified lines miss the 4,096-entry cache, so the forward waits for memory
        metadata, about 107 cycles against the 6-cycle target.

@@ -20,8 +20,8 @@ module wf_mem_merge
     output buf_wr_t wr,
     input  logic    wr_ready,
 
-    output logic     merge_done_valid,
-    output wq_idx_t  merge_done_idx
+    output logic    merge_done_valid,
+    output wq_idx_t merge_done_idx
 );
 
   localparam int unsigned MERGE_Q_CNT_W = $clog2(MERGE_Q_DEPTH + 1);
@@ -112,6 +112,6 @@ module wf_mem_merge
   assign merge_done_idx   = op.dst_wq;
 
   // Writes are applied a cycle after acceptance, so acceptance needs room for the op ahead too
-  assign merge_room_two = (op_count <= MERGE_Q_CNT_W'(MERGE_Q_DEPTH - 2));
+  assign merge_room_two   = (op_count <= MERGE_Q_CNT_W'(MERGE_Q_DEPTH - 2));
 
 endmodule

@@ -94,12 +94,12 @@ module wf_mem_pwt
 
 
   // Table entries
-  pwt_state_e                   state_q           [PWT_ENTRIES];
-  line_addr_t                   line_q            [PWT_ENTRIES];
+  pwt_state_e                   state_q           [   PWT_ENTRIES];
+  line_addr_t                   line_q            [   PWT_ENTRIES];
   pwt_vec_t                     pred_pending_q;
-  pwt_idx_t                     pred_idx_q        [PWT_ENTRIES];
+  pwt_idx_t                     pred_idx_q        [   PWT_ENTRIES];
   pwt_vec_t                     has_wq_q;
-  wq_idx_t                      wq_q              [PWT_ENTRIES];
+  wq_idx_t                      wq_q              [   PWT_ENTRIES];
   logic        [PEND_CNT_W-1:0] pend_cnt_q;
   logic        [  MD_CNT_W-1:0] md_cnt_q;
   logic        [  WQ_CNT_W-1:0] wq_cnt_q;
@@ -113,8 +113,8 @@ module wf_mem_pwt
   pwt_vec_t                     wb_valid_q;
   pwt_vec_t                     retried_q;
   pwt_vec_t                     reissue_q;
-  md_wb_idx_t                   wb_idx_q          [PWT_ENTRIES];
-  logic        [    META_W-1:0] meta_q            [PWT_ENTRIES];
+  md_wb_idx_t                   wb_idx_q          [   PWT_ENTRIES];
+  logic        [    META_W-1:0] meta_q            [   PWT_ENTRIES];
   logic                         aw_meta_only_q;
   logic        [    META_W-1:0] aw_meta_q;
 
@@ -206,8 +206,8 @@ module wf_mem_pwt
 
   // Write stage: the accepted write, from the tracker or a metadata writeback, is compared
   // with the table in its acceptance cycle and applied in the next. The registered match also
-  // takes the entry loaded by the write ahead of it. A placeholder of the acceptance cycle is
-  // newer than the write and is left out, as a cancel of that cycle is applied first.
+  // takes the entry loaded by the write ahead of it. A placeholder placed in the acceptance
+  // cycle counts as newer than the write, so the write does not take it over.
   assign acc_fire = wr_fire || md_fire;
   assign acc_line = md_fire ? md_line : wr_line;
 
@@ -249,7 +249,7 @@ module wf_mem_pwt
   assign in_meta       = st_meta_q;
 
   // A queued entry that the staged write may combine with does not go to AW this cycle
-  assign st_block = in_fire ? st_match_q : '0;
+  assign st_block      = in_fire ? st_match_q : '0;
 
   // State decode and line compares
   always_comb begin
@@ -485,7 +485,7 @@ module wf_mem_pwt
     end
   end
 
-  // Write queue: taken when the write enters the table, released when the W sequencer has read both beats
+  // Write queue: taken when the write enters the table, released once both beats are read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_busy_q <= '0;
@@ -534,8 +534,7 @@ module wf_mem_pwt
       md_cnt_q   <= '0;
       wq_cnt_q   <= '0;
     end else begin
-      pend_cnt_q <= pend_cnt_q + PEND_CNT_W'(wr_fire) - PEND_CNT_W'(pend_dec)
-          - PEND_CNT_W'(pend_b);
+      pend_cnt_q <= pend_cnt_q + PEND_CNT_W'(wr_fire) - PEND_CNT_W'(pend_dec) - PEND_CNT_W'(pend_b);
       md_cnt_q <= md_cnt_q + MD_CNT_W'(md_fire) - MD_CNT_W'(md_dec) - MD_CNT_W'(md_b);
       wq_cnt_q <= wq_cnt_q + WQ_CNT_W'(wr_fire) - WQ_CNT_W'(wq_dec) - WQ_CNT_W'(wseq_done);
     end

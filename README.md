@@ -167,7 +167,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 0.69 new lookups started per cycle (missed) | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.5% (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | not measured since writes release their write-queue entry at W (2.1% before) | not measured (0.5% before) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 0.94 accepted and 0.38 looked up per cycle, 41% of the hits looked up without delay, the worst 20 cycles late (missed) | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -272,7 +272,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one, because at most 16 evictions are in flight and each lasts its INV_WB round trip through the fabric (47 of 100 misses park).
 - `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, COH requests start to get RETRY_ACK (26 in the stream, as many with snoop answers undelayed), each retried request comes back as an extra lookup, and from then on later hits wait (0.38 lookups per cycle and 41% of the hits on time, the worst 20 cycles late). With one miss in twenty (3.5 evictions in flight, no park) hits still wait, while the hits alone with the same snoop delay run at 1.00 with no retry. Why the tracker pool runs out once evictions hold entries has not been traced.
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: not run since the memory interface change that lets a write give back its write-queue entry and data slot once its W beats are read and keeps 64 data writes in the pending-write table until B (`make targets`, or `TESTS='target_dat_busy_wb|target_dat_busy_wb__md' dv/run_tests.sh`). Before it, DAT was busy 2.1% (MD 0.5%) against 95%, because the 16 write-queue entries were held until B (about 51 cycles with this memory model). The `mem_if` unit test (`make unit-mem_if`) now moves a stream of 256 line writes at one line every two cycles with 100-cycle B responses, and takes exactly 64 writes with B held back.
+- The top-level tests that write memory (targets, writes, partial, poison, atomic, I/O, random and MD writeback tests) have not been rerun on the memory interface with the 64-write pending-write table and the registered write and read compares; the `mem_if` and `md` unit tests pass on it.
 - `stride_8k__md`: the 8 KB-stride burst of misses starts 0.69 new lookups per cycle against one (accepted 1.00), because in MD every miss takes a second D0 pass when its metadata returns and that replay goes ahead of new heads; D0 is busy in every cycle (0.69 starts and 0.38 decisions per cycle). The test does not yet separate the replays, so whether the banks limit MD has not been shown.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `md_stream_one_read__md`: a head whose read returns before its first lookup pass loses that metadata to any writeback created in between (the specification drops every unclaimed metadata word when a writeback is created), so in a stream with a writeback almost every cycle many lines (362 of the 640 sent at once) get a second, metadata-only read against one read per line; dropping only the writeback's own line would keep them at one read. Lines sent in waves of 32 are read once.
@@ -288,7 +289,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
-- Mutant rows M01, M09, M17, M21 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21 and M24 are gone), and M31, M32, M33, M38 and M39 were drawn in their places.
+- Mutant rows M01, M09, M17, M21, M23 and M24 left the table (M01 and M17 do not build, and the lines of M09, M21, M23 and M24 are gone), and M31, M32, M33, M38, M39 and M40 were drawn in their places.
 - `wf_dir_pipe_md` repeats much of the SF pipeline's stage logic (D1 merge, D2 tag compare and the D3 write), which should move into shared stage modules.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: `make coverage` misses the test plan's cover bins: 359 of 445 are hit (24 more are excluded as never sampled), while RTL lines are at 95.7% and branches at 98.8% against 90%. Of the 86 holes, 45 are in the commit cross of tracker state, lookup result and directory state and 34 pair a message type with a directory state; `make coverage` lists them in `build/coverage/holes.txt`, and the protocol model has not yet been asked which are unreachable.
