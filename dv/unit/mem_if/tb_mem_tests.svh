@@ -24,6 +24,22 @@ task automatic get_trk(output trk_id_t t);
   t = trk_id_t'(pick);
 endtask
 
+// Index of an idle entry within a bound, so a design that never frees one fails the test
+task automatic get_trk_bounded(output trk_id_t t, output bit ok, input string what);
+  int waited;
+  int pick;
+  waited = 0;
+  pick = free_trk();
+  while (pick < 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+    pick = free_trk();
+  end
+  ok = (pick >= 0);
+  check(ok, $sformatf("%s: a tracker entry comes free", what));
+  t = trk_id_t'(ok ? pick : 0);
+endtask
+
 task automatic wait_until_idle_trk(trk_id_t t, string what, int timeout = 5000);
   int waited;
   waited = 0;
@@ -576,12 +592,14 @@ task automatic test_write_pending_full();
   int start;
   int start_freed;
   int start_aw;
+  bit ok;
   start = writes_accepted;
   start_freed = writes_freed;
   start_aw = u_slave.aw_count;
   u_slave.freeze_b = 1;
   for (int n = 0; n < MEM_WR_PENDING + 2; n++) begin
-    get_trk(t);
+    get_trk_bounded(t, ok, "pending full");
+    if (!ok) break;
     issue_write(t, test_line(1300 + n), '1, 0);
   end
   wait_cycles(400);
@@ -605,6 +623,7 @@ task automatic test_write_stream();
   int start;
   longint first_cyc;
   longint elapsed;
+  bit ok;
   start = writes_accepted;
   u_slave.aw_ready_pct = 100;
   u_slave.w_ready_pct  = 100;
@@ -612,13 +631,14 @@ task automatic test_write_stream();
   u_slave.b_lat_max    = 100;
   first_cyc = -1;
   for (int n = 0; n < Lines; n++) begin
-    get_trk(t);
+    get_trk_bounded(t, ok, "write stream");
+    if (!ok) break;
     issue_write(t, test_line(1400 + n), '1, 0);
     if (first_cyc < 0) begin
       first_cyc = cyc;
     end
   end
-  while (writes_accepted - start < Lines) @(posedge clk);
+  while (writes_accepted - start < Lines && cyc - first_cyc < 20 * Lines) @(posedge clk);
   elapsed = cyc - first_cyc;
   check(elapsed <= 2 * Lines + 120, $sformatf(
         "write stream: %0d lines accepted in %0d cycles", Lines, elapsed));
