@@ -1,7 +1,8 @@
 // Memory interface: AXI4 master for speculative reads, drops and combined writes. Reads take
 // one of 64 slots, wait behind any pending write or placeholder of their line, and write their
 // beats into the entry's buffer slot. Writes sit in the pending-write table until their B, with
-// at most one per line on AXI. A write that meets a queued write of its line is combined by
+// at most one per line on AXI, but hold a write-queue entry and their data slot only until
+// their W beats have been read. A write that meets a queued write of its line is combined by
 // copying its enabled bytes over the older write's slot with a buffer read and a masked write
 // per beat, and OR-ing the byte masks. We chose this over per-write masks merged on the W path
 // because each AXI write then has exactly one slot and one mask, and combining is rare.
@@ -120,7 +121,6 @@ module wf_mem_if
   mem_wr_req_t wr_req;
   logic       wr_room;
   logic       pwt_rd_hit;
-  pwt_idx_t   pwt_rd_wait_idx;
   logic       pwt_rd_same_cycle;
   line_addr_t recheck_line;
   logic       pwt_recheck_hit;
@@ -129,14 +129,17 @@ module wf_mem_if
   logic       merge_push;
   merge_op_t  merge_op;
   logic       merge_room;
+  logic       merge_room_two;
+  logic       stale_valid;
+  line_addr_t stale_line;
   logic       merge_done_valid;
-  pwt_idx_t   merge_done_idx;
+  wq_idx_t    merge_done_idx;
   logic       wseq_push;
-  pwt_idx_t   wseq_push_idx;
-  pwt_idx_t   wseq_idx;
+  w_order_t   wseq_push_order;
+  wq_idx_t    wseq_wq;
   trk_id_t    wseq_slot;
   line_be_t   wseq_be;
-  logic       wseq_meta_only;
+  logic       wseq_done;
   logic       b_err_valid;
   line_addr_t b_err_line;
 
@@ -239,10 +242,10 @@ module wf_mem_if
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // A metadata writeback is entered in the cycle it arrives, so other writes give way to it.
+  // A metadata writeback is accepted in the cycle it arrives, so other writes give way to it.
   // Eviction write-backs share the write port with the tracker, and the loser of a conflict
   // goes first next time. The tracker's ready does not depend on its own valid.
-  assign wr_accept = run_q && wr_room && merge_room && !wb_mem_wr_valid;
+  assign wr_accept = run_q && wr_room && merge_room_two && !wb_mem_wr_valid;
   assign mem_trk_wr_ready = wr_accept && !(evc_mem_wr_valid && evc_wr_first_q);
   assign mem_evc_wr_ready = wr_accept && (evc_wr_first_q || !trk_mem_wr_valid);
   assign evc_wr_fire = evc_mem_wr_valid && mem_evc_wr_ready;
@@ -288,13 +291,14 @@ module wf_mem_if
       .md_done         (mem_wb_done),
       .md_merged_valid (mem_wb_merged_valid),
       .md_merged_idx   (mem_wb_merged_idx),
+      .stale_valid     (stale_valid),
+      .stale_line      (stale_line),
       .hold_valid      (evc_mem_hold_valid),
       .hold_line       (evc_mem_hold_line),
       .cancel_valid    (evc_mem_cancel_valid),
       .cancel_line     (evc_mem_cancel_line),
       .rd_line         (rd_req.line_addr),
       .rd_hit          (pwt_rd_hit),
-      .rd_wait_idx     (pwt_rd_wait_idx),
       .rd_same_cycle   (pwt_rd_same_cycle),
       .recheck_line    (recheck_line),
       .recheck_hit     (pwt_recheck_hit),
@@ -315,11 +319,11 @@ module wf_mem_if
       .home_axi_awprot (home_axi_awprot),
       .home_axi_awuser (home_axi_awuser),
       .wseq_push       (wseq_push),
-      .wseq_push_idx   (wseq_push_idx),
-      .wseq_idx        (wseq_idx),
+      .wseq_push_order (wseq_push_order),
+      .wseq_wq         (wseq_wq),
       .wseq_slot       (wseq_slot),
       .wseq_be         (wseq_be),
-      .wseq_meta_only  (wseq_meta_only),
+      .wseq_done       (wseq_done),
       .axi_home_bvalid (axi_home_bvalid),
       .home_axi_bready (home_axi_bready),
       .axi_home_bid    (axi_home_bid),
@@ -337,10 +341,9 @@ module wf_mem_if
       .mem_trk_rd_ready    (rd_ready),
       .trk_mem_drop_valid  (trk_mem_drop_valid),
       .trk_mem_drop_id     (trk_mem_drop_id),
-      .stale_valid         (md_fire),
-      .stale_line          (wb_mem_wr.line_addr),
+      .stale_valid         (stale_valid),
+      .stale_line          (stale_line),
       .pwt_rd_hit          (pwt_rd_hit),
-      .pwt_rd_wait_idx     (pwt_rd_wait_idx),
       .pwt_rd_same_cycle   (pwt_rd_same_cycle),
       .recheck_line        (recheck_line),
       .pwt_recheck_hit     (pwt_recheck_hit),
@@ -412,11 +415,11 @@ module wf_mem_if
       .clk            (clk),
       .rst_n          (rst_n),
       .wseq_push      (wseq_push),
-      .wseq_push_idx  (wseq_push_idx),
-      .wseq_idx       (wseq_idx),
+      .wseq_push_order(wseq_push_order),
+      .wseq_wq        (wseq_wq),
       .wseq_slot      (wseq_slot),
       .wseq_be        (wseq_be),
-      .wseq_meta_only (wseq_meta_only),
+      .wseq_done      (wseq_done),
       .rd_valid       (wseq_rd_valid),
       .rd             (wseq_rd),
       .rd_ready       (wseq_rd_ready),
@@ -435,6 +438,7 @@ module wf_mem_if
       .merge_push      (merge_push),
       .merge_op        (merge_op),
       .merge_room      (merge_room),
+      .merge_room_two  (merge_room_two),
       .rd_valid        (merge_rd_valid),
       .rd              (merge_rd),
       .rd_ready        (merge_rd_ready),

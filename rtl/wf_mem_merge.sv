@@ -9,6 +9,7 @@ module wf_mem_merge
     input  logic      merge_push,
     input  merge_op_t merge_op,
     output logic      merge_room,
+    output logic      merge_room_two,
 
     output logic       rd_valid,
     output buf_rd_t    rd,
@@ -19,8 +20,8 @@ module wf_mem_merge
     output buf_wr_t wr,
     input  logic    wr_ready,
 
-    output logic     merge_done_valid,
-    output pwt_idx_t merge_done_idx
+    output logic    merge_done_valid,
+    output wq_idx_t merge_done_idx
 );
 
   localparam int unsigned MERGE_Q_CNT_W = $clog2(MERGE_Q_DEPTH + 1);
@@ -108,9 +109,9 @@ module wf_mem_merge
   end
 
   assign merge_done_valid = op_pop;
-  assign merge_done_idx   = op.dst_idx;
+  assign merge_done_idx   = op.dst_wq;
 
-  logic unused_count;
-  assign unused_count = ^op_count;
+  // Writes are applied a cycle after acceptance, so acceptance needs room for the op ahead too
+  assign merge_room_two   = (op_count <= MERGE_Q_CNT_W'(MERGE_Q_DEPTH - 2));
 
 endmodule

@@ -169,7 +169,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.5% (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | not measured since writes release their write-queue entry at W (2.1% before) | not measured (0.5% before) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 0.65 looked up per cycle, 65% of the hits looked up without delay, the worst 28 cycles late (missed) | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -279,7 +279,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
 - `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, every request is accepted without RETRY_ACK or park, but only 65% of the hits are looked up on time (0.65 lookups per cycle, the worst 28 cycles late, and 66% with one miss in twenty), measured by `make targets`. The directory pipeline is ready in every cycle of the window. The first late hit is a ReadShared whose line had a clean Victim 20 cycles earlier: the Victim's VIC_ACK had left 12 cycles before, so nothing but the tracker's completion pick (one entry per cycle, against one request per cycle) still held its entry, and the ReadShared was chained behind it and its lookup came from the entry array when it was woken. From then on the scheduler alternates that lookup source with new heads, and with no idle cycle in the stream every second request stays two cycles late.
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: not run since the memory interface change that lets a write give back its write-queue entry and data slot once its W beats are read and keeps 64 data writes in the pending-write table until B (`make targets`, or `TESTS='target_dat_busy_wb|target_dat_busy_wb__md' dv/run_tests.sh`). Before it, DAT was busy 2.1% (MD 0.5%) against 95%, because the 16 write-queue entries were held until B (about 51 cycles with this memory model). The `mem_if` unit test (`make unit-mem_if`) now moves a stream of 256 line writes at one line every two cycles with 100-cycle B responses, and takes exactly 64 writes with B held back.
+- The top-level tests that write memory (targets, writes, partial, poison, atomic, I/O, random and MD writeback tests) have not been rerun on the memory interface with the 64-write pending-write table and the registered write and read compares; the `mem_if` and `md` unit tests pass on it.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_mixed__2md`: on seed 2 the reference model refuses a memory write of line `080000080c3` at cycle 18022 whose 64-bit word 1 differs from the expected line (the rest matches), which points at an atomic result or its old line; no read met an outstanding write in that run, and the cause has not been traced.
@@ -292,7 +293,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
 - `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
-- Mutant rows M01, M09, M17, M21, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M24 and M39 are gone), and M31, M32, M33, M38, M39 and M40 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
+- Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit, `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other 83 of the 86 holes are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof, measured on the SF build (385 of 388 bins); `make coverage` over both variants has not been rerun.
 - A whole `.ci/run` on a clean clone took 45 minutes on this 8-core machine, with two full-size syntheses running beside it, against the aim of half an hour. Compiling the MD top-level testbench took 34 of them, most of it one generated file (the park table and the memory read path with their coverage counters, 93 s of CPU at `-Os`). The testbench builds now split functions at 1,000 statements, which brings the largest such file to 32 s of CPU, the two top-level builds share one pool of compile jobs, each variant's tests start when its own build is done, and `make ci` starts the top-level chain first. A whole `.ci/run` with these changes has not been timed: the one attempt was stopped at a machine load of 33, when the two top-level verilations were getting about 6% of a core each.
