@@ -117,10 +117,10 @@ build side by side. `dv/build_tb.sh` recompiles only the C++ files that
 changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
 build and costs one or two object files. `make synth` needs `FLOW_HOME`, takes `NUM_CORES` and
 `SYNTH_VARIANTS`, and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
-(`synth_sta_*.rpt` for the paths, `synth_units.txt` for the counts). The per-unit counts come from a
-second mapping of the same elaborated design with each unit kept as a block and ABC run without the
-delay target. Flop and macro counts match the flat netlist, but the cell counts leave out the buffers
-and larger gates of the timing-driven mapping, so their sum is lower (by a fifth on `wf_fab_egress`).
+(`synth_sta_*.rpt` for the paths, `synth_units.txt` for the counts). The slice's units stay
+modules through mapping (`SYNTH_KEEP_MODULES` in `syn/config.mk`), so ABC maps one unit at a time
+and the counts per unit come from the instance names of the flow's own netlist. Logic is therefore
+not optimized across the units' ports.
 
 The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
 (fabric 6, memory interface 11, directory pipeline 7 with one of them in `wf_evict`, tracker 4, MD
@@ -190,23 +190,26 @@ line's state takes the broadcast flow. The SF eviction tests have no MD rows, be
 no eviction engine; the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests are their
 MD counterparts.
 
-Timing was measured on the full-size SF slice as it stood before the eviction engine, atomics,
-I/O ordering and MD were added (`make -f syn/synth.mk synth`, the step behind `make synth`,
-synthesis and timing before placement). Its flat mapping took about three hours.
+Timing before placement was last measured on `wf_tracker` alone, the unit that failed before,
+with ABC's area script to shorten the run (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker
+ABC_AREA=1`). The tracker then had the two-level release pick but not yet its separate release port
+for eviction entries.
 
-| Block | Cells | Flops | Macros | Worst setup slack, slow corner |
-| --- | --- | --- | --- | --- |
-| `wf_home`, SF | 400,106 | 57,876 | 44 | -209 ps (26 endpoints below zero) |
-| `wf_tracker` alone | 133,649 | 16,060 | 0 | -223 ps |
-| `wf_dir_pipe` alone | | | 24 | +682 ps |
-| `wf_evict` alone | | | 0 | +443 ps |
-| `wf_fab_egress` alone | 6,844 | 1,301 | 0 | +739 ps |
+| Block | Cells | Flops | Worst setup slack WC | Between registers, WC | Hold BC, ideal clocks |
+| --- | --- | --- | --- | --- | --- |
+| `wf_tracker` alone | 204,676 | 18,517 | -319 ps (64 endpoints) | +1,020 ps | -14.7 ps |
 
-The failing paths of the slice all end in the tracker: from an entry's valid flag through the
-128-entry release pick to the pool's room flags (-209 ps), and from the memory interface's R
-buffer through the read-data event into the drop scheduler's round-robin mask (-152 ps). Hold at
-the fast corner is -19 ps on register-to-register paths with ideal clocks, before clock-tree
-synthesis. These figures predate the tracker's two-level release pick.
+All 64 failing endpoints are the unit's own ports, from the atomic unit's room flag
+(`atm_trk_room`) to the allocation it returns (`trk_atm_alloc`), each port budgeted 30% of the
+period. The logic between the two ports takes 1.27 ns. In the slice the room flag comes straight
+from a flop of `wf_atomic` and the allocation goes into its row registers through a write enable,
+so the path should fit the period with about 1 ns to spare, but only a slice run can show it. The worst path
+between registers goes from an entry's read-busy flag through the pool's count of used entries.
+The release pick to the room flags, the slice's worst path before (-209 ps), now has more than 1 ns
+of slack.
+
+An earlier run of the whole SF slice, before the eviction engine, atomics, I/O ordering and MD,
+mapped flat in about three hours and gave -209 ps on 26 endpoints, all in the tracker.
 
 ### Place and route
 
@@ -290,8 +293,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- Timing misses 2.5 ns before placement in the last measurement: the full-size SF slice had -209 ps at the slow corner on 26 endpoints, all in the tracker (release pick to pool room flags, and the R buffer through the drop pick), and `wf_tracker` alone had -223 ps. The tracker now has a two-level release pick (16 groups of 8 with registered group winners, picked from the next cycle's candidates so no release comes later), pool room flags selected from compares of the registered counts, and a drop pick without the R data term, but its synthesis (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker`) has not finished, so the new slack is not measured.
-- `make synth` has not been run on the design as it stands (with the eviction engine, atomics, I/O ordering and MD), and MD has not been synthesized; the flat mapping of the SF slice alone took about three hours.
+- Timing of the slice as it stands is not measured. `wf_tracker` alone (area script) has +1,020 ps between registers and -319 ps on port-to-port paths under the unit's port budgets, which the slice run must confirm; the memory interface's pending-write table, the tracker's eviction release port and the data buffer's byte-enable file came after that run, and no unit but the tracker has been timed since the eviction engine, atomics, I/O ordering and MD were added.
+- `make synth` has not finished on the design as it stands. With the units kept as modules, ABC's speed script took about 90 minutes of processor time on the memory interface alone (142,000 gates before mapping) and was still mapping the tracker (293,000 gates) when the run was stopped; the MD run was stopped in ABC as well. Whether the whole slice meets 2.5 ns is therefore not known.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
