@@ -98,8 +98,8 @@ Chains and the commit point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each request gets a tracker entry and is linked behind the tail of its
-line's chain of uncompleted entries, so a line's requests are served in
-arrival order. Only the chain head may be in the directory pipeline or
+line's chain of entries that still wait for an answer, so a line's requests
+are served in arrival order. Only the chain head may be in the directory pipeline or
 active, so a line has at most one transaction in progress. An I/O write is
 the one exception to linking at arrival (see `I/O writes`_).
 
@@ -111,6 +111,16 @@ when every condition in its row of the decision table has been met. It then
 wakes its chain successor. Its entry is released later, once the memory
 interface no longer needs the data slot and any memory read it started has
 returned or been dropped.
+
+The tracker picks one completing entry per cycle and reports it to the
+directory pipeline, and with a request in every cycle the entries that wait
+for that pick can pile up. An entry that has met every condition therefore
+leaves its line's chain at once, and a request for the line that arrives
+after that becomes head without waiting for the pick. The old entry sends
+nothing more, and its busy way stays set in the directory pipeline until
+its completion is reported, so the new head can only hit on that way or
+pick another one. An entry already linked behind it is still woken by the
+pick.
 
 Completion rules
 ~~~~~~~~~~~~~~~~

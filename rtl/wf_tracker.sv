@@ -1,6 +1,6 @@
 // Wainfleet-HN transaction tracker: 128 entries, one allocation per cycle.
-// Each request is chained behind the last uncompleted entry for its line or becomes the line's
-// head, which reads memory speculatively and looks up the directory. The commit result sets the
+// Each request is chained behind the last entry for its line that still waits for an answer, or
+// becomes the line's head, which reads memory speculatively and looks up the directory. The commit result sets the
 // flags the entry waits on, schedulers drive every outbound port from them, and an entry
 // completes when its flags clear, wakes its successor, and is released once memory lets go.
 // Up to two free entries are held for evictions, which borrow only their data slots and are
@@ -291,7 +291,7 @@ module wf_tracker
 
   // Allocation and chain search
   assign alloc_line = ing_trk_req.msg.addr[ADDR_W-1:LINE_OFS_W];
-  assign alloc_match = ent_match & ~cmpl_take;
+  assign alloc_match = ent_match;
   assign alloc_vec = id_decode(ing_trk_req_valid, free_id_q);
   assign alloc_read = (ing_trk_req.msg.opcode == REQ_READ_SHARED)
       || (ing_trk_req.msg.opcode == REQ_READ_UNIQUE) || (ing_trk_req.msg.opcode == REQ_IO_READ)
@@ -314,7 +314,7 @@ module wf_tracker
   // links behind the late one
   assign trk_io_link_ready = 1'b1;
   assign defer_line = ent_line[io_trk_link_id];
-  assign defer_match = ent_defer_match & ~cmpl_take;
+  assign defer_match = ent_defer_match;
   assign defer_head = (defer_match == '0);
   assign defer_link_vec = io_trk_link_valid ? (defer_match & ent_tail) : '0;
   assign defer_same_line = io_trk_link_valid && (defer_line == alloc_line);
@@ -814,7 +814,8 @@ module wf_tracker
       .out_ready(egr_trk_rsp_ready)
   );
 
-  // Completion: one per cycle, reported to the directory pipeline a cycle later
+  // Completion: one per cycle, reported to the directory pipeline a cycle later. A backlog here
+  // delays only the report and the release, because answered entries are out of the chain search.
   wf_trk_sched #(
       .T(trk_id_t),
       .N(N)

@@ -82,6 +82,13 @@ module wf_tracker_chk
     input trk_vec_t                    link_vec,
     input trk_vec_t                    wake_vec,
     input trk_vec_t                    cmpl_take,
+    input trk_vec_t                    cand_cmpl,
+    input trk_vec_t                    lk_take,
+    input trk_vec_t                    rd_take,
+    input trk_vec_t                    wr_take,
+    input trk_vec_t                    dat_take,
+    input trk_vec_t                    rsp_take,
+    input trk_vec_t                    atm_take,
     input logic                        rel_valid,
     input trk_id_t                     rel_id,
     input logic                        evc_free_valid_q,
@@ -118,6 +125,7 @@ module wf_tracker_chk
   trk_id_t wake_id;
   logic [TRK_CNT_W:0] held_count;
   logic held_ids_listed;
+  trk_vec_t answered_q;
 
   // Shadow of each entry's commit and of the events since, for the Victim, Upgrade and
   // holders-unknown rules
@@ -231,7 +239,7 @@ module wf_tracker_chk
   end
 
   always_comb begin
-    in_progress = ent_valid & ent_head & ~ent_completed & ~cmpl_take;
+    in_progress = ent_valid & ent_head & ~ent_completed & ~cand_cmpl;
     head_conflict = 1'b0;
     wake_not_oldest = 1'b0;
     link_not_youngest = 1'b0;
@@ -260,15 +268,15 @@ module wf_tracker_chk
           && ent_line[j] == ent_line[wake_id]) begin
         head_conflict = 1'b1;
       end
-      // The woken entry must be the oldest uncompleted entry of its line
+      // The woken entry must be the oldest unanswered entry of its line
       if (wake_vec != '0 && j != int'(wake_id) && ent_valid[j] && !ent_completed[j]
-          && !ent_unlinked[j] && !cmpl_take[j] && ent_line[j] == ent_line[wake_id]
+          && !ent_unlinked[j] && !cand_cmpl[j] && ent_line[j] == ent_line[wake_id]
           && seq_q[j] < seq_q[wake_id]) begin
         wake_not_oldest = 1'b1;
       end
-      // A new entry links behind the youngest uncompleted entry of its line
+      // A new entry links behind the youngest unanswered entry of its line
       // Behind a late link of the same line, a_chain_linked checks the new entry instead
-      if (link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cmpl_take[j]
+      if (link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cand_cmpl[j]
           && !ent_unlinked[j] && ent_line[j] == alloc_line
           && !(defer_valid && defer_line == alloc_line)) begin
         for (int t = 0; t < N; t++) begin
@@ -278,7 +286,7 @@ module wf_tracker_chk
         end
       end
       // A late link also goes behind the youngest
-      if (defer_link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cmpl_take[j]
+      if (defer_link_vec != '0 && ent_valid[j] && !ent_completed[j] && !cand_cmpl[j]
           && !ent_unlinked[j] && ent_line[j] == defer_line) begin
         for (int t = 0; t < N; t++) begin
           if (defer_link_vec[t] && (seq_q[j] > seq_q[t] || ent_line[t] != defer_line)) begin
@@ -359,6 +367,24 @@ module wf_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) link_count <= 3'd1 && !link_not_youngest);
   a_chain_linked :
   assert property (@(posedge clk) disable iff (!rst_n) !chain_broken);
+  // An answered entry is out of the chain search before its completion pick, so it must stay
+  // answered and send nothing more until the pick takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= '0;
+    end else begin
+      answered_q <= cand_cmpl & ~cmpl_take;
+    end
+  end
+
+  a_answered_until_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) (answered_q & ~cand_cmpl) == '0);
+  a_answered_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cand_cmpl & (lk_take | rd_take | wr_take | dat_take | rsp_take | atm_take)) == '0);
+  a_answered_not_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((link_vec | defer_link_vec) & cand_cmpl) == '0);
   a_wake_on_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
       wake_vec != '0 |-> cmpl_take != '0 && (wake_vec & ent_head) == '0);
@@ -611,6 +637,13 @@ bind wf_tracker wf_tracker_chk u_chk (
     .link_vec              (link_vec),
     .wake_vec              (wake_vec),
     .cmpl_take             (cmpl_take),
+    .cand_cmpl             (cand_cmpl),
+    .lk_take               (lk_take),
+    .rd_take               (rd_take),
+    .wr_take               (wr_take),
+    .dat_take              (dat_take),
+    .rsp_take              (rsp_take),
+    .atm_take              (atm_take),
     .rel_valid             (rel_valid),
     .rel_id                (rel_id),
     .evc_free_valid_q      (evc_free_valid_q),

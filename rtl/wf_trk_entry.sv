@@ -182,10 +182,13 @@ module wf_trk_entry
 
   logic rd_unwanted;
   logic rsp_final;
+  logic answered;
 
-  assign search_match = flags_q.valid && !flags_q.completed && !flags_q.unlinked &&
+  // An entry leaves its chain once every answer is in, ahead of its completion pick. It has
+  // nothing left to send, and its busy way stays set in the directory until the report.
+  assign search_match = flags_q.valid && !flags_q.completed && !answered && !flags_q.unlinked &&
       (line_q == search_line);
-  assign defer_match = flags_q.valid && !flags_q.completed && !flags_q.unlinked &&
+  assign defer_match = flags_q.valid && !flags_q.completed && !answered && !flags_q.unlinked &&
       (line_q == defer_line);
   assign kill_hit = kill_valid && flags_q.valid && !flags_q.committed && (line_q == kill_line);
 
@@ -524,10 +527,11 @@ module wf_trk_entry
       && !(flags_q.mem_need && !flags_q.dat_in);
 
   // A read still wanted or pending leaves mem_need set without data, so completion covers it
-  assign cand_cmpl = flags_q.committed && !flags_q.completed && !flags_q.dat_wait
+  assign answered = flags_q.committed && !flags_q.completed && !flags_q.dat_wait
       && !flags_q.ack_wait && !flags_q.snp_wait && !flags_q.rsp_wait && !flags_q.pull_wait
       && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in)
       && !flags_q.atm_wait;
+  assign cand_cmpl = answered;
   // Eviction entries are released on their own port and never by the pick
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free
       && !flags_q.evc;

@@ -358,6 +358,7 @@ module tb_wf_tracker;
 
   // Event counts per test, printed with the result
   int n_chained;
+  int n_answered_head;
   int n_killed;
   int n_killed_spec;
   int n_drops;
@@ -1109,8 +1110,8 @@ module tb_wf_tracker;
       if (q == r) begin
         break;
       end
-      check(q.cmpl_cyc >= 0 && q.cmpl_cyc <= cyc, $sformatf(
-            "lookup of request %0d before earlier request %0d completed", r.idx, q.idx));
+      check(chain_done(q, cyc - 1), $sformatf(
+            "lookup of request %0d before earlier request %0d was answered", r.idx, q.idx));
     end
     r.lk_cyc = cyc;
     e = new;
@@ -1367,6 +1368,59 @@ module tb_wf_tracker;
     free_q.push_back(e);
   endtask
 
+  // First cycle in which a request waits for nothing but its completion pick, or -1 while an
+  // answer is still missing. From then on a new request for its line starts a chain of its own.
+  function automatic int answered_cyc(req_c r);
+    int last;
+    if (r.res_cyc < 0) begin
+      return -1;
+    end
+    last = r.res_cyc;
+    if (r.res.data_rsp) begin
+      if (r.sent_cyc < 0) begin
+        return -1;
+      end
+      last = (r.sent_cyc > last) ? r.sent_cyc : last;
+    end
+    if (r.res.compack) begin
+      if (r.ack_cyc < 0) begin
+        return -1;
+      end
+      last = (r.ack_cyc > last) ? r.ack_cyc : last;
+    end
+    if (r.res.fwd || r.res.invwb_vec != '0 || r.hu) begin
+      if (r.snp_cyc < 0) begin
+        return -1;
+      end
+      last = (r.snp_cyc > last) ? r.snp_cyc : last;
+    end
+    if (r.res.rsp && r.res.rsp_opcode != RSP_DATA_PULL) begin
+      if (r.rsp_cyc < 0) begin
+        return -1;
+      end
+      last = (r.rsp_cyc > last) ? r.rsp_cyc : last;
+    end
+    if (r.res.pull) begin
+      if (r.beats_done != BEATS) begin
+        return -1;
+      end
+      last = (r.beat_cyc > last) ? r.beat_cyc : last;
+    end
+    if (r.res.mem_write || r.snp_dirty) begin
+      if (r.held_cyc < 0) begin
+        return -1;
+      end
+      last = (r.held_cyc > last) ? r.held_cyc : last;
+    end
+    return last + 1;
+  endfunction
+
+  // Out of its line's chain by cycle c: completed, or answered and waiting for the pick
+  function automatic bit chain_done(req_c q, int c);
+    int answered = answered_cyc(q);
+    return (q.cmpl_cyc >= 0 && q.cmpl_cyc <= c + 1) || (answered >= 0 && answered <= c);
+  endfunction
+
   task automatic on_completion();
     req_c r = occupant[trk_dir_cmpl_id];
     int   p = cyc;
@@ -1457,19 +1511,25 @@ module tb_wf_tracker;
   // Head decision and the cycle-2 checks, one cycle after allocation
   task automatic on_head_check(req_c r);
     bit head = 1'b1;
+    bit behind_answered = 1'b0;
     foreach (line_hist[r.line][i]) begin
       req_c q = line_hist[r.line][i];
       if (q == r) begin
         break;
       end
-      if (q.cmpl_cyc < 0 || q.cmpl_cyc > r.acc_cyc + 1) begin
+      if (!chain_done(q, r.acc_cyc)) begin
         head = 1'b0;
+      end
+      if (q.cmpl_cyc < 0 || q.cmpl_cyc > r.acc_cyc + 1) begin
+        behind_answered = 1'b1;
       end
     end
     r.head_known = 1'b1;
     r.head_alloc = head;
     if (!head) begin
       n_chained++;
+    end else if (behind_answered) begin
+      n_answered_head++;
     end
     foreach (line_hist[r.line][i]) begin
       if (line_hist[r.line][i].cmpl_cyc == r.acc_cyc + 1) begin
@@ -1860,6 +1920,7 @@ module tb_wf_tracker;
     errors = 0;
     hung = 1'b0;
     n_chained = 0;
+    n_answered_head = 0;
     n_killed = 0;
     n_killed_spec = 0;
     n_drops = 0;
@@ -1883,10 +1944,10 @@ module tb_wf_tracker;
       tests_passed++;
       $display("PASS %s", test_name);
       $display(
-          "  requests %0d, chained %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
-          reqs.size(), n_chained, n_bypass, n_killed, n_killed_spec, n_drops, n_plain_reads,
-          n_writes, n_pulls, n_bad_acks, n_grants, n_hu, n_upgrades, n_upg_fail, n_evc,
-          n_evc_streak);
+          "  requests %0d, chained %0d, heads behind answered entries %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
+          reqs.size(), n_chained, n_answered_head, n_bypass, n_killed, n_killed_spec, n_drops,
+          n_plain_reads, n_writes, n_pulls, n_bad_acks, n_grants, n_hu, n_upgrades, n_upg_fail,
+          n_evc, n_evc_streak);
     end else begin
       tests_failed++;
       $display("FAIL %s (%0d errors)", test_name, errors);
@@ -1918,6 +1979,33 @@ module tb_wf_tracker;
     k_req_pct = 60;
     apply_reset(3);
     wait_idle(100000);
+    end_test();
+  endtask
+
+  // Answers bunch up on several ports while the completion pick takes one entry per cycle. A
+  // request behind an entry that has every answer starts a new chain without waiting for the pick.
+  task automatic t_answered_heads();
+    start_test("answered_heads");
+    k_req_total = 800;
+    k_req_pct = 100;
+    k_w_rs = 40;
+    k_w_ru = 30;
+    k_w_vic = 30;
+    k_w_io = 0;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 70;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 10;
+    for (int round = 0; round < 3; round++) begin
+      k_lines = 16 << round;
+      apply_reset(3);
+      wait_idle(100000);
+    end
+    check(n_answered_head > 0, "no request started a chain behind an answered entry");
     end_test();
   endtask
 
@@ -2545,6 +2633,7 @@ module tb_wf_tracker;
     t_spec_timing();
     t_chains();
     t_bypass();
+    t_answered_heads();
     t_kill();
     t_forward_heads();
     t_pools();

@@ -168,7 +168,7 @@ runs them and prints the measurements.
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 0.69 new lookups started per cycle (missed) | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 2.1% (missed) | 0.5% (missed) | `target_dat_busy_wb` |
-| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 0.65 looked up per cycle, 65% of the hits looked up without delay, the worst 28 cycles late (missed) | | `target_evict_unrelated` |
+| Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
 ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
@@ -271,7 +271,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_evict_unrelated`: with one request per cycle of which one in ten misses in a full set and evicts, every request is accepted without RETRY_ACK or park, but only 65% of the hits are looked up on time (0.65 lookups per cycle, the worst 28 cycles late, and 66% with one miss in twenty), measured by `make targets`. The directory pipeline is ready in every cycle of the window. The first late hit is a ReadShared whose line had a clean Victim 20 cycles earlier: the Victim's VIC_ACK had left 12 cycles before, so nothing but the tracker's completion pick (one entry per cycle, against one request per cycle) still held its entry, and the ReadShared was chained behind it and its lookup came from the entry array when it was woken. From then on the scheduler alternates that lookup source with new heads, and with no idle cycle in the stream every second request stays two cycles late.
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside the read stream, DAT is busy in 2.1% (MD 0.5%) of the window against 95%. Writes reach only about 0.3 lines per cycle, because each of the 16 write-queue entries is held until its B response (about 51 cycles with this memory model), so Victims wait for write entries, fill the tracker and the reads are retried. Moving a line to memory every two cycles at this latency needs about 30 writes in flight.
 - `stride_8k__md`: the 8 KB-stride burst of misses starts 0.69 new lookups per cycle against one (accepted 1.00), because in MD every miss takes a second D0 pass when its metadata returns and that replay goes ahead of new heads; D0 is busy in every cycle (0.69 starts and 0.38 decisions per cycle). The test does not yet separate the replays, so whether the banks limit MD has not been shown.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
