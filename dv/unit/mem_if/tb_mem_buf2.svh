@@ -19,6 +19,9 @@ always @(posedge clk) begin
   if (rst_n && b2_ras_err.hit[ERR_BUF_PAR]) begin
     b2_seen_err_events++;
   end
+  if (rst_n && b2_mem_ras_err.hit[ERR_BUF_PAR]) begin
+    b2_seen_err_events++;
+  end
 end
 
 function automatic void b2_reset_ref();
@@ -326,10 +329,11 @@ task automatic test_buf_poison_parity();
   b2_cycle(0, '0, 0, '0, 0, '0, 1, rd, fired);
   b2_idle(2);
   @(posedge clk);
-  check(b2_ras_err.hit[ERR_BUF_PAR] && b2_ras_err.line_addr == line_addr_t'({slot, 1'b1}),
-        $sformatf("buffer parity: log names slot and beat (%h)", b2_ras_err.line_addr));
+  // memory-side reads report on a port of their own
+  check(b2_mem_ras_err.hit[ERR_BUF_PAR] && b2_mem_ras_err.line_addr == line_addr_t'({slot, 1'b1}),
+        $sformatf("buffer parity: log names slot and beat (%h)", b2_mem_ras_err.line_addr));
   @(posedge clk);
-  check(b2_ras_err.hit == '0, "buffer parity: log lasts one cycle");
+  check(b2_mem_ras_err.hit == '0, "buffer parity: log lasts one cycle");
   b2_idle(2);
 
   // Rewriting other bytes keeps the error, rewriting the bad byte repairs it

@@ -108,6 +108,7 @@ module tb_wf_mem_if;
   logic                            b2_mem_rd_ready;
   buf_rdata_t                      b2_mem_rdata;
   err_evt_t                        b2_ras_err;
+  err_evt_t                        b2_mem_ras_err;
 
   initial clk = 1'b0;
   always #5ns clk = !clk;
@@ -272,7 +273,8 @@ module tb_wf_mem_if;
       .mem_buf_rd      (b2_mem_rd),
       .buf_mem_rd_ready(b2_mem_rd_ready),
       .buf_mem_rdata   (b2_mem_rdata),
-      .buf_ras_err     (b2_ras_err)
+      .buf_ras_err     (b2_ras_err),
+      .buf_mem_ras_err (b2_mem_ras_err)
   );
 
   function automatic void check(bit ok, string what);
