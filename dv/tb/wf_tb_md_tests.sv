@@ -609,11 +609,10 @@ module wf_tb_md_tests
         continue;
       end
       checked++;
-      // a line taken with ReadUnique has an owner, and a hit forwards to it, so its queued
-      // speculative read may be cancelled before it reaches AR
-      tb_check((line_reads(stream[j]) - reads_before[j] == 1 ||
-                (j % 3 == 0 && line_reads(stream[j]) == reads_before[j])) &&
-                   meta_reads(stream[j]) == 0, $sformatf(
+      // every line of the first pass was granted E or taken with ReadUnique, so a hit may forward
+      // to its owner and cancel the queued speculative read before it reaches AR
+      tb_check(line_reads(stream[j]) - reads_before[j] <= 1 && meta_reads(stream[j]) == 0,
+               $sformatf(
                "stream, second pass %s: line %h read %0d times and its metadata alone %0d times",
                (j < lines / 2) ? "in waves of 32" : "at once",
                stream[j],

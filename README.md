@@ -169,7 +169,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | not measured since writes release their write-queue entry at W (2.1% before) | not measured (0.5% before) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 23.4% (missed) | 1.8% (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -281,13 +281,12 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: not run since the memory interface change that lets a write give back its write-queue entry and data slot once its W beats are read and keeps 64 data writes in the pending-write table until B (`make targets`, or `TESTS='target_dat_busy_wb|target_dat_busy_wb__md' dv/run_tests.sh`). Before it, DAT was busy 2.1% (MD 0.5%) against 95%, because the 16 write-queue entries were held until B (about 51 cycles with this memory model). The `mem_if` unit test (`make unit-mem_if`) now moves a stream of 256 line writes at one line every two cycles with 100-cycle B responses, and takes exactly 64 writes with B held back.
-- The top-level tests that write memory (targets, writes, partial, poison, atomic, I/O, random and MD writeback tests) have not been rerun on the memory interface with the 64-write pending-write table and the registered write and read compares; the `mem_if` and `md` unit tests pass on it.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside 64 reads in flight, DAT is busy 23.4% (MD 1.8%) of the window against 95% (`make targets`). A write now gives back its write-queue entry and data slot once its W beats are read and 64 data writes wait for B in the pending-write table (the figures were 2.1% and 0.5% with 16 writes held until B), and the `mem_if` unit test (`make unit-mem_if`) moves 256 line writes at one line every two cycles with 100-cycle B responses. Where the slice still loses the reads has not been traced.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_mixed__2md`: on seed 2 the reference model refuses a memory write of line `080000080c3` at cycle 18022 whose 64-bit word 1 differs from the expected line (the rest matches), which points at an atomic result or its old line; no read met an outstanding write in that run, and the cause has not been traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `md_stream_one_read__md`: every line of the first pass is read once, but 18 lines of the second pass sent at once are read zero times: they hit in the directory cache and forward, and their speculative read, still queued in the tracker, is cancelled as the specification allows, which the test's one-read check does not accept yet.
+- `md_stream_one_read__md`: every line of the first pass is read once, but in the last full run nine lines of the second pass were read zero times. Every first-pass line was granted E, so a second-pass hit forwards to the owner and may cancel its queued speculative read, which the specification allows; the check now accepts at most one read per line in the second pass, but the test has not been rerun with it.
 - `random_md_mixed__md`: a dropped speculative read that the memory interface took before a metadata writeback of its line reaches AR after that writeback's AW (cycle 7404 of seed 1); the specification allows this because neither its data nor its metadata is used, but the testbench still reports a read presented while its line's write is outstanding.
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
