@@ -820,7 +820,7 @@ initial begin
 end
 
 initial begin
-  #50ms;
+  #2ms;
   $display("mem_if: %0d passed, %0d failed", passed, failed + 1);
   $fatal(1, "mem_if timed out");
 end
