@@ -190,26 +190,43 @@ line's state takes the broadcast flow. The SF eviction tests have no MD rows, be
 no eviction engine; the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests are their
 MD counterparts.
 
-Timing before placement was last measured on `wf_tracker` alone, the unit that failed before,
-with ABC's area script to shorten the run (`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker
-ABC_AREA=1`). The tracker then had the two-level release pick but not yet its separate release port
-for eviction entries.
+Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
+step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
+write's entry released at W and 64 writes in the pending-write table), the tracker's eviction
+release port and chain change, the data buffer's byte-enable file and the shared MD stage
+modules. The MD run is of the slice as it stands, mapped with ABC's area script (`ABC_AREA=1`),
+which maps about four times faster than the speed script and gives slower logic.
 
-| Block | Cells | Flops | Worst setup slack WC | Between registers, WC | Hold BC, ideal clocks |
-| --- | --- | --- | --- | --- | --- |
-| `wf_tracker` alone | 204,676 | 18,517 | -319 ps (64 endpoints) | +1,020 ps | -14.7 ps |
+| Build | ABC script | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero | Worst hold BC, ideal clocks |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `wf_home`, SF | speed | 646,166 | 73,638 | 45 | +120.7 ps | 0 | -51.6 ps |
+| `wf_home`, MD | area | 801,242 | 89,216 | 38 | -476.4 ps | 707, all in `u_mem_if` | -51.5 ps |
 
-All 64 failing endpoints are the unit's own ports, from the atomic unit's room flag
-(`atm_trk_room`) to the allocation it returns (`trk_atm_alloc`), each port budgeted 30% of the
-period. The logic between the two ports takes 1.27 ns. In the slice the room flag comes straight
-from a flop of `wf_atomic` and the allocation goes into its row registers through a write enable,
-so the path should fit the period with about 1 ns to spare, but only a slice run can show it. The worst path
-between registers goes from an entry's read-busy flag through the pool's count of used entries.
-The release pick to the room flags, the slice's worst path before (-209 ps), now has more than 1 ns
-of slack.
+The SF slice meets 2.5 ns at the slow corner. Its worst path runs from the read pointer of the
+ingress's DAT queue into the tracker's drop pick, followed by the tracker's release pick (+171 ps).
+In MD every failing endpoint is in the memory interface as it stands now: the pending-write
+table's combine counts into the 128-entry AW round robin (-476 ps) and the B response's ID into
+the release of the reads that wait on that write (-443 ps). The MD directory pipeline, tracker
+and every other unit have no negative slack there, even with the area script. Hold is repaired
+after clock-tree synthesis.
 
-An earlier run of the whole SF slice, before the eviction engine, atomics, I/O ordering and MD,
-mapped flat in about three hours and gave -209 ps on 26 endpoints, all in the tracker.
+| Unit (instance) | SF cells | SF flops | MD cells | MD flops |
+| --- | --- | --- | --- | --- |
+| `u_tracker` | 180,588 | 18,517 | 217,708 | 18,400 |
+| `u_mem_if` | 208,585 | 21,050 | 241,674 | 24,181 |
+| `u_dir_pipe` (SF) / `u_dir_pipe` (MD) | 77,326 | 9,469 | 168,702 | 23,795 |
+| `u_snoop` | 74,693 | 9,360 | 74,710 | 9,444 |
+| `u_ingress` | 30,191 | 5,602 | 31,639 | 5,602 |
+| `u_atomic` | 24,547 | 3,974 | 26,856 | 3,974 |
+| `u_regs` | 15,179 | 1,622 | 14,372 | 1,679 |
+| `u_data_buf` | 11,409 | 302 | 14,979 | 312 |
+| `u_evict` (SF) | 9,555 | 1,114 | | |
+| `u_io_order` | 7,219 | 1,280 | 3,970 | 488 |
+| `u_egress` | 6,844 | 1,301 | 6,574 | 1,301 |
+
+With the speed script the memory interface alone (142,000 gates before mapping) took about 90
+minutes of processor time and the tracker about as long, so a full `make synth` of both variants
+takes several hours on this machine.
 
 ### Place and route
 
@@ -290,8 +307,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- Timing of the slice as it stands is not measured. `wf_tracker` alone (area script) has +1,020 ps between registers and -319 ps on port-to-port paths under the unit's port budgets, which the slice run must confirm; the memory interface's pending-write table, the tracker's eviction release port and the data buffer's byte-enable file came after that run, and no unit but the tracker has been timed since the eviction engine, atomics, I/O ordering and MD were added.
-- `make synth` has not finished on the design as it stands. With the units kept as modules, ABC's speed script took about 90 minutes of processor time on the memory interface alone (142,000 gates before mapping) and was still mapping the tracker (293,000 gates) when the run was stopped; the MD run was stopped in ABC as well. Whether the whole slice meets 2.5 ns is therefore not known.
+- Timing: the MD slice as it stands misses 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in the memory interface's new pending-write table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The SF slice met 2.5 ns (+120.7 ps) before that memory interface change, and has not been synthesized since.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
