@@ -194,8 +194,8 @@ Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT
 step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
 write's entry released at W and 64 writes in the pending-write table), the tracker's eviction
 release port and chain change, the data buffer's byte-enable file and the shared MD stage
-modules. The MD run is of the slice as it stands, mapped with ABC's area script (`ABC_AREA=1`),
-which maps about four times faster than the speed script and gives slower logic.
+modules. The MD run is of the slice as it stands, mapped with ABC's area script (`ABC_AREA=1`) to
+finish in 82 minutes. That script maps for area rather than delay, so its slack errs low.
 
 | Build | ABC script | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -214,7 +214,7 @@ after clock-tree synthesis.
 | --- | --- | --- | --- | --- |
 | `u_tracker` | 180,588 | 18,517 | 217,708 | 18,400 |
 | `u_mem_if` | 208,585 | 21,050 | 241,674 | 24,181 |
-| `u_dir_pipe` (SF) / `u_dir_pipe` (MD) | 77,326 | 9,469 | 168,702 | 23,795 |
+| `u_dir_pipe` | 77,326 | 9,469 | 168,702 | 23,795 |
 | `u_snoop` | 74,693 | 9,360 | 74,710 | 9,444 |
 | `u_ingress` | 30,191 | 5,602 | 31,639 | 5,602 |
 | `u_atomic` | 24,547 | 3,974 | 26,856 | 3,974 |
