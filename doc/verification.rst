@@ -373,21 +373,21 @@ followed by ``make coverage``.
      - Result
      - Goal
    * - RTL lines (Verilator line points)
-     - 95.7% (555 of 580)
+     - 95.8% (551 of 575)
      - 90%
    * - RTL branches
-     - 98.8% (945 of 956)
+     - 99.0% (952 of 962)
      - 90%
-   * - Cover bins, 24 excluded
-     - 80.7% (359 of 445)
+   * - Cover bins not excluded
+     - 99.0% (384 of 388)
      - every bin
 
 The largest blocks not run are the pseudo-LRU's tree-bound function, which is evaluated only at
 elaboration, the default arm of the ingress grant decode and the RAM models' ``+wf_sram_zero`` start,
-which no test uses. Of the 86 bins not hit, 45 are in the commit cross and 34 pair a message type
-with a directory state.
+which no test uses. An earlier run left 86 bins not hit, 45 in the commit cross and 34 pairing a
+message type with a directory state.
 
-Those 86 have since been sorted. The protocol model proves 57 of them unreachable (the 27 hits in
+Those 86 have been sorted. The protocol model proves 57 of them unreachable (the 27 hits in
 state I and the 30 message bins listed above), and the coverage tests hit 26: 18 misses in the
 commit cross that find S or E, 7 of ``x_load`` and ``x_row_depth`` (commits at the reserved
 tracker occupancy, and reads and Victims from the recorded owner with requests queued behind
