@@ -1119,7 +1119,9 @@ Error classes (``err_class_e``) and what a log holds:
        it or from the wrong agent, a duplicate snoop answer, an opcode its source may not send,
        a read or Upgrade from the recorded owner, a malformed atomic, an I/O write beyond the
        agent's limit of eight
-     - Line of the entry (0 if none), sender
+     - The request's line, or the line of the tracker entry that the message's transaction
+       names, and the sender. The line is 0 when the transaction is beyond the 128 entries or
+       its entry is free
    * - 2
      - ERR_DIR_CE
      - A single-bit error in a directory entry or row, or in MD metadata, was corrected

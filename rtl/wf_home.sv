@@ -103,6 +103,9 @@ module wf_home
   trk_id_t               ing_datchk_id;
   agent_id_t             ing_datchk_src;
   logic                  trk_ing_datchk_ok;
+  line_addr_t            trk_ing_datchk_line;
+  trk_id_t               ing_trk_rsp_err_id;
+  line_addr_t            trk_ing_rsp_err_line;
   logic                  snp_ing_datchk_ok;
   logic                  ing_snp_rsp_valid;
   rsp_msg_t              ing_snp_rsp;
@@ -324,6 +327,9 @@ module wf_home
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
       .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .trk_ing_datchk_line (trk_ing_datchk_line),
+      .ing_trk_rsp_err_id  (ing_trk_rsp_err_id),
+      .trk_ing_rsp_err_line(trk_ing_rsp_err_line),
       .snp_ing_datchk_ok   (snp_ing_datchk_ok),
       .ing_snp_rsp_valid   (ing_snp_rsp_valid),
       .ing_snp_rsp         (ing_snp_rsp),
@@ -356,6 +362,9 @@ module wf_home
       .ing_datchk_id         (ing_datchk_id),
       .ing_datchk_src        (ing_datchk_src),
       .trk_ing_datchk_ok     (trk_ing_datchk_ok),
+      .trk_ing_datchk_line   (trk_ing_datchk_line),
+      .ing_trk_rsp_err_id    (ing_trk_rsp_err_id),
+      .trk_ing_rsp_err_line  (trk_ing_rsp_err_line),
       .ing_dat_done_valid    (ing_dat_done_valid),
       .ing_dat_done          (ing_dat_done),
       .trk_dir_req_valid     (trk_dir_req_valid),

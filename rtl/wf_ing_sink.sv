@@ -25,6 +25,10 @@ module wf_ing_sink
     input  logic      trk_ing_datchk_ok,
     input  logic      snp_ing_datchk_ok,
 
+    output trk_id_t    rsp_err_id,
+    input  line_addr_t rsp_err_line,
+    input  line_addr_t dat_err_line,
+
     output logic      ing_buf_wr_valid,
     output buf_wr_t   ing_buf_wr,
     input  logic      buf_ing_wr_ready,
@@ -169,17 +173,24 @@ module wf_ing_sink
     ing_dat_done.poison = dat_head.poison;
   end
 
-  // Protocol errors carry no line, the message named only a tracker entry
+  // Protocol errors
+  // A message whose transaction names a tracker entry is logged with that entry's line. The
+  // tracker returns 0 for a free entry, and a transaction beyond the entries has no line either.
   logic rsp_bad;
+  logic dat_txn_entry;
 
-  assign rsp_bad = rsp_head_valid && !ing_trk_rsp_valid && !ing_snp_rsp_valid;
+  assign rsp_bad       = rsp_head_valid && !ing_trk_rsp_valid && !ing_snp_rsp_valid;
+  assign rsp_err_id    = rsp_head.txn[TRK_ID_W-1:0];
+  assign dat_txn_entry = (dat_head.txn[AGENT_TXN_W-1:TRK_ID_W] == '0);
 
   always_comb begin
     sink_rsp_err                = '0;
     sink_rsp_err.hit[ERR_PROTO] = rsp_bad;
+    sink_rsp_err.line_addr      = rsp_txn_ok ? rsp_err_line : '0;
     sink_rsp_err.agent          = rsp_head.src;
     sink_dat_err                = '0;
     sink_dat_err.hit[ERR_PROTO] = dat_drop;
+    sink_dat_err.line_addr      = dat_txn_entry ? dat_err_line : '0;
     sink_dat_err.agent          = dat_head.src;
   end
 

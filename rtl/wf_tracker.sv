@@ -27,6 +27,9 @@ module wf_tracker
     input  trk_id_t                    ing_datchk_id,
     input  agent_id_t                  ing_datchk_src,
     output logic                       trk_ing_datchk_ok,
+    output line_addr_t                 trk_ing_datchk_line,
+    input  trk_id_t                    ing_trk_rsp_err_id = '0,
+    output line_addr_t                 trk_ing_rsp_err_line,
     input  logic                       ing_dat_done_valid,
     // Pulled data only counts beats, poison travels with the slot
     /* verilator lint_off UNUSEDSIGNAL */
@@ -919,6 +922,8 @@ module wf_tracker
 
   assign trk_snp_rsp_err_line = ent_valid[snp_trk_rsp_err_id] ? ent_line[snp_trk_rsp_err_id] : '0;
   assign trk_snp_dat_err_line = ent_valid[snp_trk_dat_err_id] ? ent_line[snp_trk_dat_err_id] : '0;
+  assign trk_ing_rsp_err_line = ent_valid[ing_trk_rsp_err_id] ? ent_line[ing_trk_rsp_err_id] : '0;
+  assign trk_ing_datchk_line = ent_valid[ing_datchk_id] ? ent_line[ing_datchk_id] : '0;
 
   assign trk_ras_active = active_q;
   assign trk_ras_err = err_q;

@@ -488,6 +488,8 @@ task automatic test_request_errors_same_cycle();
     end else begin
       check(ing_err_log[i].err.agent == ((ing_err_log[i].source == 1) ? 5'd7 : 5'd9), $sformatf(
             "sink error %0d agent %0d", i, ing_err_log[i].err.agent));
+      check(ing_err_log[i].err.line_addr == entry_line((ing_err_log[i].source == 1) ? 7'd4 : 7'd5),
+            $sformatf("sink error %0d line %h", i, ing_err_log[i].err.line_addr));
     end
     if (i > 0 && ing_err_log[i].cyc == ing_err_log[i-1].cyc) same_cycle++;
   end
@@ -715,6 +717,13 @@ task automatic test_inbound_rsp();
         "SNP_RESP to the snoop engine");
   check(count_err(ing_err_log, ERR_PROTO) == 3, $sformatf(
         "%0d ingress protocol errors", count_err(ing_err_log, ERR_PROTO)));
+  // the line of the named entry, and none for a transaction beyond the entries
+  if (ing_err_log.size() == 3) begin
+    check(ing_err_log[0].err.line_addr == entry_line(7'd9) && ing_err_log[0].err.agent == 5'd5,
+          "INV_ACK error line and agent");
+    check(ing_err_log[1].err.line_addr == '0, "error line of a transaction beyond the entries");
+    check(ing_err_log[2].err.line_addr == entry_line(7'd5), "UPG_ACK error line");
+  end
   check(count_err(snp_err_log, ERR_PROTO) == 1, "snoop response for an entry owing nothing");
 
   // A burst past the queue depth drains through returned credits
@@ -798,6 +807,10 @@ task automatic test_inbound_dat();
   end
   check(count_err(ing_err_log, ERR_PROTO) == 4, $sformatf(
         "%0d protocol errors", count_err(ing_err_log, ERR_PROTO)));
+  foreach (ing_err_log[i]) begin
+    check(ing_err_log[i].source == 2 && ing_err_log[i].err.line_addr == ((i == 3) ? '0 : entry_line(7'd9)),
+          $sformatf("data error %0d line %h", i, ing_err_log[i].err.line_addr));
+  end
 
   // A stream against a slow buffer is written once per beat, in order
   clear_logs();

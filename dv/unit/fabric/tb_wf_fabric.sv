@@ -49,6 +49,9 @@ module tb_wf_fabric;
   trk_id_t                       ing_datchk_id;
   agent_id_t                     ing_datchk_src;
   logic                          trk_ing_datchk_ok;
+  line_addr_t                    trk_ing_datchk_line;
+  trk_id_t                       ing_trk_rsp_err_id;
+  line_addr_t                    trk_ing_rsp_err_line;
   logic                          snp_ing_datchk_ok;
   logic                          ing_snp_rsp_valid;
   rsp_msg_t                      ing_snp_rsp;
@@ -135,6 +138,9 @@ module tb_wf_fabric;
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
       .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .trk_ing_datchk_line (trk_ing_datchk_line),
+      .ing_trk_rsp_err_id  (ing_trk_rsp_err_id),
+      .trk_ing_rsp_err_line(trk_ing_rsp_err_line),
       .snp_ing_datchk_ok   (snp_ing_datchk_ok),
       .ing_snp_rsp_valid   (ing_snp_rsp_valid),
       .ing_snp_rsp         (ing_snp_rsp),
@@ -185,8 +191,14 @@ module tb_wf_fabric;
   );
 
   // Every entry's line, as the results of mk_res name it
-  assign trk_snp_rsp_err_line = line_addr_t'(32'h1234_0000 + 32'(snp_trk_rsp_err_id));
-  assign trk_snp_dat_err_line = line_addr_t'(32'h1234_0000 + 32'(snp_trk_dat_err_id));
+  function automatic line_addr_t entry_line(trk_id_t id);
+    return line_addr_t'(32'h1234_0000 + 32'(id));
+  endfunction
+
+  assign trk_snp_rsp_err_line = entry_line(snp_trk_rsp_err_id);
+  assign trk_snp_dat_err_line = entry_line(snp_trk_dat_err_id);
+  assign trk_ing_rsp_err_line = entry_line(ing_trk_rsp_err_id);
+  assign trk_ing_datchk_line = entry_line(ing_datchk_id);
 
   wf_fab_egress u_egress (
       .clk                   (clk),
