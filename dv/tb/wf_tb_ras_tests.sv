@@ -197,7 +197,7 @@ module wf_tb_ras_tests
              stray_rsp_cycle
              ));
     // the response comes from the lower source, so it is the one logged
-    expect_log(ERR_PROTO, 0, '0, 9, 2, 1, "response and data beat in one cycle");
+    expect_log(ERR_PROTO, 1, l, 9, 2, 1, "response and data beat in one cycle");
     tb_top.u_tests.expect_state(1, l, GS_I, "same cycle: agent 1 after its InvWb");
     watch_agent = -1;
     stray_agent = -1;
@@ -427,11 +427,11 @@ module wf_tb_ras_tests
         knob_fab_delay_max = 1;
       end
       "poison_read_beat", "poison_fwd_dirty": knob_en_atomic = 1;
-      "ras_snoop_dup_data", "ras_snoop_err_line": begin
+      "ras_snoop_dup_data", "ras_snoop_err_line", "ras_ingress_line": begin
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
       end
-      "io_ninth_partial", "ras_buf_parity": ;
+      "io_ninth_partial", "ras_buf_parity", "ras_evict_count": ;
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
       default: owned = 0;
     endcase
@@ -449,6 +449,8 @@ module wf_tb_ras_tests
       "dir_ue_own_line": t_dir_ue_own_line(reason);
       "ras_snoop_dup_data": t_snoop_dup_data(reason);
       "ras_snoop_err_line": t_snoop_err_line(reason);
+      "ras_ingress_line": t_ingress_err_line(reason);
+      "ras_evict_count": t_evict_count(reason);
       "io_ninth_partial": t_io_ninth_partial(reason);
       "ras_buf_parity": t_buf_parity(reason);
       default: reason = $sformatf("unknown test %s", name);
@@ -517,7 +519,7 @@ module wf_tb_ras_tests
     stored = mem_read(l);
     tb_check(stored[DATA_W+:DATA_W] == line[DATA_W+:DATA_W],
              "repeated beat: beat 1 in memory is not agent 1's first beat 1");
-    expect_log(ERR_PROTO, 0, '0, 1, 1, 0, "repeated snoop data beat");
+    expect_log(ERR_PROTO, 1, l, 1, 1, 0, "repeated snoop data beat");
     tb_top.u_tests.expect_state(1, l, GS_I, "repeated beat: agent 1 after its InvWb");
     watch_agent = -1;
   endtask
@@ -564,6 +566,94 @@ module wf_tb_ras_tests
     wait_cycles(10);
     expect_log(ERR_PROTO, 1, l, 11, 3, 0, "SNP_RESP from an agent not snooped, after a clear");
     watch_agent = -1;
+  endtask
+
+  // Protocol errors that the ingress finds carry the line of the request, or of the tracker entry
+  // that a response or data beat names, and line 0 when the transaction names no entry
+  task automatic t_ingress_err_line(output string reason);
+    line_addr_t l;
+    trk_id_t entry;
+    line_data_t line;
+    rsp_msg_t stray;
+    dat_msg_t beat;
+    int idx;
+    reason = "";
+
+    // a request with an opcode its source may not send
+    l = make_line(583, 3);
+    do_req(IO0 + 1, REQ_READ_UNIQUE, l, idx);
+    wait_cycles(10);
+    expect_log(ERR_PROTO, 1, l, IO0 + 1, 1, 0, "refused request");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
+
+    // a response with an opcode no agent sends to the home, for an entry in use
+    l = make_line(584, 3);
+    answer_half_in(l, 64'h5840_0000_0000_0001, line_be_t'(64'h0000_0000_0000_FF00), entry, line);
+    stray = '0;
+    stray.src = 5'd9;
+    stray.tgt = HOME_ID;
+    stray.opcode = RSP_INV_ACK;
+    stray.txn = agent_txn_t'(entry);
+    agent_send(9, msg_rsp(rsp_with_home_txn(stray, entry)));
+    wait_cycles(20);
+    expect_log(ERR_PROTO, 1, l, 9, 2, 0, "response with a refused opcode");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
+
+    // a data beat from an agent the entry does not pull from
+    beat = '0;
+    beat.src = 5'd10;
+    beat.tgt = HOME_ID;
+    beat.opcode = DAT_WR_DATA;
+    beat.txn = agent_txn_t'(entry);
+    beat.be = '1;
+    beat.data = ~line[0+:DATA_W];
+    agent_send(10, msg_dat(dat_with_home_txn(beat, entry)));
+    wait_cycles(20);
+    expect_log(ERR_PROTO, 1, l, 10, 3, 0, "data beat from another agent");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
+
+    // a transaction beyond the tracker's entries has no line
+    stray.src = 5'd11;
+    stray.opcode = RSP_COMP_ACK;
+    stray.txn = agent_txn_t'(entry) | agent_txn_t'(TRK_ENTRIES);
+    agent_send(11, msg_rsp(rsp_with_home_txn(stray, entry)));
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_log(ERR_PROTO, 1, '0, 11, 4, 0, "response beyond the entries");
+    tb_check(mem_read(l) == golden_read(l), $sformatf(
+             "ingress errors: line %h holds %h in memory, expected %h", l, mem_read(l), golden_read(l)
+             ));
+    watch_agent = -1;
+  endtask
+
+  // EVT_COUNT(EVICT) against the evictions that the reference model starts, for misses in a full
+  // SF set one at a time
+  task automatic t_evict_count(output string reason);
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    int model_before;
+    int idx;
+    reason = "";
+    for (int w = 0; w < SF_WAYS; w++)
+      do_req(w % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(592, 1 + w), idx);
+    wait_idle();
+    tb_top.u_tests.u_ext.read_event_count(PERF_EVICT, count_before);
+    model_before = tb_top.u_mon.model.evictions_started;
+    for (int k = 0; k < 3; k++) begin
+      do_req((SF_WAYS + k) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(592, 1 + SF_WAYS + k), idx);
+      wait_idle();
+    end
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    tb_top.u_tests.u_ext.read_event_count(PERF_EVICT, count_after);
+    tb_check(tb_top.u_mon.model.evictions_started - model_before == 3, $sformatf(
+             "evict count: the model started %0d evictions for 3 misses in a full set",
+             tb_top.u_mon.model.evictions_started - model_before));
+    tb_check(count_after - count_before == 32'(tb_top.u_mon.model.evictions_started - model_before),
+             $sformatf("evict count: EVT_COUNT(EVICT) went up by %0d, the model started %0d",
+                       count_after - count_before,
+                       tb_top.u_mon.model.evictions_started - model_before));
   endtask
 
   // A partial I/O write beyond the agent's limit of eight is logged and served without order,
