@@ -1472,7 +1472,8 @@ The port values in the table hold at every clock edge in reset, the first one in
 clock is needed to reach them. Every flop behind the synchronizer has an asynchronous clear that
 acts on the level of the synchronized reset as soon as ``rst_n`` falls, so a flop that drives a
 port or decides whether a port accepts a transfer must not rely on a synchronous reset. The
-bound checkers check the table from the first clock edge of reset on.
+bound checkers and the top-level testbench's port monitors check the table from the first clock
+edge of reset on. The testbench drops ``rst_n`` before that edge.
 
 Simulation needs one accommodation. A two-state simulator started from random flop values, as
 in the random-initial-state tests, can begin with the synchronized reset already at 0. The flops

@@ -36,7 +36,7 @@ module wf_tb_apb
   always @(posedge clk) begin
     if (!rst_n || dut_was_in_reset()) begin
       out_cycles = 0;
-      if (reset_checked() && (home_apb_pready || home_apb_pslverr || home_apb_prdata != '0))
+      if (home_apb_pready || home_apb_pslverr || home_apb_prdata != '0)
         tb_error("apb: PREADY, PSLVERR or PRDATA not low during reset");
     end else begin
       out_cycles++;

@@ -254,9 +254,9 @@ module wf_tb_axi_mem
     if (!rst_n || dut_was_in_reset()) begin
       out_cycles = 0;
       rready_low = 0;
-      if (reset_checked() && (home_axi_arvalid || home_axi_awvalid || home_axi_wvalid))
+      if (home_axi_arvalid || home_axi_awvalid || home_axi_wvalid)
         tb_error("axi: valid asserted during reset");
-      if (reset_checked() && (home_axi_rready || home_axi_bready))
+      if (home_axi_rready || home_axi_bready)
         tb_error("axi: ready asserted during reset");
     end else begin
       // BREADY and RREADY rise in the second cycle out of reset; RREADY may drop later

@@ -294,7 +294,7 @@ module wf_tb_fabric
 
   always @(posedge clk) begin
     // Nothing may be offered or taken while the slice is in reset
-    if ((!rst_n || dut_was_in_reset()) && reset_checked()) begin
+    if (!rst_n || dut_was_in_reset()) begin
       if (|home_fab_req_crd || home_fab_rsp_crd || home_fab_dat_crd)
         tb_error("fabric: home returned an inbound credit during reset");
       if (home_fab_snp_valid || home_fab_rsp_valid || home_fab_dat_valid || home_fab_retry_valid)

@@ -320,13 +320,6 @@ package wf_tb_pkg;
     return tb_rst_edges < 2;
   endfunction
 
-  // Nothing is checked at the very first clock edge. With random initial values a flop
-  // whose asynchronous reset input starts out low never sees a falling edge, so in
-  // simulation it holds its random value until the first clock edge.
-  function automatic bit reset_checked();
-    return tb_cycle > 0;
-  endfunction
-
   function automatic bit dut_may_take();
     return tb_rst_edges >= 1;
   endfunction
