@@ -1170,7 +1170,8 @@ reports them as separate sources. The sources are numbered as follows.
      - ERR_PROTO of a COMP_ACK
    * - 2
      - Directory pipeline
-     - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner
+     - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner, and in MD ERR_META of a
+       lookup
    * - 3
      - Snoop engine, responses
      - ERR_PROTO of a SNP_RESP
@@ -1202,12 +1203,20 @@ reports them as separate sources. The sources are numbered as follows.
    * - 12
      - Data buffer, memory reads
      - ERR_BUF_PAR of a read for a memory write or for the atomics unit
+   * - 13
+     - MD directory-cache writeback
+     - ERR_META of a metadata write that failed twice, with its line and agent 31
+   * - 14
+     - MD holders-unknown table
+     - ERR_META of the table's overflow, with the line whose failed write set it and agent 31
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
 their own lines, and an unexpected response and an unexpected data beat that the ingress or the
 snoop engine finds in one cycle add two to the ERR_PROTO count. Likewise, bad parity on both of
-the data buffer's read ports in one cycle adds two to the ERR_BUF_PAR count. A write that clears a log or a count and an error
+the data buffer's read ports in one cycle adds two to the ERR_BUF_PAR count, and in MD a lookup
+on uncorrectable metadata and a metadata write failing for the second time in one cycle add two
+to the ERR_META count, with the lookup's line in the log. A write that clears a log or a count and an error
 that reaches the registers on the same clock edge leave the error logged (a new log with VALID
 set and OVERFLOW clear) or counted (a count of one), so no error is lost to a clear. Event counters behave the same way toward a clearing
 write.

@@ -55,6 +55,8 @@ module wf_dir_pipe_md
 
     input  cfg_t      cfg,
     output err_evt_t  dir_ras_err,
+    output err_evt_t  dir_wb_ras_err,
+    output err_evt_t  dir_overflow_ras_err,
     output perf_vec_t dir_perf
 );
 
@@ -237,6 +239,7 @@ module wf_dir_pipe_md
   line_addr_t                      wb_err_line;
   logic                            wb_overflow;
   logic                            wb_overflow_q;
+  line_addr_t                      wb_err_line_q;
 
   // Init sweep: one row of every bank per cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -772,21 +775,33 @@ module wf_dir_pipe_md
     end
   end
 
-  // A metadata error of a lookup and a failed writeback in one cycle share one event, and the
-  // lookup's line is the one logged
+  always_ff @(posedge clk) begin
+    if (wb_err_valid) begin
+      wb_err_line_q <= wb_err_line;
+    end
+  end
+
+  // A lookup's errors, a metadata write that failed twice and the overflow of the holders-unknown
+  // table are separate sources, because all three can be ERR_META in one cycle. The overflow is
+  // set by a failed write and seen one cycle later, so it names that write's line.
   always_comb begin
-    dir_ras_err = '0;
+    dir_ras_err                 = '0;
     dir_ras_err.hit[ERR_DIR_CE] = valid_d3 && ce_d3;
     dir_ras_err.hit[ERR_DIR_UE] = valid_d3 && ue_d3;
-    dir_ras_err.hit[ERR_PROTO] = commit_d3 && proto_err_d3;
-    dir_ras_err.hit[ERR_META]   = (commit_d3 && meta_err_d3) || wb_err_valid
-        || (wb_overflow && !wb_overflow_q);
-    dir_ras_err.line_addr = res_d3.line_addr;
-    dir_ras_err.agent = res_d3.req_agent;
-    if (!(valid_d3 && (ce_d3 || ue_d3 || meta_err_d3 || proto_err_d3)) && wb_err_valid) begin
-      dir_ras_err.line_addr = wb_err_line;
-      dir_ras_err.agent     = HOME_ID;
-    end
+    dir_ras_err.hit[ERR_PROTO]  = commit_d3 && proto_err_d3;
+    dir_ras_err.hit[ERR_META]   = commit_d3 && meta_err_d3;
+    dir_ras_err.line_addr       = res_d3.line_addr;
+    dir_ras_err.agent           = res_d3.req_agent;
+
+    dir_wb_ras_err               = '0;
+    dir_wb_ras_err.hit[ERR_META] = wb_err_valid;
+    dir_wb_ras_err.line_addr     = wb_err_line;
+    dir_wb_ras_err.agent         = HOME_ID;
+
+    dir_overflow_ras_err               = '0;
+    dir_overflow_ras_err.hit[ERR_META] = wb_overflow && !wb_overflow_q;
+    dir_overflow_ras_err.line_addr     = wb_err_line_q;
+    dir_overflow_ras_err.agent         = HOME_ID;
   end
 
   always_comb begin

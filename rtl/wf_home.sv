@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 13;
+  localparam int unsigned NUM_ERR_SRC = 15;
 
   logic rst_sync_n;
 
@@ -275,6 +275,8 @@ module wf_home
   err_evt_t              ing_dat_ras_err;
   err_evt_t              trk_ras_err;
   err_evt_t              dir_ras_err;
+  err_evt_t              dir_wb_ras_err;
+  err_evt_t              dir_overflow_ras_err;
   err_evt_t              snp_ras_err;
   err_evt_t              snp_dat_ras_err;
   err_evt_t              mem_ras_err;
@@ -514,6 +516,8 @@ module wf_home
     assign wb_mem_wr_idx     = '0;
     assign wb_trk_kill_valid = 1'b0;
     assign wb_trk_kill_line  = '0;
+    assign dir_wb_ras_err       = '0;
+    assign dir_overflow_ras_err = '0;
 
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
@@ -560,6 +564,8 @@ module wf_home
         .wb_trk_kill_line     (wb_trk_kill_line),
         .cfg                  (cfg),
         .dir_ras_err          (dir_ras_err),
+        .dir_wb_ras_err       (dir_wb_ras_err),
+        .dir_overflow_ras_err (dir_overflow_ras_err),
         .dir_perf             (dir_perf)
     );
   
@@ -872,6 +878,8 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        dir_overflow_ras_err,
+        dir_wb_ras_err,
         buf_mem_ras_err,
         snp_dat_ras_err,
         io_ras_err,

@@ -40,6 +40,8 @@ module tb_wf_md;
   line_addr_t                      wb_trk_kill_line;
   cfg_t                            cfg;
   err_evt_t                        dir_ras_err;
+  err_evt_t                        dir_wb_ras_err;
+  err_evt_t                        dir_overflow_ras_err;
   perf_vec_t                       dir_perf;
 
   logic                            trk_mem_rd_valid;
@@ -126,6 +128,8 @@ module tb_wf_md;
       .wb_trk_kill_line     (wb_trk_kill_line),
       .cfg                  (cfg),
       .dir_ras_err          (dir_ras_err),
+      .dir_wb_ras_err       (dir_wb_ras_err),
+      .dir_overflow_ras_err (dir_overflow_ras_err),
       .dir_perf             (dir_perf)
   );
 
@@ -487,6 +491,12 @@ module tb_wf_md;
   int unsigned     meta_err_count = 0;
   int unsigned     ce_count = 0;
   line_addr_t      meta_err_lines        [          $];
+  longint unsigned meta_err_cycles       [          $];
+  err_evt_t        meta_sources          [         3];
+
+  assign meta_sources[0] = dir_ras_err;
+  assign meta_sources[1] = dir_wb_ras_err;
+  assign meta_sources[2] = dir_overflow_ras_err;
 
   // The taken answer is combinational, so the entry's read is marked away from the clock edge.
   // A speculative read not yet accepted by the memory interface also counts as taken.
@@ -585,9 +595,13 @@ module tb_wf_md;
       end
 
       // Errors
-      if (dir_ras_err.hit[ERR_META]) begin
-        meta_err_count++;
-        meta_err_lines.push_back(dir_ras_err.line_addr);
+      // each source is one event, and all three may report in one cycle
+      foreach (meta_sources[k]) begin
+        if (meta_sources[k].hit[ERR_META]) begin
+          meta_err_count++;
+          meta_err_lines.push_back(meta_sources[k].line_addr);
+          meta_err_cycles.push_back(cycle);
+        end
       end
       if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
 
@@ -755,6 +769,7 @@ module tb_wf_md;
     cmpl_q.delete();
     drop_q.delete();
     meta_err_lines.delete();
+    meta_err_cycles.delete();
     for (int i = 0; i < TRK_ENTRIES; i++) begin
       busy_id[i]   = 0;
       have_res[i]  = 0;
@@ -1187,6 +1202,63 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // A lookup on uncorrectable metadata and a metadata write failing for the second time are two
+  // ERR_META events even in one cycle, each with its own line. A first round measures how far
+  // apart they are, and the later rounds start the lookup that much later.
+  task automatic meta_round(input int unsigned delay, output longint bad_cycle,
+                            output longint victim_cycle);
+    dir_result_t res_evict;
+    dir_result_t res_bad;
+    line_addr_t  bad;
+    line_addr_t  victim;
+    reset_all();
+    fill_set(14, 0);
+    for (int n = 0; n < 9; n++) bresp_err_left[line_in_set(14, n)] = 2;
+    bad = line_in_set(31, 0);
+    mem_meta[bad] = meta_code(DIR_S, 16'h0003) ^ 24'h000101;
+    expect_unknown[bad] = 1;
+    fork
+      lookup(REQ_READ_SHARED, 9, line_in_set(14, 8), 1'b1, res_evict);
+      begin
+        repeat (delay) @(negedge clk);
+        lookup(REQ_READ_SHARED, 5, bad, 1'b1, res_bad);
+      end
+    join
+    quiesce();
+    victim = '0;
+    foreach (aw_meta_count[line]) victim = line;
+    bad_cycle = -1;
+    victim_cycle = -1;
+    foreach (meta_err_lines[i]) begin
+      if (meta_err_lines[i] == bad) bad_cycle = longint'(meta_err_cycles[i]);
+      if (meta_err_lines[i] == victim) victim_cycle = longint'(meta_err_cycles[i]);
+    end
+    check(meta_err_count == 2, $sformatf(
+          "delay %0d: %0d metadata errors logged for a bad word and a failed write",
+          delay,
+          meta_err_count
+          ));
+    check(bad_cycle >= 0 && victim_cycle >= 0, $sformatf(
+          "delay %0d: the errors do not name the bad line and the victim", delay));
+  endtask
+
+  task automatic test_meta_same_cycle();
+    longint bad_cycle;
+    longint victim_cycle;
+    longint gap;
+    int unsigned together;
+    together = 0;
+    meta_round(0, bad_cycle, victim_cycle);
+    gap = victim_cycle - bad_cycle;
+    check(gap > 2, $sformatf("the failed write came %0d cycles after the bad word", gap));
+    for (longint delay = gap - 2; delay <= gap + 2; delay++) begin
+      if (delay < 0) continue;
+      meta_round(32'(delay), bad_cycle, victim_cycle);
+      if (bad_cycle == victim_cycle && bad_cycle >= 0) together++;
+    end
+    check(together > 0, "no round brought the two errors into one cycle");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -1200,6 +1272,7 @@ module tb_wf_md;
     test_data_write_meta();
     test_meta_errors();
     test_inject_meta();
+    test_meta_same_cycle();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end
