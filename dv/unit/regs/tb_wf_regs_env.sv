@@ -10,7 +10,7 @@ module tb_wf_regs_env
     output int failed
 );
 
-  localparam int unsigned NUM_ERR_SRC = 9;
+  localparam int unsigned NUM_ERR_SRC = 15;
   localparam int unsigned COUNT_MAX = 16'hFFFF;
   localparam string NAME = (VARIANT == VAR_MD) ? "md" : "sf";
 
