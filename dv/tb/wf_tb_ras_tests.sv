@@ -599,17 +599,21 @@ module wf_tb_ras_tests
     expect_log(ERR_PROTO, 1, l, 9, 2, 0, "response with a refused opcode");
     tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
 
-    // a data beat from an agent the entry does not pull from
+    // both beats of write data from an agent the entry does not pull from, each dropped and
+    // logged
     beat = '0;
     beat.src = 5'd10;
     beat.tgt = HOME_ID;
     beat.opcode = DAT_WR_DATA;
     beat.txn = agent_txn_t'(entry);
     beat.be = '1;
-    beat.data = ~line[0+:DATA_W];
-    agent_send(10, msg_dat(dat_with_home_txn(beat, entry)));
+    for (int k = 0; k < 2; k++) begin
+      beat.beat = 1'(k);
+      beat.data = ~line[k*DATA_W+:DATA_W];
+      agent_send(10, msg_dat(dat_with_home_txn(beat, entry)));
+    end
     wait_cycles(20);
-    expect_log(ERR_PROTO, 1, l, 10, 3, 0, "data beat from another agent");
+    expect_log(ERR_PROTO, 1, l, 10, 4, 1, "data beats from another agent");
     tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
 
     // a transaction beyond the tracker's entries has no line
@@ -620,7 +624,7 @@ module wf_tb_ras_tests
     wait_idle();
     tb_top.wait_axi_quiet();
     wait_cycles(10);
-    expect_log(ERR_PROTO, 1, '0, 11, 4, 0, "response beyond the entries");
+    expect_log(ERR_PROTO, 1, '0, 11, 5, 0, "response beyond the entries");
     tb_check(mem_read(l) == golden_read(l), $sformatf(
              "ingress errors: line %h holds %h in memory, expected %h", l, mem_read(l), golden_read(l)
              ));
