@@ -155,7 +155,7 @@ from random values.
      - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
-       ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``
+       ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
