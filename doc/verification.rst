@@ -155,7 +155,7 @@ from random values.
      - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
-       ``registers``, ``ras_logs``, ``ras_counters``
+       ``registers``, ``ras_logs``, ``ras_counters``, ``ras_log_classes``, ``ras_clear_race``
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
@@ -164,7 +164,8 @@ from random values.
        state
    * - Random
      - ``random_small``, ``random_bp``, ``random_upgrade``, ``random_victim``,
-       ``random_caching``, ``random_atomic``, ``random_io``, ``random_mixed_bp``
+       ``random_caching``, ``random_atomic``, ``random_io``, ``random_mixed_bp``,
+       ``random_rw_mix``
      - Mixed traffic on few lines, so that requests collide, with backpressure on every channel
    * - Case files
      - ``case_fwd_chain``, ``case_inv_fanout``, ``case_delay_race``, ``case_same_cycle``,
@@ -185,6 +186,25 @@ from random values.
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
        ``target_evict_rate``
      - The performance targets, each measured and failed when missed (``make targets``)
+
+``random_rw_mix`` sends reads (ReadShared, ReadUnique and I/O reads) and dirty Victims of six
+lines with no gap between requests, so that a read often arrives while a write of its line is
+still in the memory interface. The AXI memory answers a read that overlaps a write of its line
+with the old or the new contents at random, so a read let past the write returns stale data about
+half the time, and the agent that gets it fails the test against the last value written. The test
+also fails when fewer than 20 reads arrive with a write of their line in flight at AXI, which
+keeps the stimulus honest as the slice's timing changes.
+
+``ras_log_classes`` takes each error class on its own through its log: the first error's line and
+agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and
+with every other class enabled, a write-one-to-clear of the other bits and then of its own, and a
+write of its count. ``ras_clear_race`` checks that an error is never lost to a clear on the same
+clock edge (*Wainfleet-HN interface*, section "Registers"). It finds the edge at which a stray
+COMP_ACK reaches the ERR_PROTO log from ``home_irq``, which rises as many cycles after that edge as
+it falls after the edge of a clearing write, and then moves the stray response across a clear of
+IRQ_STATUS and a write of ERR_COUNT, 16 positions each. An error on the clear's edge or later must
+leave VALID set without OVERFLOW and a count of one, and an error before it is cleared with the
+rest. The test fails if no position lands on the same edge.
 
 The MD build runs the tests of the directory-state, ordering, error, reset, random, case-file
 and target groups that apply to it, under names ending in ``__md``. In the error group MD has

@@ -431,7 +431,12 @@ module wf_tb_ras_tests
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
       end
-      "io_ninth_partial", "ras_buf_parity": ;
+      "io_ninth_partial", "ras_buf_parity", "ras_log_classes": ;
+      "ras_clear_race": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder = 0;
+      end
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
       default: owned = 0;
     endcase
@@ -451,6 +456,8 @@ module wf_tb_ras_tests
       "ras_snoop_err_line": t_snoop_err_line(reason);
       "io_ninth_partial": t_io_ninth_partial(reason);
       "ras_buf_parity": t_buf_parity(reason);
+      "ras_log_classes": t_log_classes(reason);
+      "ras_clear_race": t_clear_race(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
@@ -667,5 +674,316 @@ module wf_tb_ras_tests
     wait_cycles(10);
     expect_count(ERR_BUF_PAR, 1, "buffer parity");
   endtask
+
+  // Per class logs
+
+  // One error of class cls, the k-th of its test, numbered from 0. Returns the line and agent the
+  // log must hold for it; check_addr is 0 where the log's line is not defined.
+  task automatic make_error(err_class_e cls, int k, output line_addr_t logged_line,
+                            output int logged_agent, output bit check_addr);
+    line_addr_t l;
+    int idx;
+    int word;
+    int key;
+    rsp_msg_t stray;
+    bit md;
+    md = tb_variant_md != 0;
+    check_addr = 1;
+    logged_agent = HOME;
+    case (cls)
+      ERR_SLICE: begin
+        l = make_line(600 + k, 1, (knob_slice + 1 + k) % 16);
+        do_req(4 + k, REQ_READ_SHARED, l, idx);
+        logged_agent = 4 + k;
+      end
+      ERR_PROTO: begin
+        // a COMP_ACK for an idle entry, whose line is not defined
+        stray = '0;
+        stray.src = agent_id_t'(9 + k);
+        stray.tgt = HOME_ID;
+        stray.opcode = RSP_COMP_ACK;
+        stray.txn = agent_txn_t'(20 + k);
+        stray.home_txn = trk_id_t'(20 + k);
+        agent_send(9 + k, msg_rsp(stray));
+        wait_cycles(20);
+        l = '0;
+        logged_agent = 9 + k;
+        check_addr = 0;
+      end
+      ERR_DIR_CE: begin
+        l = md ? make_md_line(110 + 7 * k, 1) : make_line(610 + 7 * k, 1);
+        tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h1);
+        do_req(1, REQ_READ_UNIQUE, l, idx);
+        do_req(2 + k, REQ_READ_SHARED, l, idx);
+        logged_agent = 2 + k;
+      end
+      ERR_DIR_UE: begin
+        l = md ? make_md_line(140 + 7 * k, 1) : make_line(640 + 7 * k, 1);
+        tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h2);
+        do_req(1, REQ_READ_UNIQUE, l, idx);
+        tb_top.u_tests.store_now(1, l);
+        do_req(5 + k, REQ_READ_SHARED, l, idx);
+        logged_agent = 5 + k;
+      end
+      ERR_AXI_RD: begin
+        l = md ? make_md_line(200 + 3 * k, 1) : make_line(670 + k, 1);
+        tb_top.u_mem.rerr_lines[l] = 1;
+        if (!md) expect_poison[l] = 1;
+        do_req(3 + k, REQ_READ_SHARED, l, idx);
+      end
+      ERR_AXI_WR: begin
+        // the write-back of a dirty line after a FwdShared
+        l = md ? make_md_line(210 + 3 * k, 1) : make_line(680 + k, 1);
+        make_modified(6, l, 64'h6800_0000_0000_0000 + 64'(k));
+        tb_top.u_mem.berr_lines[l] = 1;
+        do_req(7 + k, REQ_READ_SHARED, l, idx);
+      end
+      ERR_BUF_PAR: begin
+        // the log holds {slot, beat} of the bad COMP_DATA beat, the slot being the request's
+        // home transaction
+        l = md ? make_md_line(220 + 3 * k, 1) : make_line(690 + k, 3);
+        tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h4);
+        expect_poison[l] = 1;
+        tb_top.u_mon.model.buf_parity_lines[l] = 1;
+        do_req(2 + k, REQ_READ_SHARED, l, idx);
+        wait_idle();
+        key = rec_key(req_log[idx].agent, req_log[idx].txn);
+        tb_check(comp_poison.exists(key) && $countones(comp_poison[key]) == 1, $sformatf(
+                 "buffer parity %0d: COMP_DATA poisoned on beats %b, expected one beat", k,
+                 comp_poison.exists(key) ? comp_poison[key] : 2'b00));
+        l = line_addr_t'({comp_home_txn.exists(key) ? comp_home_txn[key] : trk_id_t'(0),
+                          1'(comp_poison.exists(key) && comp_poison[key][1])});
+        comp_poison.delete(key);
+      end
+      ERR_META: begin
+        l = make_md_line(170 + 7 * k, 0);
+        tb_top.u_mon.model.meta_armed = 1'b1;
+        tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h8);
+        do_req(8 + k, REQ_READ_SHARED, l, idx);
+        logged_agent = 8 + k;
+      end
+      default: l = '0;
+    endcase
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    logged_line = l;
+  endtask
+
+  task automatic expect_irq(bit level, string what);
+    wait_cycles(2);
+    tb_check(tb_top.home_irq == level, $sformatf("%s: home_irq %0d, expected %0d", what,
+                                                 tb_top.home_irq, level));
+  endtask
+
+  // Each class on its own: the first error's capture, the overflow and count of a second and
+  // third, the interrupt under that class's enable alone, and the clear
+  task automatic t_log_classes(output string reason);
+    line_addr_t first_line;
+    line_addr_t l;
+    int first_agent;
+    int agent;
+    bit check_addr;
+    bit dummy;
+    int classes;
+    logic [31:0] bit_c;
+    logic [31:0] data;
+    string what;
+    err_class_e cls;
+    reason = "";
+    classes = (tb_variant_md != 0) ? NUM_ERR_CLS : int'(ERR_META);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    for (int c = 0; c < classes; c++) begin
+      cls = err_class_e'(c);
+      what = $sformatf("class %s", cls.name());
+      bit_c = 32'h1 << c;
+
+      // start from clear logs and counts
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'hFF);
+      for (int other = 0; other < NUM_ERR_CLS; other++)
+        tb_top.u_tests.u_ext.reg_write(tb_top.u_tests.u_ext.reg_err(other, 3), 32'h0);
+      expect_irq(0, {what, " before its first error"});
+
+      // first error
+      make_error(err_class_e'(c), 0, first_line, first_agent, check_addr);
+      expect_log(err_class_e'(c), check_addr, first_line, first_agent, 1, 0,
+                 {what, " first error"});
+      expect_irq(0, {what, " first error with no enable set"});
+
+      // W1C of every other bit leaves this log (and drops logs of classes the same event names)
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'hFF & ~bit_c);
+      tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, bit_c, 32'hFF,
+                                      {what, " IRQ_STATUS after clearing the others"});
+
+      // interrupt under this class's enable only
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hFF & ~bit_c);
+      expect_irq(0, {what, " with every other class enabled"});
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, bit_c);
+      expect_irq(1, {what, " with its own enable"});
+
+      // second and third errors: overflow, the first error's fields kept
+      for (int k = 1; k < 3; k++) make_error(err_class_e'(c), k, l, agent, dummy);
+      expect_log(err_class_e'(c), check_addr, first_line, first_agent, 3, 1,
+                 {what, " after three errors"});
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'hFF & ~bit_c);
+      expect_irq(1, {what, " after three errors"});
+
+      // W1C of its bit clears VALID and OVERFLOW and leaves the count
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, bit_c);
+      expect_irq(0, {what, " after its clear"});
+      tb_top.u_tests.u_ext.expect_reg(tb_top.u_tests.u_ext.reg_err(c, 2), 32'h0, 32'hC000_0000,
+                                      {what, " ERR_INFO after its clear"});
+      tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h0, bit_c,
+                                      {what, " IRQ_STATUS after its clear"});
+      expect_count(err_class_e'(c), 3, {what, " after its clear"});
+      tb_top.u_tests.u_ext.reg_write(tb_top.u_tests.u_ext.reg_err(c, 3), 32'h1234_5678);
+      expect_count(err_class_e'(c), 0, {what, " after writing its count"});
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+    end
+
+    // SF has no metadata: INJECT.META does nothing and a miss is served as usual
+    if (tb_variant_md == 0) begin
+      tb_top.u_tests.u_ext.reg_write(REG_INJECT, 32'h8);
+      do_req(3, REQ_READ_SHARED, make_line(700, 1), agent);
+      wait_idle();
+      wait_cycles(10);
+      expect_count(ERR_META, 0, "INJECT.META in SF");
+      tb_top.u_tests.u_ext.reg_read(tb_top.u_tests.u_ext.reg_err(int'(ERR_META), 2), data);
+      tb_check(data[31] == 1'b0, "INJECT.META in SF: ERR_META logged");
+    end
+  endtask
+
+  // Clear against a new error on the same edge
+
+  longint race_arrival;
+  longint race_write_cycle;
+  longint race_irq_rise;
+  longint race_irq_fall;
+  int race_agent = -1;
+  bit race_irq_q = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tb_top.fab_home_rsp_valid && int'(tb_top.fab_home_rsp.src) == race_agent &&
+          tb_top.fab_home_rsp.opcode == RSP_COMP_ACK)
+        race_arrival = tb_cycle;
+      if (tb_top.apb_home_psel && tb_top.apb_home_penable && tb_top.apb_home_pwrite &&
+          tb_top.home_apb_pready)
+        race_write_cycle = tb_cycle;
+      if (tb_top.home_irq && !race_irq_q) race_irq_rise = tb_cycle;
+      if (!tb_top.home_irq && race_irq_q) race_irq_fall = tb_cycle;
+      race_irq_q = tb_top.home_irq;
+    end
+  end
+
+  // A stray COMP_ACK (ERR_PROTO) from an agent, sent after a delay
+  task automatic send_stray(int agent, int delay);
+    rsp_msg_t stray;
+    wait_cycles(delay);
+    stray = '0;
+    stray.src = agent_id_t'(agent);
+    stray.tgt = HOME_ID;
+    stray.opcode = RSP_COMP_ACK;
+    stray.txn = agent_txn_t'(30);
+    stray.home_txn = trk_id_t'(30);
+    race_agent = agent;
+    race_arrival = -1;
+    agent_send(agent, msg_rsp(stray));
+  endtask
+
+  task automatic write_after(logic [APB_ADDR_W-1:0] addr, logic [31:0] value, int delay);
+    wait_cycles(delay);
+    tb_top.u_tests.u_ext.reg_write(addr, value);
+  endtask
+
+  // The slice's logging delay does not depend on traffic, so the edge an error reaches the
+  // registers is found once from home_irq: it rises a fixed number of cycles after the edge that
+  // sets VALID and falls as many cycles after the edge of a clearing write. Each trial then sends
+  // a stray response at a different distance from a clearing write, and the expected result
+  // follows from which edge came first.
+  task automatic t_clear_race(output string reason);
+    logic [31:0] proto_bit;
+    int irq_delay;
+    int log_delay;
+    int offset;
+    longint error_edge;
+    int same_edge_logs;
+    int same_edge_counts;
+    logic [31:0] info;
+    logic [31:0] count;
+    reason = "";
+    proto_bit = 32'h1 << int'(ERR_PROTO);
+
+    // delays from the irq
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, proto_bit);
+    race_irq_rise = -1;
+    send_stray(9, 0);
+    wait_cycles(40);
+    tb_check(race_arrival >= 0 && race_irq_rise > race_arrival, $sformatf(
+             "clear race: stray response at cycle %0d, interrupt rose at %0d", race_arrival,
+             race_irq_rise));
+    race_irq_fall = -1;
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, proto_bit);
+    wait_cycles(10);
+    irq_delay = int'(race_irq_fall - race_write_cycle);
+    log_delay = int'(race_irq_rise - race_arrival) - irq_delay;
+    $display("clear race: VALID set %0d cycles after the response arrives, home_irq follows by %0d",
+             log_delay, irq_delay);
+    tb_check(race_irq_fall > race_write_cycle && log_delay >= 0 && log_delay <= 8, $sformatf(
+             "clear race: interrupt fell at %0d after the write at %0d, log delay %0d",
+             race_irq_fall, race_write_cycle, log_delay));
+    if (log_delay < 0 || log_delay > 8) return;
+
+    same_edge_logs = 0;
+    same_edge_counts = 0;
+    for (int trial = 0; trial < 16; trial++) begin
+      offset = trial - 4;
+
+      // IRQ_STATUS: a valid log from agent 10, then agent 11's error near the clear
+      send_stray(10, 0);
+      wait_cycles(30);
+      fork
+        send_stray(11, (offset < 0) ? -offset : 0);
+        write_after(REG_IRQ_STATUS, proto_bit, (offset > 0) ? offset : 0);
+      join
+      wait_cycles(30);
+      error_edge = race_arrival + log_delay;
+      tb_top.u_tests.u_ext.reg_read(tb_top.u_tests.u_ext.reg_err(int'(ERR_PROTO), 2), info);
+      if (error_edge < race_write_cycle) begin
+        tb_check(info[31:30] == 2'b00, $sformatf(
+                 "clear race: error %0d cycles before the clear, ERR_INFO %h, expected cleared",
+                 race_write_cycle - error_edge, info));
+      end else begin
+        if (error_edge == race_write_cycle) same_edge_logs++;
+        tb_check(info[31:30] == 2'b10 && info[4:0] == 5'd11, $sformatf(
+                 "clear race: error %0d cycles after the clear, ERR_INFO %h, expected VALID and agent 11 without OVERFLOW",
+                 error_edge - race_write_cycle, info));
+      end
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, proto_bit);
+
+      // ERR_COUNT: a count of at least one, then agent 11's error near the write of the count
+      send_stray(10, 0);
+      wait_cycles(30);
+      fork
+        send_stray(11, (offset < 0) ? -offset : 0);
+        write_after(tb_top.u_tests.u_ext.reg_err(int'(ERR_PROTO), 3), 32'h0, (offset > 0) ? offset : 0);
+      join
+      wait_cycles(30);
+      error_edge = race_arrival + log_delay;
+      tb_top.u_tests.u_ext.reg_read(tb_top.u_tests.u_ext.reg_err(int'(ERR_PROTO), 3), count);
+      if (error_edge == race_write_cycle) same_edge_counts++;
+      tb_check(count[15:0] == ((error_edge < race_write_cycle) ? 16'd0 : 16'd1), $sformatf(
+               "clear race: error %0d cycles after the count was written, ERR_COUNT %0d",
+               error_edge - race_write_cycle, count[15:0]));
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, proto_bit);
+    end
+    tb_check(same_edge_logs > 0 && same_edge_counts > 0, $sformatf(
+             "clear race: %0d log clears and %0d count writes met an error on the same edge",
+             same_edge_logs, same_edge_counts));
+    race_agent = -1;
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
 
 endmodule

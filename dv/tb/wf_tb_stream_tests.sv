@@ -1,4 +1,4 @@
-// Top-level streaming tests: power-of-two strides and reads with writebacks in flight
+// Top-level streaming tests: power-of-two strides, and reads with writebacks in flight
 module wf_tb_stream_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;
@@ -11,6 +11,9 @@ module wf_tb_stream_tests
   localparam int STRIDE_WINDOW = 64;
   localparam int WB_LINES = 128;
   localparam int WB_WINDOW = 3000;
+  localparam int RW_IO_READS = 150;
+  localparam int RW_MIN_VICTIMS = 200;
+  localparam int RW_MIN_OVERLAPS = 20;
 
   `include "wf_tb_helpers.svh"
 
@@ -154,8 +157,104 @@ module wf_tb_stream_tests
     wait_idle();
   endtask
 
+  // Port counts of the read and write mix
+  int rw_writes_open[line_addr_t];
+  line_addr_t rw_write_line[int];
+  bit rw_watch;
+  longint rw_req_cycles;
+  longint rw_reads;
+  longint rw_reads_over_write;
+  longint rw_dirty_victims;
+  longint rw_io_reads;
+
+  initial rw_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rw_watch) begin
+      if (tb_top.axi_home_bvalid && tb_top.home_axi_bready &&
+          rw_write_line.exists(int'(tb_top.axi_home_bid))) begin
+        rw_writes_open[rw_write_line[int'(tb_top.axi_home_bid)]]--;
+        rw_write_line.delete(int'(tb_top.axi_home_bid));
+      end
+      // data writes only, MD also writes metadata alone
+      if (tb_top.home_axi_awvalid && tb_top.axi_home_awready && tb_top.home_axi_awlen == 8'd1) begin
+        line_addr_t l;
+        l = tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W];
+        rw_write_line[int'(tb_top.home_axi_awid)] = l;
+        if (!rw_writes_open.exists(l)) rw_writes_open[l] = 0;
+        rw_writes_open[l]++;
+      end
+      if (tb_top.fab_home_req_valid) begin
+        line_addr_t l;
+        l = tb_top.fab_home_req.addr[ADDR_W-1:LINE_OFS_W];
+        rw_req_cycles++;
+        if (tb_top.fab_home_req.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ}) begin
+          rw_reads++;
+          if (rw_writes_open.exists(l) && rw_writes_open[l] > 0) rw_reads_over_write++;
+        end
+        if (tb_top.fab_home_req.opcode == REQ_VICTIM_DIRTY) rw_dirty_victims++;
+        if (tb_top.fab_home_req.opcode == REQ_IO_READ) rw_io_reads++;
+      end
+    end
+  end
+
+  // Reads and dirty Victims of a few lines at the full request rate. The caching agents run their
+  // random traffic (reads, stores and Victims) and the two I/O agents read the same lines. Every
+  // read is checked against the last value written, and the memory model answers a read that
+  // overlaps a write of its line with the old or the new contents at random, so a read let past
+  // the write shows up as stale data about every other time.
+  task automatic t_random_rw_mix(string name, output string reason);
+    longint start;
+    int io_issued[NUM_IO_AGENTS];
+    int io_done;
+    real req_rate;
+    reason = "";
+    rw_req_cycles = 0;
+    rw_reads = 0;
+    rw_reads_over_write = 0;
+    rw_dirty_victims = 0;
+    rw_io_reads = 0;
+    rw_writes_open.delete();
+    rw_write_line.delete();
+    rw_watch = 1;
+    start = tb_cycle;
+
+    // I/O reads beside the caching traffic, two in flight per agent
+    foreach (io_issued[i]) io_issued[i] = 0;
+    io_done = 0;
+    while (!io_done) begin
+      @(posedge clk);
+      io_done = 1;
+      for (int i = 0; i < NUM_IO_AGENTS; i++) begin
+        if (io_issued[i] >= RW_IO_READS) continue;
+        io_done = 0;
+        if (agent_outstanding[IO_AGENT_BASE+i] < 2 && agent_cmd_q[IO_AGENT_BASE+i].size() == 0) begin
+          push_req(IO_AGENT_BASE + i, REQ_IO_READ, random_line($urandom_range(knob_rnd_lines - 1)),
+                   tb_cycle);
+          io_issued[i]++;
+        end
+      end
+    end
+    while (!tb_idle() || tb_completions == 0) @(posedge clk);
+    tb_top.wait_axi_quiet();
+    rw_watch = 0;
+
+    req_rate = real'(rw_req_cycles) / real'(tb_cycle - start);
+    $display(
+        "MEASURE %s %0d reads (%0d I/O) and %0d dirty Victims in %0d cycles, REQ busy %0.2f, %0d reads arrived with a write of their line in flight, %0d AXI reads met one",
+        name, rw_reads, rw_io_reads, rw_dirty_victims, tb_cycle - start, req_rate,
+        rw_reads_over_write, tb_top.u_mem.reads_over_write);
+    tb_check(rw_dirty_victims >= RW_MIN_VICTIMS, $sformatf(
+             "%s: only %0d dirty Victims", name, rw_dirty_victims));
+    tb_check(rw_io_reads >= NUM_IO_AGENTS * RW_IO_READS, $sformatf(
+             "%s: only %0d I/O reads", name, rw_io_reads));
+    tb_check(rw_reads_over_write >= RW_MIN_OVERLAPS, $sformatf(
+             "%s: only %0d reads arrived while a write of their line was in flight", name,
+             rw_reads_over_write));
+  endtask
+
   function automatic bit owns(string name);
-    return name inside {"stride_8k", "target_dat_busy_wb"};
+    return name inside {"stride_8k", "target_dat_busy_wb", "random_rw_mix"};
   endfunction
 
   function automatic bit configure(string name);
@@ -180,6 +279,17 @@ module wf_tb_stream_tests
         knob_rnd_gap_max = 0;
         knob_watchdog = 20000;
       end
+      "random_rw_mix": begin
+        knob_en_victim = 1;
+        knob_rnd_reqs = 120;
+        knob_rnd_lines = 6;
+        knob_rnd_ru_pct = 50;
+        knob_rnd_store_pct = 60;
+        knob_rnd_evict_pct = 60;
+        knob_rnd_max_out = 6;
+        knob_rnd_gap_max = 0;
+        knob_fab_delay_max = 4;
+      end
       default: ;
     endcase
     return 1;
@@ -190,6 +300,7 @@ module wf_tb_stream_tests
     case (name)
       "stride_8k": t_stride(8192, name, reason);
       "target_dat_busy_wb": t_dat_busy_wb(reason);
+      "random_rw_mix": t_random_rw_mix(name, reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
