@@ -193,11 +193,11 @@ still in the memory interface. The AXI memory answers a read that overlaps a wri
 with the old or the new contents at random, so a read let past the write returns stale data about
 half the time, and the agent that gets it fails the test against the last value written. The test
 also fails when fewer than 20 reads arrive with a write of their line in flight at AXI, which
-keeps the stimulus honest as the slice's timing changes. In SF the two seeds bring about 2,200
-reads (300 of them I/O reads) and 820 dirty Victims in 15,600 cycles, the REQ port is busy 24% of
-the cycles because each line serves one request at a time, and 111 and 130 reads arrive with a
-write of their line in flight. The slice issued no AXI read of a line while a write of it was
-outstanding.
+keeps the stimulus honest as the slice's timing changes. Each seed brings about 2,200 reads (300
+of them I/O reads) and 800 dirty Victims in about 15,500 cycles in either variant. The REQ port is
+busy about 25% of the cycles, because each line serves one request at a time, and between 111 and
+157 reads per run arrive with a write of their line in flight. In these runs the slice issued no
+AXI read of a line while a write of it was outstanding.
 
 ``ras_log_classes`` takes each error class on its own through its log: the first error's line and
 agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and

@@ -315,4 +315,3 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
 - `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
-- `random_rw_mix__md`, `random_rw_mix__2md`, `ras_log_classes__md`, `ras_clear_race__md`: new MD tests that Verilator translates without a warning, not yet run because the MD testbench build with them did not finish on the loaded machine (their SF rows pass). They stay here until their first run.
