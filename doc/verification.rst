@@ -25,7 +25,8 @@ Testbench
        watchdog and the end-of-test checks of memory against the last value written
    * - ``wf_tb_cache_agent.sv``
      - A behavioural private cache per caching agent, with a victim buffer, random evictions and
-       upgrades, and a check of every load against the last value written to the line
+       upgrades, and a check of every load against the last value written to the line. The cache
+       is the class ``wf_tb_cache_model``, one object per agent, so its code is compiled once
    * - ``wf_tb_io_agent.sv``
      - An I/O agent with reads, full and partial writes numbered in its own ``io_seq`` order
    * - ``wf_tb_fabric.sv``
@@ -44,8 +45,12 @@ Testbench
        transactions, and the checks at each commit and at the end of a test
    * - ``wf_tb_cov.sv``
      - The covergroups of the test plan
-   * - ``wf_tb_tests.sv``, ``wf_tb_tests_ext.sv``, ``wf_tb_race_tests.sv``, ``wf_tb_cases.sv``
-     - The tests, and the reader of the case files in ``dv/tests/cases``
+   * - ``wf_tb_tests.sv``, ``wf_tb_tests_ext.sv``, ``wf_tb_race_tests.sv``,
+       ``wf_tb_ras_tests.sv``, ``wf_tb_stream_tests.sv``, ``wf_tb_md_tests.sv``,
+       ``wf_tb_cover_tests.sv``
+     - The test modules, one per area, each with its own tests
+   * - ``wf_tb_cases.sv``
+     - The reader and player of the case files in ``dv/tests/cases``
    * - ``tb_ref_model_selftest.sv``
      - A self-test of the reference model with hand-made message sequences, each of which must be
        accepted or refused with the expected reason
@@ -55,6 +60,24 @@ half of a name before ``__`` is the test, the rest tells copies apart, so ``rand
 ``random_bp`` on another seed and ``rs_dir_i__md`` is ``rs_dir_i`` in the MD build. A test
 passes when it prints ``RESULT <name> PASS``, which it does only if no check, model comparison
 or assertion failed and the watchdog did not fire.
+
+Each test module runs its own tests. A test is a task of the module, and the module has three
+entries that name it: ``configure`` sets the test's knobs before reset, ``owns`` tells whether
+the module runs the name (in ``wf_tb_tests_ext`` and ``wf_tb_ras_tests``, the ``owned`` bit that
+``configure`` sets) and ``run`` calls the task. ``tb_top`` resets the slice, waits for the first
+REQ credit and then raises ``tb_test_started`` with the name in ``tb_test_name``. Every test
+module waits for that in an initial block of its own, and the one that owns the name runs the
+test and hands its result to ``tb_test_end``. ``tb_top`` then waits for the slice to go idle,
+checks memory and prints the result. A name that no module owns, or that two modules own, fails
+the test.
+
+We keep the tests apart in this way because Verilator turns each initial block into one C++
+coroutine with every task it calls inlined. With one block for all tests that coroutine was
+33 MB of C++ in a single function; with a block per module the largest is the 14 MB of
+``wf_tb_tests_ext``. A new test goes into the module of its area as a task, with a line in each
+of the three entries and a row in ``dv/tests/tests.list``. A new module follows
+``wf_tb_stream_tests.sv``: it is instantiated in ``wf_tb_tests``, its ``configure`` joins the
+chain in ``wf_tb_tests::configure``, and its file goes into ``dv/tb/tb.f``.
 
 Reference model and monitor
 ---------------------------

@@ -7,12 +7,19 @@ obj=$1
 shift
 generated=$obj.gen
 
+# Wall and CPU time of a step, on stderr, where the CI timing finds it in the build log
+timed() {
+  local TIMEFORMAT="$1: %R s wall, %U s user, %S s system"
+  shift
+  time "$@"
+}
+
 # Functions are split at 1,000 statements and files at 5,000. gcc's time grows faster than the size
 # of a function, and one clocked function of the MD slice otherwise held a file that took longer to
 # compile than all the others together.
 rm -rf "$generated"
-verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --output-split 5000 --output-split-cfuncs 1000 \
-  --Mdir "$generated" "$@"
+timed verilate verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --output-split 5000 \
+  --output-split-cfuncs 1000 --Mdir "$generated" "$@"
 
 # Keep the old time stamp of every unchanged file, so make recompiles only what the change touched. A
 # mutant copy starts from the clean build's folder and so costs one or two object files.
@@ -22,9 +29,10 @@ for file in "$generated"/*; do
 done
 rm -rf "$generated"
 
-# The coroutine of the initial block that runs the tests has every test task inlined into one
-# function, which gcc needs more than half an hour to optimize. We build its file without
-# optimization and without the precompiled header, which carries the optimized flags.
+# Each test module's initial block becomes one coroutine with all of its tests inlined, up to 14 MB
+# of C++ in one function. gcc takes about four times as long over such a function at -Os as at -O0,
+# and the tests spend their time in the design, not in these functions, so we build the coroutine
+# files without optimization and without the precompiled header, which carries the optimized flags.
 : > "$obj/unoptimized.mk"
 for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
   name=$(basename "$file" .cpp)
@@ -33,4 +41,4 @@ done
 
 jobs=(-j "${JOBS:-2}")
 [[ "${JOBS:-2}" == 0 ]] && jobs=()
-make -s -C "$obj" -f Vtb.mk -f unoptimized.mk "${jobs[@]}"
+timed compile make -s -C "$obj" -f Vtb.mk -f unoptimized.mk "${jobs[@]}"

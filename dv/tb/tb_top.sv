@@ -113,20 +113,18 @@ module tb_top
   );
 
   for (genvar a = 0; a < NUM_CACHE_AGENTS; a++) begin : g_cache
-    wf_tb_cache_agent #(
-        .AGENT(a)
-    ) u_agent (
+    wf_tb_cache_agent u_agent (
         .clk  (clk),
-        .rst_n(rst_n)
+        .rst_n(rst_n),
+        .AGENT(a)
     );
   end
 
   for (genvar a = 0; a < NUM_IO_AGENTS; a++) begin : g_io
-    wf_tb_io_agent #(
-        .AGENT(IO_AGENT_BASE + a)
-    ) u_agent (
+    wf_tb_io_agent u_agent (
         .clk  (clk),
-        .rst_n(rst_n)
+        .rst_n(rst_n),
+        .AGENT(IO_AGENT_BASE + a)
     );
   end
 
@@ -316,7 +314,16 @@ module tb_top
     tb_variant_md = int'(TB_VARIANT == VAR_MD);
     apply_reset(10);
     reason = "";
-    u_tests.run(test_name, reason);
+    u_tests.wait_ready(reason);
+    if (reason == "") begin
+      tb_test_name = u_tests.base_name(test_name);
+      tb_test_started = 1;
+      @(posedge clk);
+      if (tb_test_owners != 1)
+        reason = $sformatf("%0d test modules own %s", tb_test_owners, tb_test_name);
+      else wait (tb_test_ended);
+    end
+    if (reason == "") reason = tb_test_reason;
     if (reason == "") u_tests.wait_idle();
     if (reason == "") begin
       wait_axi_quiet();

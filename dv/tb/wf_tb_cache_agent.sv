@@ -1,13 +1,14 @@
 // Behavioral private cache of one caching agent
-module wf_tb_cache_agent
-  import wf_pkg::*;
-  import wf_tb_pkg::*;
-#(
-    parameter int AGENT = 0
-) (
-    input logic clk,
-    input logic rst_n
-);
+//
+// The cache is a class rather than the body of wf_tb_cache_agent, because Verilator writes out a
+// module's code once per instance and a class's once, and the sixteen copies took more compile
+// time than the rest of the testbench.
+import wf_pkg::*;
+import wf_tb_pkg::*;
+
+class wf_tb_cache_model;
+
+  int AGENT;
 
   typedef struct {
     bit           valid;
@@ -53,10 +54,10 @@ module wf_tb_cache_agent
     foreach (early_grants[c]) early_grants[c] = 0;
   endfunction
 
-  initial begin
+  function new();
     clear_model();
     stores = 0;
-  end
+  endfunction
 
   function automatic bit is_victim(req_opcode_e opcode);
     return opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY};
@@ -738,7 +739,7 @@ module wf_tb_cache_agent
     void'(store(held[$urandom_range(held.size()-1)], '0));
   endfunction
 
-  always @(posedge clk) begin
+  function automatic void step(bit rst_n);
     if (!rst_n) begin
       clear_model();
     end else begin
@@ -758,6 +759,21 @@ module wf_tb_cache_agent
       run_random();
       random_store();
     end
+  endfunction
+
+endclass
+
+module wf_tb_cache_agent (
+    input logic clk,
+    input logic rst_n,
+    input int   AGENT
+);
+
+  wf_tb_cache_model model = new();
+
+  always @(posedge clk) begin
+    model.AGENT = AGENT;
+    model.step(rst_n);
   end
 
 endmodule

@@ -296,4 +296,16 @@ module wf_tb_cover_tests
     endcase
   endtask
 
+  // Dispatch
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owns(tb_test_name)) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
+
 endmodule

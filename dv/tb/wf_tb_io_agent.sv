@@ -2,11 +2,10 @@
 module wf_tb_io_agent
   import wf_pkg::*;
   import wf_tb_pkg::*;
-#(
-    parameter int AGENT = IO_AGENT_BASE
-) (
+(
     input logic clk,
-    input logic rst_n
+    input logic rst_n,
+    input int   AGENT
 );
 
   localparam int NUM_SLICES = 1 << SLICE_W;

@@ -24,6 +24,21 @@ package wf_tb_pkg;
     if (!cond) tb_error(msg);
   endfunction
 
+  // Test dispatch. tb_top names the test and raises tb_test_started once the slice takes
+  // requests. Every test module waits for that in an initial block of its own, and the one that
+  // owns the name runs it and calls tb_test_end. Each module is then its own process, so the
+  // C++ compiler sees several small coroutines instead of one that holds every test.
+  string tb_test_name = "";
+  bit tb_test_started = 0;
+  int tb_test_owners = 0;
+  bit tb_test_ended = 0;
+  string tb_test_reason = "";
+
+  function automatic void tb_test_end(string reason);
+    tb_test_reason = reason;
+    tb_test_ended  = 1;
+  endfunction
+
   // Knobs, read from plusargs by tb_top
   int knob_seed = 1;
   int knob_watchdog = 20000;

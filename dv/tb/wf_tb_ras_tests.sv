@@ -668,4 +668,16 @@ module wf_tb_ras_tests
     expect_count(ERR_BUF_PAR, 1, "buffer parity");
   endtask
 
+  // Dispatch
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owned) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
+
 endmodule

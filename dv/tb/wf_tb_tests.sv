@@ -930,19 +930,30 @@ module wf_tb_tests
           knob_en_victim  = 1;
           return 1;
         end
-        return u_ext.configure(name);
+        if (u_ext.configure(name)) return 1;
+        return u_ext.u_ras.configure(name);
       end
     endcase
     return 1;
   endfunction
 
-  task automatic run(string full_name, output string reason);
+  function automatic bit owns(string name);
+    return name inside {"rs_dir_i", "ru_dir_i", "rs_dir_s", "rs_dir_s_self", "ru_dir_s",
+                        "ru_dir_s_self", "rs_dir_e_clean", "rs_dir_e_dirty", "ru_dir_e_clean",
+                        "ru_dir_e_dirty", "read_own_e", "multicast_inv", "chain_order",
+                        "retry_grant", "credit_zero_snp", "credit_zero_rsp", "credit_zero_dat",
+                        "wrong_slice", "random_small", "random_bp", "random_init", "random_atomic",
+                        "random_io", "random_all", "random_upgrade", "random_victim",
+                        "random_caching", "reset_mid", "first_cycle", "axi_read_error",
+                        "target_ar_latency", "target_fwd_latency", "target_dat_busy",
+                        "target_contention", "target_contention_retry", "registers", "bad_opcode",
+                        "dir_single_bit_error", "dir_double_bit_error"} ||
+        (name.len() > 5 && name.substr(0, 4) == "case_");
+  endfunction
+
+  task automatic run(string name, output string reason);
     string dir;
-    string name;
-    name   = base_name(full_name);
     reason = "";
-    wait_ready(reason);
-    if (reason != "") return;
     case (name)
       "rs_dir_i": t_rs_dir_i(reason);
       "ru_dir_i": t_ru_dir_i(reason);
@@ -981,30 +992,22 @@ module wf_tb_tests
       "dir_single_bit_error": t_dir_error(0, reason);
       "dir_double_bit_error": t_dir_error(1, reason);
       default: begin
-        if (u_md.owns(name)) begin
-          u_md.run(name, reason);
-          return;
-        end
-        if (u_cover.owns(name)) begin
-          u_cover.run(name, reason);
-          return;
-        end
-        if (u_races.owns(name)) begin
-          u_races.run(name, reason);
-          return;
-        end
-        if (u_stream.owns(name)) begin
-          u_stream.run(name, reason);
-          return;
-        end
-        if (u_ext.owned) begin
-          u_ext.run(name, reason);
-          return;
-        end
         if (!$value$plusargs("cases_dir=%s", dir)) dir = "dv/tests/cases";
         u_cases.run_case({dir, "/", name.substr(5, name.len() - 1), ".txt"}, reason);
       end
     endcase
   endtask
+
+  // Dispatch
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owns(tb_test_name)) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
 
 endmodule

@@ -1683,7 +1683,7 @@ module wf_tb_tests_ext
         knob_rnd_io_reqs = 60;
         knobs_backpressure();
       end
-      default: owned = u_ras.configure(name);
+      default: owned = 0;
     endcase
     return owned;
   endfunction
@@ -1719,8 +1719,20 @@ module wf_tb_tests_ext
       "retry_granted_other_slice": t_retry_granted_other_slice(reason);
       "random_mixed_bp": tb_top.u_tests.t_random(reason);
       "target_evict_unrelated": t_target_evict_unrelated(reason);
-      default: u_ras.run(name, reason);
+      default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
+
+  // Dispatch
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owned) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
 
 endmodule
