@@ -19,21 +19,25 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci lint elab test unit-tests ref-model-selftest top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
+.PHONY: all ci ci-times lint elab test unit-tests ref-model-selftest top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
 
 all: lint elab test
 
 # The checks of make ci, side by side. The mutants start once the clean unit testbenches are built,
 # because each mutant recompiles only what its change touches in a copy of them. Coverage merges what
 # the tests leave behind, so it waits for them. The two top-level builds head the longest chain
-# (build, tests, coverage), so they share eight compile jobs, and the MD build takes over those of
-# SF once SF is built. Make hands out its slots in the order of the goals and prerequisites, so the
-# top-level tests come first and the unit builds that the mutants wait for next. With -k a failing
-# check does not stop the others, and the run still fails.
+# (build, tests, coverage), so they share one compile job per core, and the MD build takes over
+# those of SF once SF is built. Make hands out its slots in the order of the goals and
+# prerequisites, so the top-level tests come first and the unit builds that the mutants wait for
+# next. With -k a failing check does not stop the others, and the run still fails.
 CI_CHECKS ?= test mutants formal lint elab coverage
 
 ci:
-	$(MAKE) -k -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=8 $(CI_CHECKS)
+	$(MAKE) -k -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=$(CI_SLOTS) $(CI_CHECKS)
+
+# The parts of make ci one after another, each with its wall and CPU time
+ci-times:
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/ci_times.sh
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint: $(VARIANTS:%=lint-%)

@@ -107,6 +107,7 @@ tests of the directory-cache writeback and the metadata errors):
 | `make formal` | SymbiYosys proofs of `formal/*.sby` on single modules at small sizes (`doc/formal.rst`); any result other than a pass fails |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
 | `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
+| `make ci-times` | The parts of `make ci` one after another, with the wall and CPU time of each (and of each top-level build step and test set) in `build/ci-times/table.txt`; run it under `taskset` to see a smaller machine |
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 | `make pnr` | Place and route of each unit in the OpenROAD flow from the same config and SDC, a sign-off check of each routed unit, and the checks on a synthesized netlist (outside CI) |
