@@ -114,17 +114,17 @@ module tb_top
 
   for (genvar a = 0; a < NUM_CACHE_AGENTS; a++) begin : g_cache
     wf_tb_cache_agent u_agent (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .AGENT(a)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .agent_id(a)
     );
   end
 
   for (genvar a = 0; a < NUM_IO_AGENTS; a++) begin : g_io
     wf_tb_io_agent u_agent (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .AGENT(IO_AGENT_BASE + a)
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .agent_id(IO_AGENT_BASE + a)
     );
   end
 

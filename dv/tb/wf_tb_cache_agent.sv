@@ -8,7 +8,7 @@ import wf_tb_pkg::*;
 
 class wf_tb_cache_model;
 
-  int AGENT;
+  int agent_id;
 
   typedef struct {
     bit           valid;
@@ -68,13 +68,13 @@ class wf_tb_cache_model;
                                    trk_id_t home_txn, grant_state_e state);
     rsp_msg_t r;
     r = '0;
-    r.src = agent_id_t'(AGENT);
+    r.src = agent_id_t'(agent_id);
     r.tgt = tgt;
     r.opcode = opcode;
     r.txn = txn;
     r.state = state;
     r.ack_cnt = '0;
-    agent_send(AGENT, msg_rsp(rsp_with_home_txn(r, home_txn)));
+    agent_send(agent_id, msg_rsp(rsp_with_home_txn(r, home_txn)));
   endfunction
 
   function automatic void send_line(agent_id_t tgt, dat_opcode_e opcode, agent_txn_t txn,
@@ -83,7 +83,7 @@ class wf_tb_cache_model;
     dat_msg_t d;
     for (int b = 0; b < BEATS; b++) begin
       d = '0;
-      d.src = agent_id_t'(AGENT);
+      d.src = agent_id_t'(agent_id);
       d.tgt = tgt;
       d.opcode = opcode;
       d.txn = txn;
@@ -93,7 +93,7 @@ class wf_tb_cache_model;
       d.poison = poison[b];
       d.be = '1;
       d.data = data[b*DATA_W+:DATA_W];
-      agent_send(AGENT, msg_dat(dat_with_home_txn(d, home_txn)));
+      agent_send(agent_id, msg_dat(dat_with_home_txn(d, home_txn)));
     end
   endfunction
 
@@ -101,7 +101,7 @@ class wf_tb_cache_model;
     req_msg_t r;
     r = '0;
     r.opcode = pend[t].opcode;
-    r.src = agent_id_t'(AGENT);
+    r.src = agent_id_t'(agent_id);
     r.txn = agent_txn_t'(t);
     r.addr = {pend[t].line_addr, {LINE_OFS_W{1'b0}}};
     if (pend[t].opcode == REQ_ATOMIC) begin
@@ -110,7 +110,7 @@ class wf_tb_cache_model;
     end
     r.granted = granted;
     pend[t].sent_granted = granted;
-    agent_send(AGENT, msg_req(r));
+    agent_send(agent_id, msg_req(r));
   endfunction
 
   // Issue
@@ -139,7 +139,7 @@ class wf_tb_cache_model;
         pend[t].compare = compare;
       end
     end
-    rec.agent = AGENT;
+    rec.agent = agent_id;
     rec.txn = agent_txn_t'(t);
     rec.opcode = opcode;
     rec.line_addr = line_addr;
@@ -153,13 +153,13 @@ class wf_tb_cache_model;
     rec.commit_cycle = -1;
     req_log.push_back(rec);
     pend[t].rec = req_log.size() - 1;
-    req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
+    req_open[rec_key(agent_id, agent_txn_t'(t))] = pend[t].rec;
     line_txn[line_addr] = t;
-    agent_outstanding[AGENT]++;
+    agent_outstanding[agent_id]++;
     send_req(t, 1'b0);
     if (knob_verbose > 1)
       $display(
-          "[%0t] agent %0d issues %s line %h txn %0d", $time, AGENT, opcode.name(), line_addr, t
+          "[%0t] agent %0d issues %s line %h txn %0d", $time, agent_id, opcode.name(), line_addr, t
       );
     return 1;
   endfunction
@@ -173,18 +173,18 @@ class wf_tb_cache_model;
     req_log[r].ack_cnt = pend[t].ack_cnt;
     req_log[r].data_src = pend[t].data_src;
     req_log[r].poison = pend[t].poison;
-    req_open.delete(rec_key(AGENT, agent_txn_t'(t)));
+    req_open.delete(rec_key(agent_id, agent_txn_t'(t)));
     line_txn.delete(pend[t].line_addr);
     pend[t].valid = 0;
     free_txn.push_back(t);
-    agent_outstanding[AGENT]--;
+    agent_outstanding[agent_id]--;
     tb_last_progress = tb_cycle;
     tb_completions++;
     if (knob_verbose > 1)
       $display(
           "[%0t] agent %0d done %s line %h txn %0d grant %s acks %0d",
           $time,
-          AGENT,
+          agent_id,
           pend[t].opcode.name(),
           pend[t].line_addr,
           t,
@@ -216,7 +216,7 @@ class wf_tb_cache_model;
     if ($countones(pend[t].ack_from) < pend[t].ack_cnt) return;
     tb_check($countones(pend[t].ack_from) == pend[t].ack_cnt, $sformatf(
              "agent %0d txn %0d: %0d InvAcks for an ack count of %0d",
-             AGENT,
+             agent_id,
              t,
              $countones(
                  pend[t].ack_from
@@ -228,7 +228,7 @@ class wf_tb_cache_model;
     if (pend[t].opcode == REQ_ATOMIC) begin
       tb_check(pend[t].grant == GS_I && pend[t].ack_cnt == 0, $sformatf(
                "agent %0d: atomic line %h granted %s with %0d acks",
-               AGENT,
+               agent_id,
                pend[t].line_addr,
                pend[t].grant.name(),
                pend[t].ack_cnt
@@ -238,7 +238,7 @@ class wf_tb_cache_model;
                pend[t].data[pend[t].word*64+:64] == req_log[pend[t].rec].expected_old,
           $sformatf(
           "agent %0d: atomic %s line %h word %0d returned %h, old word %h",
-          AGENT,
+          agent_id,
           pend[t].atomic_op.name(),
           pend[t].line_addr,
           pend[t].word,
@@ -251,31 +251,31 @@ class wf_tb_cache_model;
     end
 
     if (pend[t].opcode == REQ_UPGRADE) begin
-      tb_check(state_of(AGENT, pend[t].line_addr) == GS_S, $sformatf(
+      tb_check(state_of(agent_id, pend[t].line_addr) == GS_S, $sformatf(
                "agent %0d: UpgAck for line %h held %s",
-               AGENT,
+               agent_id,
                pend[t].line_addr,
                state_of(
-                   AGENT, pend[t].line_addr
+                   agent_id, pend[t].line_addr
                ).name()
                ));
-      pend[t].data = agent_data[AGENT].exists(pend[t].line_addr) ?
-          agent_data[AGENT][pend[t].line_addr] : '0;
+      pend[t].data = agent_data[agent_id].exists(pend[t].line_addr) ?
+          agent_data[agent_id][pend[t].line_addr] : '0;
       tb_check(pend[t].data == golden_read(pend[t].line_addr), $sformatf(
                "agent %0d: shared copy of line %h differs from the last write at Upgrade",
-               AGENT,
+               agent_id,
                pend[t].line_addr
                ));
       pend[t].grant = GS_E;
     end else if (pend[t].opcode == REQ_READ_UNIQUE) begin
       tb_check(
           pend[t].grant inside {GS_E, GS_M}, $sformatf(
-          "agent %0d: ReadUnique line %h granted %s", AGENT, pend[t].line_addr, pend[t].grant.name()
+          "agent %0d: ReadUnique line %h granted %s", agent_id, pend[t].line_addr, pend[t].grant.name()
           ));
     end else begin
       tb_check(
           pend[t].grant inside {GS_S, GS_E}, $sformatf(
-          "agent %0d: ReadShared line %h granted %s", AGENT, pend[t].line_addr, pend[t].grant.name()
+          "agent %0d: ReadShared line %h granted %s", agent_id, pend[t].line_addr, pend[t].grant.name()
           ));
     end
 
@@ -283,12 +283,12 @@ class wf_tb_cache_model;
       golden = expected_line(t);
       if (expect_poison.exists(pend[t].line_addr)) begin
         tb_check(pend[t].poison, $sformatf(
-                 "agent %0d: line %h read without the expected poison", AGENT, pend[t].line_addr));
+                 "agent %0d: line %h read without the expected poison", agent_id, pend[t].line_addr));
         expect_poison.delete(pend[t].line_addr);
       end else if (!pend[t].poison || knob_axi_rerr_pct == 0) begin
         tb_check(!pend[t].poison && pend[t].data == golden, $sformatf(
                  "agent %0d: line %h read %h%s, last written %h",
-                 AGENT,
+                 agent_id,
                  pend[t].line_addr,
                  pend[t].data,
                  pend[t].poison ? " poisoned" : "",
@@ -296,7 +296,7 @@ class wf_tb_cache_model;
                  ));
       end
     end
-    set_agent_state(AGENT, pend[t].line_addr, pend[t].grant, pend[t].data);
+    set_agent_state(agent_id, pend[t].line_addr, pend[t].grant, pend[t].data);
     ack_txn = compack_txn(t);
     send_rsp(HOME_ID, RSP_COMP_ACK, ack_txn, pend[t].home_txn, GS_I);
     finish(t, pend[t].grant);
@@ -308,21 +308,21 @@ class wf_tb_cache_model;
     t = int'(d.txn);
     if (!pend[t].valid || is_victim(pend[t].opcode) || pend[t].opcode == REQ_UPGRADE) begin
       tb_error($sformatf(
-               "agent %0d: %s for txn %0d with no read outstanding", AGENT, d.opcode.name(), t));
+               "agent %0d: %s for txn %0d with no read outstanding", agent_id, d.opcode.name(), t));
       return;
     end
     if (!(d.opcode inside {DAT_COMP_DATA, DAT_FWD_DATA})) begin
-      tb_error($sformatf("agent %0d: unexpected %s", AGENT, d.opcode.name()));
+      tb_error($sformatf("agent %0d: unexpected %s", agent_id, d.opcode.name()));
       return;
     end
     if (pend[t].beats[d.beat])
-      tb_error($sformatf("agent %0d txn %0d: beat %0d twice", AGENT, t, d.beat));
+      tb_error($sformatf("agent %0d txn %0d: beat %0d twice", agent_id, t, d.beat));
     if (pend[t].have_hdr) begin
       tb_check(
           pend[t].grant == d.state && pend[t].ack_cnt == int'(d.ack_cnt) &&
                pend[t].data_src == int'(d.src) && pend[t].home_txn == dat_home_txn(
           d), $sformatf(
-          "agent %0d txn %0d: beats disagree on state, ack count, source or home txn", AGENT, t));
+          "agent %0d txn %0d: beats disagree on state, ack count, source or home txn", agent_id, t));
     end
     pend[t].have_hdr = 1;
     pend[t].grant = d.state;
@@ -333,11 +333,11 @@ class wf_tb_cache_model;
     pend[t].data[d.beat*DATA_W+:DATA_W] = d.data;
     pend[t].poison |= d.poison;
     if (d.opcode == DAT_COMP_DATA)
-      tb_check(d.src == HOME_ID, $sformatf("agent %0d: COMP_DATA from agent %0d", AGENT, d.src));
+      tb_check(d.src == HOME_ID, $sformatf("agent %0d: COMP_DATA from agent %0d", agent_id, d.src));
     else
       tb_check(
-          int'(d.src) < NUM_CACHE_AGENTS && int'(d.src) != AGENT && pend[t].opcode != REQ_ATOMIC,
-          $sformatf("agent %0d: FWD_DATA from %0d for %s", AGENT, d.src, pend[t].opcode.name()));
+          int'(d.src) < NUM_CACHE_AGENTS && int'(d.src) != agent_id && pend[t].opcode != REQ_ATOMIC,
+          $sformatf("agent %0d: FWD_DATA from %0d for %s", agent_id, d.src, pend[t].opcode.name()));
   endfunction
 
   // Inbound response
@@ -347,22 +347,22 @@ class wf_tb_cache_model;
     case (r.opcode)
       RSP_INV_ACK: begin
         if (!pend[t].valid || !(pend[t].opcode inside {REQ_READ_UNIQUE, REQ_UPGRADE})) begin
-          tb_error($sformatf("agent %0d: InvAck from %0d for txn %0d not waiting", AGENT, r.src, t
+          tb_error($sformatf("agent %0d: InvAck from %0d for txn %0d not waiting", agent_id, r.src, t
                    ));
           return;
         end
         if (int'(r.src) >= NUM_CACHE_AGENTS || pend[t].ack_from[r.src[3:0]]) begin
-          tb_error($sformatf("agent %0d: duplicate or bad InvAck from %0d", AGENT, r.src));
+          tb_error($sformatf("agent %0d: duplicate or bad InvAck from %0d", agent_id, r.src));
           return;
         end
         pend[t].ack_from[r.src[3:0]] = 1'b1;
       end
       RSP_UPG_ACK: begin
         if (!pend[t].valid || pend[t].opcode != REQ_UPGRADE || pend[t].upg_ack) begin
-          tb_error($sformatf("agent %0d: UpgAck for txn %0d not upgrading", AGENT, t));
+          tb_error($sformatf("agent %0d: UpgAck for txn %0d not upgrading", agent_id, t));
           return;
         end
-        tb_check(r.state == GS_E, $sformatf("agent %0d: UpgAck with state %s", AGENT, r.state.name()
+        tb_check(r.state == GS_E, $sformatf("agent %0d: UpgAck with state %s", agent_id, r.state.name()
                  ));
         pend[t].upg_ack  = 1;
         pend[t].ack_cnt  = int'(r.ack_cnt);
@@ -372,15 +372,15 @@ class wf_tb_cache_model;
       RSP_UPG_FAIL: begin
         line_addr_t line_addr;
         if (!pend[t].valid || pend[t].opcode != REQ_UPGRADE) begin
-          tb_error($sformatf("agent %0d: UpgFail for txn %0d not upgrading", AGENT, t));
+          tb_error($sformatf("agent %0d: UpgFail for txn %0d not upgrading", agent_id, t));
           return;
         end
-        tb_check(state_of(AGENT, pend[t].line_addr) == GS_I, $sformatf(
+        tb_check(state_of(agent_id, pend[t].line_addr) == GS_I, $sformatf(
                  "agent %0d: UpgFail for line %h still held %s",
-                 AGENT,
+                 agent_id,
                  pend[t].line_addr,
                  state_of(
-                     AGENT, pend[t].line_addr
+                     agent_id, pend[t].line_addr
                  ).name()
                  ));
         line_addr = pend[t].line_addr;
@@ -391,7 +391,7 @@ class wf_tb_cache_model;
       RSP_DATA_PULL: begin
         if (!pend[t].valid || pend[t].pulled ||
             !(pend[t].opcode inside {REQ_VICTIM_DIRTY, REQ_VICTIM_CLEAN, REQ_ATOMIC})) begin
-          tb_error($sformatf("agent %0d: DataPull for txn %0d with nothing to pull", AGENT, t));
+          tb_error($sformatf("agent %0d: DataPull for txn %0d with nothing to pull", agent_id, t));
           return;
         end
         pend[t].pulled   = 1;
@@ -403,7 +403,7 @@ class wf_tb_cache_model;
           operand[63:0] = pend[t].operand;
           operand[127:64] = pend[t].compare;
           m.rec = pend[t].rec;
-          m.agent = AGENT;
+          m.agent = agent_id;
           m.home_txn = pend[t].home_txn;
           m.line_addr = pend[t].line_addr;
           m.atomic = 1;
@@ -416,46 +416,46 @@ class wf_tb_cache_model;
           send_line(HOME_ID, DAT_WR_DATA, agent_txn_t'(pend[t].home_txn), pend[t].home_txn, GS_I,
                     '0, operand);
         end else begin
-          tb_check(pend[t].opcode == REQ_VICTIM_DIRTY && victim_state[AGENT].exists(
-                   pend[t].line_addr) && victim_state[AGENT][pend[t].line_addr] == GS_M,
+          tb_check(pend[t].opcode == REQ_VICTIM_DIRTY && victim_state[agent_id].exists(
+                   pend[t].line_addr) && victim_state[agent_id][pend[t].line_addr] == GS_M,
                    $sformatf(
                    "agent %0d: DataPull for %s of line %h, victim buffer holds %s",
-                   AGENT,
+                   agent_id,
                    pend[t].opcode.name(),
                    pend[t].line_addr,
                    copy_of(
-                       AGENT, pend[t].line_addr
+                       agent_id, pend[t].line_addr
                    ).name()
                    ));
           send_line(HOME_ID, DAT_WR_DATA, agent_txn_t'(pend[t].home_txn), pend[t].home_txn, GS_I,
-                    '0, victim_data[AGENT].exists(pend[t].line_addr
-                    ) ? victim_data[AGENT][pend[t].line_addr] : '0);
+                    '0, victim_data[agent_id].exists(pend[t].line_addr
+                    ) ? victim_data[agent_id][pend[t].line_addr] : '0);
           // the home has the data now and may grant the line elsewhere, so the copy is clean
-          if (victim_state[AGENT].exists(pend[t].line_addr))
-            victim_state[AGENT][pend[t].line_addr] = GS_E;
+          if (victim_state[agent_id].exists(pend[t].line_addr))
+            victim_state[agent_id][pend[t].line_addr] = GS_E;
         end
       end
       RSP_VIC_ACK: begin
         if (!pend[t].valid || !is_victim(pend[t].opcode)) begin
-          tb_error($sformatf("agent %0d: VicAck for txn %0d without a Victim", AGENT, t));
+          tb_error($sformatf("agent %0d: VicAck for txn %0d without a Victim", agent_id, t));
           return;
         end
-        tb_check(!agent_state[AGENT].exists(pend[t].line_addr), $sformatf(
-                 "agent %0d: line %h is cached while its Victim is out", AGENT, pend[t].line_addr));
-        victim_state[AGENT].delete(pend[t].line_addr);
-        victim_data[AGENT].delete(pend[t].line_addr);
+        tb_check(!agent_state[agent_id].exists(pend[t].line_addr), $sformatf(
+                 "agent %0d: line %h is cached while its Victim is out", agent_id, pend[t].line_addr));
+        victim_state[agent_id].delete(pend[t].line_addr);
+        victim_data[agent_id].delete(pend[t].line_addr);
         pend[t].data_src = int'(HOME_ID);
         finish(t, GS_I);
       end
       RSP_ERR: begin
         if (!pend[t].valid) begin
-          tb_error($sformatf("agent %0d: RSP_ERR for idle txn %0d", AGENT, t));
+          tb_error($sformatf("agent %0d: RSP_ERR for idle txn %0d", agent_id, t));
           return;
         end
         tb_check(slice_of(pend[t].line_addr) != slice_id_t'(knob_slice) || class_of(pend[t].opcode
                  ) == CLS_IO, $sformatf(
                  "agent %0d: RSP_ERR for %s of line %h of this slice",
-                 AGENT,
+                 agent_id,
                  pend[t].opcode.name(),
                  pend[t].line_addr
                  ));
@@ -464,7 +464,7 @@ class wf_tb_cache_model;
         finish(t, GS_I);
       end
       default: begin
-        tb_error($sformatf("agent %0d: unexpected %s from home", AGENT, r.opcode.name()));
+        tb_error($sformatf("agent %0d: unexpected %s from home", agent_id, r.opcode.name()));
       end
     endcase
   endfunction
@@ -476,13 +476,13 @@ class wf_tb_cache_model;
     if (m.opcode == RTY_RETRY_ACK) begin
       t = int'(m.txn);
       if (!pend[t].valid || pend[t].waiting_grant) begin
-        tb_error($sformatf("agent %0d: RetryAck for txn %0d not in flight", AGENT, t));
+        tb_error($sformatf("agent %0d: RetryAck for txn %0d not in flight", agent_id, t));
         return;
       end
       tb_check(!pend[t].sent_granted, $sformatf(
-               "agent %0d: request txn %0d sent with a granted credit was retried", AGENT, t));
+               "agent %0d: request txn %0d sent with a granted credit was retried", agent_id, t));
       tb_check(m.cls == class_of(pend[t].opcode), $sformatf(
-               "agent %0d: RetryAck class %0d for txn %0d", AGENT, m.cls, t));
+               "agent %0d: RetryAck class %0d for txn %0d", agent_id, m.cls, t));
       pend[t].waiting_grant = 1;
       pend[t].retry_cycle   = tb_cycle;
       req_log[pend[t].rec].retries++;
@@ -512,16 +512,16 @@ class wf_tb_cache_model;
 
   // A snoop changes the copy wherever it is, in the cache or in the victim buffer
   function automatic void set_copy(line_addr_t line_addr, grant_state_e state, line_data_t data);
-    if (victim_state[AGENT].exists(line_addr)) begin
+    if (victim_state[agent_id].exists(line_addr)) begin
       if (state == GS_I) begin
-        victim_state[AGENT].delete(line_addr);
-        victim_data[AGENT].delete(line_addr);
+        victim_state[agent_id].delete(line_addr);
+        victim_data[agent_id].delete(line_addr);
       end else begin
-        victim_state[AGENT][line_addr] = state;
-        victim_data[AGENT][line_addr]  = data;
+        victim_state[agent_id][line_addr] = state;
+        victim_data[agent_id][line_addr]  = data;
       end
     end else begin
-      set_agent_state(AGENT, line_addr, state, data);
+      set_agent_state(agent_id, line_addr, state, data);
     end
   endfunction
 
@@ -532,22 +532,22 @@ class wf_tb_cache_model;
     agent_txn_t home_txn;
     logic [1:0] poison;
     int key;
-    state = copy_of(AGENT, s.line_addr);
+    state = copy_of(agent_id, s.line_addr);
     // a test may spoil the dirty line this snoop makes us send
     poison = '0;
-    if (state == GS_M && answer_poison[AGENT].exists(s.line_addr)) begin
-      poison = answer_poison[AGENT][s.line_addr];
-      answer_poison[AGENT].delete(s.line_addr);
+    if (state == GS_M && answer_poison[agent_id].exists(s.line_addr)) begin
+      poison = answer_poison[agent_id][s.line_addr];
+      answer_poison[agent_id].delete(s.line_addr);
     end
-    if (agent_data[AGENT].exists(s.line_addr)) data = agent_data[AGENT][s.line_addr];
-    else if (victim_data[AGENT].exists(s.line_addr)) data = victim_data[AGENT][s.line_addr];
+    if (agent_data[agent_id].exists(s.line_addr)) data = agent_data[agent_id][s.line_addr];
+    else if (victim_data[agent_id].exists(s.line_addr)) data = victim_data[agent_id][s.line_addr];
     else data = '0;
     home_txn = agent_txn_t'(s.home_txn);
     if (s.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
       if (!(state inside {GS_E, GS_M})) begin
         tb_error(
             $sformatf(
-            "agent %0d: %s for line %h held %s", AGENT, s.opcode.name(), s.line_addr, state.name()
+            "agent %0d: %s for line %h held %s", agent_id, s.opcode.name(), s.line_addr, state.name()
             ));
         return;
       end
@@ -558,11 +558,11 @@ class wf_tb_cache_model;
         req_log[req_open[key]].snapshot = golden_read(s.line_addr);
       end
       tb_check(data == golden_read(s.line_addr), $sformatf(
-               "agent %0d: owned line %h differs from the last write", AGENT, s.line_addr));
+               "agent %0d: owned line %h differs from the last write", agent_id, s.line_addr));
     end
     case (s.opcode)
       SNP_FWD_SHARED: begin
-        tb_check(s.state == GS_S, $sformatf("agent %0d: FwdShared grants %s", AGENT, s.state.name()
+        tb_check(s.state == GS_S, $sformatf("agent %0d: FwdShared grants %s", agent_id, s.state.name()
                  ));
         send_line(s.req_agent, DAT_FWD_DATA, s.req_txn, s.home_txn, GS_S, s.ack_cnt, data, poison);
         if (state == GS_M)
@@ -582,7 +582,7 @@ class wf_tb_cache_model;
       end
       SNP_INV: begin
         tb_check(state inside {GS_I, GS_S}, $sformatf(
-                 "agent %0d: Inv for line %h held %s", AGENT, s.line_addr, state.name()));
+                 "agent %0d: Inv for line %h held %s", agent_id, s.line_addr, state.name()));
         set_copy(s.line_addr, GS_I, '0);
         send_rsp(s.req_agent, RSP_INV_ACK, s.req_txn, s.home_txn, GS_I);
       end
@@ -592,7 +592,7 @@ class wf_tb_cache_model;
           send_line(HOME_ID, DAT_SNP_RESP_DATA, home_txn, s.home_txn, GS_I, '0, data, poison);
         else send_rsp(HOME_ID, RSP_SNP_RESP, home_txn, s.home_txn, GS_I);
       end
-      default: tb_error($sformatf("agent %0d: unknown snoop opcode %0d", AGENT, s.opcode));
+      default: tb_error($sformatf("agent %0d: unknown snoop opcode %0d", agent_id, s.opcode));
     endcase
   endfunction
 
@@ -601,14 +601,14 @@ class wf_tb_cache_model;
     grant_state_e state;
     line_data_t data;
     int w;
-    state = state_of(AGENT, line_addr);
+    state = state_of(agent_id, line_addr);
     if (!(state inside {GS_E, GS_M}) || line_txn.exists(line_addr)) return 0;
     if (value == '0) value = {$urandom, $urandom};
     w = $urandom_range(7);
-    data = agent_data[AGENT][line_addr];
+    data = agent_data[agent_id][line_addr];
     data[w*64+:64] = value;
     golden_mem[line_addr] = data;
-    set_agent_state(AGENT, line_addr, GS_M, data);
+    set_agent_state(agent_id, line_addr, GS_M, data);
     stores++;
     return 1;
   endfunction
@@ -616,27 +616,27 @@ class wf_tb_cache_model;
   function automatic bit evict(line_addr_t line_addr);
     grant_state_e state;
     line_data_t   data;
-    state = state_of(AGENT, line_addr);
+    state = state_of(agent_id, line_addr);
     if (state == GS_I) return 1;
     if (line_txn.exists(line_addr)) return 0;
-    data = agent_data[AGENT][line_addr];
+    data = agent_data[agent_id][line_addr];
     if (!issue((state == GS_M) ? REQ_VICTIM_DIRTY : REQ_VICTIM_CLEAN, line_addr)) return 0;
-    set_agent_state(AGENT, line_addr, GS_I, '0);
-    victim_state[AGENT][line_addr] = state;
-    victim_data[AGENT][line_addr]  = data;
+    set_agent_state(agent_id, line_addr, GS_I, '0);
+    victim_state[agent_id][line_addr] = state;
+    victim_data[agent_id][line_addr]  = data;
     return 1;
   endfunction
 
   function automatic line_addr_t held_line();
     line_addr_t held[$];
-    foreach (agent_state[AGENT][l]) held.push_back(l);
+    foreach (agent_state[agent_id][l]) held.push_back(l);
     return held[$urandom_range(held.size()-1)];
   endfunction
 
   // Capacity eviction of a random cached line that has no request in flight
   function automatic void evict_random();
     line_addr_t held[$];
-    foreach (agent_state[AGENT][l]) if (!line_txn.exists(l)) held.push_back(l);
+    foreach (agent_state[agent_id][l]) if (!line_txn.exists(l)) held.push_back(l);
     if (held.size() == 0) return;
     void'(evict(held[$urandom_range(held.size()-1)]));
   endfunction
@@ -645,8 +645,8 @@ class wf_tb_cache_model;
   function automatic void run_commands();
     tb_cmd_t c;
     bit done;
-    if (agent_cmd_q[AGENT].size() == 0) return;
-    c = agent_cmd_q[AGENT][0];
+    if (agent_cmd_q[agent_id].size() == 0) return;
+    c = agent_cmd_q[agent_id][0];
     if (c.cycle > tb_cycle) return;
     done = 0;
     case (c.kind)
@@ -654,10 +654,10 @@ class wf_tb_cache_model;
       done = issue(c.opcode, c.line_addr, c.atomic_op, c.fixed, c.word, c.value, c.compare);
       CMD_STORE: begin
         // a store waits for the agent's own request; a line it holds neither E nor M is skipped
-        if (!line_txn.exists(c.line_addr) && !(state_of(AGENT, c.line_addr) inside {GS_E, GS_M}))
+        if (!line_txn.exists(c.line_addr) && !(state_of(agent_id, c.line_addr) inside {GS_E, GS_M}))
         begin
-          $display("[%0t] agent %0d skips a store to line %h held %s", $time, AGENT, c.line_addr,
-                   state_of(AGENT, c.line_addr).name());
+          $display("[%0t] agent %0d skips a store to line %h held %s", $time, agent_id, c.line_addr,
+                   state_of(agent_id, c.line_addr).name());
           done = 1;
         end else begin
           done = store(c.line_addr, c.value);
@@ -666,14 +666,14 @@ class wf_tb_cache_model;
       CMD_DROP: begin
         // silent drop of a shared copy; the directory keeps listing us
         if (!line_txn.exists(c.line_addr)) begin
-          if (state_of(AGENT, c.line_addr) == GS_S) set_agent_state(AGENT, c.line_addr, GS_I, '0);
+          if (state_of(agent_id, c.line_addr) == GS_S) set_agent_state(agent_id, c.line_addr, GS_I, '0);
           done = 1;
         end
       end
       CMD_EVICT: done = evict(c.line_addr);
       default:   done = 1;
     endcase
-    if (done) void'(agent_cmd_q[AGENT].pop_front());
+    if (done) void'(agent_cmd_q[agent_id].pop_front());
   endfunction
 
   // Random traffic over a small pool of lines
@@ -681,21 +681,21 @@ class wf_tb_cache_model;
     line_addr_t line_addr;
     grant_state_e state;
     int n;
-    if (AGENT >= knob_rnd_agents || issued_random >= knob_rnd_reqs) return;
-    if (tb_cycle < next_random || agent_outstanding[AGENT] >= knob_rnd_max_out) return;
-    n = issued_random * NUM_CACHE_AGENTS + AGENT;
-    if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[AGENT].size() >= knob_rnd_capacity) begin
+    if (agent_id >= knob_rnd_agents || issued_random >= knob_rnd_reqs) return;
+    if (tb_cycle < next_random || agent_outstanding[agent_id] >= knob_rnd_max_out) return;
+    n = issued_random * NUM_CACHE_AGENTS + agent_id;
+    if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[agent_id].size() >= knob_rnd_capacity) begin
       evict_random();
       next_random = tb_cycle + $urandom_range(knob_rnd_gap_max);
       return;
     end
     if (knob_rnd_fresh != 0) line_addr = make_line(n % SF_SETS, 100 + n / SF_SETS);
-    else if (knob_rnd_reuse_pct != 0 && agent_state[AGENT].size() != 0 &&
+    else if (knob_rnd_reuse_pct != 0 && agent_state[agent_id].size() != 0 &&
              $urandom_range(99) < knob_rnd_reuse_pct)
       line_addr = held_line();
     else line_addr = random_line($urandom_range(knob_rnd_lines - 1));
     if (line_txn.exists(line_addr)) return;
-    state = state_of(AGENT, line_addr);
+    state = state_of(agent_id, line_addr);
     case (state)
       GS_I: begin
         if (knob_en_atomic != 0 && $urandom_range(99) < knob_rnd_atomic_pct) begin
@@ -733,8 +733,8 @@ class wf_tb_cache_model;
   function automatic void random_store();
     line_addr_t held[$];
     if (knob_rnd_store_pct == 0 || $urandom_range(99) >= knob_rnd_store_pct) return;
-    foreach (agent_state[AGENT][l])
-    if (agent_state[AGENT][l] inside {GS_E, GS_M} && !line_txn.exists(l)) held.push_back(l);
+    foreach (agent_state[agent_id][l])
+    if (agent_state[agent_id][l] inside {GS_E, GS_M} && !line_txn.exists(l)) held.push_back(l);
     if (held.size() == 0) return;
     void'(store(held[$urandom_range(held.size()-1)], '0));
   endfunction
@@ -744,14 +744,14 @@ class wf_tb_cache_model;
       clear_model();
     end else begin
       tb_msg_t m;
-      while (fab_to_agent_q[AGENT].size() > 0) begin
-        m = fab_to_agent_q[AGENT].pop_front();
+      while (fab_to_agent_q[agent_id].size() > 0) begin
+        m = fab_to_agent_q[agent_id].pop_front();
         case (m.ch)
           CH_DAT:   take_dat(m.dat);
           CH_RSP:   take_rsp(m.rsp);
           CH_SNP:   take_snp(m.snp);
           CH_RETRY: take_retry(m.retry);
-          default:  tb_error($sformatf("agent %0d: request delivered to an agent", AGENT));
+          default:  tb_error($sformatf("agent %0d: request delivered to an agent", agent_id));
         endcase
       end
       for (int t = 0; t < 256; t++) if (pend[t].valid) try_complete(t);
@@ -766,13 +766,13 @@ endclass
 module wf_tb_cache_agent (
     input logic clk,
     input logic rst_n,
-    input int   AGENT
+    input int   agent_id
 );
 
   wf_tb_cache_model model = new();
 
   always @(posedge clk) begin
-    model.AGENT = AGENT;
+    model.agent_id = agent_id;
     model.step(rst_n);
   end
 

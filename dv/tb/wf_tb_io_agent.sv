@@ -5,7 +5,7 @@ module wf_tb_io_agent
 (
     input logic clk,
     input logic rst_n,
-    input int   AGENT
+    input int   agent_id
 );
 
   localparam int NUM_SLICES = 1 << SLICE_W;
@@ -75,14 +75,14 @@ module wf_tb_io_agent
     req_msg_t r;
     r = '0;
     r.opcode = pend[t].opcode;
-    r.src = agent_id_t'(AGENT);
+    r.src = agent_id_t'(agent_id);
     r.txn = agent_txn_t'(t);
     r.addr = {pend[t].line_addr, {LINE_OFS_W{1'b0}}};
     r.io_seq = is_write(pend[t].opcode) ? pend[t].seq : '0;
     r.granted = granted;
     pend[t].sent_granted = granted;
     if (granted && pend[t].slice != knob_slice) granted_other_slice++;
-    agent_send(AGENT, msg_req(r));
+    agent_send(agent_id, msg_req(r));
   endfunction
 
   // io_seq counts per slice, and the limit of 8 writes in flight is per slice too
@@ -109,7 +109,7 @@ module wf_tb_io_agent
       next_seq[slice]++;
       writes_out[slice]++;
     end
-    rec.agent = AGENT;
+    rec.agent = agent_id;
     rec.txn = agent_txn_t'(t);
     rec.opcode = opcode;
     rec.line_addr = line_addr;
@@ -122,8 +122,8 @@ module wf_tb_io_agent
     rec.service_cycle = -1;
     req_log.push_back(rec);
     pend[t].rec = req_log.size() - 1;
-    req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
-    agent_outstanding[AGENT]++;
+    req_open[rec_key(agent_id, agent_txn_t'(t))] = pend[t].rec;
+    agent_outstanding[agent_id]++;
     send_req(t, granted);
     return 1;
   endfunction
@@ -134,11 +134,11 @@ module wf_tb_io_agent
     req_log[r].done = 1;
     req_log[r].complete_cycle = tb_cycle;
     req_log[r].poison = pend[t].poison;
-    req_open.delete(rec_key(AGENT, agent_txn_t'(t)));
+    req_open.delete(rec_key(agent_id, agent_txn_t'(t)));
     if (is_write(pend[t].opcode)) writes_out[pend[t].slice]--;
     pend[t].valid = 0;
     free_txn.push_back(t);
-    agent_outstanding[AGENT]--;
+    agent_outstanding[agent_id]--;
     tb_last_progress = tb_cycle;
     tb_completions++;
   endfunction
@@ -148,14 +148,14 @@ module wf_tb_io_agent
     line_data_t expected;
     t = int'(d.txn);
     if (!pend[t].valid || pend[t].opcode != REQ_IO_READ) begin
-      tb_error($sformatf("io agent %0d: data for txn %0d not reading", AGENT, t));
+      tb_error($sformatf("io agent %0d: data for txn %0d not reading", agent_id, t));
       return;
     end
     tb_check(d.state == GS_I && d.ack_cnt == '0, $sformatf(
-             "io agent %0d: read data granted %s with %0d acks", AGENT, d.state.name(), d.ack_cnt));
+             "io agent %0d: read data granted %s with %0d acks", agent_id, d.state.name(), d.ack_cnt));
     tb_check(d.opcode == DAT_COMP_DATA ? d.src == HOME_ID : int'(d.src) < NUM_CACHE_AGENTS,
-             $sformatf("io agent %0d: %s from %0d", AGENT, d.opcode.name(), d.src));
-    if (pend[t].beats[d.beat]) tb_error($sformatf("io agent %0d: beat %0d twice", AGENT, d.beat));
+             $sformatf("io agent %0d: %s from %0d", agent_id, d.opcode.name(), d.src));
+    if (pend[t].beats[d.beat]) tb_error($sformatf("io agent %0d: beat %0d twice", agent_id, d.beat));
     pend[t].beats[d.beat] = 1'b1;
     pend[t].data[d.beat*DATA_W+:DATA_W] = d.data;
     pend[t].poison |= d.poison;
@@ -166,13 +166,13 @@ module wf_tb_io_agent
       read_data[pend[t].rec] = pend[t].data;
       if (expect_poison.exists(pend[t].line_addr)) begin
         tb_check(pend[t].poison, $sformatf(
-                 "io agent %0d: line %h read without the expected poison", AGENT, pend[t].line_addr
+                 "io agent %0d: line %h read without the expected poison", agent_id, pend[t].line_addr
                  ));
         expect_poison.delete(pend[t].line_addr);
       end else if (!pend[t].poison || knob_axi_rerr_pct == 0) begin
         tb_check(pend[t].data == expected && !pend[t].poison, $sformatf(
                  "io agent %0d: line %h read %h%s, expected %h",
-                 AGENT,
+                 agent_id,
                  pend[t].line_addr,
                  pend[t].data,
                  pend[t].poison ? " poisoned" : "",
@@ -191,12 +191,12 @@ module wf_tb_io_agent
         tb_merge_t m;
         dat_msg_t  d;
         if (!pend[t].valid || !is_write(pend[t].opcode) || pend[t].pulled) begin
-          tb_error($sformatf("io agent %0d: DataPull for txn %0d with no write waiting", AGENT, t));
+          tb_error($sformatf("io agent %0d: DataPull for txn %0d with no write waiting", agent_id, t));
           return;
         end
         pend[t].pulled = 1;
         m.rec = pend[t].rec;
-        m.agent = AGENT;
+        m.agent = agent_id;
         m.home_txn = rsp_home_txn(r);
         m.line_addr = pend[t].line_addr;
         m.atomic = 0;
@@ -206,7 +206,7 @@ module wf_tb_io_agent
         pending_merge.push_back(m);
         for (int b = 0; b < BEATS; b++) begin
           d = '0;
-          d.src = agent_id_t'(AGENT);
+          d.src = agent_id_t'(agent_id);
           d.tgt = HOME_ID;
           d.opcode = DAT_WR_DATA;
           d.txn = agent_txn_t'(rsp_home_txn(r));
@@ -215,12 +215,12 @@ module wf_tb_io_agent
           d.poison = pend[t].wpoison[b];
           d.be = (pend[t].opcode == REQ_IO_WRITE) ? '1 : pend[t].wbe[b*BE_W+:BE_W];
           d.data = pend[t].wdata[b*DATA_W+:DATA_W];
-          agent_send(AGENT, msg_dat(dat_with_home_txn(d, rsp_home_txn(r))));
+          agent_send(agent_id, msg_dat(dat_with_home_txn(d, rsp_home_txn(r))));
         end
       end
       RSP_COMP: begin
         if (!pend[t].valid || !is_write(pend[t].opcode) || !pend[t].pulled) begin
-          tb_error($sformatf("io agent %0d: Comp for txn %0d with no pulled write", AGENT, t));
+          tb_error($sformatf("io agent %0d: Comp for txn %0d with no pulled write", agent_id, t));
           return;
         end
         // writes to one slice complete in sequence order; a Comp the slice sent was checked at its port
@@ -231,26 +231,26 @@ module wf_tb_io_agent
                 io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
           tb_error(
               $sformatf(
-              "io agent %0d: Comp of write %0d before write %0d", AGENT, pend[t].seq, pend[i].seq));
+              "io agent %0d: Comp of write %0d before write %0d", agent_id, pend[t].seq, pend[i].seq));
         finish(t);
       end
       RSP_ERR: begin
         if (!pend[t].valid) begin
-          tb_error($sformatf("io agent %0d: stray RSP_ERR", AGENT));
+          tb_error($sformatf("io agent %0d: stray RSP_ERR", agent_id));
         end else begin
           tb_check(slice_of(pend[t].line_addr) != slice_id_t'(knob_slice) || class_of(pend[t].opcode
                    ) != CLS_IO, $sformatf(
                    "io agent %0d: RSP_ERR for %s of line %h of this slice",
-                   AGENT,
+                   agent_id,
                    pend[t].opcode.name(),
                    pend[t].line_addr
                    ));
-          tb_check(rsp_home_txn(r) == '0, $sformatf("io agent %0d: RSP_ERR with a home txn", AGENT));
+          tb_check(rsp_home_txn(r) == '0, $sformatf("io agent %0d: RSP_ERR with a home txn", agent_id));
           req_log[pend[t].rec].data_src = -2;
           finish(t);
         end
       end
-      default: tb_error($sformatf("io agent %0d: unexpected %s", AGENT, r.opcode.name()));
+      default: tb_error($sformatf("io agent %0d: unexpected %s", agent_id, r.opcode.name()));
     endcase
   endfunction
 
@@ -258,13 +258,13 @@ module wf_tb_io_agent
     int oldest;
     if (m.opcode == RTY_RETRY_ACK) begin
       if (!pend[m.txn].valid || pend[m.txn].waiting_grant) begin
-        tb_error($sformatf("io agent %0d: RetryAck for txn %0d not in flight", AGENT, m.txn));
+        tb_error($sformatf("io agent %0d: RetryAck for txn %0d not in flight", agent_id, m.txn));
         return;
       end
-      tb_check(!pend[m.txn].sent_granted, $sformatf("io agent %0d: granted request retried", AGENT
+      tb_check(!pend[m.txn].sent_granted, $sformatf("io agent %0d: granted request retried", agent_id
                ));
       tb_check(m.cls == class_of(pend[m.txn].opcode), $sformatf(
-               "io agent %0d: RetryAck class %0d for txn %0d", AGENT, m.cls, m.txn));
+               "io agent %0d: RetryAck class %0d for txn %0d", agent_id, m.cls, m.txn));
       pend[m.txn].waiting_grant = 1;
       pend[m.txn].retry_cycle   = tb_cycle;
       req_log[pend[m.txn].rec].retries++;
@@ -273,7 +273,7 @@ module wf_tb_io_agent
         use_grant(m.txn);
       end
     end else begin
-      tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", AGENT));
+      tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", agent_id));
       oldest = -1;
       for (int i = 0; i < 256; i++)
       if (pend[i].valid && pend[i].waiting_grant && class_of(pend[i].opcode) == m.cls &&
@@ -326,21 +326,21 @@ module wf_tb_io_agent
       clear_model();
     end else begin
       tb_msg_t m;
-      while (fab_to_agent_q[AGENT].size() > 0) begin
-        m = fab_to_agent_q[AGENT].pop_front();
+      while (fab_to_agent_q[agent_id].size() > 0) begin
+        m = fab_to_agent_q[agent_id].pop_front();
         case (m.ch)
           CH_DAT:   take_dat(m.dat);
           CH_RSP:   take_rsp(m.rsp);
           CH_RETRY: take_retry(m.retry);
-          default:  tb_error($sformatf("io agent %0d: unexpected %s", AGENT, m.ch.name()));
+          default:  tb_error($sformatf("io agent %0d: unexpected %s", agent_id, m.ch.name()));
         endcase
       end
       // a command's value field carries the poison of each write beat
-      if (agent_cmd_q[AGENT].size() > 0 && agent_cmd_q[AGENT][0].cycle <= tb_cycle) begin
+      if (agent_cmd_q[agent_id].size() > 0 && agent_cmd_q[agent_id][0].cycle <= tb_cycle) begin
         tb_cmd_t c;
-        c = agent_cmd_q[AGENT][0];
+        c = agent_cmd_q[agent_id][0];
         if (c.kind != CMD_REQ || issue(c.opcode, c.line_addr, c.io_data, c.io_be, c.value[1:0]))
-          void'(agent_cmd_q[AGENT].pop_front());
+          void'(agent_cmd_q[agent_id].pop_front());
       end
       if (knob_en_io != 0) run_random();
     end
@@ -358,7 +358,7 @@ module wf_tb_io_agent
         ) && i != t && !pend[i].comp_sent && pend[i].slice == pend[t].slice &&
             io_seq_t'(pend[t].seq - pend[i].seq) < io_seq_t'(128))
       tb_error($sformatf(
-               "io agent %0d: Comp of write %0d sent before write %0d", AGENT, pend[t].seq, pend[i].seq
+               "io agent %0d: Comp of write %0d sent before write %0d", agent_id, pend[t].seq, pend[i].seq
                ));
     pend[t].comp_sent = 1;
   endfunction
