@@ -297,7 +297,6 @@ module wf_tb_cover_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

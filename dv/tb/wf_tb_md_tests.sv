@@ -1372,7 +1372,6 @@ module wf_tb_md_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

@@ -684,7 +684,6 @@ module wf_tb_race_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

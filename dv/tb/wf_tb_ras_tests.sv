@@ -669,7 +669,6 @@ module wf_tb_ras_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

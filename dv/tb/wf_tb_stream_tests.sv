@@ -195,7 +195,6 @@ module wf_tb_stream_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

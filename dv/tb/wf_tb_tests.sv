@@ -999,7 +999,6 @@ module wf_tb_tests
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);

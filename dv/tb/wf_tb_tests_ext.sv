@@ -1724,7 +1724,6 @@ module wf_tb_tests_ext
   endtask
 
   // Dispatch
-  // Dispatch
   initial begin
     string reason;
     wait (tb_test_started);
