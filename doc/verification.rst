@@ -449,59 +449,146 @@ proofs, and a bounded proof states its depth.
 Continuous integration
 ----------------------
 
-``.ci/run`` checks for the tools and runs ``make ci``, which runs lint, elab, test, coverage,
-formal and mutants side by side (``CI_CHECKS`` holds the list), and goes on with the others when
-one check fails. Coverage waits for the tests, whose data it merges. The mutants wait only for
-the clean unit builds.
+``.ci/run`` checks for the tools and runs ``make ci``. The tools that the distribution packages
+(make, perl, openssl, coreutils, gawk and the like) are installed after an ``apt-get update`` when
+one is missing. Verilator 5, slang, Yosys, SymbiYosys and eqy must be newer than the
+distribution's, so a missing one fails the run, as does a missing ``FLOW_HOME``. ``make ci`` runs
+lint, elab, test, coverage, formal and mutants side by side (``CI_CHECKS`` holds the list), and
+goes on with the others when one check fails. Coverage waits for the tests, whose data it merges.
+The mutants wait only for the clean unit builds.
 
-Most of the time goes into compiling the testbenches, not into running them. The parts were
-timed on the 8-core machine while other builds kept its load between 19 and 28, so the CPU times
-are the ones to compare.
+CI must finish within 90 minutes on two cores and within 30 on eight, and ``make ci`` takes its
+width from ``nproc``, which follows ``taskset``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 27 27
+   :widths: 20 22 58
 
-   * - Part
+   * - Variable
+     - Value in ``make ci``
+     - Meaning
+   * - ``CI_SLOTS``
+     - ``nproc``
+     - Recipes run at once
+   * - ``JOBS``
+     - 2
+     - Compile jobs of each recipe
+   * - ``TOP_JOBS``
+     - ``CI_SLOTS``
+     - Compile jobs that the two top-level builds share
+   * - ``TEST_JOBS``
+     - ``nproc``
+     - Top-level tests run at once per variant
+   * - ``MUTANT_JOBS``
+     - 4
+     - Mutants built and run at once
+
+On two cores there are two slots. The top-level chain takes one of them (both builds with two
+compile jobs between them, then the tests two at a time), and the unit builds, mutants, formal
+proofs, lint and elab share the other. Up to four compilers then share the two cores. That costs
+little, because the work is bound by the processor, and the largest compile (the 13.8 MB
+coroutine described below) needs 1.6 GB. On eight cores the top-level builds share eight jobs, as
+before.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+``make ci-times`` runs the parts of ``make ci`` one after another and reports the wall and CPU
+time of each in ``build/ci-times/table.txt``. The figures below come from
+``taskset -c 0,1 make ci-times JOBS=2`` on a clean clone with an empty ``HOME``, on two cores that
+nothing else used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Part (target)
+     - Wall time on two cores
      - CPU time
-     - Wall time under load
-   * - Verilating the top-level testbench, SF and MD
-     - 82 s and 134 s
-     - 2.0 and 7.3 minutes
-   * - Compiling it, per variant
-     - about 19 minutes
-     - 28 minutes (SF, 2 jobs)
-   * - The 102 SF tests
-     - 391 s (longest 29 s, ``random_caching__3``)
-     - 11 minutes at 2 at once
-   * - The 43 MD tests
-     - 133 s
-     - 4 minutes at 2 at once
-   * - The ten unit testbenches, build and run
-     - under a minute to a few minutes each
-     - 1 to 15 minutes each at 1 job
-   * - ``make coverage``
-     - 10 s
-     - 13 s
-   * - Four mutants (``atomic`` and ``tracker``), two at once
-     - 50 s each
-     - 4.2 minutes
+   * - Lint (``lint``)
+     - 95 s
+     - 90 s
+   * - Elaboration (``elab``)
+     - 96 s
+     - 94 s
+   * - Reference model self-test, build and run (``ref-model-selftest``)
+     - 64 s
+     - 120 s
+   * - The ten unit testbenches, build and run (``unit-tests``)
+     - 1,073 s
+     - 1,946 s
+   * - Top-level builds and tests (``top-tests``)
+     - 1,429 s
+     - 2,791 s
+   * - of which verilating SF and MD, side by side
+     - 67 s
+     - 66 s and 64 s
+   * - of which compiling SF and MD, side by side
+     - 938 s
+     - 875 s and 895 s
+   * - of which the 236 tests (125 SF, 111 MD)
+     - 424 s after the MD build
+     - about 890 s
+   * - Coverage (``coverage``)
+     - 16 s
+     - 16 s
+   * - Mutants (``mutants-run``), 31 rows
+     - not run to the end
+     - not measured
+   * - Mutant equivalence proofs (``mutants-eqy``)
+     - not run
+     - not measured
+   * - Formal proofs (``formal``)
+     - not run on two cores
+     - 47 s (on six loaded cores)
 
-Line coverage adds about 9% to the C++ that Verilator writes for the top-level testbench (102.5 MB
-in 122 files against 94.1 MB in 114 for SF). Its counters also slow the tests by an amount not
-measured yet, but no second build or run is needed, because the same build runs the tests.
+The mutants, their equivalence proofs and the formal proofs were not timed on the two cores, so
+they are estimated. A mutant copies its unit's objects, recompiles one or two files, relinks and
+runs the unit's test, which took about 50 s of CPU per mutant when last timed, so the 31 rows need
+about 1,550 s. The three eqy proofs each elaborate the SF slice twice, as ``elab`` does once for
+94 s, so we allow 450 s for them. The whole of ``make ci`` is then about 5,100 s of CPU measured
+and 2,000 s estimated, 7,100 s in all.
 
-The top-level builds head the longest chain (build, tests, coverage), so ``make ci`` starts them
-first. ``dv/build_tb.sh`` has Verilator split functions at 1,000 statements and files at 5,000,
-because gcc's time grows faster than the size of a function. With Verilator's default of 20,000
-for both, one clocked function of the MD slice (the park table and the memory read path, 18,600
-lines with 2,225 line counters) took 93 s of CPU at ``-Os``, where the largest such function after
-the split takes 32 s; the MD model went from 134 files to 380 for the same 135 MB. The two variants
-are built by one make, so they share ``JOBS`` through its jobserver and MD takes over the jobs of
-SF once SF is built, and the tests of each variant start as soon as its own build is done. One
-build per variant serves the tests, coverage and the mutants' seed objects, so nothing runs twice.
+On two cores ``make ci`` keeps both busy until the last check, so its wall time is about half the
+CPU time, 59 minutes, plus the part of the top-level chain that runs alone at the end. The chain
+by itself took 24 minutes with both cores, so even if it started last it would end within 90
+minutes, and with the other checks beside it we expect about 65 to 70 minutes. On eight cores
+the checks run eight at a time, and the longest chain (verilating MD, compiling it with eight
+jobs, where the largest file takes 56 s, and its 111 tests eight at a time) takes under 10
+minutes, so we expect about 15 to 20 minutes on an idle machine.
 
-Two parts do not shrink this way. The coroutine of the initial block that runs the tests (33 MB of
-C++ in one function, built at ``-O0``) cannot be split, and the sixteen caching agents are compiled
-once each (32 MB of the MD model), because ``AGENT`` is a parameter of ``wf_tb_cache_agent``, so
-every instance is a module of its own.
+Every top-level test runs at its full length in CI. The tests take about 890 s, an eighth of the
+CPU time, so shortening them would gain little, and ``make test`` and ``make ci`` run the same
+list.
+
+Most of the time goes into compiling testbenches. The top-level build of SF took 1,487 s of CPU
+(284 s of it verilating) before the changes below and 999 s (70 s) after, and 15.3 against 9.8
+minutes on two cores. The C++ that Verilator writes for it went from 138.7 MB to 105.9 MB. Each
+build also compiles Verilator's run-time library and two precompiled headers, about 45 s of CPU,
+which is why even the smallest unit testbench costs most of a minute.
+
+``dv/build_tb.sh`` has Verilator split functions at 1,000 statements and files at 5,000, because
+gcc's time grows faster than the size of a function. With Verilator's default of 20,000 for both,
+one clocked function of the MD slice (the park table and the memory read path, 18,600 lines with
+2,225 line counters) took 93 s of CPU at ``-Os``, where the largest such function after the split
+takes 32 s. The two variants are built by one make, so they share ``TOP_JOBS`` through its
+jobserver and MD takes over the jobs of SF once SF is built, and the tests of each variant start
+as soon as its own build is done. One build per variant serves the tests, coverage and the
+mutants' seed objects, so nothing runs twice.
+
+Two parts of the testbench did not shrink that way, and are now written so that they do:
+
+- The caching agent was a module with its number as a parameter, so the sixteen agents were
+  sixteen modules, 26 to 32 MB of C++ in all. A port in place of the parameter is not enough,
+  because Verilator writes a copy of a module's code for each of its instances. The cache is
+  therefore the class ``wf_tb_cache_model``, whose 0.45 MB of C++ is written once, and
+  ``wf_tb_cache_agent`` holds one object of it.
+- The tests ran from one initial block, which Verilator turns into one coroutine with every test
+  task inlined, 33 MB of C++ in a single function that no option splits. Each test module now runs
+  its own tests from its own initial block (see "Testbench"), so the coroutines are one per module,
+  the largest 13.8 MB (``wf_tb_tests_ext``), and compile in parallel.
+
+The coroutine files are still built at ``-O0``, which ``dv/build_tb.sh`` picks by the coroutine's
+name. For the 2.9 MB coroutine of ``wf_tb_ras_tests`` gcc takes 67 s of CPU at ``-Os`` and 18 s at
+``-O0``. The 13.8 MB one takes 56 s at ``-O0``, and all of them together about 170 s per variant.
+The tests spend their time in the design's clocked functions, which stay at ``-Os``.
