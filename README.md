@@ -312,7 +312,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: four cover bins of the test plan are not hit in the last `make coverage` (384 of the 388 bins not excluded). Three are `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The fourth, `cg_commit.x_load.reserved_x_upgrade` (an Upgrade committed at the reserved tracker occupancy), was hit by `cover_load` when that test was written and is not hit since the tracker's release and chain changes. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (the symptom of the MD read that met an outstanding write of its line). The caching agents now draw their random numbers in another order, so these seeds run other traffic than before and meet the fault; on the testbench before that change seed 3 of the same test fails the same way, and seeds 4 to 6 pass on both. The cause in the RTL has not been traced.
+- `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (the symptom of the MD read that met an outstanding write of its line). The caching agents now draw their random numbers in another order, so these seeds run other traffic than before and meet the fault; on the testbench before that change seed 3 of the same test fails the same way and seed 4 passes on both. The cause in the RTL has not been traced.
 - A whole `.ci/run` has not been timed since the testbench was restructured. Its parts took about 5,100 s of CPU on two cores, with the mutants, their eqy proofs and the formal proofs (about 2,000 s more) estimated rather than run there, which puts `make ci` at about 65 to 70 minutes on two cores and 15 to 20 on eight (*Verification*, section "Continuous integration"). The unit testbenches now cost more CPU (1,946 s) than either top-level build (about 940 s each).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
