@@ -546,7 +546,7 @@ The mutants, their equivalence proofs and the formal proofs were not timed on th
 they are estimated. A mutant copies its unit's objects, recompiles one or two files, relinks and
 runs the unit's test. Seven of them (the rows of atomic, io_order, md and tracker) took 327 s of CPU on
 six loaded cores, about 47 s each, so the 31 rows need
-about 1,550 s. The three eqy proofs each elaborate the SF slice twice, as ``elab`` does once for
+about 1,460 s. The three eqy proofs each elaborate the SF slice twice, as ``elab`` does once for
 94 s, so we allow 450 s for them. The whole of ``make ci`` is then about 5,100 s of CPU measured
 and 2,000 s estimated, 7,100 s in all.
 
