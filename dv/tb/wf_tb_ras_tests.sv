@@ -1079,5 +1079,15 @@ module wf_tb_ras_tests
     tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owned) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
 
 endmodule
