@@ -475,10 +475,12 @@ module wf_dir_pipe_md
   assign wb_idx_d2 = wb_push_same_d2 ? wb_mem_wr_idx : wb_table_idx_d2;
   assign wb_meta_d2 = wb_push_same_d2 ? evict_meta_d3 : wb_table_meta_d2;
 
-  // Source of the previous state: cache, writeback queue or memory
+  // Source of the previous state: cache, writeback queue or memory. As in SF, a lookup whose own
+  // line hits a good way of a degraded set is served as usual, and every miss of the set,
+  // including one that finds its line in the writeback queue, broadcasts.
   assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
   assign from_memory_d2 = !hit_d2 && !wb_hit_d2;
-  assign holders_unknown_d2 = ue_d2 || (from_memory_d2 && (row_meta_d2.degraded || unknown_d2
+  assign holders_unknown_d2 = (degraded_d2 && !hit_d2) || (from_memory_d2 && (unknown_d2
       || (have_meta_d2 && mem_meta_bad_d2)));
   assign wait_d2 = from_memory_d2 && !holders_unknown_d2 && !have_meta_d2;
   assign meta_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_bad_d2;
