@@ -509,6 +509,24 @@ lookup when a metadata write of its line enters the pending-write table
 marked stale, and a waiting lookup whose reads all end without usable
 metadata reads on its own.
 
+The metadata of each tracker entry and the request of each waiting lookup
+are kept in two register files of 128 rows, one row per tracker entry. A
+lookup's metadata row is read in D0 and used in D1, and a word that
+arrives for the same entry in that D0 cycle is forwarded beside the
+register file. A waiting lookup's request is written at its D3 and read
+when its replay is picked, and the register file's output is the replay
+register itself. A metadata-only read takes its line from the same read
+port, so it is started only while no replay is picked or held, and one
+such read is prepared at a time.
+
+A metadata-only read counts as outstanding for its entry from the cycle it
+is started, not from the cycle it is requested. A head may still commit
+in between, for example when the tracker took its ask, a writeback of the
+line then made the head give up that claim and request its own read, and
+the claimed read brought the metadata first while D0 was stalled and
+replays held the read port. The request is withdrawn at the commit, so the
+entry is free for its next use.
+
 Installing and writing back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -236,6 +236,13 @@ slice, among behavioural models of their neighbours.
      - ``wf_secded_enc``, ``wf_secded_dec``
      - Every single-bit flip and random double flips
 
+The ``md`` testbench keeps the design fault that its entry-reuse test was written against, as
+``dv/unit/md/own_read_open_at_request.patch``. With it, a metadata-only read counts as
+outstanding from its request rather than its issue, so a head that commits before the read
+starts leaves its tracker entry unusable, and the next request on that entry waits forever. The
+patch is applied to a copy of the tree (``patch -p1``), where ``make unit-md`` then fails two
+checks of ``test_commit_before_own_read``. The product tree passes them.
+
 Running
 -------
 

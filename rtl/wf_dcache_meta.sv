@@ -3,7 +3,8 @@
 // D0 once the metadata of that read is in. A head with no read of its own first asks the
 // tracker to issue its line read, and gets a metadata-only read from here when the tracker
 // declines. Metadata is kept only until its entry commits, so nothing carries over from one use
-// of a tracker entry to the next.
+// of a tracker entry to the next. Metadata and waiting requests are kept in two register files,
+// read one cycle ahead of their use.
 module wf_dcache_meta
   import wf_pkg::*;
 (
@@ -30,6 +31,9 @@ module wf_dcache_meta
     // Entries of the line a writeback was created for, whose metadata may be older than it
     input trk_vec_t kill,
 
+    // The lookup's metadata is read in D0 and used in D1
+    input  logic     look_rd_valid,
+    input  trk_id_t  look_rd_id,
     input  trk_id_t  look_id,
     output logic     look_valid,
     output md_meta_t look_meta,
@@ -53,12 +57,23 @@ module wf_dcache_meta
     input  logic        mem_dir_rd_ready
 );
 
+  localparam int unsigned RF_W = 64;
+
+  typedef struct packed {
+    logic     bad;
+    logic     ce;
+    md_meta_t state;
+  } stored_meta_t;
+
   typedef struct packed {
     req_opcode_e opcode;
     agent_id_t   req_agent;
     agent_txn_t  req_txn;
     line_addr_t  line_addr;
   } wait_payload_t;
+
+  localparam int unsigned STORED_W = $bits(stored_meta_t);
+  localparam int unsigned PAYLOAD_W = $bits(wait_payload_t);
 
   trk_vec_t                   rd_open_q;
   trk_vec_t                   own_open_q;
@@ -71,9 +86,19 @@ module wf_dcache_meta
   trk_vec_t                   asked_q;
   trk_vec_t                   kill_q;
   trk_vec_t                   ask;
-  md_meta_t                   meta_q             [TRK_ENTRIES];
-  logic          [       1:0] flag_q             [TRK_ENTRIES];
-  wait_payload_t              payload_q          [TRK_ENTRIES];
+
+  // Register files
+  logic                       meta_wr_en;
+  stored_meta_t               meta_wr;
+  logic          [  RF_W-1:0] meta_rd_data;
+  logic                       meta_bypass_q;
+  stored_meta_t               meta_bypass_data_q;
+  stored_meta_t               look_stored;
+  wait_payload_t              payload_wr;
+  logic                       payload_rd_en;
+  trk_id_t                    payload_rd_id;
+  logic          [  RF_W-1:0] payload_rd_data;
+  wait_payload_t              payload_rd;
 
   // Arrival register and decode. Read ends are delayed with it, so an end never runs ahead of
   // the metadata of its read.
@@ -93,12 +118,14 @@ module wf_dcache_meta
   trk_id_t                    replay_grant_id;
   logic                       replay_load;
   logic                       replay_valid_q;
-  dir_lookup_t                replay_lookup_q;
+  trk_id_t                    replay_id_q;
 
   trk_vec_t                   read_grant;
   logic                       read_grant_valid;
   trk_id_t                    read_grant_id;
   logic                       read_load;
+  logic                       read_fetch_q;
+  trk_id_t                    read_fetch_id_q;
   logic                       read_valid_q;
   mem_rd_req_t                read_q;
 
@@ -188,7 +215,7 @@ module wf_dcache_meta
 
     // Open reads after this cycle's returns
     assign rd_open_n = (rd_open_q[entry] && !here_done && !(here_arrive && !here_own)) || here_spec;
-    assign own_open_n = own_open_q[entry] && !here_own;
+    assign own_open_n = (own_open_q[entry] && !here_own) || here_issue;
     assign have_n = (have_q[entry] && !here_kill) || (here_use && !arrive_kill);
     assign no_read = !have_n && !rd_open_n && !own_open_n && !need_read_q[entry];
 
@@ -213,18 +240,15 @@ module wf_dcache_meta
         rd_open_q[entry] <= rd_open_n;
         asked_q[entry]   <= asked_n;
 
-        // A waiting lookup whose reads all ended without usable metadata reads on its own
-        if (here_commit) begin
+        // A waiting lookup whose reads all ended without usable metadata reads on its own. Its
+        // read counts as open only once it is issued, because the entry can still commit before
+        // then on a read it had given up (a claimed read that a writeback released), and a read
+        // that never goes out would keep the entry from its next use.
+        own_open_q[entry] <= own_open_n;
+        if (here_commit || here_issue) begin
           need_read_q[entry] <= 1'b0;
-          own_open_q[entry]  <= own_open_n;
         end else if ((here_wait || wait_q[entry]) && no_read && !asked_n) begin
           need_read_q[entry] <= 1'b1;
-          own_open_q[entry]  <= 1'b1;
-        end else begin
-          own_open_q[entry] <= own_open_n;
-          if (here_issue) begin
-            need_read_q[entry] <= 1'b0;
-          end
         end
 
         if (here_commit) begin
@@ -257,20 +281,6 @@ module wf_dcache_meta
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (here_use) begin
-        meta_q[entry] <= arrive_state;
-        flag_q[entry] <= {arrive_meta_q.err || arrive_ue, arrive_ce};
-      end
-      if (here_wait) begin
-        payload_q[entry] <= '{
-            opcode: wait_lookup.opcode,
-            req_agent: wait_lookup.req_agent,
-            req_txn: wait_lookup.req_txn,
-            line_addr: wait_lookup.line_addr
-        };
-      end
-    end
 
     assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry];
   end
@@ -279,11 +289,68 @@ module wf_dcache_meta
   assign dir_trk_rd_valid = (ask != '0);
   assign dir_trk_rd_id    = wait_lookup.trk_id;
 
+  // Metadata of the entries. The lookup's row is read in D0, before this cycle's arrival is
+  // written, so an arrival for the same entry is carried beside the register file into D1.
+  assign meta_wr_en = arrive_q && !arrive_meta_q.stale && !committed_q[arrive_meta_q.trk_id];
+  assign meta_wr = '{bad: arrive_meta_q.err || arrive_ue, ce: arrive_ce, state: arrive_state};
+
+  wf_rf_128x64 u_meta_rf (
+      .clk    (clk),
+      .rd_en  (look_rd_valid),
+      .rd_addr(look_rd_id),
+      .rd_data(meta_rd_data),
+      .wr_en  (meta_wr_en),
+      .wr_addr(arrive_meta_q.trk_id),
+      .wr_data(RF_W'(meta_wr)),
+      .wr_mask('1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_bypass_q <= 1'b0;
+    end else if (look_rd_valid) begin
+      meta_bypass_q <= meta_wr_en && (arrive_meta_q.trk_id == look_rd_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_rd_valid && meta_wr_en) begin
+      meta_bypass_data_q <= meta_wr;
+    end
+  end
+
   // Lookup in D1
-  assign look_valid = have_q[look_id];
-  assign look_meta  = meta_q[look_id];
-  assign look_bad   = flag_q[look_id][1];
-  assign look_ce    = flag_q[look_id][0];
+  assign look_stored = meta_bypass_q ? meta_bypass_data_q : stored_meta_t'(meta_rd_data[STORED_W-1:0]);
+  assign look_valid  = have_q[look_id];
+  assign look_meta   = look_stored.state;
+  assign look_bad    = look_stored.bad;
+  assign look_ce     = look_stored.ce;
+
+  // Requests of waiting lookups, written when they start to wait. The read port serves the
+  // replay, whose lookup is the read data itself, and the metadata-only reads, which copy the
+  // line out. The replay's data must hold until D0 takes it, so a metadata-only read uses the
+  // port only while no replay is held.
+  assign payload_wr = '{
+          opcode: wait_lookup.opcode,
+          req_agent: wait_lookup.req_agent,
+          req_txn: wait_lookup.req_txn,
+          line_addr: wait_lookup.line_addr
+      };
+
+  wf_rf_128x64 u_payload_rf (
+      .clk    (clk),
+      .rd_en  (payload_rd_en),
+      .rd_addr(payload_rd_id),
+      .rd_data(payload_rd_data),
+      .wr_en  (wait_valid),
+      .wr_addr(wait_lookup.trk_id),
+      .wr_data(RF_W'(payload_wr)),
+      .wr_mask('1)
+  );
+
+  assign payload_rd = payload_rd_data[PAYLOAD_W-1:0];
+  assign payload_rd_en = replay_load || read_load;
+  assign payload_rd_id = replay_load ? replay_grant_id : read_grant_id;
 
   // Replay register toward D0
   wf_trk_pick #(
@@ -312,18 +379,18 @@ module wf_dcache_meta
 
   always_ff @(posedge clk) begin
     if (replay_load) begin
-      replay_lookup_q <= '{
-          trk_id: replay_grant_id,
-          opcode: payload_q[replay_grant_id].opcode,
-          req_agent: payload_q[replay_grant_id].req_agent,
-          req_txn: payload_q[replay_grant_id].req_txn,
-          line_addr: payload_q[replay_grant_id].line_addr
-      };
+      replay_id_q <= replay_grant_id;
     end
   end
 
-  assign replay_valid  = replay_valid_q;
-  assign replay_lookup = replay_lookup_q;
+  assign replay_valid = replay_valid_q;
+  assign replay_lookup = '{
+          trk_id: replay_id_q,
+          opcode: payload_rd.opcode,
+          req_agent: payload_rd.req_agent,
+          req_txn: payload_rd.req_txn,
+          line_addr: payload_rd.line_addr
+      };
 
   // Metadata-only reads of heads without a read
   wf_trk_pick #(
@@ -338,23 +405,32 @@ module wf_dcache_meta
       .grant_id   (read_grant_id)
   );
 
-  assign read_load = read_grant_valid && (!read_valid_q || mem_dir_rd_ready);
+  // One metadata-only read at a time: its line is fetched, then copied into the request
+  assign read_load = read_grant_valid && !replay_load && !(replay_valid_q && !replay_take)
+      && !read_fetch_q && !read_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_fetch_q <= 1'b0;
       read_valid_q <= 1'b0;
-    end else if (read_load) begin
-      read_valid_q <= 1'b1;
-    end else if (mem_dir_rd_ready) begin
-      read_valid_q <= 1'b0;
+    end else begin
+      read_fetch_q <= read_load;
+      if (read_fetch_q) begin
+        read_valid_q <= 1'b1;
+      end else if (mem_dir_rd_ready) begin
+        read_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_load) begin
+      read_fetch_id_q <= read_grant_id;
+    end
+    if (read_fetch_q) begin
       read_q <= '{
-          trk_id: read_grant_id,
-          line_addr: payload_q[read_grant_id].line_addr,
+          trk_id: read_fetch_id_q,
+          line_addr: payload_rd.line_addr,
           spec: 1'b0,
           meta_only: 1'b1
       };
@@ -363,5 +439,11 @@ module wf_dcache_meta
 
   assign dir_mem_rd_valid = read_valid_q;
   assign dir_mem_rd = read_q;
+
+  // The register files are wider than what they keep
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{meta_rd_data[RF_W-1:STORED_W], payload_rd_data[RF_W-1:PAYLOAD_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -713,6 +713,8 @@ module wf_dir_pipe_md
       .cmpl_valid       (trk_dir_cmpl_valid),
       .cmpl_id          (trk_dir_cmpl_id),
       .kill             (trk_dir_kill_hit),
+      .look_rd_valid    (valid_d0),
+      .look_rd_id       (lookup_d0.trk_id),
       .look_id          (lookup_d1.trk_id),
       .look_valid       (have_meta_d1),
       .look_meta        (mem_meta_d1),

@@ -16,6 +16,7 @@ module tb_wf_md;
   logic                            dir_trk_req_ready;
   logic                            trk_dir_cmpl_valid;
   trk_id_t                         trk_dir_cmpl_id;
+  logic                            dir_stall;
   logic                            dir_res_valid;
   dir_result_t                     dir_res;
   logic                            dir_ing_init_done;
@@ -87,6 +88,7 @@ module tb_wf_md;
   always #5ns clk = !clk;
 
   initial cfg = '0;
+  initial dir_stall = 1'b0;
 
   wf_dir_pipe_md u_pipe (
       .clk                  (clk),
@@ -96,7 +98,7 @@ module tb_wf_md;
       .dir_trk_req_ready    (dir_trk_req_ready),
       .trk_dir_cmpl_valid   (trk_dir_cmpl_valid),
       .trk_dir_cmpl_id      (trk_dir_cmpl_id),
-      .snp_dir_stall        (1'b0),
+      .snp_dir_stall        (dir_stall),
       .dir_res_valid        (dir_res_valid),
       .dir_res              (dir_res),
       .dir_ing_init_done    (dir_ing_init_done),
@@ -479,6 +481,9 @@ module tb_wf_md;
   bit              rd_accepted           [TRK_ENTRIES];
   dir_lookup_t     lk_of                 [TRK_ENTRIES];
   bit              take_early = 1;
+  bit              early_hold = 0;
+  mem_rd_req_t     early_held            [          $];
+  trk_vec_t        kill_extra = '0;
   int unsigned     early_count = 0;
   bit              early_taken = 0;
   trk_id_t         early_id;
@@ -498,8 +503,8 @@ module tb_wf_md;
   // A writeback kills the entries of its line that have not committed
   always_comb begin
     for (int i = 0; i < TRK_ENTRIES; i++) begin
-      trk_dir_kill_hit[i] = wb_trk_kill_valid && busy_id[i] && !have_res[i]
-          && (lk_of[i].line_addr == wb_trk_kill_line);
+      trk_dir_kill_hit[i] = (wb_trk_kill_valid && busy_id[i] && !have_res[i]
+          && (lk_of[i].line_addr == wb_trk_kill_line)) || kill_extra[i];
     end
   end
 
@@ -597,8 +602,12 @@ module tb_wf_md;
         early_taken = 1;
         early_id = dir_trk_rd_id;
         early_count++;
-        rd_q.push_back('{trk_id: dir_trk_rd_id, line_addr: lk_of[dir_trk_rd_id].line_addr,
-                       spec: 1'b1, meta_only: 1'b0});
+        if (early_hold)
+          early_held.push_back('{trk_id: dir_trk_rd_id, line_addr: lk_of[dir_trk_rd_id].line_addr,
+                                 spec: 1'b1, meta_only: 1'b0});
+        else
+          rd_q.push_back('{trk_id: dir_trk_rd_id, line_addr: lk_of[dir_trk_rd_id].line_addr,
+                           spec: 1'b1, meta_only: 1'b0});
       end
       if (dir_perf[PERF_EVICT]) evict_count++;
 
@@ -658,6 +667,11 @@ module tb_wf_md;
       found = free_id();
     end
     id = trk_id_t'(found);
+    issue_on(id, op, agent, line, spec);
+  endtask
+
+  task automatic issue_on(input trk_id_t id, input req_opcode_e op, input int unsigned agent,
+                          input line_addr_t line, input bit spec);
     busy_id[id] = 1;
     have_res[id] = 0;
     cmpl_sent[id] = 0;
@@ -764,6 +778,10 @@ module tb_wf_md;
       rd_accepted[i] = 0;
     end
     take_early = 1;
+    early_hold = 0;
+    early_held.delete();
+    kill_extra = '0;
+    dir_stall = 1'b0;
     early_count = 0;
     evict_count = 0;
     cfg = '0;
@@ -1187,6 +1205,69 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // A head whose claimed line read is given up to a writeback of its line needs a
+  // metadata-only read, while a replay held by a stalled D0 keeps that read from starting. The
+  // claimed read still brings the metadata, so the head replays and commits in a run of replays
+  // before its own read is issued. Its tracker entry must serve the next request all the same.
+  task automatic test_commit_before_own_read();
+    localparam int unsigned Heads = 13;
+    localparam int unsigned Claimed = 4;
+    line_addr_t lines[Heads];
+    line_addr_t reuse;
+    bit ok;
+    bit all_ok;
+    reset_all();
+    read_latency = 40;
+    early_hold = 1'b1;
+
+    for (int n = 0; n < Heads; n++) begin
+      lines[n] = line_in_set(60 + n, 0);
+      ref_dir[lines[n]] = '{state: DIR_S, vec: agent_vec_t'(16'h0003 << n)};
+      mem_meta[lines[n]] = meta_code(DIR_S, agent_vec_t'(16'h0003 << n));
+    end
+    reuse = line_in_set(80, 0);
+    ref_dir[reuse] = '{state: DIR_E, vec: 16'h0200};
+    mem_meta[reuse] = meta_code(DIR_E, 16'h0200);
+
+    // Every first pass waits, and the tracker claims the read of the head without one
+    for (int n = 0; n < Heads; n++) begin
+      issue_on(trk_id_t'(n), REQ_READ_SHARED, 15 - n, lines[n], n != Claimed);
+    end
+    while (lk_q.size() != 0 || early_held.size() == 0) @(negedge clk);
+    repeat (6) @(negedge clk);
+    check(!have_res[Claimed] && early_held.size() == 1, "the head without a read is waiting");
+
+    // D0 stalls while the other reads return, so one replay is held and the rest queue
+    dir_stall = 1'b1;
+    repeat (read_latency + 2 * Heads + 20) @(negedge clk);
+
+    // A writeback of the head's line gives up the claim, and the claimed read goes out anyway
+    kill_extra[Claimed] = 1'b1;
+    @(negedge clk);
+    kill_extra[Claimed] = 1'b0;
+    rd_q.push_back(early_held.pop_front());
+    repeat (read_latency + 20) @(negedge clk);
+    dir_stall = 1'b0;
+
+    all_ok = 1'b1;
+    for (int n = 0; n < Heads; n++) begin
+      wait_result(trk_id_t'(n), 2000, ok);
+      all_ok &= ok;
+    end
+    check(all_ok, "every waiting head commits after the stall");
+    quiesce();
+    check(count_of(ar_meta_count, lines[Claimed]) == 0,
+          "the head commits before its own metadata read is issued");
+
+    // The same tracker entry takes a new request
+    issue_on(trk_id_t'(Claimed), REQ_READ_SHARED, 3, reuse, 1'b1);
+    wait_result(trk_id_t'(Claimed), 2000, ok);
+    check(ok, "an entry that committed before its own metadata read left serves the next request");
+    check(ok && results[Claimed].fwd && results[Claimed].fwd_tgt == 9,
+          "the next request decides from its own line's metadata");
+    quiesce();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -1200,6 +1281,7 @@ module tb_wf_md;
     test_data_write_meta();
     test_meta_errors();
     test_inject_meta();
+    test_commit_before_own_read();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end

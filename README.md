@@ -90,6 +90,8 @@ tests of the directory-cache writeback and the metadata errors):
   for its own read's metadata and replays without parking, so a streaming miss reads its line
   once; a woken read head has the tracker issue its line read at its first pass, so it also
   reads once, and other heads without a read get a metadata-only read
+- Per-entry metadata and the requests of waiting lookups in two `fakeregfile_128x64`, read in
+  the cycle before their use
 - Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
@@ -303,7 +305,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - Timing: the MD slice as it stands misses 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in the memory interface's new pending-write table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The SF slice met 2.5 ns (+120.7 ps) before that memory interface change, and has not been synthesized since.
