@@ -1262,6 +1262,10 @@ Event counters (``perf_event_e``). Each counts cycles in which any unit reports 
        replaces a dirty directory-cache entry, whose state goes to the writeback queue. A clean
        entry that is replaced, and the write-back of a line that its own transaction leaves in
        I, are not counted
+   * - 12
+     - DIR_PASS
+     - A lookup enters D0 of the directory pipeline: a new head, a parked lookup's replay, or
+       in MD the second pass of a miss whose metadata has arrived. At most one per cycle
 
 Error injection. A write of 1 to INJECT.CE or INJECT.UE arms one error for the next directory
 row written after it: one bit flipped for CE, two for UE, in one entry (an SF way entry, or an

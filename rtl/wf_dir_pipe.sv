@@ -617,6 +617,7 @@ module wf_dir_pipe
     dir_perf[PERF_DIR_HIT]  = valid_d3 && !park_d3 && res_d3.hit;
     dir_perf[PERF_DIR_MISS] = valid_d3 && !park_d3 && !res_d3.hit;
     dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
+    dir_perf[PERF_DIR_PASS] = valid_d0;
   end
 
   // ---------------------------------------------------------------------------------------------

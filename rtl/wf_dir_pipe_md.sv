@@ -799,6 +799,7 @@ module wf_dir_pipe_md
     dir_perf[PERF_DIR_MISS] = commit_d3 && !res_d3.hit;
     dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
     dir_perf[PERF_EVICT]    = valid_d3 && victim_wb_d3;
+    dir_perf[PERF_DIR_PASS] = valid_d0;
   end
 
   // Row padding and the hit entry's tag are not read, the queue count and victim flag are for

@@ -571,9 +571,10 @@ package wf_pkg;
     PERF_MEM_WRITE = 4'd8,
     PERF_SPEC_DROP = 4'd9,
     PERF_DIR_PARK = 4'd10,
-    PERF_EVICT = 4'd11
+    PERF_EVICT = 4'd11,
+    PERF_DIR_PASS = 4'd12
   } perf_event_e;
-  localparam int unsigned NUM_PERF = 12;
+  localparam int unsigned NUM_PERF = 13;
   typedef logic [NUM_PERF-1:0] perf_vec_t;
 
   // Configuration from the registers

@@ -97,7 +97,8 @@
 #define WF_HOME_EVT_SPEC_DROP          9u
 #define WF_HOME_EVT_DIR_PARK           10u
 #define WF_HOME_EVT_EVICT              11u
-#define WF_HOME_NUM_EVENTS             12u
+#define WF_HOME_EVT_DIR_PASS           12u
+#define WF_HOME_NUM_EVENTS             13u
 
 #define WF_HOME_EVT_COUNT(e)           (0x200u + 0x4u * (e))
 

@@ -34,6 +34,11 @@ module wf_tb_stream_tests
     real start_rate;
     real lookup_rate;
     real read_rate;
+    real pass_rate;
+    logic [31:0] passes_before;
+    logic [31:0] passes_after;
+    longint pass_start;
+    longint pass_cycles;
     reason = "";
     for (int n = 0; n < STRIDE_REQS; n++)
       push_req(n % NUM_CACHE_AGENTS, REQ_READ_SHARED, stride_line(n, stride, 64'h4000_0000),
@@ -45,6 +50,11 @@ module wf_tb_stream_tests
       if (tb_top.fab_home_req_valid) first_lookup = tb_cycle;
     end
     wait_cycles(8);
+
+    // DIR_PASS is read over APB at both ends of the window. The two reads take equally long, so
+    // the cycles between their starts are the cycles whose passes the difference counts.
+    pass_start = tb_cycle;
+    reg_read(reg_evt(int'(PERF_DIR_PASS)), passes_before);
     accepted = 0;
     started = 0;
     looked_up = 0;
@@ -59,29 +69,29 @@ module wf_tb_stream_tests
       if (tb_top.u_dut.dir_res_valid) looked_up++;
       if (tb_top.home_axi_arvalid && tb_top.axi_home_arready) reads++;
     end
+    pass_cycles = tb_cycle - pass_start;
+    reg_read(reg_evt(int'(PERF_DIR_PASS)), passes_after);
+    pass_rate = real'(passes_after - passes_before) / real'(pass_cycles);
     accept_rate = real'(accepted) / real'(STRIDE_WINDOW);
     start_rate  = real'(started) / real'(STRIDE_WINDOW);
     lookup_rate = real'(looked_up) / real'(STRIDE_WINDOW);
     read_rate   = real'(reads) / real'(STRIDE_WINDOW);
     wait_idle();
     $display(
-        "MEASURE %s %0.2f requests accepted, %0.2f lookups started, %0.2f directory results and %0.2f AXI reads per cycle over %0d cycles (target 1)",
-        name, accept_rate, start_rate, lookup_rate, read_rate, STRIDE_WINDOW);
+        "MEASURE %s %0.2f requests accepted, %0.2f lookups started, %0.2f directory results, %0.2f directory passes (DIR_PASS) and %0.2f AXI reads per cycle over %0d cycles (target 1)",
+        name, accept_rate, start_rate, lookup_rate, pass_rate, read_rate, STRIDE_WINDOW);
 
-    // An MD miss decides in a second directory pass when its metadata returns, and that pass is
-    // not seen at the ports. From there the MD run checks what the specification gives (every
-    // request accepted, each uncached read on AR at once), and it fails because one pass per
-    // cycle cannot be shown.
+    // An MD miss takes a second directory pass when its metadata returns, so MD starts fewer
+    // new lookups than passes. Its run checks the pass count from DIR_PASS, every request
+    // accepted and each uncached read on AR at once.
     if (tb_variant_md != 0) begin
-      tb_check(accept_rate >= 1.0 && read_rate >= 1.0, $sformatf(
-               "%s missed: %0.2f accepted, %0.2f AXI reads per cycle", name, accept_rate, read_rate));
-      if (accept_rate < 1.0 || read_rate < 1.0)
-        reason = $sformatf("target missed: %0.2f accepted, %0.2f AXI reads per cycle, target 1",
-                           accept_rate, read_rate);
-      else
+      tb_check(accept_rate >= 1.0 && pass_rate >= 1.0 && read_rate >= 1.0, $sformatf(
+               "%s missed: %0.2f accepted, %0.2f passes, %0.2f AXI reads per cycle", name,
+               accept_rate, pass_rate, read_rate));
+      if (accept_rate < 1.0 || pass_rate < 1.0 || read_rate < 1.0)
         reason = $sformatf(
-            "one directory pass per cycle is not observable at the MD slice's ports (%0.2f accepted, %0.2f AXI reads per cycle)",
-            accept_rate, read_rate);
+            "target missed: %0.2f accepted, %0.2f passes, %0.2f AXI reads per cycle, target 1",
+            accept_rate, pass_rate, read_rate);
       return;
     end
     tb_check(accept_rate >= 1.0 && start_rate >= 1.0 && lookup_rate >= 1.0,

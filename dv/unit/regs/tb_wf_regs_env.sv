@@ -495,7 +495,8 @@ module tb_wf_regs_env
           HDR_EVT, 4) == PERF_DIR_MISS && tb_hdr(HDR_EVT, 5) == PERF_SNP_FWD && tb_hdr(HDR_EVT, 6
           ) == PERF_SNP_INV && tb_hdr(HDR_EVT, 7) == PERF_MEM_READ && tb_hdr(HDR_EVT, 8
           ) == PERF_MEM_WRITE && tb_hdr(HDR_EVT, 9) == PERF_SPEC_DROP && tb_hdr(HDR_EVT, 10
-          ) == PERF_DIR_PARK && tb_hdr(HDR_EVT, 11) == PERF_EVICT,
+          ) == PERF_DIR_PARK && tb_hdr(HDR_EVT, 11) == PERF_EVICT && tb_hdr(HDR_EVT, 12
+          ) == PERF_DIR_PASS,
           "header events follow the package");
     check(tb_hdr(HDR_SPAN, 0) == (1 << APB_ADDR_W), "header window matches the APB address width");
     check(tb_hdr(HDR_ID_IDENT_VALUE, 0) == 32'h5746, "identification value");

@@ -53,8 +53,9 @@ extern "C" unsigned tb_hdr(int key, int index) {
           WF_HOME_EVT_REQ_ACCEPT, WF_HOME_EVT_REQ_RETRY, WF_HOME_EVT_CREDIT_GRANT,
           WF_HOME_EVT_DIR_HIT,    WF_HOME_EVT_DIR_MISS,  WF_HOME_EVT_SNP_FWD,
           WF_HOME_EVT_SNP_INV,    WF_HOME_EVT_MEM_READ,  WF_HOME_EVT_MEM_WRITE,
-          WF_HOME_EVT_SPEC_DROP,  WF_HOME_EVT_DIR_PARK,  WF_HOME_EVT_EVICT};
-      return i < 12 ? events[i] : ~0u;
+          WF_HOME_EVT_SPEC_DROP,  WF_HOME_EVT_DIR_PARK,  WF_HOME_EVT_EVICT,
+          WF_HOME_EVT_DIR_PASS};
+      return i < 13 ? events[i] : ~0u;
     }
     case 80: return WF_HOME_REG_SPAN;
     default: return ~0u;

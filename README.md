@@ -301,7 +301,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside 64 reads in flight, DAT is busy 23.4% (MD 1.8%) of the window against 95% (`make targets`). A write now gives back its write-queue entry and data slot once its W beats are read and 64 data writes wait for B in the pending-write table (the figures were 2.1% and 0.5% with 16 writes held until B), and the `mem_if` unit test (`make unit-mem_if`) moves 256 line writes at one line every two cycles with 100-cycle B responses. Where the slice still loses the reads has not been traced.
-- `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
+- `stride_8k__md`: the MD run now checks one directory pass per cycle (new heads and the second pass of each miss when its metadata returns) from the DIR_PASS event counter, read over APB at both ends of the window, beside 1.00 requests accepted and 1.00 AXI reads per cycle, which were met. The test has not been run with the counter check.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
