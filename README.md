@@ -303,7 +303,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside 64 reads in flight, DAT is busy 23.4% (MD 1.8%) of the window against 95% (`make targets`). A write now gives back its write-queue entry and data slot once its W beats are read and 64 data writes wait for B in the pending-write table (the figures were 2.1% and 0.5% with 16 writes held until B), and the `mem_if` unit test (`make unit-mem_if`) moves 256 line writes at one line every two cycles with 100-cycle B responses. Where the slice still loses the reads has not been traced.
 - `stride_8k__md`: the MD run now checks one directory pass per cycle (new heads and the second pass of each miss when its metadata returns) from the DIR_PASS event counter, read over APB at both ends of the window, beside 1.00 requests accepted and 1.00 AXI reads per cycle, which were met. The test has not been run with the counter check.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
-- `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
+- `random_md_writeback__2md`: fails on seed 2 (cycle 5044), where a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The ReadUnique's own read returned its last beat in about the cycle its line's directory-cache entry was written back, and the lookup used that read's older metadata. The memory interface marks a read's metadata stale from the cycle after the metadata write enters its pending-write table, so a read whose last beat leaves the R buffer in that very cycle delivers its metadata unmarked, one cycle after the window in which the directory drops a word of the line itself. The specification has such a read marked stale, so the memory interface is at fault. This is traced from the port events of the run; the internal cycles were not traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
