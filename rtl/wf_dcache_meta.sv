@@ -91,6 +91,7 @@ module wf_dcache_meta
   logic                       meta_wr_en;
   stored_meta_t               meta_wr;
   logic          [  RF_W-1:0] meta_rd_data;
+  stored_meta_t               meta_rd;
   logic                       meta_bypass_q;
   stored_meta_t               meta_bypass_data_q;
   stored_meta_t               look_stored;
@@ -238,7 +239,7 @@ module wf_dcache_meta
         asked_q[entry]     <= 1'b0;
       end else begin
         rd_open_q[entry] <= rd_open_n;
-        asked_q[entry]   <= asked_n;
+        asked_q[entry] <= asked_n;
 
         // A waiting lookup whose reads all ended without usable metadata reads on its own. Its
         // read counts as open only once it is issued, because the entry can still commit before
@@ -281,13 +282,12 @@ module wf_dcache_meta
       end
     end
 
-
     assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry];
   end
 
   // At most one lookup waits per cycle, so the ask names the waiting entry
   assign dir_trk_rd_valid = (ask != '0);
-  assign dir_trk_rd_id    = wait_lookup.trk_id;
+  assign dir_trk_rd_id = wait_lookup.trk_id;
 
   // Metadata of the entries. The lookup's row is read in D0, before this cycle's arrival is
   // written, so an arrival for the same entry is carried beside the register file into D1.
@@ -320,11 +320,12 @@ module wf_dcache_meta
   end
 
   // Lookup in D1
-  assign look_stored = meta_bypass_q ? meta_bypass_data_q : stored_meta_t'(meta_rd_data[STORED_W-1:0]);
-  assign look_valid  = have_q[look_id];
-  assign look_meta   = look_stored.state;
-  assign look_bad    = look_stored.bad;
-  assign look_ce     = look_stored.ce;
+  assign meta_rd = meta_rd_data[STORED_W-1:0];
+  assign look_stored = meta_bypass_q ? meta_bypass_data_q : meta_rd;
+  assign look_valid = have_q[look_id];
+  assign look_meta = look_stored.state;
+  assign look_bad = look_stored.bad;
+  assign look_ce = look_stored.ce;
 
   // Requests of waiting lookups, written when they start to wait. The read port serves the
   // replay, whose lookup is the read data itself, and the metadata-only reads, which copy the
