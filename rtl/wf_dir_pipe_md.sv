@@ -478,10 +478,12 @@ module wf_dir_pipe_md
   assign wb_idx_d2 = wb_push_same_d2 ? wb_mem_wr_idx : wb_table_idx_d2;
   assign wb_meta_d2 = wb_push_same_d2 ? evict_meta_d3 : wb_table_meta_d2;
 
-  // Source of the previous state: cache, writeback queue or memory
+  // Source of the previous state: cache, writeback queue or memory. As in SF, a lookup whose own
+  // line hits a good way of a degraded set is served as usual, and every miss of the set,
+  // including one that finds its line in the writeback queue, broadcasts.
   assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
   assign from_memory_d2 = !hit_d2 && !wb_hit_d2;
-  assign holders_unknown_d2 = ue_d2 || (from_memory_d2 && (row_meta_d2.degraded || unknown_d2
+  assign holders_unknown_d2 = (degraded_d2 && !hit_d2) || (from_memory_d2 && (unknown_d2
       || (have_meta_d2 && mem_meta_bad_d2)));
   assign wait_d2 = from_memory_d2 && !holders_unknown_d2 && !have_meta_d2;
   assign meta_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_bad_d2;
@@ -714,6 +716,8 @@ module wf_dir_pipe_md
       .cmpl_valid       (trk_dir_cmpl_valid),
       .cmpl_id          (trk_dir_cmpl_id),
       .kill             (trk_dir_kill_hit),
+      .look_rd_valid    (valid_d0),
+      .look_rd_id       (lookup_d0.trk_id),
       .look_id          (lookup_d1.trk_id),
       .look_valid       (have_meta_d1),
       .look_meta        (mem_meta_d1),
@@ -810,6 +814,7 @@ module wf_dir_pipe_md
     dir_perf[PERF_DIR_MISS] = commit_d3 && !res_d3.hit;
     dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
     dir_perf[PERF_EVICT]    = valid_d3 && victim_wb_d3;
+    dir_perf[PERF_DIR_PASS] = valid_d0;
   end
 
   // Row padding and the hit entry's tag are not read, the queue count and victim flag are for
