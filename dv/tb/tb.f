@@ -7,6 +7,7 @@ dv/tb/wf_tb_fabric.sv
 dv/tb/wf_tb_cache_agent.sv
 dv/tb/wf_tb_io_agent.sv
 dv/tb/wf_tb_axi_mem.sv
+dv/tb/wf_tb_bw_counters.sv
 dv/tb/wf_tb_apb.sv
 dv/tb/wf_tb_cases.sv
 dv/tb/wf_tb_race_tests.sv

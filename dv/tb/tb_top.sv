@@ -151,6 +151,11 @@ module tb_top
       .rst_n(rst_n)
   );
 
+  wf_tb_bw_counters u_bw_counters (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Plusargs
   string test_name;
 

@@ -209,7 +209,7 @@ module wf_tb_axi_mem
       tb_top.u_mon.model.on_axi_wuser(aw.line_addr, wuser_beats);
     b.id = aw.id;
     b.line_addr = aw.line_addr;
-    b.ready = tb_cycle + latency() / 2 + 1;
+    b.ready = tb_cycle + ((knob_axi_b_lat > 0) ? longint'(knob_axi_b_lat) : latency() / 2 + 1);
     b.resp = AXI_RESP_OKAY;
     if (berr_lines.exists(aw.line_addr)) begin
       b.resp = AXI_RESP_SLVERR;

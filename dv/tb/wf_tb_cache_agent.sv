@@ -155,6 +155,7 @@ module wf_tb_cache_agent
     req_open[rec_key(AGENT, agent_txn_t'(t))] = pend[t].rec;
     line_txn[line_addr] = t;
     agent_outstanding[AGENT]++;
+    if (is_victim(opcode)) agent_victims_open[AGENT]++;
     send_req(t, 1'b0);
     if (knob_verbose > 1)
       $display(
@@ -177,6 +178,7 @@ module wf_tb_cache_agent
     pend[t].valid = 0;
     free_txn.push_back(t);
     agent_outstanding[AGENT]--;
+    if (is_victim(pend[t].opcode)) agent_victims_open[AGENT]--;
     tb_last_progress = tb_cycle;
     tb_completions++;
     if (knob_verbose > 1)
@@ -681,7 +683,9 @@ module wf_tb_cache_agent
     grant_state_e state;
     int n;
     if (AGENT >= knob_rnd_agents || issued_random >= knob_rnd_reqs) return;
-    if (tb_cycle < next_random || agent_outstanding[AGENT] >= knob_rnd_max_out) return;
+    if (tb_cycle < next_random || agent_outstanding[AGENT] -
+        (knob_rnd_out_reads != 0 ? agent_victims_open[AGENT] : 0) >= knob_rnd_max_out)
+      return;
     n = issued_random * NUM_CACHE_AGENTS + AGENT;
     if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[AGENT].size() >= knob_rnd_capacity) begin
       evict_random();

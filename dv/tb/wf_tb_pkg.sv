@@ -59,6 +59,8 @@ package wf_tb_pkg;
   int knob_axi_lat_min = 4;
   int knob_axi_lat_max = 40;
   int knob_axi_fixed_lat = 0;
+  // B this many cycles after a write's last W beat (0: half the read latency)
+  int knob_axi_b_lat = 0;
   int knob_axi_arready_pct = 100;
   int knob_axi_awready_pct = 100;
   int knob_axi_wready_pct = 100;
@@ -74,6 +76,8 @@ package wf_tb_pkg;
   int knob_rnd_ru_pct = 40;
   int knob_rnd_store_pct = 0;
   int knob_rnd_max_out = 4;
+  // count only reads against knob_rnd_max_out, not the agent's Victims in flight
+  int knob_rnd_out_reads = 0;
   int knob_rnd_gap_max = 8;
   int knob_rnd_evict_pct = 0;
   int knob_rnd_agents = NUM_CACHE_AGENTS;
@@ -355,6 +359,7 @@ package wf_tb_pkg;
 
   tb_cmd_t agent_cmd_q[NUM_AGENTS][$];
   int agent_outstanding[NUM_AGENTS];
+  int agent_victims_open[NUM_AGENTS];
 
   function automatic void push_req(int agent, req_opcode_e opcode, line_addr_t line_addr,
                                    longint cycle = 0, atomic_op_e atomic_op = ATM_ADD);
@@ -510,6 +515,7 @@ package wf_tb_pkg;
       fab_to_agent_q[a].delete();
       agent_cmd_q[a].delete();
       agent_outstanding[a] = 0;
+      agent_victims_open[a] = 0;
       for (int c = 0; c < NUM_CH; c++) begin
         fab_hold_next[a][c] = 0;
         fab_hold_to[a][c]   = 0;

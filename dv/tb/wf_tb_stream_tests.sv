@@ -11,6 +11,10 @@ module wf_tb_stream_tests
   localparam int STRIDE_WINDOW = 64;
   localparam int WB_LINES = 128;
   localparam int WB_WINDOW = 3000;
+  localparam int WB_LEAD = 200;
+  localparam int WB_SETTLE = 300;
+  localparam int WB_READS_PER_AGENT = 5;
+  localparam int WB_READS_ASKED_MIN = 64;
 
   `include "wf_tb_helpers.svh"
 
@@ -95,14 +99,20 @@ module wf_tb_stream_tests
 
   // Reads of fresh lines keep the memory interface's 64 reads in flight with a 100-cycle memory
   // while the agents write back dirty lines, one Victim every two cycles in all. DAT toward the
-  // agents must stay 95% busy, as it does without the writebacks.
+  // agents must stay 95% busy, as it does without the writebacks, and AXI W must carry the
+  // Victims' lines at the rate they come.
   task automatic t_dat_busy_wb(output string reason);
     line_addr_t dirty[NUM_CACHE_AGENTS][$];
     longint start;
+    longint window_start;
     longint busy;
     longint w_beats;
-    int victims;
-    int in_flight_min;
+    longint reads_open_sum;
+    int first_rec;
+    int victims_in;
+    int victims_issued;
+    int reads_asked_min;
+    int reads_open_min;
     real ratio;
     real write_rate;
     reason = "";
@@ -123,34 +133,73 @@ module wf_tb_stream_tests
         tb_check(state_of(a, dirty[a][i]) == GS_M, $sformatf(
                  "target_dat_busy_wb: agent %0d does not hold line %h Modified", a, dirty[a][i]));
 
-    // the read stream, and a Victim every two cycles spread over the agents
-    knob_rnd_reqs = 160;
-    start = tb_cycle + 200;
+    // The read stream holds WB_READS_ASKED reads at the agents, Victims not counted, and has
+    // enough reads for one per cycle over the window, twice what DAT can carry.
+    first_rec = req_log.size();
+    knob_rnd_reqs = WB_WINDOW / NUM_CACHE_AGENTS;
+    start = tb_cycle + WB_LEAD;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++)
       for (int i = 0; i < dirty[a].size(); i++)
         push_cmd(a, CMD_EVICT, dirty[a][i], start + 2 * (i * NUM_CACHE_AGENTS + a));
 
-    while (tb_cycle < start + 300) @(posedge clk);
+    while (tb_cycle < start + WB_SETTLE) @(posedge clk);
+    window_start = tb_cycle;
     busy = 0;
     w_beats = 0;
-    victims = 0;
-    in_flight_min = 1000;
+    victims_in = 0;
+    reads_asked_min = 1000;
+    reads_open_min = 1000;
+    reads_open_sum = 0;
+    tb_top.u_bw_counters.clear();
+    tb_top.u_bw_counters.counting = 1;
     for (int c = 0; c < WB_WINDOW; c++) begin
+      int asked;
       @(posedge clk);
       if (tb_top.home_fab_dat_valid) busy++;
       if (tb_top.home_axi_wvalid && tb_top.axi_home_wready) w_beats++;
-      if (tb_top.fab_home_req_valid && tb_top.fab_home_req.opcode == REQ_VICTIM_DIRTY) victims++;
-      if (tb_top.u_mem.reads_open < in_flight_min) in_flight_min = tb_top.u_mem.reads_open;
+      if (tb_top.fab_home_req_valid && tb_top.fab_home_req.opcode == REQ_VICTIM_DIRTY) victims_in++;
+      asked = 0;
+      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+        asked += agent_outstanding[a] - agent_victims_open[a];
+      if (asked < reads_asked_min) reads_asked_min = asked;
+      if (tb_top.u_mem.reads_open < reads_open_min) reads_open_min = tb_top.u_mem.reads_open;
+      reads_open_sum += tb_top.u_mem.reads_open;
     end
+    tb_top.u_bw_counters.counting = 0;
+
+    victims_issued = 0;
+    for (int r = first_rec; r < req_log.size(); r++)
+      if (req_log[r].opcode == REQ_VICTIM_DIRTY && req_log[r].issue_cycle >= window_start &&
+          req_log[r].issue_cycle < window_start + WB_WINDOW)
+        victims_issued++;
+
     ratio = 100.0 * real'(busy) / real'(WB_WINDOW);
     write_rate = real'(w_beats) / 2.0 / real'(WB_WINDOW);
     $display(
-        "MEASURE target_dat_busy_wb %0.1f%% of %0d cycles with DAT valid (target 95%%), %0.2f lines written per cycle, %0d dirty Victims, reads open at least %0d",
-        ratio, WB_WINDOW, write_rate, victims, in_flight_min);
-    tb_check(victims >= WB_WINDOW / 4, $sformatf(
-             "target_dat_busy_wb: only %0d dirty Victims in the window", victims));
-    tb_check(ratio >= 95.0, $sformatf("target_dat_busy_wb missed: %0.1f%%", ratio));
-    if (ratio < 95.0) reason = $sformatf("target missed: DAT busy %0.1f%%, target 95%%", ratio);
+        "MEASURE target_dat_busy_wb %0.1f%% of %0d cycles with DAT valid (target 95%%), %0.3f lines written per cycle (target 0.475)",
+        ratio, WB_WINDOW, write_rate);
+    $display(
+        "MEASURE target_dat_busy_wb stimulus: %0d dirty Victims issued by the agents, %0d taken at the REQ port, reads asked at least %0d",
+        victims_issued, victims_in, reads_asked_min);
+    $display("MEASURE target_dat_busy_wb reads open at memory: at least %0d, mean %0.1f",
+             reads_open_min, real'(reads_open_sum) / real'(WB_WINDOW));
+    tb_top.u_bw_counters.report("target_dat_busy_wb");
+
+    // the stimulus must ask for the full rate, or the figures say nothing about the slice
+    tb_check(victims_issued >= WB_WINDOW / 2 - 1, $sformatf(
+             "target_dat_busy_wb: the agents issued only %0d dirty Victims in the window",
+             victims_issued));
+    tb_check(reads_asked_min >= WB_READS_ASKED_MIN, $sformatf(
+             "target_dat_busy_wb: the agents asked for only %0d reads at one point of the window",
+             reads_asked_min));
+
+    tb_check(ratio >= 95.0, $sformatf("target_dat_busy_wb missed: DAT busy %0.1f%%", ratio));
+    tb_check(write_rate >= 0.475, $sformatf(
+             "target_dat_busy_wb missed: %0.3f lines written per cycle", write_rate));
+    if (ratio < 95.0 || write_rate < 0.475)
+      reason = $sformatf(
+          "target missed: DAT busy %0.1f%%, target 95%%, %0.3f lines written per cycle, target 0.475",
+          ratio, write_rate);
     wait_idle();
   endtask
 
@@ -173,10 +222,12 @@ module wf_tb_stream_tests
         knob_fab_snp_depth = 16;
         knob_fab_rsp_depth = 16;
         knob_axi_fixed_lat = 100;
+        knob_axi_b_lat = 100;
         knob_rnd_reqs = 0;
         knob_rnd_fresh = 1;
         knob_rnd_ru_pct = 0;
-        knob_rnd_max_out = 5;
+        knob_rnd_max_out = WB_READS_PER_AGENT;
+        knob_rnd_out_reads = 1;
         knob_rnd_gap_max = 0;
         knob_watchdog = 20000;
       end
