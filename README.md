@@ -169,7 +169,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles | 23.4% (missed) | 1.8% (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 88.8% and 0.441 lines per cycle (missed) | 1.8% with the earlier stimulus (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -178,6 +178,33 @@ ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evic
 shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
 never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
 REQ as a lone hit on the idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
+
+In `target_dat_busy_wb` every caching agent first takes 128 lines Modified. Each agent then keeps
+five reads of fresh lines open, with its own Victims not counted, so the agents ask for 80 reads
+at once, and together they issue a VICTIM_DIRTY every two cycles. Memory answers reads after 100
+cycles. Over a 3,000-cycle window DAT toward the agents must be valid in 95% of cycles and AXI W
+must carry 0.475 lines per cycle. The test also fails when the agents asked for fewer than 64
+reads at any cycle of the window or issued fewer than 1,499 Victims in it, because the figures
+would then measure the stimulus rather than the slice. It prints the cycle counters of
+`dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Four of them read memory-interface
+internals by name (the read slots' states and the write-queue, pending-write and MD writeback
+counts in `u_pwt`). The SF figures below were taken with B 51 cycles after a write's last W beat,
+the AXI model's default. The test now asks for 100 cycles (`knob_axi_b_lat`), and that setting
+has not been run to the end yet.
+
+| Counter over the window (SF) | Value |
+| --- | --- |
+| REQ accepted, Victim and coherent class | 0.444 and 0.440 per cycle |
+| RETRY_ACK, Victim and coherent class | 87 and 99 |
+| Tracker shared pool in use | mean 92.7 of 104, max 103 |
+| Tracker entries held by reads and by Victims | mean 69.2 and 27.2 |
+| Inbound DAT beats | 0.885 per cycle, with the fabric holding no DAT credit in 96% of cycles |
+| Data buffer writes lost to a bank conflict, R and inbound DAT | 318 and 318 cycles |
+| Data buffer reads lost to a bank conflict, outbound DAT and W | 81 and 82 cycles |
+| Reads waiting behind a pending write or placeholder | 0 |
+| Write queue and pending writes | mean 3.4 (max 10) and mean 26.8 (max 35) |
+| AR, R beats, AW, W beats and B | 0.442, 0.888, 0.442, 0.883 and 0.441 per cycle |
+| Outbound DAT waiting for a credit | 0 cycles |
 
 The MD tests (`__md` names) run on the MD build. The rows shared with SF measure the hit path,
 because their lines stay cached after the first miss. The `_miss` and `_dirty` rows measure
@@ -298,7 +325,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with a dirty Victim every two cycles beside 64 reads in flight, DAT is busy 23.4% (MD 1.8%) of the window against 95% (`make targets`). A write now gives back its write-queue entry and data slot once its W beats are read and 64 data writes wait for B in the pending-write table (the figures were 2.1% and 0.5% with 16 writes held until B), and the `mem_if` unit test (`make unit-mem_if`) moves 256 line writes at one line every two cycles with 100-cycle B responses. Where the slice still loses the reads has not been traced.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, SF DAT is busy 88.8% of the window and W carries 0.441 lines per cycle, against 95% and 0.475 (`make targets`). The limit is the write side of the data buffer. R beats and pulled Victim beats each need a bank in every cycle, they meet in one of the four banks in 10.6% of cycles, and the loser waits, so each writer loses 318 of 3,000 cycles. R is then taken at 0.888 beats per cycle, which caps DAT toward the agents. The inbound DAT sink drains at 0.885 beats per cycle, so its eight credits stay at the home, Victims wait for their data and hold 27 tracker entries on average, the shared pool fills (mean 92.7 of 104), and 87 Victims and 99 reads are retried, which also costs REQ slots. The memory interface is not the limit (no read waited behind a write, at most 35 writes pending). Both writers must get through at a beat per cycle, for example with a sink that writes whichever queued beat finds its bank free, and that change has not been made. MD has not been run with this stimulus (1.8% with the earlier one, which counted each agent's Victims against its five reads). The SF run also ends with one inbound RSP credit not returned (5,047 credits for 5,040 messages), which has not been traced.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
