@@ -325,7 +325,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, SF DAT is busy 88.8% of the window and W carries 0.441 lines per cycle, against 95% and 0.475 (`make targets`). The limit is the write side of the data buffer. R beats and pulled Victim beats each need a bank in every cycle, they meet in one of the four banks in 10.6% of cycles, and the loser waits, so each writer loses 318 of 3,000 cycles. R is then taken at 0.888 beats per cycle, which caps DAT toward the agents. The inbound DAT sink drains at 0.885 beats per cycle, so its eight credits stay at the home, Victims wait for their data and hold 27 tracker entries on average, the shared pool fills (mean 92.7 of 104), and 87 Victims and 99 reads are retried, which also costs REQ slots. The memory interface is not the limit (no read waited behind a write, at most 35 writes pending). Both writers must get through at a beat per cycle, for example with a sink that writes whichever queued beat finds its bank free, and that change has not been made. MD has not been run with this stimulus (1.8% with the earlier one, which counted each agent's Victims against its five reads). The SF run also ends with one inbound RSP credit not returned (5,047 credits for 5,040 messages), which has not been traced.
+- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, SF DAT is busy 88.8% of the window and W carries 0.441 lines per cycle, against 95% and 0.475 (`make targets`). The limit is the write side of the data buffer. R beats and pulled Victim beats each need a bank in every cycle and meet in one of the four banks in 636 of 3,000 cycles, about what random slots give. The loser of each meeting waits, so each writer loses 318 cycles (10.6%). R is then taken at 0.888 beats per cycle, which caps DAT toward the agents. The inbound DAT sink drains at 0.885 beats per cycle, so its eight credits stay at the home, Victims wait for their data and hold 27 tracker entries on average, the shared pool fills (mean 92.7 of 104), and 87 Victims and 99 reads are retried, which also costs REQ slots. The memory interface is not the limit (no read waited behind a write, at most 35 writes pending). Both writers must get through at a beat per cycle, for example with a sink that writes whichever queued beat finds its bank free, and that change has not been made. MD has not been run with this stimulus (1.8% with the earlier one, which counted each agent's Victims against its five reads). The SF run also ends with one inbound RSP credit not returned (5,047 credits for 5,040 messages), which has not been traced.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
