@@ -133,8 +133,8 @@ module wf_tb_stream_tests
         tb_check(state_of(a, dirty[a][i]) == GS_M, $sformatf(
                  "target_dat_busy_wb: agent %0d does not hold line %h Modified", a, dirty[a][i]));
 
-    // The read stream holds WB_READS_ASKED reads at the agents, Victims not counted, and has
-    // enough reads for one per cycle over the window, twice what DAT can carry.
+    // Each agent keeps WB_READS_PER_AGENT reads open, its Victims not counted, and the stream
+    // has enough reads for one per cycle over the window, twice what DAT can carry.
     first_rec = req_log.size();
     knob_rnd_reqs = WB_WINDOW / NUM_CACHE_AGENTS;
     start = tb_cycle + WB_LEAD;
