@@ -156,6 +156,7 @@ class wf_tb_cache_model;
     req_open[rec_key(agent_id, agent_txn_t'(t))] = pend[t].rec;
     line_txn[line_addr] = t;
     agent_outstanding[agent_id]++;
+    if (is_victim(opcode)) agent_victims_open[agent_id]++;
     send_req(t, 1'b0);
     if (knob_verbose > 1)
       $display(
@@ -178,6 +179,7 @@ class wf_tb_cache_model;
     pend[t].valid = 0;
     free_txn.push_back(t);
     agent_outstanding[agent_id]--;
+    if (is_victim(pend[t].opcode)) agent_victims_open[agent_id]--;
     tb_last_progress = tb_cycle;
     tb_completions++;
     if (knob_verbose > 1)
@@ -682,8 +684,10 @@ class wf_tb_cache_model;
     grant_state_e state;
     int n;
     if (agent_id >= knob_rnd_agents || issued_random >= knob_rnd_reqs) return;
-    if (tb_cycle < next_random || agent_outstanding[agent_id] >= knob_rnd_max_out) return;
-    n = issued_random * NUM_CACHE_AGENTS + agent_id;
+    if (tb_cycle < next_random || agent_outstanding[agent_id] -
+        (knob_rnd_out_reads != 0 ? agent_victims_open[agent_id] : 0) >= knob_rnd_max_out)
+      return;
+    n = issued_random * NUM_CACHE_agent_idS + agent_id;
     if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[agent_id].size() >= knob_rnd_capacity) begin
       evict_random();
       next_random = tb_cycle + $urandom_range(knob_rnd_gap_max);
