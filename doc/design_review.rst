@@ -288,3 +288,45 @@ has seen it yet. It is listed here in the same form.
        read), and among other traffic ``random_md_writeback__md`` (305 early reads taken),
        ``random_md_writeback__2md`` (303), ``random_md_mixed__md`` (221) and
        ``md_stream_one_read__md`` (3), whose results the reference model checks
+
+Review of the woken head's early read
+-------------------------------------
+
+A later review covered only the change of row 26, against the MD sections of the protocol and
+interface documents. We worked the early read against Victims of its line (clean and dirty,
+from the owner and from a sharer), directory-cache evictions and their placeholders, metadata
+writebacks of the line with and without an error response and retry, a line in the
+holders-unknown table, a later head's speculative read of the line, a drop of the early read,
+a reset with the read in flight and reads held at the memory interface's limit of 64. None of
+these lost data or ownership or left a lookup waiting, and one case differs from the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 4 32 30
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 27
+     - A ReadShared of line A is allocated as head and the memory interface takes its
+       speculative read. A miss of another line in A's set then evicts A's dirty entry, the
+       writeback marks the read unusable and it is dropped. The head's first pass is held in D0
+       behind metadata replays and woken heads until the writeback's B has come and the dropped
+       read has ended, so the pass finds A neither in the cache nor in the writeback queue and
+       waits. Both documents give such a head, whose own read ended without usable metadata, a
+       metadata-only read (ARLEN 0) and a second line read after the decision. The tracker
+       instead finds the entry without a read and takes the ask, so one line read (ARLEN 1)
+       decides the request and serves it. A speculative read cancelled in the tracker before it
+       reached the memory interface ends the same way.
+     - M
+     - None in the RTL. The line read goes out after the writeback's B, so its data and
+       metadata are current and the request costs one read. The MD variant section and the MD
+       metadata traffic table are to say that a read-type head with no read in flight when its
+       first pass waits gets the line read, whether it was woken or its speculative read was
+       cancelled or has ended. Only a head whose dropped read is still in flight waits for it
+       to end and then reads the metadata alone.
+     - ``md_early_ended_read__md``, to be written: the case above, with one ARLEN 1 read of A
+       after the writeback's B, no ARLEN 0 read of A, and the grant's data and state taken from
+       that read
