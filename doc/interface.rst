@@ -886,6 +886,79 @@ uncorrectable error, takes the broadcast flow described under errors. A metadata
 an error is retried once and, if it fails again, logged as ERR_META and its line is entered in
 the holders-unknown table.
 
+Table sizes
+~~~~~~~~~~~
+
+The memory interface's tables are sized for a line every two cycles in each direction with 100
+cycles from AR to the first R beat and from AW to B. A table holds an item from the cycle the
+item is taken to the cycle it is given back, so at that rate it needs half as many entries as the
+item's lifetime in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 10 10 24
+
+   * - Table
+     - Lifetime at full rate
+     - Needed
+     - Size
+     - Reason for the size
+   * - Read slots
+     - Acceptance to the last beat in the data buffer, about 105 cycles
+     - 53
+     - 64
+     - 64 reads in flight are required
+   * - Data writes awaiting B
+     - Acceptance to B, about 108 cycles (the table takes the write one cycle after
+       acceptance, it reaches AW five cycles later, and B is registered on entry)
+     - 54
+     - 64
+     - Room for a slave whose B latency varies around 100 cycles
+   * - Write-queue entries (writes still holding their data)
+     - Acceptance to the read of the second W beat, 8 cycles
+     - 4
+     - 16
+     - A write to a line whose previous write awaits B keeps its entry until that B, and a
+       stalled W channel holds entries too
+   * - SF eviction placeholders
+     - Creation to the write-back or its cancel
+     - 16
+     - 16
+     - One per eviction slot
+   * - MD metadata writebacks
+     - Creation to B, about 105 cycles, with a dirty entry evicted by every miss
+     - 53
+     - 64
+     - One per entry of the directory cache's writeback queue
+   * - Pending-write table
+     - Data writes and, beside them, placeholders (SF) or writebacks (MD)
+     - 
+     - 80 SF, 128 MD
+     - In MD, dirty Victims and directory-cache writebacks can both run at full rate, so the two
+       counts are kept apart
+
+Only what is searched by line address is kept in flops: the line of every table entry and read
+slot, and the tracker entry of every read slot, which drops search. Payloads that are read by
+index go to register files, and each is read one cycle before it is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Payload
+     - Register file
+     - Read
+   * - Byte enables of the 16 write-queue entries
+     - ``wf_rf_64x64``
+     - With each W beat's data read. A combine sets the newer write's bytes through the write
+       mask.
+   * - MD metadata of each pending write (AWUSER)
+     - ``wf_rf_128x64``
+     - As the entry is loaded into the AW register
+   * - MD state committed by each tracker entry
+     - ``wf_rf_128x64``
+     - As the entry's write is accepted. A commit in the same cycle is not seen, as with flops.
+
 MD metadata traffic
 -------------------
 

@@ -151,11 +151,12 @@ can be released long before memory answers. The write's line stays in the
 pending-write table until its B, and reads of the line wait for that B.
 The table holds 64 data writes, enough for a line every two cycles
 at a write latency of about 100 cycles, and beside them the 64 MD metadata
-writebacks or the 16 SF eviction placeholders. Its index is the AWID.
+writebacks (128 entries) or the 16 SF eviction placeholders (80 entries).
+Its index is the AWID.
 
 The table is compared with every new read, every waiting read that looks
-again, and every new write, and at 128 entries these compares are kept
-apart from the logic that acts on them. A new read only learns in its
+again, and every new write, and these compares are kept apart from the
+logic that acts on them. A new read only learns in its
 first cycle whether its line is in the table, which is enough to send it to
 AR at once when it is not. A read that finds its line there (or meets a
 write or placeholder of its line in the same cycle) looks the line up
@@ -163,10 +164,14 @@ again through a registered compare, which names the entry it then waits
 on. A write is compared in the cycle it is accepted and enters the table
 in the next, from the registered result. In that cycle a queued write of
 its line is kept from AW, so that it can still be combined, and the new
-entry itself goes to AW no earlier than one cycle later, once the
-registered compare has named the issued write of its line, if there is
-one. At most one write per line is on AXI, and a read never passes a write
-of its line that was held before the read was accepted.
+entry itself waits one cycle more, until the registered compare has named
+the issued write of its line, if there is one. An entry that may go to AW
+is marked in a register, and one marked entry per cycle is picked into a
+register in front of AW. A write that combines into the picked entry sends
+it back until its bytes are merged. A B is registered as it arrives, and
+the reads waiting on the entry it frees are released one cycle later. At
+most one write per line is on AXI, and a read never passes a write of its
+line that was held before the read was accepted.
 
 Speculative reads
 ~~~~~~~~~~~~~~~~~

@@ -125,7 +125,7 @@ module wf_mem_if
   line_addr_t recheck_line;
   logic       pwt_recheck_hit;
   pwt_idx_t   pwt_recheck_wait_idx;
-  pwt_vec_t   pwt_free_vec;
+  pwt_release_t pwt_release [PWT_RELEASES];
   logic       merge_push;
   merge_op_t  merge_op;
   logic       merge_room;
@@ -139,6 +139,7 @@ module wf_mem_if
   wq_idx_t    wseq_wq;
   trk_id_t    wseq_slot;
   line_be_t   wseq_be;
+  logic       wseq_be_read;
   logic       wseq_done;
   logic       b_err_valid;
   line_addr_t b_err_line;
@@ -205,36 +206,44 @@ module wf_mem_if
   logic                     md_room;
   logic                     meta_valid;
 
-  // MD data writes carry the state their transaction committed, kept per tracker entry
-  logic                     wr_meta_valid;
-  logic        [META_W-1:0] wr_meta;
+  // MD data writes carry the state their transaction committed, kept per tracker entry in a
+  // register file. It is read as the write is accepted and reaches the table with the staged
+  // write. A commit and an accepted write of one entry in the same cycle read the older state,
+  // as a flop would.
+  logic [META_W-1:0] st_wr_meta;
 
   if (VARIANT == VAR_MD) begin : g_commit_meta
-    md_meta_t commit_meta_q[TRK_ENTRIES];
+    md_meta_t    commit_meta;
+    logic [63:0] commit_rd_data;
 
-    always_ff @(posedge clk) begin
-      if (dir_res_valid) begin
-        commit_meta_q[dir_res.trk_id] <= '{state: dir_res.next_state, vec: dir_res.next_vec};
-      end
-    end
+    assign commit_meta = '{state: dir_res.next_state, vec: dir_res.next_vec};
+
+    wf_rf_128x64 u_commit_rf (
+        .clk    (clk),
+        .rd_en  (wr_fire),
+        .rd_addr(wr_req.trk_id),
+        .rd_data(commit_rd_data),
+        .wr_en  (dir_res_valid),
+        .wr_addr(dir_res.trk_id),
+        .wr_data(64'(commit_meta)),
+        .wr_mask(64'({META_DATA_W{1'b1}}))
+    );
 
     wf_secded_enc #(
         .DATA_W(META_DATA_W)
     ) u_meta_enc (
-        .data_in (commit_meta_q[wr_req.trk_id]),
-        .code_out(wr_meta)
+        .data_in (commit_rd_data[META_DATA_W-1:0]),
+        .code_out(st_wr_meta)
     );
-
-    assign wr_meta_valid = 1'b1;
 
     // Only the entry and its committed state are kept
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_res;
-    assign unused_res = ^dir_res;
+    assign unused_res = ^dir_res ^ (^commit_rd_data[63:META_DATA_W]);
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_no_meta
-    assign wr_meta_valid = wr_req.meta_valid;
-    assign wr_meta       = wr_req.meta;
+    // SF writes carry no metadata, and AWUSER is zero
+    assign st_wr_meta = '0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_res;
@@ -271,7 +280,9 @@ module wf_mem_if
   // Only MD takes state from RUSER
   assign mem_dir_meta_valid = (VARIANT == VAR_MD) && meta_valid;
 
-  wf_mem_pwt u_pwt (
+  wf_mem_pwt #(
+      .VARIANT(VARIANT)
+  ) u_pwt (
       .clk             (clk),
       .rst_n           (rst_n),
       .run             (run_q),
@@ -279,8 +290,7 @@ module wf_mem_if
       .wr_line         (wr_req.line_addr),
       .wr_slot         (wr_req.trk_id),
       .wr_be           (wr_req.be),
-      .wr_meta_valid   (wr_meta_valid),
-      .wr_meta         (wr_meta),
+      .st_wr_meta      (st_wr_meta),
       .wr_room         (wr_room),
       .md_fire         (md_fire),
       .md_line         (wb_mem_wr.line_addr),
@@ -303,7 +313,7 @@ module wf_mem_if
       .recheck_line    (recheck_line),
       .recheck_hit     (pwt_recheck_hit),
       .recheck_wait_idx(pwt_recheck_wait_idx),
-      .free_vec        (pwt_free_vec),
+      .release_q       (pwt_release),
       .merge_push      (merge_push),
       .merge_op        (merge_op),
       .merge_done_valid(merge_done_valid),
@@ -322,6 +332,7 @@ module wf_mem_if
       .wseq_push_order (wseq_push_order),
       .wseq_wq         (wseq_wq),
       .wseq_slot       (wseq_slot),
+      .wseq_be_read    (wseq_be_read),
       .wseq_be         (wseq_be),
       .wseq_done       (wseq_done),
       .axi_home_bvalid (axi_home_bvalid),
@@ -348,7 +359,7 @@ module wf_mem_if
       .recheck_line        (recheck_line),
       .pwt_recheck_hit     (pwt_recheck_hit),
       .pwt_recheck_wait_idx(pwt_recheck_wait_idx),
-      .pwt_free_vec        (pwt_free_vec),
+      .pwt_release         (pwt_release),
       .home_axi_arvalid    (home_axi_arvalid),
       .axi_home_arready    (axi_home_arready),
       .home_axi_arid       (home_axi_arid),
@@ -418,6 +429,7 @@ module wf_mem_if
       .wseq_push_order(wseq_push_order),
       .wseq_wq        (wseq_wq),
       .wseq_slot      (wseq_slot),
+      .wseq_be_read   (wseq_be_read),
       .wseq_be        (wseq_be),
       .wseq_done      (wseq_done),
       .rd_valid       (wseq_rd_valid),

@@ -62,6 +62,7 @@ module wf_mem_if_chk
     input pwt_state_e   pwt_state        [PWT_ENTRIES],
     input line_addr_t   pwt_line         [PWT_ENTRIES],
     input pwt_vec_t     pwt_is_free,
+    input pwt_vec_t     pwt_alloc_free,
     input logic         pwt_wr_alloc,
     input pwt_vec_t     pwt_wr_queued_vec,
     input logic         r_fifo_push,
@@ -292,7 +293,7 @@ module wf_mem_if_chk
     write_entries = 0;
     hold_entries = 0;
     for (int e = 0; e < PWT_ENTRIES; e++) begin
-      free_entries += 32'(pwt_state[e] == PWT_FREE);
+      free_entries += 32'(pwt_alloc_free[e]);
       hold_entries += 32'(pwt_state[e] == PWT_HOLD);
       if (evc_mem_hold_valid && (pwt_state[e] == PWT_HOLD) &&
           (pwt_line[e] == evc_mem_hold_line)) begin
@@ -433,6 +434,7 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .pwt_state            (u_pwt.state_q),
     .pwt_line             (u_pwt.line_q),
     .pwt_is_free          (u_pwt.is_free),
+    .pwt_alloc_free       (u_pwt.alloc_free),
     .pwt_wr_alloc         (u_pwt.wr_alloc),
     .pwt_wr_queued_vec    (u_pwt.wr_queued_vec),
     .r_fifo_push          (r_fire),

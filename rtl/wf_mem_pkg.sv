@@ -2,11 +2,13 @@
 package wf_mem_pkg;
   import wf_pkg::*;
 
-  // Pending-write table: one entry per write from acceptance to B and per placeholder. Beyond
-  // the tracker's writes it holds SF eviction placeholders or MD metadata writebacks, the larger.
-  // The entry index is the AWID.
-  localparam int unsigned PWT_ENTRIES = MEM_WR_PENDING +
-      ((MD_WB_ENTRIES > EVICT_SLOTS) ? MD_WB_ENTRIES : EVICT_SLOTS);
+  // Pending-write table: one entry per write from acceptance to B and per placeholder. SF adds
+  // the eviction placeholders to the tracker's writes, MD its metadata writebacks. The entry
+  // index is the AWID, so the ID space is sized for the larger variant.
+  localparam int unsigned PWT_ENTRIES_SF = MEM_WR_PENDING + EVICT_SLOTS;
+  localparam int unsigned PWT_ENTRIES_MD = MEM_WR_PENDING + MD_WB_ENTRIES;
+  localparam int unsigned PWT_ENTRIES =
+      (PWT_ENTRIES_MD > PWT_ENTRIES_SF) ? PWT_ENTRIES_MD : PWT_ENTRIES_SF;
   localparam int unsigned MD_CNT_W = $clog2(MD_WB_ENTRIES + 1);
   localparam int unsigned PWT_IDX_W = $clog2(PWT_ENTRIES);
   localparam int unsigned PEND_CNT_W = $clog2(MEM_WR_PENDING + 1);
@@ -24,6 +26,14 @@ package wf_mem_pkg;
   typedef logic [READ_SLOT_W-1:0] rd_slot_t;
   typedef logic [READ_SLOTS-1:0] rd_slot_vec_t;
   typedef logic [MERGE_CNT_W-1:0] merge_cnt_t;
+
+  // Entry freed by a B, a consumed placeholder or a cancelled one, for the reads waiting on it
+  localparam int unsigned PWT_RELEASES = 3;
+
+  typedef struct packed {
+    logic     valid;
+    pwt_idx_t idx;
+  } pwt_release_t;
 
   typedef enum logic [1:0] {
     PWT_FREE   = 2'd0,

@@ -3,24 +3,27 @@
 // enables, merges) until its W beats have been read, after which only the line waits for B.
 // A new write is compared with the table in its acceptance cycle and applied in the next: it
 // combines into the line's queued write, takes over its placeholder, or waits behind its issued
-// write. Reads wait for an entry of their line to free. An MD metadata
-// writeback is a write without a slot: it is sent as one beat, hands its metadata to a queued
-// write of its line, and is sent once more after an error response.
+// write. Entries that are free to go to AW are marked one cycle ahead, and one of them is picked
+// into a register in front of the AW register. An MD metadata writeback is a write without a
+// slot: it is sent as one beat, hands its metadata to a queued write of its line, and is sent
+// once more after an error response.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
-(
+#(
+    parameter variant_e VARIANT = VAR_SF
+) (
     input logic clk,
     input logic rst_n,
     input logic run,
 
-    // Accepted write and its room. A write enters the table in the cycle after acceptance.
+    // Accepted write and its room. A write enters the table in the cycle after acceptance, when
+    // MD also gives its committed metadata.
     input  logic                    wr_fire,
     input  line_addr_t              wr_line,
     input  trk_id_t                 wr_slot,
     input  line_be_t                wr_be,
-    input  logic                    wr_meta_valid,
-    input  logic       [META_W-1:0] wr_meta,
+    input  logic       [META_W-1:0] st_wr_meta,
     output logic                    wr_room,
 
     // MD metadata writebacks, never in the same cycle as a tracker write
@@ -54,7 +57,8 @@ module wf_mem_pwt
     output logic       recheck_hit,
     output pwt_idx_t   recheck_wait_idx,
 
-    output pwt_vec_t free_vec,
+    // Entries freed in the cycle before
+    output pwt_release_t release_q[PWT_RELEASES],
 
     // Byte merges of combined writes
     output logic      merge_push,
@@ -74,11 +78,13 @@ module wf_mem_pwt
     output logic [             2:0] home_axi_awprot,
     output logic [AXI_AWUSER_W-1:0] home_axi_awuser,
 
-    // W sequencing in AW order; a write-queue entry frees once its beats are read
+    // W sequencing in AW order; a write-queue entry frees once its beats are read. The byte
+    // enables come from a register file, in the cycle after each beat's read.
     output logic     wseq_push,
     output w_order_t wseq_push_order,
     input  wq_idx_t  wseq_wq,
     output trk_id_t  wseq_slot,
+    input  logic     wseq_be_read,
     output line_be_t wseq_be,
     input  logic     wseq_done,
 
@@ -92,6 +98,21 @@ module wf_mem_pwt
     output line_addr_t b_err_line
 );
 
+
+  localparam int unsigned ENTRIES = (VARIANT == VAR_MD) ? PWT_ENTRIES_MD : PWT_ENTRIES_SF;
+  localparam bit HAS_MD = (VARIANT == VAR_MD);
+  localparam bit HAS_HOLD = (VARIANT == VAR_SF);
+
+  function automatic pwt_vec_t used_mask();
+    pwt_vec_t mask;
+    mask = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      mask[e] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam pwt_vec_t USED = used_mask();
 
   // Table entries
   pwt_state_e                   state_q           [   PWT_ENTRIES];
@@ -114,14 +135,11 @@ module wf_mem_pwt
   pwt_vec_t                     retried_q;
   pwt_vec_t                     reissue_q;
   md_wb_idx_t                   wb_idx_q          [   PWT_ENTRIES];
-  logic        [    META_W-1:0] meta_q            [   PWT_ENTRIES];
   logic                         aw_meta_only_q;
-  logic        [    META_W-1:0] aw_meta_q;
 
   // Write-queue entries
   wq_vec_t                      wq_busy_q;
   trk_id_t                      wq_slot_q         [MEM_WQ_ENTRIES];
-  line_be_t                     wq_be_q           [MEM_WQ_ENTRIES];
   merge_cnt_t                   wq_merge_cnt_q    [MEM_WQ_ENTRIES];
   wq_vec_t                      wq_merging;
   logic                         wq_take;
@@ -131,15 +149,25 @@ module wf_mem_pwt
   pwt_vec_t                     is_hold;
   pwt_vec_t                     is_queued;
   pwt_vec_t                     is_issued;
+  pwt_vec_t                     alloc_free;
   pwt_vec_t                     merging;
   pwt_vec_t                     wr_match;
   pwt_vec_t                     rd_match;
   pwt_vec_t                     recheck_match;
   pwt_vec_t                     cancel_match;
 
+  // AW issue
+  pwt_vec_t                     aw_ready;
+  pwt_vec_t                     ready_q;
   pwt_vec_t                     aw_eligible;
   pwt_vec_t                     aw_grant;
   logic                         aw_grant_valid;
+  logic                         pick_valid_q;
+  pwt_vec_t                     pick_vec_q;
+  pwt_idx_t                     pick_idx_q;
+  logic                         pick_blocked;
+  logic                         pick_open;
+  logic                         pick_load;
   logic                         aw_load;
   pwt_vec_t                     aw_load_vec;
   pwt_idx_t                     aw_load_idx;
@@ -148,18 +176,24 @@ module wf_mem_pwt
   line_addr_t                   aw_line_q;
 
   logic                         b_fire;
+  logic                         b_valid_q;
+  logic        [  AXI_ID_W-1:0] b_id_q;
+  logic        [           1:0] b_resp_q;
   pwt_idx_t                     b_idx;
   logic                         b_hit;
   logic                         b_err;
   logic                         b_retry;
+  logic                         b_free;
   pwt_vec_t                     free_b;
   pwt_vec_t                     retry_b;
+  pwt_vec_t                     free_vec;
   logic                         md_done_valid_q;
   md_wb_done_t                  md_done_q;
   logic                         md_merged_valid_q;
   md_wb_idx_t                   md_merged_idx_q;
 
   // Write stage between acceptance and the table
+  logic                         md_in;
   logic                         acc_fire;
   line_addr_t                   acc_line;
   pwt_vec_t                     acc_match;
@@ -168,17 +202,17 @@ module wf_mem_pwt
   line_addr_t                   st_line_q;
   trk_id_t                      st_slot_q;
   line_be_t                     st_be_q;
-  logic                         st_meta_valid_q;
-  logic        [    META_W-1:0] st_meta_q;
+  logic        [    META_W-1:0] st_md_meta_q;
   md_wb_idx_t                   st_md_idx_q;
   pwt_vec_t                     st_match_q;
   pwt_vec_t                     st_block;
 
   logic                         in_fire;
   line_addr_t                   in_line;
-  logic                         in_meta_valid;
   logic        [    META_W-1:0] in_meta;
 
+  logic                         hold_in;
+  logic                         cancel_in;
   pwt_vec_t                     wr_queued_vec;
   pwt_vec_t                     wr_hold_vec;
   pwt_vec_t                     wr_pred_vec;
@@ -197,23 +231,28 @@ module wf_mem_pwt
   pwt_vec_t                     cancel_vec;
   pwt_vec_t                     rd_live;
   pwt_vec_t                     recheck_live_q;
-  pwt_vec_t                     recheck_live;
 
   logic                         load_valid_q;
   pwt_idx_t                     load_idx_q;
   pwt_vec_t                     load_pred_q;
   pwt_vec_t                     load_pred_live;
 
+  // Each variant takes only its own kind of extra entry: SF has no metadata writebacks and
+  // MD no placeholders
+  assign md_in     = HAS_MD && md_fire;
+  assign hold_in   = HAS_HOLD && hold_valid;
+  assign cancel_in = HAS_HOLD && cancel_valid;
+
   // Write stage: the accepted write, from the tracker or a metadata writeback, is compared
   // with the table in its acceptance cycle and applied in the next. The registered match also
   // takes the entry loaded by the write ahead of it. A placeholder placed in the acceptance
   // cycle counts as newer than the write, so the write does not take it over.
-  assign acc_fire = wr_fire || md_fire;
-  assign acc_line = md_fire ? md_line : wr_line;
+  assign acc_fire = wr_fire || md_in;
+  assign acc_line = md_in ? md_line : wr_line;
 
   always_comb begin
     for (int e = 0; e < PWT_ENTRIES; e++) begin
-      acc_match[e] = !is_free[e] && !free_vec[e] && (line_q[e] == acc_line);
+      acc_match[e] = USED[e] && !is_free[e] && !free_vec[e] && (line_q[e] == acc_line);
     end
     if (in_fire && (in_line == acc_line)) begin
       acc_match = acc_match | wr_load_vec;
@@ -227,29 +266,27 @@ module wf_mem_pwt
       st_match_q <= '0;
     end else begin
       st_wr_q    <= wr_fire;
-      st_md_q    <= md_fire;
+      st_md_q    <= md_in;
       st_match_q <= acc_fire ? acc_match : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (acc_fire) begin
-      st_line_q       <= acc_line;
-      st_slot_q       <= wr_slot;
-      st_be_q         <= wr_be;
-      st_meta_valid_q <= md_fire || wr_meta_valid;
-      st_meta_q       <= md_fire ? md_meta : wr_meta;
-      st_md_idx_q     <= md_idx;
+      st_line_q    <= acc_line;
+      st_slot_q    <= wr_slot;
+      st_be_q      <= wr_be;
+      st_md_meta_q <= md_meta;
+      st_md_idx_q  <= md_idx;
     end
   end
 
-  assign in_fire       = st_wr_q || st_md_q;
-  assign in_line       = st_line_q;
-  assign in_meta_valid = st_meta_valid_q;
-  assign in_meta       = st_meta_q;
+  assign in_fire  = st_wr_q || st_md_q;
+  assign in_line  = st_line_q;
+  assign in_meta  = st_md_q ? st_md_meta_q : st_wr_meta;
 
   // A queued entry that the staged write may combine with does not go to AW this cycle
-  assign st_block      = in_fire ? st_match_q : '0;
+  assign st_block = in_fire ? st_match_q : '0;
 
   // State decode and line compares
   always_comb begin
@@ -261,16 +298,30 @@ module wf_mem_pwt
       is_hold[e] = (state_q[e] == PWT_HOLD);
       is_queued[e] = (state_q[e] == PWT_QUEUED);
       is_issued[e] = (state_q[e] == PWT_ISSUED);
+      alloc_free[e] = USED[e] && is_free[e];
       merging[e] = has_wq_q[e] && wq_merging[wq_q[e]];
-      rd_match[e] = !is_free[e] && (line_q[e] == rd_line);
-      recheck_match[e] = !is_free[e] && (line_q[e] == recheck_line);
-      cancel_match[e] = is_hold[e] && (line_q[e] == cancel_line);
-      aw_eligible[e] = ((is_queued[e] && !pred_pending_q[e] && !merging[e])
-          || (is_issued[e] && reissue_q[e])) && !st_block[e];
+      rd_match[e] = USED[e] && !is_free[e] && (line_q[e] == rd_line);
+      recheck_match[e] = USED[e] && !is_free[e] && (line_q[e] == recheck_line);
+      cancel_match[e] = HAS_HOLD && USED[e] && is_hold[e] && (line_q[e] == cancel_line);
+      aw_ready[e] = USED[e] && ((is_queued[e] && !pred_pending_q[e] && !merging[e])
+          || (is_issued[e] && reissue_q[e]));
     end
   end
 
-  // AW issue: a queued write whose older write to the line has its B and whose merges are done
+  // AW issue: a queued write whose older write to the line has its B and whose merges are done.
+  // Readiness is registered and the pick goes to a register of its own, so the merge counts
+  // and the round robin each end in flops. An entry in the pick register, or picked or
+  // combined into this cycle, is not ready in the next.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= aw_ready & ~combine_vec & ~pick_vec_q & ~(pick_load ? aw_grant : '0);
+    end
+  end
+
+  assign aw_eligible = ready_q & ~st_block;
+
   wf_rr_arb #(
       .N(PWT_ENTRIES)
   ) u_aw_arb (
@@ -279,38 +330,76 @@ module wf_mem_pwt
       .req        (aw_eligible),
       .grant      (aw_grant),
       .grant_valid(aw_grant_valid),
-      .advance    (aw_load)
+      .advance    (pick_load)
   );
 
-  assign aw_load = aw_grant_valid && (!awvalid_q || axi_home_awready);
-  assign aw_load_vec = aw_load ? aw_grant : '0;
-  assign aw_load_idx = pwt_onehot_idx(aw_grant);
+  // A write combining into the picked entry sends it back to wait for its merges
+  assign pick_blocked = (pick_vec_q & st_block) != '0;
+  assign aw_load = pick_valid_q && !pick_blocked && (!awvalid_q || axi_home_awready);
+  assign pick_open = !pick_valid_q || aw_load || pick_blocked;
+  assign pick_load = pick_open && aw_grant_valid;
+  assign aw_load_vec = aw_load ? pick_vec_q : '0;
+  assign aw_load_idx = pick_idx_q;
 
-  // B frees an issued entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_vec_q   <= '0;
+    end else if (pick_open) begin
+      pick_valid_q <= pick_load;
+      pick_vec_q   <= pick_load ? aw_grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_idx_q <= pwt_onehot_idx(aw_grant);
+    end
+  end
+
+  // B is registered on entry and frees an issued entry
   assign b_fire = axi_home_bvalid && home_axi_bready;
-  assign b_idx = axi_home_bid[PWT_IDX_W-1:0];
-  assign b_hit         = b_fire && (AXI_ID_W'(b_idx) == axi_home_bid)
-      && (32'(b_idx) < PWT_ENTRIES) && is_issued[b_idx] && !reissue_q[b_idx];
-  assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fire) begin
+      b_id_q   <= axi_home_bid;
+      b_resp_q <= axi_home_bresp;
+    end
+  end
+
+  assign b_idx = b_id_q[PWT_IDX_W-1:0];
+  assign b_hit         = b_valid_q && (AXI_ID_W'(b_idx) == b_id_q)
+      && (32'(b_idx) < ENTRIES) && is_issued[b_idx] && !reissue_q[b_idx];
+  assign b_err = (b_resp_q == AXI_RESP_SLVERR) || (b_resp_q == AXI_RESP_DECERR);
 
   // A failed metadata-only writeback is sent once more and keeps holding its line's reads
-  assign b_retry = b_hit && b_err && meta_only_q[b_idx] && wb_valid_q[b_idx] && !retried_q[b_idx];
-  assign free_b = (b_hit && !b_retry) ? (pwt_vec_t'(1) << b_idx) : '0;
+  assign b_retry = HAS_MD && b_hit && b_err && meta_only_q[b_idx] && wb_valid_q[b_idx]
+      && !retried_q[b_idx];
+  assign b_free = b_hit && !b_retry;
+  assign free_b = b_free ? (pwt_vec_t'(1) << b_idx) : '0;
   assign retry_b = b_retry ? (pwt_vec_t'(1) << b_idx) : '0;
 
   // A write combines with the queued write of its line, else takes over the placeholder, else
   // gets a new entry
   assign wr_match = st_match_q;
   assign wr_queued_vec = wr_match & is_queued;
-  assign wr_hold_vec = st_wr_q ? (wr_match & is_hold) : '0;
+  assign wr_hold_vec = (HAS_HOLD && st_wr_q) ? (wr_match & is_hold) : '0;
   assign wr_pred_vec = wr_match & is_issued & ~free_b;
   assign wr_combine = in_fire && (wr_queued_vec != '0);
   assign wr_convert = st_wr_q && (wr_queued_vec == '0) && (wr_hold_vec != '0);
   assign wr_alloc = in_fire && (wr_queued_vec == '0) && (wr_hold_vec == '0);
   assign wr_queued_idx = pwt_onehot_idx(wr_queued_vec);
   assign wr_queued_wq = wq_q[wr_queued_idx];
-  assign wr_hold_idx = pwt_lowest(wr_hold_vec);
-  assign wr_new_idx = pwt_lowest(is_free);
+  assign wr_hold_idx = pwt_onehot_idx(wr_hold_vec);
+  assign wr_new_idx = pwt_lowest(alloc_free);
 
   always_comb begin
     wr_load_vec = '0;
@@ -330,21 +419,38 @@ module wf_mem_pwt
   assign wq_new = wq_lowest(~wq_busy_q);
 
   // Placeholders take free entries from the top, writes from the bottom
-  assign hold_idx = pwt_highest(is_free);
-  assign hold_vec = (hold_valid && (is_free != '0)) ? (pwt_vec_t'(1) << hold_idx) : '0;
-  assign cancel_vec = cancel_valid ? (cancel_match & ~consume_vec & ~wr_load_vec) : '0;
+  assign hold_idx = pwt_highest(alloc_free);
+  assign hold_vec = (hold_in && (alloc_free != '0)) ? (pwt_vec_t'(1) << hold_idx) : '0;
+  assign cancel_vec = cancel_in ? (cancel_match & ~consume_vec & ~wr_load_vec) : '0;
 
   assign free_vec = free_b | consume_vec | cancel_vec;
+
+  // Frees are passed on a cycle late as at most three indices, which the waiting reads compare
+  // with their own. Each source frees at most one entry per cycle, because a line has at most
+  // one placeholder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < PWT_RELEASES; k++) begin
+        release_q[k] <= '0;
+      end
+    end else begin
+      release_q[0] <= '{valid: b_free, idx: b_idx};
+      release_q[1] <= '{valid: consume_vec != '0, idx: wr_hold_idx};
+      release_q[2] <= '{valid: cancel_vec != '0, idx: pwt_onehot_idx(cancel_vec)};
+    end
+  end
 
   // A new read only learns whether its line is pending. Which entry it waits on comes from the
   // registered lookup, so the table-wide compare feeds one bit into the read's first cycle.
   assign rd_live = rd_match & ~free_vec;
   assign rd_hit = (rd_live != '0);
   assign rd_same_cycle = (in_fire && (in_line == rd_line)) ||
-      (acc_fire && (acc_line == rd_line)) || (hold_valid && (hold_line == rd_line));
+      (acc_fire && (acc_line == rd_line)) || (hold_in && (hold_line == rd_line));
   assign stale_valid = st_md_q;
   assign stale_line = st_line_q;
 
+  // The registered lookup may name an entry that frees in the cycle of the answer. The read
+  // then sees that free among the releases of the next cycle, when it starts to wait.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recheck_live_q <= '0;
@@ -353,9 +459,8 @@ module wf_mem_pwt
     end
   end
 
-  assign recheck_live = recheck_live_q & ~free_vec;
-  assign recheck_hit = (recheck_live != '0);
-  assign recheck_wait_idx = pwt_lowest(recheck_live);
+  assign recheck_hit = (recheck_live_q != '0);
+  assign recheck_wait_idx = pwt_lowest(recheck_live_q);
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,6 +506,8 @@ module wf_mem_pwt
 
   assign load_pred_live = load_pred_q & ~free_b;
 
+  // Only a B frees an issued write, so a waiting write compares its older write's index with
+  // the B's
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pred_pending_q <= '0;
@@ -410,7 +517,7 @@ module wf_mem_pwt
           pred_pending_q[e] <= 1'b1;
         end else if (load_valid_q && (load_idx_q == pwt_idx_t'(e))) begin
           pred_pending_q[e] <= (load_pred_live != '0);
-        end else if (pred_pending_q[e] && free_b[pred_idx_q[e]]) begin
+        end else if (pred_pending_q[e] && b_free && (pred_idx_q[e] == b_idx)) begin
           pred_pending_q[e] <= 1'b0;
         end
       end
@@ -468,10 +575,7 @@ module wf_mem_pwt
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < PWT_ENTRIES; e++) begin
-      if (wr_load_vec[e] || (combine_vec[e] && in_meta_valid)) begin
-        meta_q[e] <= in_meta_valid ? in_meta : '0;
-      end
-      if ((wr_load_vec[e] || combine_vec[e]) && st_md_q) begin
+      if (HAS_MD && (wr_load_vec[e] || combine_vec[e]) && st_md_q) begin
         wb_idx_q[e] <= st_md_idx_q;
       end
       if (wr_load_vec[e]) begin
@@ -513,19 +617,33 @@ module wf_mem_pwt
     for (int w = 0; w < MEM_WQ_ENTRIES; w++) begin
       if (wq_take && (wq_new == wq_idx_t'(w))) begin
         wq_slot_q[w] <= st_slot_q;
-        wq_be_q[w]   <= st_be_q;
-      end else if (merge_push && (wr_queued_wq == wq_idx_t'(w))) begin
-        wq_be_q[w] <= wq_be_q[w] | st_be_q;
       end
     end
   end
 
+  // Byte enables per write-queue entry, one row each. A merge sets the newer write's bytes
+  // through the write mask, so no read is needed.
+  logic [63:0] be_rd_data;
+
+  wf_rf_64x64 u_be_rf (
+      .clk    (clk),
+      .rd_en  (wseq_be_read),
+      .rd_addr(6'(wseq_wq)),
+      .rd_data(be_rd_data),
+      .wr_en  (wq_take || merge_push),
+      .wr_addr(6'(wq_take ? wq_new : wr_queued_wq)),
+      .wr_data(wq_take ? st_be_q : '1),
+      .wr_mask(wq_take ? '1 : st_be_q)
+  );
+
+  assign wseq_be = be_rd_data;
+
   // Room is counted from acceptance, and given back when the staged write needs no entry, at B
   // and when a write's beats have been read
   assign pend_dec = st_wr_q && wr_combine;
-  assign pend_b = (free_b != '0) && !md_entry_q[b_idx];
+  assign pend_b = b_free && !md_entry_q[b_idx];
   assign md_dec = st_md_q && wr_combine;
-  assign md_b = (free_b != '0) && md_entry_q[b_idx];
+  assign md_b = b_free && md_entry_q[b_idx];
   assign wq_dec = st_wr_q && !wq_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -535,14 +653,14 @@ module wf_mem_pwt
       wq_cnt_q   <= '0;
     end else begin
       pend_cnt_q <= pend_cnt_q + PEND_CNT_W'(wr_fire) - PEND_CNT_W'(pend_dec) - PEND_CNT_W'(pend_b);
-      md_cnt_q <= md_cnt_q + MD_CNT_W'(md_fire) - MD_CNT_W'(md_dec) - MD_CNT_W'(md_b);
+      md_cnt_q <= md_cnt_q + MD_CNT_W'(md_in) - MD_CNT_W'(md_dec) - MD_CNT_W'(md_b);
       wq_cnt_q <= wq_cnt_q + WQ_CNT_W'(wr_fire) - WQ_CNT_W'(wq_dec) - WQ_CNT_W'(wseq_done);
     end
   end
 
   assign wr_room = (pend_cnt_q != PEND_CNT_W'(MEM_WR_PENDING))
       && (wq_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
-  assign md_room = (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
+  assign md_room = HAS_MD && (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
 
   // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -550,7 +668,7 @@ module wf_mem_pwt
       md_done_valid_q   <= 1'b0;
       md_merged_valid_q <= 1'b0;
     end else begin
-      md_done_valid_q   <= (free_b != '0) && wb_valid_q[b_idx];
+      md_done_valid_q   <= HAS_MD && b_free && wb_valid_q[b_idx];
       md_merged_valid_q <= st_md_q && wr_combine && wb_valid_q[wr_queued_idx];
     end
   end
@@ -591,8 +709,39 @@ module wf_mem_pwt
       aw_idx_q       <= aw_load_idx;
       aw_line_q      <= line_q[aw_load_idx];
       aw_meta_only_q <= meta_only_q[aw_load_idx];
-      aw_meta_q      <= meta_q[aw_load_idx];
     end
+  end
+
+  // MD metadata per entry in a register file, read as the entry moves to the AW register. SF
+  // sends zero. A write into the table and the read for AW never meet on one entry, because
+  // a write combining into the picked entry holds it back.
+  if (HAS_MD) begin : g_meta
+    logic [63:0] meta_rd_data;
+
+    wf_rf_128x64 u_meta_rf (
+        .clk    (clk),
+        .rd_en  (aw_load),
+        .rd_addr(aw_load_idx),
+        .rd_data(meta_rd_data),
+        .wr_en  (in_fire),
+        .wr_addr(wr_combine ? wr_queued_idx : wr_new_idx),
+        .wr_data(64'(in_meta)),
+        .wr_mask(64'({META_W{1'b1}}))
+    );
+
+    assign home_axi_awuser = meta_rd_data[META_W-1:0];
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_meta;
+    assign unused_meta = ^meta_rd_data[63:META_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_meta
+    assign home_axi_awuser = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_meta;
+    assign unused_meta = ^in_meta;
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   assign home_axi_awvalid = awvalid_q;
@@ -603,12 +752,10 @@ module wf_mem_pwt
   assign home_axi_awburst = 2'b01;
   assign home_axi_awcache = 4'b0011;
   assign home_axi_awprot = 3'b000;
-  assign home_axi_awuser = aw_meta_q;
 
   assign wseq_push = aw_load;
   assign wseq_push_order = '{meta_only: meta_only_q[aw_load_idx], wq: wq_q[aw_load_idx]};
   assign wseq_slot = wq_slot_q[wseq_wq];
-  assign wseq_be = wq_be_q[wseq_wq];
 
   assign home_axi_bready = run;
   assign b_err_valid = b_hit && b_err;

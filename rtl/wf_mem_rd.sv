@@ -31,7 +31,7 @@ module wf_mem_rd
     output line_addr_t recheck_line,
     input  logic       pwt_recheck_hit,
     input  pwt_idx_t   pwt_recheck_wait_idx,
-    input  pwt_vec_t   pwt_free_vec,
+    input  pwt_release_t pwt_release[PWT_RELEASES],
 
     // AR channel
     output logic                  home_axi_arvalid,
@@ -113,7 +113,12 @@ module wf_mem_rd
       is_free[s] = (state_q[s] == RS_FREE);
       is_recheck[s] = (state_q[s] == RS_RECHECK);
       is_arq[s] = (state_q[s] == RS_ARQ);
-      released[s] = (state_q[s] == RS_WAIT) && pwt_free_vec[wait_idx_q[s]];
+      released[s] = 1'b0;
+      for (int k = 0; k < PWT_RELEASES; k++) begin
+        if (pwt_release[k].valid && (pwt_release[k].idx == wait_idx_q[s])) begin
+          released[s] = (state_q[s] == RS_WAIT);
+        end
+      end
       drop_match[s] = !is_free[s] && !meta_only_q[s] && trk_mem_drop_valid
           && (trk_id_q[s] == trk_mem_drop_id);
       stale_match[s] = stale_valid && (line_q[s] == stale_line) && ((state_q[s] == RS_LOOKUP)

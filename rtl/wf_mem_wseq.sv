@@ -1,6 +1,6 @@
-// W sequencer: reads each issued write's slot, beat by beat in AW order, into the W queue,
-// and releases the write-queue entry after the second read. A metadata-only write has no slot
-// and gets its single zero-strobe beat without a read.
+// W sequencer: reads each issued write's slot and byte enables, beat by beat in AW order, into
+// the W queue, and releases the write-queue entry after the second read. A metadata-only write
+// has no slot and gets its single zero-strobe beat without a read.
 module wf_mem_wseq
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -12,6 +12,7 @@ module wf_mem_wseq
     input  w_order_t wseq_push_order,
     output wq_idx_t  wseq_wq,
     input  trk_id_t  wseq_slot,
+    output logic     wseq_be_read,
     input  line_be_t wseq_be,
     output logic     wseq_done,
 
@@ -43,7 +44,6 @@ module wf_mem_wseq
   w_beat_t                    meta_beat;
   logic                       inflight_q;
   logic                       inflight_last_q;
-  beat_be_t                   inflight_strb_q;
   w_beat_t                    w_in;
   logic                       w_in_ready;
   logic                       w_valid;
@@ -92,14 +92,16 @@ module wf_mem_wseq
   always_ff @(posedge clk) begin
     if (rd_fire) begin
       inflight_last_q <= beat_q;
-      inflight_strb_q <= beat_q ? wseq_be[BE_W+:BE_W] : wseq_be[BE_W-1:0];
     end
   end
+
+  // The byte enables are read beside the data and arrive with it
+  assign wseq_be_read = rd_fire;
 
   assign w_in = '{
           last: inflight_last_q,
           poison: rdata.poison,
-          strb: inflight_strb_q,
+          strb: inflight_last_q ? wseq_be[BE_W+:BE_W] : wseq_be[BE_W-1:0],
           data: rdata.data
       };
 

@@ -3,6 +3,7 @@ rtl/wf_mem_pkg.sv
 rtl/wf_fifo.sv
 rtl/wf_rr_arb.sv
 rtl/wf_rf_64x64.sv
+rtl/wf_rf_128x64.sv
 rtl/wf_buf_bank.sv
 rtl/wf_data_buf.sv
 rtl/wf_mem_pwt.sv
