@@ -194,8 +194,8 @@ Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT
 step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
 write's entry released at W and 64 writes in the pending-write table), the tracker's eviction
 release port and chain change, the data buffer's byte-enable file and the shared MD stage
-modules. The MD run is of the slice as it stands, mapped with ABC's area script (`ABC_AREA=1`) to
-finish in 82 minutes. That script maps for area rather than delay, so its slack errs low.
+modules. The MD run is of the slice before the rework of the memory interface's tables, mapped
+with ABC's area script (`ABC_AREA=1`) to finish in 82 minutes. That script maps for area rather than delay, so its slack errs low.
 
 | Build | ABC script | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -306,7 +306,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - MD keeps its per-entry metadata and waiting requests (about 10,000 flops over 128 tracker entries) in flops. A version with both in `fakeregfile_128x64` passed the `md` unit test but left lookups waiting forever in two top-level MD streams with a writeback almost every cycle, so it is not in; the busy-way table and the shared park table stay in flops as well.
 - A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- Timing: the MD slice as it stands misses 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in the memory interface's new pending-write table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The SF slice met 2.5 ns (+120.7 ps) before that memory interface change, and has not been synthesized since.
+- Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test, which runs SF, and lint of both variants, but neither the top-level suite nor a synthesis of it has been completed yet, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
