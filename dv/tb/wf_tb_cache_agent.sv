@@ -687,7 +687,7 @@ class wf_tb_cache_model;
     if (tb_cycle < next_random || agent_outstanding[agent_id] -
         (knob_rnd_out_reads != 0 ? agent_victims_open[agent_id] : 0) >= knob_rnd_max_out)
       return;
-    n = issued_random * NUM_CACHE_agent_idS + agent_id;
+    n = issued_random * NUM_CACHE_AGENTS + agent_id;
     if (knob_en_victim != 0 && knob_rnd_capacity != 0 && agent_state[agent_id].size() >= knob_rnd_capacity) begin
       evict_random();
       next_random = tb_cycle + $urandom_range(knob_rnd_gap_max);
