@@ -323,6 +323,6 @@ module wf_mem_rd
   assign head_line = line_q[head_slot];
   assign head_spec = spec_q[head_slot];
   assign head_meta_only = meta_only_q[head_slot];
-  assign head_stale = stale_q[head_slot];
+  assign head_stale = stale_q[head_slot] || stale_match[head_slot];
 
 endmodule
