@@ -1119,7 +1119,9 @@ Error classes (``err_class_e``) and what a log holds:
        it or from the wrong agent, a duplicate snoop answer, an opcode its source may not send,
        a read or Upgrade from the recorded owner, a malformed atomic, an I/O write beyond the
        agent's limit of eight
-     - Line of the entry (0 if none), sender
+     - The request's line, or the line of the tracker entry that the message's transaction
+       names, and the sender. The line is 0 when the transaction is beyond the 128 entries or
+       its entry is free
    * - 2
      - ERR_DIR_CE
      - A single-bit error in a directory entry or row, or in MD metadata, was corrected
@@ -1168,7 +1170,8 @@ reports them as separate sources. The sources are numbered as follows.
      - ERR_PROTO of a COMP_ACK
    * - 2
      - Directory pipeline
-     - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner
+     - ERR_DIR_CE, ERR_DIR_UE, ERR_PROTO of a read from the owner, and in MD ERR_META of a
+       lookup
    * - 3
      - Snoop engine, responses
      - ERR_PROTO of a SNP_RESP
@@ -1200,12 +1203,20 @@ reports them as separate sources. The sources are numbered as follows.
    * - 12
      - Data buffer, memory reads
      - ERR_BUF_PAR of a read for a memory write or for the atomics unit
+   * - 13
+     - MD directory-cache writeback
+     - ERR_META of a metadata write that failed twice, with its line and agent 31
+   * - 14
+     - MD holders-unknown table
+     - ERR_META of the table's overflow, with the line whose failed write set it and agent 31
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
 their own lines, and an unexpected response and an unexpected data beat that the ingress or the
 snoop engine finds in one cycle add two to the ERR_PROTO count. Likewise, bad parity on both of
-the data buffer's read ports in one cycle adds two to the ERR_BUF_PAR count. A write that clears a log or a count and an error
+the data buffer's read ports in one cycle adds two to the ERR_BUF_PAR count, and in MD a lookup
+on uncorrectable metadata and a metadata write failing for the second time in one cycle add two
+to the ERR_META count, with the lookup's line in the log. A write that clears a log or a count and an error
 that reaches the registers on the same clock edge leave the error logged (a new log with VALID
 set and OVERFLOW clear) or counted (a count of one), so no error is lost to a clear. Event counters behave the same way toward a clearing
 write.
@@ -1470,7 +1481,8 @@ The port values in the table hold at every clock edge in reset, the first one in
 clock is needed to reach them. Every flop behind the synchronizer has an asynchronous clear that
 acts on the level of the synchronized reset as soon as ``rst_n`` falls, so a flop that drives a
 port or decides whether a port accepts a transfer must not rely on a synchronous reset. The
-bound checkers check the table from the first clock edge of reset on.
+bound checkers and the top-level testbench's port monitors check the table from the first clock
+edge of reset on. The testbench drops ``rst_n`` before that edge.
 
 Simulation needs one accommodation. A two-state simulator started from random flop values, as
 in the random-initial-state tests, can begin with the synchronized reset already at 0. The flops

@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 13;
+  localparam int unsigned NUM_ERR_SRC = 15;
 
   logic rst_sync_n;
 
@@ -103,6 +103,9 @@ module wf_home
   trk_id_t               ing_datchk_id;
   agent_id_t             ing_datchk_src;
   logic                  trk_ing_datchk_ok;
+  line_addr_t            trk_ing_datchk_line;
+  trk_id_t               ing_trk_rsp_err_id;
+  line_addr_t            trk_ing_rsp_err_line;
   logic                  snp_ing_datchk_ok;
   logic                  ing_snp_rsp_valid;
   rsp_msg_t              ing_snp_rsp;
@@ -272,6 +275,8 @@ module wf_home
   err_evt_t              ing_dat_ras_err;
   err_evt_t              trk_ras_err;
   err_evt_t              dir_ras_err;
+  err_evt_t              dir_wb_ras_err;
+  err_evt_t              dir_overflow_ras_err;
   err_evt_t              snp_ras_err;
   err_evt_t              snp_dat_ras_err;
   err_evt_t              mem_ras_err;
@@ -324,6 +329,9 @@ module wf_home
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
       .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .trk_ing_datchk_line (trk_ing_datchk_line),
+      .ing_trk_rsp_err_id  (ing_trk_rsp_err_id),
+      .trk_ing_rsp_err_line(trk_ing_rsp_err_line),
       .snp_ing_datchk_ok   (snp_ing_datchk_ok),
       .ing_snp_rsp_valid   (ing_snp_rsp_valid),
       .ing_snp_rsp         (ing_snp_rsp),
@@ -356,6 +364,9 @@ module wf_home
       .ing_datchk_id         (ing_datchk_id),
       .ing_datchk_src        (ing_datchk_src),
       .trk_ing_datchk_ok     (trk_ing_datchk_ok),
+      .trk_ing_datchk_line   (trk_ing_datchk_line),
+      .ing_trk_rsp_err_id    (ing_trk_rsp_err_id),
+      .trk_ing_rsp_err_line  (trk_ing_rsp_err_line),
       .ing_dat_done_valid    (ing_dat_done_valid),
       .ing_dat_done          (ing_dat_done),
       .trk_dir_req_valid     (trk_dir_req_valid),
@@ -505,6 +516,8 @@ module wf_home
     assign wb_mem_wr_idx     = '0;
     assign wb_trk_kill_valid = 1'b0;
     assign wb_trk_kill_line  = '0;
+    assign dir_wb_ras_err       = '0;
+    assign dir_overflow_ras_err = '0;
 
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
@@ -551,6 +564,8 @@ module wf_home
         .wb_trk_kill_line     (wb_trk_kill_line),
         .cfg                  (cfg),
         .dir_ras_err          (dir_ras_err),
+        .dir_wb_ras_err       (dir_wb_ras_err),
+        .dir_overflow_ras_err (dir_overflow_ras_err),
         .dir_perf             (dir_perf)
     );
   
@@ -863,6 +878,8 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        dir_overflow_ras_err,
+        dir_wb_ras_err,
         buf_mem_ras_err,
         snp_dat_ras_err,
         io_ras_err,
