@@ -596,6 +596,25 @@ Inbound RSP and DAT are always sunk: what they answer already has its entry and 
 nothing waits on them. The fabric must not send a message without a credit. Outbound traffic
 waits only for fabric credits.
 
+The data buffer has four banks, selected by a beat's index and the parity of its slot, and each
+bank takes one write per cycle. Memory read data (R) always gets its bank, because holding
+``rready`` low would cost read bandwidth. The ingress checks inbound DAT beats in arrival order
+at the head of its queue. A beat that passes is written at once if its bank is free, and
+otherwise it is placed in a held set of four beats and its credit is returned. Every cycle the
+oldest held beat whose bank R leaves free is written, and the head of the queue is written
+when no held beat can be. The tracker and the snoop engine learn of a beat in the cycle it is
+written, so a slot's beats can be declared complete in a different order from their arrival.
+
+For example, take Victim data for slots 5 and 7, both odd, arriving as 5/0, 5/1, 7/0, 7/1
+while R writes bank 1 (beat 0 of odd slots) for several cycles. Beats 5/1 and 7/1 are
+written first, and 5/0 and 7/0 follow in that order once R moves on.
+
+Two beats of one slot and beat index are always written in arrival order. The head of the queue
+is not checked while a held beat of its slot has the same beat index, another opcode or
+another source, because the check would not yet see that beat. The other beat of the same
+message is checked at once. For pulled data it is dropped as stray if the tracker already holds
+its beat index, since the held partner completes the line.
+
 Requests and their messages
 ---------------------------
 

@@ -642,7 +642,9 @@ A duplicate cannot stand in for a missing response, because the snoop
 engine records which targets still owe one. It also records which beats of
 SNP_RESP_DATA have arrived, and the ingress asks it before writing a beat
 into the data buffer, so a repeated beat is dropped there and the beat
-already held is kept.
+already held is kept. A repeat that arrives while the first beat still
+waits in the ingress for a free bank is checked after that beat is
+written.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 // Line data buffer: 128 slots of two beats in four banks selected by beat and slot parity.
-// Every bank takes one write and one read per cycle, and clients that meet in a bank take turns
-// by a per-bank round-robin bit. Read data follows acceptance by one cycle and is poisoned when
+// Every bank takes one write and one read per cycle. Memory read data always has its bank, and
+// inbound DAT is told which banks are left so that it can write a beat that fits. The two read
+// clients that meet in a bank take turns by a per-bank round-robin bit. Read data follows acceptance by one cycle and is poisoned when
 // the beat was stored poisoned or fails its byte parity, and a slot's poison is cleared when the
 // tracker allocates the slot. After reset we sweep every row to zero with good parity.
 module wf_data_buf
@@ -20,6 +21,7 @@ module wf_data_buf
     input  logic    ing_buf_wr_valid,
     input  buf_wr_t ing_buf_wr,
     output logic    buf_ing_wr_ready,
+    output logic    [BUF_BANKS-1:0] buf_ing_bank_free,
 
     input  logic       egr_buf_rd_valid,
     input  buf_rd_t    egr_buf_rd,
@@ -34,7 +36,7 @@ module wf_data_buf
     output err_evt_t buf_mem_ras_err
 );
 
-  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANKS = BUF_BANKS;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned ROW_W = TRK_ID_W - 1;
   localparam int unsigned ROWS = TRK_ENTRIES / 2;
@@ -53,10 +55,8 @@ module wf_data_buf
 
   bank_t                       mem_wr_bank;
   bank_t                       ing_wr_bank;
-  logic                        wr_conflict;
   logic                        mem_wr_fire;
   logic                        ing_wr_fire;
-  logic       [     BANKS-1:0] wr_ing_first_q;
 
   bank_t                       egr_rd_bank;
   bank_t                       mem_rd_bank;
@@ -109,15 +109,20 @@ module wf_data_buf
   end
 
   // Write arbitration
+  // R must never wait, because RREADY backpressure costs read bandwidth, so inbound DAT takes
+  // whatever bank R leaves.
   assign mem_wr_bank = {mem_buf_wr.beat, mem_buf_wr.slot[0]};
   assign ing_wr_bank = {ing_buf_wr.beat, ing_buf_wr.slot[0]};
-  assign wr_conflict = init_done_q && mem_buf_wr_valid && ing_buf_wr_valid &&
-      (mem_wr_bank == ing_wr_bank);
 
-  assign buf_mem_wr_ready = init_done_q &&
-      !(ing_buf_wr_valid && (ing_wr_bank == mem_wr_bank) && wr_ing_first_q[mem_wr_bank]);
-  assign buf_ing_wr_ready = init_done_q &&
-      !(mem_buf_wr_valid && (mem_wr_bank == ing_wr_bank) && !wr_ing_first_q[ing_wr_bank]);
+  always_comb begin
+    buf_ing_bank_free = {BANKS{init_done_q}};
+    if (mem_buf_wr_valid) begin
+      buf_ing_bank_free[mem_wr_bank] = 1'b0;
+    end
+  end
+
+  assign buf_mem_wr_ready = init_done_q;
+  assign buf_ing_wr_ready = buf_ing_bank_free[ing_wr_bank];
   assign mem_wr_fire = mem_buf_wr_valid && buf_mem_wr_ready;
   assign ing_wr_fire = ing_buf_wr_valid && buf_ing_wr_ready;
 
@@ -134,16 +139,12 @@ module wf_data_buf
   assign egr_rd_fire = egr_buf_rd_valid && buf_egr_rd_ready;
   assign mem_rd_fire = mem_buf_rd_valid && buf_mem_rd_ready;
 
-  // The loser of a conflict goes first next time
+  // The loser of a read conflict goes first next time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ing_first_q <= '0;
       rd_mem_first_q <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (wr_conflict && (mem_wr_bank == bank_t'(b))) begin
-          wr_ing_first_q[b] <= !wr_ing_first_q[b];
-        end
         if (rd_conflict && (egr_rd_bank == bank_t'(b))) begin
           rd_mem_first_q[b] <= !rd_mem_first_q[b];
         end

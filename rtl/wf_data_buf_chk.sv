@@ -75,21 +75,16 @@ module wf_data_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_rd_fire && mem_rd_fire |-> egr_rd_bank != mem_rd_bank);
 
-  // A client refused in a bank wins that bank the next cycle
-  a_mem_wr_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      mem_buf_wr_valid && !buf_mem_wr_ready && init_done
-  ) && mem_buf_wr_valid && (mem_wr_bank == $past(
-      mem_wr_bank
-  )) |-> buf_mem_wr_ready);
+  // Memory read data is never refused, and inbound DAT only in the bank R takes
+  a_mem_wr_first :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> buf_mem_wr_ready);
 
-  a_ing_wr_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      ing_buf_wr_valid && !buf_ing_wr_ready && init_done
-  ) && ing_buf_wr_valid && (ing_wr_bank == $past(
-      ing_wr_bank
-  )) |-> buf_ing_wr_ready);
+  a_ing_wr_yield :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && ing_buf_wr_valid && !buf_ing_wr_ready |->
+      mem_buf_wr_valid && (mem_wr_bank == ing_wr_bank));
 
+  // A read client refused in a bank wins that bank the next cycle
   a_egr_rd_turn :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       egr_buf_rd_valid && !buf_egr_rd_ready && init_done

@@ -102,7 +102,9 @@ module wf_home
   rsp_msg_t              ing_trk_rsp;
   trk_id_t               ing_datchk_id;
   agent_id_t             ing_datchk_src;
+  logic                  ing_datchk_beat;
   logic                  trk_ing_datchk_ok;
+  logic      [BEATS-1:0] trk_ing_datchk_beats;
   line_addr_t            trk_ing_datchk_line;
   trk_id_t               ing_trk_rsp_err_id;
   line_addr_t            trk_ing_rsp_err_line;
@@ -112,6 +114,7 @@ module wf_home
   logic                  ing_buf_wr_valid;
   buf_wr_t               ing_buf_wr;
   logic                  buf_ing_wr_ready;
+  logic  [BUF_BANKS-1:0] buf_ing_bank_free;
   logic                  ing_dat_done_valid;
   dat_done_t             ing_dat_done;
   logic                  ing_egr_rsp_valid;
@@ -328,7 +331,9 @@ module wf_home
       .ing_trk_rsp         (ing_trk_rsp),
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
+      .ing_datchk_beat     (ing_datchk_beat),
       .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .trk_ing_datchk_beats(trk_ing_datchk_beats),
       .trk_ing_datchk_line (trk_ing_datchk_line),
       .ing_trk_rsp_err_id  (ing_trk_rsp_err_id),
       .trk_ing_rsp_err_line(trk_ing_rsp_err_line),
@@ -338,6 +343,7 @@ module wf_home
       .ing_buf_wr_valid    (ing_buf_wr_valid),
       .ing_buf_wr          (ing_buf_wr),
       .buf_ing_wr_ready    (buf_ing_wr_ready),
+      .buf_ing_bank_free   (buf_ing_bank_free),
       .ing_dat_done_valid  (ing_dat_done_valid),
       .ing_dat_done        (ing_dat_done),
       .ing_egr_rsp_valid   (ing_egr_rsp_valid),
@@ -364,6 +370,7 @@ module wf_home
       .ing_datchk_id         (ing_datchk_id),
       .ing_datchk_src        (ing_datchk_src),
       .trk_ing_datchk_ok     (trk_ing_datchk_ok),
+      .trk_ing_datchk_beats  (trk_ing_datchk_beats),
       .trk_ing_datchk_line   (trk_ing_datchk_line),
       .ing_trk_rsp_err_id    (ing_trk_rsp_err_id),
       .trk_ing_rsp_err_line  (trk_ing_rsp_err_line),
@@ -617,7 +624,7 @@ module wf_home
       .ing_snp_rsp       (ing_snp_rsp),
       .ing_datchk_id     (ing_datchk_id),
       .ing_datchk_src    (ing_datchk_src),
-      .ing_datchk_beat   (ing_buf_wr.beat),
+      .ing_datchk_beat   (ing_datchk_beat),
       .snp_ing_datchk_ok (snp_ing_datchk_ok),
       .ing_dat_done_valid(ing_dat_done_valid),
       .ing_dat_done      (ing_dat_done),
@@ -814,6 +821,7 @@ module wf_home
       .ing_buf_wr_valid(ing_buf_wr_valid),
       .ing_buf_wr      (atm_buf_ing_wr),
       .buf_ing_wr_ready(buf_ing_wr_ready),
+      .buf_ing_bank_free(buf_ing_bank_free),
       .egr_buf_rd_valid(egr_buf_rd_valid),
       .egr_buf_rd      (egr_buf_rd),
       .buf_egr_rd_ready(buf_egr_rd_ready),

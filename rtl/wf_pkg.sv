@@ -85,6 +85,7 @@ package wf_pkg;
   localparam int unsigned DATA_W = 256;
   localparam int unsigned BE_W = DATA_W / 8;
   localparam int unsigned BEATS = 2;
+  localparam int unsigned BUF_BANKS = 2 * BEATS;
   localparam int unsigned PARITY_W = BE_W;
   typedef logic [DATA_W-1:0] beat_data_t;
   typedef logic [BE_W-1:0] beat_be_t;

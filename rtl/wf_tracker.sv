@@ -27,6 +27,7 @@ module wf_tracker
     input  trk_id_t                    ing_datchk_id,
     input  agent_id_t                  ing_datchk_src,
     output logic                       trk_ing_datchk_ok,
+    output logic [BEATS-1:0]           trk_ing_datchk_beats,
     output line_addr_t                 trk_ing_datchk_line,
     input  trk_id_t                    ing_trk_rsp_err_id = '0,
     output line_addr_t                 trk_ing_rsp_err_line,
@@ -135,6 +136,7 @@ module wf_tracker
   trk_vec_t ent_rd_spec;
   trk_vec_t ent_ack_wait;
   trk_vec_t ent_pull_open;
+  logic [BEATS-1:0] ent_pull_beats[N];
   trk_vec_t ent_rsp_pull;
   trk_id_t ent_succ[N];
   line_addr_t ent_line[N];
@@ -536,6 +538,7 @@ module wf_tracker
   // Pulled data is expected once the DATA_PULL has gone out
   assign trk_ing_datchk_ok = ent_valid[ing_datchk_id] && ent_pull_open[ing_datchk_id]
       && (ent_agent[ing_datchk_id] == ing_datchk_src);
+  assign trk_ing_datchk_beats = ent_pull_beats[ing_datchk_id];
 
   // Read of a head that waits for its metadata in MD, taken if the entry has none
   assign early_rd_vec = id_decode(dir_trk_rd_valid, dir_trk_rd_id);
@@ -622,6 +625,7 @@ module wf_tracker
         .rd_spec       (ent_rd_spec[i]),
         .ack_wait      (ent_ack_wait[i]),
         .pull_open     (ent_pull_open[i]),
+        .pull_beats    (ent_pull_beats[i]),
         .rsp_pull      (ent_rsp_pull[i]),
         .rd_busy       (ent_rd_busy[i]),
         .evc           (ent_evc[i]),

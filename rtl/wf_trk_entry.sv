@@ -81,30 +81,31 @@ module wf_trk_entry
     output logic early_rd_ok,
 
     // State
-    output logic         valid,
-    output logic         head,
-    output logic         tail,
-    output logic         committed,
-    output logic         completed,
-    output logic         succ_valid,
-    output trk_id_t      succ,
-    output line_addr_t   line,
-    output req_opcode_e  opcode,
-    output agent_id_t    agent,
-    output agent_txn_t   txn,
-    output pool_e        pool,
-    output grant_state_e grant,
-    output ack_cnt_t     ack_cnt,
-    output rsp_opcode_e  rsp_opcode,
-    output logic         rd_spec,
-    output logic         ack_wait,
-    output logic         pull_open,
-    output logic         rsp_pull,
-    output logic         rd_busy,
-    output logic         evc,
-    output logic         unlinked,
-    output atm_op_t      atm_op,
-    output line_ofs_t    atm_offset,
+    output logic                     valid,
+    output logic                     head,
+    output logic                     tail,
+    output logic                     committed,
+    output logic                     completed,
+    output logic                     succ_valid,
+    output trk_id_t                  succ,
+    output line_addr_t               line,
+    output req_opcode_e              opcode,
+    output agent_id_t                agent,
+    output agent_txn_t               txn,
+    output pool_e                    pool,
+    output grant_state_e             grant,
+    output ack_cnt_t                 ack_cnt,
+    output rsp_opcode_e              rsp_opcode,
+    output logic                     rd_spec,
+    output logic                     ack_wait,
+    output logic                     pull_open,
+    output logic         [BEATS-1:0] pull_beats,
+    output logic                     rsp_pull,
+    output logic                     rd_busy,
+    output logic                     evc,
+    output logic                     unlinked,
+    output atm_op_t                  atm_op,
+    output line_ofs_t                atm_offset,
 
     // Scheduler candidates
     output logic cand_lk,
@@ -502,6 +503,7 @@ module wf_trk_entry
   assign rd_spec = flags_q.rd_spec;
   assign ack_wait = flags_q.ack_wait;
   assign pull_open = flags_q.pull_wait && !flags_q.pull_rsp_wait;
+  assign pull_beats = flags_q.pull_beats;
   assign rsp_pull = flags_q.pull_rsp_pend;
   assign rd_busy = flags_q.rd_busy;
   assign evc = flags_q.evc;

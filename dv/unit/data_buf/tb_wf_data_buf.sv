@@ -25,6 +25,7 @@ module tb_wf_data_buf;
   logic       ing_wr_valid;
   buf_wr_t    ing_wr;
   logic       ing_wr_ready;
+  logic [3:0] ing_bank_free;
   logic       egr_rd_valid;
   buf_rd_t    egr_rd;
   logic       egr_rd_ready;
@@ -48,6 +49,7 @@ module tb_wf_data_buf;
       .ing_buf_wr_valid   (ing_wr_valid),
       .ing_buf_wr         (ing_wr),
       .buf_ing_wr_ready   (ing_wr_ready),
+      .buf_ing_bank_free  (ing_bank_free),
       .egr_buf_rd_valid   (egr_rd_valid),
       .egr_buf_rd         (egr_rd),
       .buf_egr_rd_ready   (egr_rd_ready),
@@ -190,6 +192,17 @@ module tb_wf_data_buf;
       ing_wr_fire   = ing_wr_valid && ing_wr_ready;
       egr_rd_fire   = egr_rd_valid && egr_rd_ready;
       mem_rd_fire   = mem_rd_valid && mem_rd_ready;
+
+      // Write priority: R always, inbound DAT in any bank R leaves
+      if (u_dut.init_done_q) begin
+        logic [3:0] free_exp;
+        free_exp = '1;
+        if (mem_wr_valid) free_exp[{mem_wr.beat, mem_wr.slot[0]}] = 1'b0;
+        check(ing_bank_free == free_exp, $sformatf("free banks %b, expected %b", ing_bank_free, free_exp));
+        check(!mem_wr_valid || mem_wr_ready, "R write refused");
+        check(!ing_wr_valid || (ing_wr_ready == free_exp[{ing_wr.beat, ing_wr.slot[0]}]),
+              "inbound DAT write not taken by its free bank");
+      end
 
       pend[0].valid = egr_rd_fire;
       pend[1].valid = mem_rd_fire;

@@ -812,7 +812,8 @@ task automatic test_inbound_dat();
           $sformatf("data error %0d line %h", i, ing_err_log[i].err.line_addr));
   end
 
-  // A stream against a slow buffer is written once per beat, in order
+  // A stream against a busy buffer is written once per beat, each beat index in arrival order.
+  // Beats 0 and 1 sit in different banks, so one may pass the other.
   clear_logs();
   buf_random = 1'b1;
   for (int i = 0; i < 24; i++) begin
@@ -830,15 +831,118 @@ task automatic test_inbound_dat();
   n_sent += 24;
   wait_cycles(150);
   check(buf_wr_log.size() == 24, $sformatf("%0d stream writes", buf_wr_log.size()));
-  for (int i = 0; i < 24 && i < buf_wr_log.size(); i++) begin
-    check(
-        buf_wr_log[i].wr.data == stream[i].data && buf_wr_log[i].wr.be == stream[i].be &&
-          buf_wr_log[i].wr.beat == stream[i].beat && buf_wr_log[i].wr.slot == 10,
-        $sformatf("stream beat %0d", i));
+  for (int b = 0; b < 2; b++) begin
+    dat_msg_t sent_beats[$];
+    buf_wr_t  written_beats[$];
+    sent_beats = stream.find(m) with (m.beat == 1'(b));
+    foreach (buf_wr_log[i]) if (buf_wr_log[i].wr.beat == 1'(b)) written_beats.push_back(buf_wr_log[i].wr);
+    for (int i = 0; i < sent_beats.size() && i < written_beats.size(); i++) begin
+      check(written_beats[i].data == sent_beats[i].data && written_beats[i].be == sent_beats[i].be &&
+              written_beats[i].slot == 10,
+            $sformatf("stream beat %0d write %0d", b, i));
+    end
   end
   check(dat_done_log.size() == 24, "stream done pulses");
+  foreach (dat_done_log[i]) begin
+    if (i < buf_wr_log.size()) begin
+      check(dat_done_log[i].cyc == buf_wr_log[i].cyc && dat_done_log[i].done.beat == buf_wr_log[i].wr.beat,
+            $sformatf("stream done %0d", i));
+    end
+  end
   check(dat_crd_total == DAT_IN_DEPTH + n_sent, $sformatf("DAT credits %0d", dat_crd_total));
   check(ing_err_log.size() == 0, "stream errors");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Beats blocked by memory read data wait while later beats in free banks are written
+task automatic test_inbound_dat_bank();
+  dat_msg_t msg;
+  int n_sent;
+
+  begin_test("inbound_dat_bank");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  trk_ok_tab[5][4] = 1'b1;
+  trk_ok_tab[7][6] = 1'b1;
+  trk_ok_tab[9][4] = 1'b1;
+  wait_cycles(12);
+
+  // Bank 1 (beat 0 of odd slots) busy: both beat 1s go first, then the beat 0s in age order
+  buf_block_bank = 1;
+  msg = '0;
+  msg.tgt = HOME_ID;
+  msg.opcode = DAT_WR_DATA;
+  msg.be = '1;
+  for (int i = 0; i < 4; i++) begin
+    msg.src  = (i < 2) ? 5'd4 : 5'd6;
+    msg.txn  = (i < 2) ? 8'd5 : 8'd7;
+    msg.beat = 1'(i);
+    msg.data = {8{32'(16 + i)}};
+    dat_tx_q.push_back(msg);
+  end
+  n_sent = 4;
+  wait_cycles(20);
+  check(buf_wr_log.size() == 2, $sformatf("%0d writes while bank 1 is busy", buf_wr_log.size()));
+  buf_block_bank = -1;
+  wait_cycles(10);
+  check(buf_wr_log.size() == 4, $sformatf("%0d writes", buf_wr_log.size()));
+  if (buf_wr_log.size() == 4) begin
+    check(buf_wr_log[0].wr.slot == 5 && buf_wr_log[0].wr.beat == 1 &&
+            buf_wr_log[1].wr.slot == 7 && buf_wr_log[1].wr.beat == 1 &&
+            buf_wr_log[2].wr.slot == 5 && buf_wr_log[2].wr.beat == 0 &&
+            buf_wr_log[3].wr.slot == 7 && buf_wr_log[3].wr.beat == 0 &&
+            buf_wr_log[2].wr.data == {8{32'd16}} && buf_wr_log[3].wr.data == {8{32'd18}},
+          "write order");
+  end
+  check(dat_done_log.size() == 4, "done pulses");
+  foreach (dat_done_log[i]) begin
+    if (i < buf_wr_log.size()) begin
+      check(dat_done_log[i].cyc == buf_wr_log[i].cyc && dat_done_log[i].done.trk_id == buf_wr_log[i].wr.slot &&
+              dat_done_log[i].done.beat == buf_wr_log[i].wr.beat &&
+              dat_done_log[i].done.src == ((buf_wr_log[i].wr.slot == 5) ? 5'd4 : 5'd6),
+            $sformatf("done %0d", i));
+    end
+  end
+  check(ing_err_log.size() == 0, "no error");
+
+  // A repeat of a beat waits for the held one and is then written after it
+  clear_logs();
+  buf_block_bank = 3;
+  msg.src = 5'd4;
+  msg.txn = 8'd9;
+  msg.beat = 1'b1;
+  msg.data = {8{32'd30}};
+  dat_tx_q.push_back(msg);
+  msg.data = {8{32'd31}};
+  dat_tx_q.push_back(msg);
+  n_sent += 2;
+  wait_cycles(20);
+  check(buf_wr_log.size() == 0, "repeat waits");
+  buf_block_bank = -1;
+  wait_cycles(10);
+  check(buf_wr_log.size() == 2 && buf_wr_log[0].wr.data == {8{32'd30}} && buf_wr_log[1].wr.data == {8{32'd31}},
+        "repeat written in order");
+
+  // The tracker holds beat 0 and beat 1 is held here, so a second beat 0 is stray and dropped
+  clear_logs();
+  trk_beats_tab[9] = 2'b01;
+  buf_block_bank = 3;
+  msg.beat = 1'b1;
+  msg.data = {8{32'd40}};
+  dat_tx_q.push_back(msg);
+  msg.beat = 1'b0;
+  msg.data = {8{32'd41}};
+  dat_tx_q.push_back(msg);
+  n_sent += 2;
+  wait_cycles(20);
+  buf_block_bank = -1;
+  wait_cycles(10);
+  check(buf_wr_log.size() == 1 && buf_wr_log[0].wr.beat == 1 && buf_wr_log[0].wr.data == {8{32'd40}},
+        "held beat written, stray beat dropped");
+  check(count_err(ing_err_log, ERR_PROTO) == 1, $sformatf(
+        "%0d protocol errors", count_err(ing_err_log, ERR_PROTO)));
+  check(dat_crd_total == DAT_IN_DEPTH + n_sent, $sformatf("DAT credits %0d", dat_crd_total));
   end_test();
 endtask
 

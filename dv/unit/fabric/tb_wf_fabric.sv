@@ -48,7 +48,9 @@ module tb_wf_fabric;
   rsp_msg_t                      ing_trk_rsp;
   trk_id_t                       ing_datchk_id;
   agent_id_t                     ing_datchk_src;
+  logic                          ing_datchk_beat;
   logic                          trk_ing_datchk_ok;
+  logic      [BEATS-1:0]         trk_ing_datchk_beats;
   line_addr_t                    trk_ing_datchk_line;
   trk_id_t                       ing_trk_rsp_err_id;
   line_addr_t                    trk_ing_rsp_err_line;
@@ -58,6 +60,7 @@ module tb_wf_fabric;
   logic                          ing_buf_wr_valid;
   buf_wr_t                       ing_buf_wr;
   logic                          buf_ing_wr_ready;
+  logic      [BUF_BANKS-1:0]     buf_ing_bank_free;
   logic                          ing_dat_done_valid;
   dat_done_t                     ing_dat_done;
   logic                          ing_egr_rsp_valid;
@@ -137,7 +140,9 @@ module tb_wf_fabric;
       .ing_trk_rsp         (ing_trk_rsp),
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
+      .ing_datchk_beat     (ing_datchk_beat),
       .trk_ing_datchk_ok   (trk_ing_datchk_ok),
+      .trk_ing_datchk_beats(trk_ing_datchk_beats),
       .trk_ing_datchk_line (trk_ing_datchk_line),
       .ing_trk_rsp_err_id  (ing_trk_rsp_err_id),
       .trk_ing_rsp_err_line(trk_ing_rsp_err_line),
@@ -147,6 +152,7 @@ module tb_wf_fabric;
       .ing_buf_wr_valid    (ing_buf_wr_valid),
       .ing_buf_wr          (ing_buf_wr),
       .buf_ing_wr_ready    (buf_ing_wr_ready),
+      .buf_ing_bank_free   (buf_ing_bank_free),
       .ing_dat_done_valid  (ing_dat_done_valid),
       .ing_dat_done        (ing_dat_done),
       .ing_egr_rsp_valid   (ing_egr_rsp_valid),
@@ -172,7 +178,7 @@ module tb_wf_fabric;
       .ing_snp_rsp         (ing_snp_rsp),
       .ing_datchk_id       (ing_datchk_id),
       .ing_datchk_src      (ing_datchk_src),
-      .ing_datchk_beat     (ing_buf_wr.beat),
+      .ing_datchk_beat     (ing_datchk_beat),
       .snp_ing_datchk_ok   (snp_ing_datchk_ok),
       .ing_dat_done_valid  (ing_dat_done_valid),
       .ing_dat_done        (ing_dat_done),
@@ -591,6 +597,7 @@ module tb_wf_fabric;
   // with entries released by the test.
   logic [NUM_RPOOLS-1:0] room;
   bit trk_ok_tab[TRK_ENTRIES][32];
+  bit [BEATS-1:0] trk_beats_tab[TRK_ENTRIES];
   rsp_msg_t trk_rsp_q[$];
   dat_rsp_req_t trk_dat_q[$];
 
@@ -649,6 +656,7 @@ module tb_wf_fabric;
     pool_rel_valid = 1'b0;
   endtask
   assign trk_ing_datchk_ok = trk_ok_tab[ing_datchk_id][ing_datchk_src];
+  assign trk_ing_datchk_beats = trk_beats_tab[ing_datchk_id];
 
   bit trk_rsp_taken;
   bit trk_dat_taken;
@@ -679,12 +687,22 @@ module tb_wf_fabric;
   end
 
   // Data buffer model
+  // In random mode memory read data takes a random bank half of the cycles, as in the buffer
   bit buf_random;
+  bit buf_mem_busy;
+  int buf_mem_bank;
+  int buf_block_bank;
 
   always @(negedge clk) begin
-    buf_ing_wr_ready = buf_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    buf_mem_busy = buf_random && 1'($urandom_range(0, 1));
+    buf_mem_bank = $urandom_range(0, BUF_BANKS - 1);
+    buf_ing_bank_free = '1;
+    if (buf_mem_busy) buf_ing_bank_free[buf_mem_bank] = 1'b0;
+    if (buf_block_bank >= 0) buf_ing_bank_free[buf_block_bank] = 1'b0;
     buf_egr_rd_ready = buf_random ? 1'($urandom_range(0, 1)) : 1'b1;
   end
+
+  assign buf_ing_wr_ready = buf_ing_bank_free[{ing_buf_wr.beat, ing_buf_wr.slot[0]}];
 
   always @(posedge clk) begin
     if (egr_buf_rd_valid && buf_egr_rd_ready) begin
@@ -755,6 +773,8 @@ module tb_wf_fabric;
     trk_rsp_q.delete();
     trk_dat_q.delete();
     foreach (trk_ok_tab[i, j]) trk_ok_tab[i][j] = 1'b0;
+    foreach (trk_beats_tab[i]) trk_beats_tab[i] = '0;
+    buf_block_bank = -1;
     retry_ready_random = 1'b0;
     buf_random = 1'b0;
     for (int c = 0; c < NUM_CLS; c++) begin
@@ -850,6 +870,7 @@ module tb_wf_fabric;
     test_retry_turns();
     test_inbound_rsp();
     test_inbound_dat();
+    test_inbound_dat_bank();
     test_egress_dat_back_to_back();
     test_egress_dat_throttled();
     test_egress_rsp_arbitration();
