@@ -169,7 +169,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 88.8% and 0.441 lines per cycle (missed) | 1.8% with the earlier stimulus (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.1% and 0.482 lines per cycle | 29.6% and 0.203 lines per cycle (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -188,23 +188,29 @@ reads at any cycle of the window or issued fewer than 1,499 Victims in it, becau
 would then measure the stimulus rather than the slice. It prints the cycle counters of
 `dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Four of them read memory-interface
 internals by name (the read slots' states and the write-queue, pending-write and MD writeback
-counts in `u_pwt`). The SF figures below were taken with B 51 cycles after a write's last W beat,
-the AXI model's default. The test now asks for 100 cycles (`knob_axi_b_lat`), and that setting
-has not been run to the end yet.
+counts in `u_pwt`). Both variants were run with B 100 cycles after a write's last W beat
+(`knob_axi_b_lat`).
 
-| Counter over the window (SF) | Value |
-| --- | --- |
-| REQ accepted, Victim and coherent class | 0.444 and 0.440 per cycle |
-| RETRY_ACK, Victim and coherent class | 87 and 99 |
-| Tracker shared pool in use | mean 92.7 of 104, max 103 |
-| Tracker entries held by reads and by Victims | mean 69.2 and 27.2 |
-| Inbound DAT beats | 0.885 per cycle, with the fabric holding no DAT credit in 96% of cycles |
-| Data buffer writes lost to a bank conflict, R and inbound DAT | 318 and 318 cycles |
-| Data buffer reads lost to a bank conflict, outbound DAT and W | 81 and 82 cycles |
-| Reads waiting behind a pending write or placeholder | 0 |
-| Write queue and pending writes | mean 3.4 (max 10) and mean 26.8 (max 35) |
-| AR, R beats, AW, W beats and B | 0.442, 0.888, 0.442, 0.883 and 0.441 per cycle |
-| Outbound DAT waiting for a credit | 0 cycles |
+Memory read data (R) and pulled Victim data each need a data buffer bank in almost every cycle,
+and with random slots they often want the same one of the four banks. R keeps its bank and the
+inbound DAT sink writes any checked beat whose bank is free, so neither writer loses a cycle to
+the other (the row of refused buffer writes below).
+
+| Counter over the window | SF | MD |
+| --- | --- | --- |
+| REQ accepted, Victim and coherent class | 0.487 and 0.486 per cycle | 0.128 and 0.144 per cycle |
+| RETRY_ACK, Victim and coherent class | 22 and 22 | 1,226 and 454 |
+| Tracker shared pool in use | mean 96.7 of 104, max 103 | mean 30.3 of 104, max 73 |
+| Tracker entries held by reads and by Victims | mean 64.3 and 36.3 | mean 18.1 and 15.9 |
+| Inbound DAT beats | 0.965 per cycle | 0.259 per cycle |
+| Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
+| Data buffer reads lost to a bank conflict, outbound DAT and W | 14 and 13 cycles | 7 and 6 cycles |
+| Reads waiting behind a pending write or placeholder | 0 | 0 |
+| Write queue and pending writes | mean 5.0 (max 9) and mean 54.2 (max 60) | mean 11.9 (max 16) and mean 26.2 (max 52) |
+| MD metadata writebacks pending | | mean 14.2, max 39 |
+| Tracker write requests waiting for the memory interface | 0 cycles | 520 cycles |
+| AR, R beats, AW, W beats and B | 0.486, 0.980, 0.483, 0.965 and 0.481 per cycle | 0.145, 0.295, 0.265, 0.407 and 0.278 per cycle |
+| Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 The MD tests (`__md` names) run on the MD build. The rows shared with SF measure the hit path,
 because their lines stay cached after the first miss. The `_miss` and `_dirty` rows measure
@@ -325,7 +331,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb`, `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, SF DAT is busy 88.8% of the window and W carries 0.441 lines per cycle, against 95% and 0.475 (`make targets`). The limit is the write side of the data buffer. R beats and pulled Victim beats each need a bank in every cycle and meet in one of the four banks in 636 of 3,000 cycles, about what random slots give. The loser of each meeting waits, so each writer loses 318 cycles (10.6%). R is then taken at 0.888 beats per cycle, which caps DAT toward the agents. The inbound DAT sink drains at 0.885 beats per cycle, so its eight credits stay at the home, Victims wait for their data and hold 27 tracker entries on average, the shared pool fills (mean 92.7 of 104), and 87 Victims and 99 reads are retried, which also costs REQ slots. The memory interface is not the limit (no read waited behind a write, at most 35 writes pending). Both writers must get through at a beat per cycle, for example with a sink that writes whichever queued beat finds its bank free, and that change has not been made. MD has not been run with this stimulus (1.8% with the earlier one, which counted each agent's Victims against its five reads). The SF run also ends with one inbound RSP credit not returned (5,047 credits for 5,040 messages), which has not been traced.
+- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced. Because the test fails, the slice is not drained before the final checks, and the monitor then reports 5,047 inbound RSP credits for 5,040 messages where 5,048 are due: the last message's credit is still on its way (a credit leaves three cycles after its message arrives), which is a testbench timing fault rather than a lost credit, and the same check passes in the SF run that drains.
 - `stride_8k__md`: whether the MD directory pipeline starts one pass per cycle (new heads and the second pass of each miss when its metadata returns) cannot be seen at the slice's ports, where a miss decides only when its metadata arrives on R. The MD run checks what the ports show (1.00 requests accepted and 1.00 AXI reads per cycle, both met) and fails because the requirement itself cannot be shown there.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: passed before the memory interface's 64-write pending-write table, the MD metadata drop of a writeback's own line and the reference model's MD changes came together, and now fails on seed 2 (cycle 5044): a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The same failure, on another line, remains with the tracker's chain change taken out, so that change is not the cause; which of the others is has not been found.
