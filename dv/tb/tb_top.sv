@@ -334,6 +334,9 @@ module tb_top
       wait_axi_quiet();
       check_memory();
     end
+
+    // A failed test skips the drain, so credits of its last messages are still on their way
+    if (reason != "") repeat (8) @(posedge clk);
     @(posedge clk);
     final_check <= 1'b1;
     @(posedge clk);
