@@ -334,7 +334,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced. Because the test fails, the slice is not drained before the final checks, and the monitor then reports 5,047 inbound RSP credits for 5,040 messages where 5,048 are due: the last message's credit is still on its way (a credit leaves three cycles after its message arrives), which is a testbench timing fault rather than a lost credit, and the same check passes in the SF run that drains.
+- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced.
 - `stride_8k__md`: the MD run now checks one directory pass per cycle (new heads and the second pass of each miss when its metadata returns) from the DIR_PASS event counter, read over APB at both ends of the window, beside 1.00 requests accepted and 1.00 AXI reads per cycle, which were met. The test has not been run with the counter check.
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: fails on seed 2 (cycle 5044), where a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The ReadUnique's own read returned its last beat in about the cycle its line's directory-cache entry was written back, and the lookup used that read's older metadata. The memory interface marks a read's metadata stale from the cycle after the metadata write enters its pending-write table, so a read whose last beat leaves the R buffer in that very cycle delivers its metadata unmarked, one cycle after the window in which the directory drops a word of the line itself. The specification has such a read marked stale, so the memory interface is at fault. This is traced from the port events of the run; the internal cycles were not traced.
