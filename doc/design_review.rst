@@ -323,7 +323,7 @@ these lost data or ownership or left a lookup waiting, and one case differs from
      - M
      - None in the RTL. The line read goes out after the writeback's B, so its data and
        metadata are current and the request costs one read. The MD variant section and the MD
-       metadata traffic table are to say that a read-type head with no read in flight when its
+       metadata traffic table now say that a read-type head with no read in flight when its
        first pass waits gets the line read, whether it was woken or its speculative read was
        cancelled or has ended. Only a head whose dropped read is still in flight waits for it
        to end and then reads the metadata alone.

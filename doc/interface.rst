@@ -992,12 +992,13 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
    * - Read-type head allocated with no earlier request to the line
      - One line read (ARLEN 1), as in SF. On a directory-cache miss its RUSER metadata decides
        the request, and no other read is issued for the decision
-   * - Read-type head without a speculative read (READ_SHARED, READ_UNIQUE, IO_READ or
-       ATOMIC woken from its chain) that misses the directory cache
+   * - Read-type head (READ_SHARED, READ_UNIQUE, IO_READ or ATOMIC) with no read in flight
+       when its first pass misses the directory cache, because it was woken from its chain or
+       its speculative read was cancelled or has ended
      - One line read (ARLEN 1), issued when the first pass finds no state. Its RUSER metadata
        decides the request and its data serves it, so the line is read once
    * - Other head that misses the directory cache (Upgrade, Victim, I/O write), or a read-type
-       head whose own read ended without usable metadata
+       head whose dropped read is still in flight, once that read has ended
      - One metadata-only read (ARLEN 0) before the decision. A read that then needs memory
        data reads the line again after it
    * - Directory-cache hit

@@ -488,9 +488,10 @@ line with S{2, 3} on RUSER. The replay decides INV to 2 and 3 and COMP_DATA
 with two acks, installs A as E(4) dirty, and the data already in the slot
 is used.
 
-A read-type head with no speculative read of its own (one woken from its
-chain) has the tracker issue its line read when its first pass waits, at
-that pass's D3. The read counts as the head's speculative read: its
+A read-type head with no read in flight when its first pass waits has the
+tracker issue its line read, at that pass's D3. That covers a head woken
+from its chain and a head whose speculative read was cancelled or has
+already ended. The read counts as the head's speculative read: its
 metadata decides the replay, and its data is used, or dropped, at the
 commit under the rules for speculative data. It is issued after the head
 became head, so every write of the chain is held by the memory interface
@@ -498,8 +499,8 @@ before it, and a writeback of the line created later makes its data
 unusable as for any speculative read. A woken read therefore costs one
 read, as a new head does. Any other head without a read (an Upgrade, a
 Victim or an I/O write) gets a metadata-only read from the pipeline when
-its first pass waits, and so does a read-type head whose own read has
-ended or cannot be reissued.
+its first pass waits, and so does a read-type head whose dropped read is
+still in flight, once that read has ended.
 
 Metadata counts only for the use of the tracker entry that read it. It is
 dropped when the entry commits, and when a writeback of the same line is
