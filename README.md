@@ -339,7 +339,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
 - `random_md_writeback__2md`: fails on seed 2 (cycle 5044), where a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The ReadUnique's own read returned its last beat in about the cycle its line's directory-cache entry was written back, and the lookup used that read's older metadata. The memory interface marks a read's metadata stale from the cycle after the metadata write enters its pending-write table, so a read whose last beat leaves the R buffer in that very cycle delivers its metadata unmarked, one cycle after the window in which the directory drops a word of the line itself. The specification has such a read marked stale, so the memory interface is at fault. This is traced from the port events of the run; the internal cycles were not traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- A woken MD head that misses the directory cache has the tracker issue its line read at the head's first pass, an architecture change made after the design reviews; the design review lists it (row 26), but no reviewer has seen it.
+- The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The park table and the I/O byte-enable store (each a `fakeregfile_128x64`) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the data buffer and the MD metadata path.
 - Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test, which runs SF, and lint of both variants, but neither the top-level suite nor a synthesis of it has been completed yet, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
