@@ -171,7 +171,7 @@ runs them and prints the measurements.
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
-| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted and 1.00 AXI reads per cycle; one directory pass per cycle is not observable at the ports (fails) | `stride_8k` |
+| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.1% and 0.482 lines per cycle | 29.6% and 0.203 lines per cycle (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
@@ -335,9 +335,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
 - `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced.
-- `stride_8k__md`: the MD run now checks one directory pass per cycle (new heads and the second pass of each miss when its metadata returns) from the DIR_PASS event counter, read over APB at both ends of the window, beside 1.00 requests accepted and 1.00 AXI reads per cycle, which were met. The test has not been run with the counter check.
-- `dir_ue_own_line__md`, `dir_ue_hit__md`: in MD a lookup that hits a good way of a set in which it finds a double-bit error takes the broadcast flow, where the specification serves it as usual and broadcasts only for misses in the degraded set and for the line whose entry was lost.
-- `random_md_writeback__2md`: fails on seed 2 (cycle 5044), where a ReadUnique commits with an agent still in the sharer vector that the model has already removed, so it sends one invalidation too many. The ReadUnique's own read returned its last beat in about the cycle its line's directory-cache entry was written back, and the lookup used that read's older metadata. The memory interface marks a read's metadata stale from the cycle after the metadata write enters its pending-write table, so a read whose last beat leaves the R buffer in that very cycle delivers its metadata unmarked, one cycle after the window in which the directory drops a word of the line itself. The specification has such a read marked stale, so the memory interface is at fault. This is traced from the port events of the run; the internal cycles were not traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
@@ -347,7 +344,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: four cover bins of the test plan are not hit in the last `make coverage` (384 of the 388 bins not excluded). Three are `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The fourth, `cg_commit.x_load.reserved_x_upgrade` (an Upgrade committed at the reserved tracker occupancy), was hit by `cover_load` when that test was written and is not hit since the tracker's release and chain changes. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (the symptom of the MD read that met an outstanding write of its line). The caching agents now draw their random numbers in another order, so these seeds run other traffic than before and meet the fault; on the testbench before that change seed 3 of the same test fails the same way and seed 4 passes on both. The cause in the RTL has not been traced.
+- `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (seed 1 at cycle 18,886), which is data corruption in MD. The caching agents now draw their random numbers in another order, so these seeds run other traffic than before. Seed 2 passed in the last full run and seed 3 failed the same way on the earlier testbench, so the fault depends on timing; its cause in the RTL has not been traced.
+- `atomic_poison__md`: passed before the memory interface rework, the MD metadata register files and the MD error sources came together, and now fails. An atomic that hits S{5,6} in the directory cache commits to I, a metadata-only write of its line goes to AW 6 cycles later, and the atomic's own speculative read, which got SLVERR, is then not used: the line is read again after that write's B, so neither the requester nor the memory write sees the poison that the read error must give. Which of the three changes starts the second read has not been found.
 - A whole `.ci/run` has not been timed since the testbench was restructured. Its parts took about 5,100 s of CPU on two cores, with the mutants, their eqy proofs and the formal proofs (about 2,000 s more) estimated rather than run there, which puts `make ci` at about 65 to 70 minutes on two cores and 15 to 20 on eight (*Verification*, section "Continuous integration"). The unit testbenches now cost more CPU (1,946 s) than either top-level build (about 940 s each).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
