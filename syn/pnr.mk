@@ -5,8 +5,8 @@ NUM_CORES     ?= 2
 PNR_VARIANT   ?= sf
 PNR_TOP       ?= wf_fab_egress
 PNR_MAX_CELLS ?= 40000
-PNR_UNITS     ?= wf_fab_egress wf_regs wf_fab_ingress wf_snoop wf_data_buf wf_mem_if wf_dir_pipe \
-                 wf_tracker
+PNR_UNITS     ?= wf_fab_egress wf_io_order wf_evict wf_data_buf wf_regs wf_atomic wf_fab_ingress \
+                 wf_snoop wf_dir_pipe wf_mem_if wf_tracker
 PNR_GATE_UNIT ?= wf_fab_egress
 PNR_GATE_TB   ?= fabric
 PNR_GATE_TESTS ?= random_small

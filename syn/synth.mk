@@ -7,8 +7,9 @@ NUM_CORES     ?= $(JOBS)
 SYNTH_TOP     ?= wf_home
 SYNTH_VARIANT ?= sf
 SYNTH_VARIANTS ?= sf md
+SYNTH_UNITS_sf = wf_evict
 SYNTH_UNITS   := wf_fab_ingress wf_tracker wf_dir_pipe wf_snoop wf_mem_if wf_data_buf \
-                 wf_fab_egress wf_regs
+                 wf_fab_egress wf_regs wf_atomic wf_io_order $(SYNTH_UNITS_$(SYNTH_VARIANT))
 
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) \
