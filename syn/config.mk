@@ -59,5 +59,11 @@ export PLACE_DENSITY    ?= 0.45
 # Hold is repaired on estimated parasitics, and the extracted ones after routing can take a few
 # ps back, so we repair hold to 2 ps above zero. At 5 ps the repair ran into the flow's buffer
 # limit, because about a thousand register paths of wf_fab_egress sit within 5 ps of zero with
-# the 50 ps clock uncertainty. Two of its paths still end 0.6 ps short at BC after extraction.
+# the 50 ps clock uncertainty.
 export HOLD_SLACK_MARGIN ?= 2
+
+# A 2 ps margin still left two wf_fab_egress paths 0.6 ps short at BC after extraction, so the
+# routed design is extracted and hold repaired once more on those parasitics before the detailed
+# router finishes the new nets.
+export WF_ROUTE_HOLD_MARGIN  ?= $(HOLD_SLACK_MARGIN)
+export POST_DETAIL_ROUTE_TCL  = $(WF_ROOT)/syn/route_hold.tcl

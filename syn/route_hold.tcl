@@ -1,0 +1,70 @@
+# Hold repair on extracted parasitics, run by the flow after detailed routing
+
+# Extraction, as in the flow's final report
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+set spef $::env(RESULTS_DIR)/5_2_route_hold.spef
+write_spef $spef
+read_spef $spef
+file delete $spef
+report_worst_slack -min -digits 1
+
+# Repair
+if {[env_var_exists_and_non_empty DONT_USE_CELLS]} {
+  set_dont_use $::env(DONT_USE_CELLS)
+}
+set block [ord::get_db_block]
+array set routed_insts {}
+foreach inst [$block getInsts] {
+  set routed_insts([$inst getName]) [$inst getPlacementStatus]
+}
+repair_timing -hold -hold_margin $::env(WF_ROUTE_HOLD_MARGIN) -verbose
+
+set buffers {}
+foreach inst [$block getInsts] {
+  if {![info exists routed_insts([$inst getName])]} {
+    lappend buffers $inst
+  }
+}
+puts "Hold buffers inserted after routing: [llength $buffers]"
+
+# Reroute the buffers' nets
+# Every routed cell stays where it is while the buffers are legalized, and the nets that lost
+# a pin to a buffer drop their old wires, as the flow's antenna repair does after routing. Each
+# buffer pin is connected again inside the incremental window, so that the global router plans
+# its net even when the buffer need not move.
+if {[llength $buffers] > 0} {
+  foreach inst [$block getInsts] {
+    set name [$inst getName]
+    if {[info exists routed_insts($name)] && $routed_insts($name) eq "PLACED"} {
+      $inst setPlacementStatus FIRM
+    }
+  }
+
+  global_route -start_incremental
+  foreach inst $buffers {
+    foreach iterm [$inst getITerms] {
+      set net [$iterm getNet]
+      if {$net eq "NULL" || [$net isSpecial]} {
+        continue
+      }
+      if {[$net getWire] ne "NULL"} {
+        odb::dbWire_destroy [$net getWire]
+      }
+      $iterm disconnect
+      $iterm connect $net
+    }
+  }
+  detailed_placement
+  check_placement -verbose
+  global_route -end_incremental
+
+  foreach inst [$block getInsts] {
+    set name [$inst getName]
+    if {[info exists routed_insts($name)] && $routed_insts($name) eq "PLACED"} {
+      $inst setPlacementStatus PLACED
+    }
+  }
+
+  detailed_route {*}$::all_args
+}
