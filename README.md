@@ -231,13 +231,13 @@ takes several hours on this machine.
 ### Place and route
 
 The full SF slice (about 400,000 cells and 44 macros) is far larger than what routes on one of
-our machines, where about 30,000 cells take an hour, so `make pnr` takes the slice unit by unit.
-Each unit of `PNR_UNITS` (the eight units of `make synth-units`) is synthesized alone from
-`syn/config.mk` and `syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000
-cells then runs through the stock flow to `finish` at 2.5 ns. Every port but the clock has a
-maximum delay of 30% and a minimum delay of 5% of the period. A unit's `rst_n` is the output of
-the slice's reset synchronizer, so it keeps those delays and its recovery and removal checks;
-only in `wf_home`, where `rst_n` enters the synchronizer, is it a false path.
+our machines, so `make pnr` takes the slice unit by unit. Each unit of `PNR_UNITS` (the units of
+`make synth-units`, smallest first) is synthesized alone from `syn/config.mk` and
+`syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000 cells then runs through
+the stock flow to `finish` at 2.5 ns. Every port but the clock has a maximum delay of 30% and a
+minimum delay of 5% of the period. A unit's `rst_n` is the output of the slice's reset
+synchronizer, so it keeps those delays and its recovery and removal checks; only in `wf_home`,
+where `rst_n` enters the synchronizer, is it a false path.
 
 `syn/pnr_check.tcl` then reads the final database with the flow's RC extraction and passes the
 unit only if every net with two or more pins is routed, the detailed router left no DRC
@@ -245,37 +245,56 @@ violation, every input has a delay and every endpoint is constrained, and setup,
 and removal slack are all at least zero at WC and at BC. Its figures go to
 `build/pnr/reports/asap7/<unit>_sf/base/pnr_summary.txt`, with the worst paths next to them.
 `make pnr PNR_UNITS=wf_fab_egress` runs one unit, and `NUM_CORES` (2 by default) sets the
-flow's threads.
+flow's threads. With two threads on a shared, busy machine `wf_fab_egress` took two hours, 1.7
+of them in detailed routing.
+
+Hold is repaired to 2 ps above zero (`HOLD_SLACK_MARGIN`) after clock-tree synthesis and after
+global routing, both times on estimated parasitics. Extraction after detailed routing can take a
+few ps back. In `wf_fab_egress` it left two paths of the outbound credit counters (a counter
+bit's flop back to itself through one gate) 0.6 ps and 0.1 ps short at BC, and a larger margin
+does not help, because about a thousand register paths of that unit sit within 5 ps of zero
+under the 50 ps clock uncertainty and a 5 ps margin runs into the flow's limit on inserted
+buffers. The flow therefore runs `syn/route_hold.tcl` after detailed routing
+(`POST_DETAIL_ROUTE_TCL`). It extracts the routed unit with the same rules as the sign-off
+check, repairs hold again to `WF_ROUTE_HOLD_MARGIN` (2 ps), legalizes the new buffers with every
+other cell held in place, and runs the detailed router again. That second routing pass reroutes
+the whole unit and costs about as much time as the first. In `wf_fab_egress` the script found
+290 endpoints below 2 ps (worst -0.6 ps) and inserted 290 buffers, and the unit now passes.
 
 No unit has a size parameter: the tracker's 128 entries, the 64 read slots and the directory
 sizes are constants of `wf_pkg` that the whole slice shares. A unit above 40,000 cells can
 therefore be taken neither whole nor at a reduced size, and `make pnr` stops it after synthesis
 and counts it as failed.
 
-| Unit | Cells after synthesis | Taken | Result |
+Each routed row below comes from `make pnr PNR_UNITS=<unit>` with `NUM_CORES=2`, one unit per
+run. The cells after synthesis come from the same target, which synthesizes a unit before its
+size check. The slacks are the worst at each corner after extraction.
+
+| Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
+| `wf_io_order` | 3,796 (one `fakeregfile_128x64`) | whole | | | | | | | | not finished |
+| `wf_evict` | 9,477 | | | | | | | | | not run |
+| `wf_data_buf` | 11,673 (20 `fakeregfile_64x64`) | | | | | | | | | not run |
+| `wf_regs` | 12,795 | | | | | | | | | not run |
+| `wf_atomic` | 22,413 | | | | | | | | | not run |
+| `wf_fab_ingress` | 30,629 | | | | | | | | | not run |
+| `wf_snoop`, `wf_dir_pipe`, `wf_mem_if`, `wf_tracker` | 74,693 to 208,585 in `make synth` | not taken | | | | | | | | over the limit, without a size parameter |
+
+The layout of `wf_io_order` had not finished when this table was written, so it has no figures
+yet. The five units marked not run synthesize under the limit but have not been through layout.
+
+The history of `wf_fab_egress`, each from `make pnr PNR_UNITS=wf_fab_egress`:
+
+| Figure | No hold margin | 2 ps hold margin | 2 ps, repaired again after routing |
 | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | routed, figures below |
-| `wf_tracker` | 133,649 in the synthesis above | not taken | over the limit, without a size parameter |
-| `wf_regs`, `wf_fab_ingress`, `wf_snoop`, `wf_data_buf`, `wf_mem_if`, `wf_dir_pipe` | not synthesized alone yet | | not run |
-
-`wf_fab_egress` routes cleanly and meets setup with a wide margin, but misses hold at BC by
-0.6 ps. The flow repairs hold on parasitics estimated from global routing, and after extraction
-two paths of the outbound credit counters (a counter bit's flop back to itself through one gate)
-come out 0.6 ps and 0.1 ps short. The first run had no hold margin. The second repaired hold to
-2 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`) and left the same paths with the same slack,
-because they were more than 2 ps above zero before extraction. A margin of 5 ps or more stops at
-the flow's limit on inserted buffers, because about a thousand register paths of the unit have
-between 0 and 5 ps of hold slack under the 50 ps clock uncertainty.
-
-| Figure | No hold margin | 2 ps hold margin |
-| --- | --- | --- |
-| Standard cells after layout | 7,617 | 7,658 |
-| Routed nets | 7,983 of 7,983 | 8,024 of 8,024 |
-| Router DRC violations | 0 | 0 |
-| Setup WNS and TNS, WC | +652.0 ps, 0 | +650.2 ps, 0 |
-| Hold WNS and TNS, WC | +24.2 ps, 0 | +24.5 ps, 0 |
-| Setup WNS and TNS, BC | +841.3 ps, 0 | +842.2 ps, 0 |
-| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | -0.6 ps, -0.7 ps |
+| Standard cells after layout | 7,617 | 7,658 | 7,948 |
+| Routed nets | 7,983 of 7,983 | 8,024 of 8,024 | 8,314 of 8,314 |
+| Router DRC violations | 0 | 0 | 0 |
+| Setup WNS and TNS, WC | +652.0 ps, 0 | +650.2 ps, 0 | +651.0 ps, 0 |
+| Hold WNS and TNS, WC | +24.2 ps, 0 | +24.5 ps, 0 | +24.5 ps, 0 |
+| Setup WNS and TNS, BC | +841.3 ps, 0 | +842.2 ps, 0 | +842.2 ps, 0 |
+| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | -0.6 ps, -0.7 ps | +2.0 ps, 0 |
 
 The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
 `wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
@@ -286,9 +305,10 @@ replaced by the same netlist (its bound checker is left out, because it reads in
 and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the tests of
 `PNR_GATE_TESTS` (`random_small` by default).
 
-All pass on the synthesized `wf_fab_egress`: 66 of 66 checks of the control outputs in Icarus,
-`fabric: 22 passed, 0 failed`, and the top-level tests `random_small` (960 completions, 77,837
-checks) and `rs_dir_e_dirty`. With `rst_n` held high from the start the Icarus check fails as it
+All pass on the synthesized `wf_fab_egress` in the last `make pnr PNR_UNITS=wf_fab_egress`: 66 of
+66 checks of the control outputs in Icarus, `fabric: 23 passed, 0 failed`, and the top-level test
+`random_small` (960 completions, 76,737 checks). An earlier run with `rs_dir_e_dirty` added to
+`PNR_GATE_TESTS` passed it as well. With `rst_n` held high from the start the Icarus check fails as it
 should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
 its synthesis takes about three hours.
 
@@ -313,5 +333,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `cover_bins`: four cover bins of the test plan are not hit in the last `make coverage` (384 of the 388 bins not excluded). Three are `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The fourth, `cg_commit.x_load.reserved_x_upgrade` (an Upgrade committed at the reserved tracker occupancy), was hit by `cover_load` when that test was written and is not hit since the tracker's release and chain changes. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - A whole `.ci/run` on a clean clone took 46 minutes on this 8-core machine, with a full-size synthesis running beside it (machine load 12 to 15), against the aim of half an hour. The testbench builds split functions at 1,000 statements, which brings the largest generated file from 93 s to 32 s of CPU, the two top-level builds share one pool of compile jobs, each variant's tests start when its own build is done, and `make ci` starts the top-level chain first; the top-level builds still take about 25 of the 46 minutes.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
-- `make pnr` has run on `wf_fab_egress` alone, which misses hold at BC by 0.6 ps after extraction on two credit-counter paths that the flow repaired on estimated parasitics; a 2 ps repair margin does not reach them and 5 ps exceeds the flow's buffer limit. The other units have not been placed and routed.
-- `make pnr` cannot pass while `wf_tracker` (about 134,000 cells) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
+- `make pnr` has taken only `wf_fab_egress` through layout, where it passes, and the layout of `wf_io_order` has not finished. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
+- `make pnr` cannot pass while `wf_tracker` (180,588 cells in the SF `make synth`) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
