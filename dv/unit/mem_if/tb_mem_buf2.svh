@@ -256,7 +256,8 @@ task automatic test_buf_random(int cycles, int slots);
         "buffer random: %0d parity logs, expected %0d", b2_seen_err_events, b2_exp_err_events));
 endtask
 
-// Every client on one bank: the per-bank priority alternates, so each gets half the cycles
+// Every client on one bank: R data always takes its bank and inbound DAT yields, while the two
+// readers alternate and each gets half the cycles
 task automatic test_buf_conflict();
   bit fired[4];
   int start[4];
@@ -270,7 +271,11 @@ task automatic test_buf_conflict();
              '{slot: trk_id_t'(2 * (n % 8) + 96), beat: 1'b1}, fired);
   end
   b2_idle(4);
-  for (int c = 0; c < 4; c++) begin
+  check((b2_fires[0] - start[0]) == 200, $sformatf(
+        "buffer conflict: R data served %0d of 200 cycles", b2_fires[0] - start[0]));
+  check((b2_fires[1] - start[1]) == 0, $sformatf(
+        "buffer conflict: inbound DAT served %0d of 200 cycles against R data", b2_fires[1] - start[1]));
+  for (int c = 2; c < 4; c++) begin
     check((b2_fires[c] - start[c]) >= 99 && (b2_fires[c] - start[c]) <= 101, $sformatf(
           "buffer conflict: client %0d served %0d of 200 cycles", c, b2_fires[c] - start[c]));
   end
