@@ -363,7 +363,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40 and M41 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `cover_bins`: four cover bins of the test plan are not hit in the last `make coverage` (384 of the 388 bins not excluded). Three are `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The fourth, `cg_commit.x_load.reserved_x_upgrade` (an Upgrade committed at the reserved tracker occupancy), was hit by `cover_load` when that test was written and is not hit since the tracker's release and chain changes. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
+- `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (seed 1 at cycle 18,886), which is data corruption in MD. The caching agents now draw their random numbers in another order, so these seeds run other traffic than before. Seed 2 passed in the last full run and seed 3 failed the same way on the earlier testbench, so the fault depends on timing; its cause in the RTL has not been traced.
 - `atomic_poison__md`: passed before the memory interface rework, the MD metadata register files and the MD error sources came together, and now fails. An atomic that hits S{5,6} in the directory cache commits to I, a metadata-only write of its line goes to AW 6 cycles later, and the atomic's own speculative read, which got SLVERR, is then not used: the line is read again after that write's B, so neither the requester nor the memory write sees the poison that the read error must give. It fails the same way on the memory interface rework alone, so that change starts the second read; whether the atomic's own metadata write should leave its read usable is not settled by the specification.
 - CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,022 s (17 minutes) against the 30 allowed, in a run that stopped the memory interface unit bench at its build (fixed since). Neither figure is of the landed tree exactly.
