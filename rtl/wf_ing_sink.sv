@@ -149,6 +149,7 @@ module wf_ing_sink
   held_t            held_d         [HELD];
 
   held_t            head;
+  held_t            offer;
   logic             dat_snoop;
   logic             dat_kind_ok;
   logic             dat_check_ok;
@@ -223,25 +224,21 @@ module wf_ing_sink
   assign head_write = head_pass && head_free && !held_write;
 
   always_comb begin
-    ing_buf_wr_valid = held_write || head_write;
-    ing_buf_wr       = head.wr;
-    ing_dat_done     = '0;
+    offer = head;
     for (int i = 0; i < HELD; i++) begin
       if (held_pick[i]) begin
-        ing_buf_wr = held_q[i].wr;
+        offer = held_q[i];
       end
     end
-    ing_dat_done.trk_id = ing_buf_wr.slot;
-    ing_dat_done.beat   = ing_buf_wr.beat;
-    ing_dat_done.poison = ing_buf_wr.poison;
-    ing_dat_done.opcode = head.opcode;
-    ing_dat_done.src    = head.src;
-    for (int i = 0; i < HELD; i++) begin
-      if (held_pick[i]) begin
-        ing_dat_done.opcode = held_q[i].opcode;
-        ing_dat_done.src    = held_q[i].src;
-      end
-    end
+
+    ing_buf_wr_valid    = held_write || head_write;
+    ing_buf_wr          = offer.wr;
+    ing_dat_done        = '0;
+    ing_dat_done.trk_id = offer.wr.slot;
+    ing_dat_done.beat   = offer.wr.beat;
+    ing_dat_done.poison = offer.wr.poison;
+    ing_dat_done.opcode = offer.opcode;
+    ing_dat_done.src    = offer.src;
   end
 
   assign dat_accept = ing_buf_wr_valid && buf_ing_wr_ready;
