@@ -1,9 +1,9 @@
 // Line data buffer: 128 slots of two beats in four banks selected by beat and slot parity.
 // Every bank takes one write and one read per cycle. Memory read data always has its bank, and
 // inbound DAT is told which banks are left so that it can write a beat that fits. The two read
-// clients that meet in a bank take turns by a per-bank round-robin bit. Read data follows acceptance by one cycle and is poisoned when
-// the beat was stored poisoned or fails its byte parity, and a slot's poison is cleared when the
-// tracker allocates the slot. After reset we sweep every row to zero with good parity.
+// clients that meet in a bank take turns by a per-bank round-robin bit. Read data follows
+// acceptance by one cycle and is poisoned when the beat was stored poisoned or fails its byte
+// parity, and a slot's poison is cleared when the tracker allocates the slot. After reset we sweep every row to zero with good parity.
 module wf_data_buf
   import wf_pkg::*;
 (
