@@ -1008,6 +1008,12 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
        waiting for anything on the REQ side. Reads of the victim line wait for its B
    * - Miss that installs over a clean entry, or into a free way
      - None
+   * - Transaction that leaves the line in I without writing it (VictimClean from the owner,
+       the Victim of the last sharer), when memory does not already hold I
+     - One metadata-only write of I, as for a dirty victim entry
+   * - Transaction that leaves the line in I and writes it (VictimDirty from the owner, an
+       atomic, an I/O write)
+     - Only its data write, with I on AWUSER
    * - Metadata-only write answered with SLVERR or DECERR
      - Sent once more. Reads of the line keep waiting until that B
    * - Data write
@@ -1023,6 +1029,10 @@ at once by the broadcast flow (see `Errors and poison`_). A line whose write fai
 kept in a holders-unknown table of 8 lines until its next lookup, which broadcasts. A ninth such
 line sets a sticky overflow flag, and from then until reset every directory-cache miss
 broadcasts. Each of these is logged as ERR_META, and the overflow once more when it is set.
+
+A data write answered with an error is logged as ERR_AXI_WR and not sent again. When its
+transaction left the line in I, that write was the only record of the new state, so memory may
+keep the line's older state.
 
 Timing
 ------

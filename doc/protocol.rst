@@ -566,8 +566,20 @@ dirty, and that queue entry then supplies state to no later lookup, so a
 line has at most one live entry. A transaction that leaves its line in I
 (a Victim from the owner, for example) frees the line's way, or installs
 nothing on a miss, and puts I in the writeback queue unless the previous
-state was already I. If the line is evicted again before the
-first write went out on AW, the new write takes the older one's place.
+state was already I or the transaction writes the line itself. If the line
+is evicted again before the first write went out on AW, the new write takes
+the older one's place.
+
+A dirty Victim from the owner, an atomic and an I/O write all leave the line
+in I and write it to memory, and that data write carries I on AWUSER. They
+put nothing in the writeback queue. A metadata-only write of their own would
+go out on AW as soon as it was created, long before the pulled data, and the
+data write would then wait about 100 cycles for its B while holding a
+write-queue entry, so a stream of dirty Victims would be capped at about 16
+lines per 100 cycles. Until the data write is taken, memory still holds the
+line's older state, and no lookup can read it: the line's later requests
+wait in its chain until this transaction completes, which is after the
+memory interface holds the write, and their reads then wait for its B.
 
 Every data write carries the line's directory state on AWUSER, as set at
 the D3 of the transaction that writes it. When a data write and a metadata

@@ -564,10 +564,13 @@ module wf_dir_pipe_md
   end
 
   // A line that leaves every cache leaves the directory cache too, and memory learns of it
-  // through the writeback queue unless it already holds I
+  // through the writeback queue unless it already holds I. A transaction that writes the line
+  // itself (a dirty Victim, an atomic, an I/O write) sends I on that write's AWUSER instead.
+  // A metadata-only write of its own would reach AW long before the data and make the data
+  // write wait for its B, holding a write-queue entry about 100 cycles.
   assign drop_d2 = took_way_d2 && (res_d2.next_state == DIR_I);
   assign install_d2 = took_way_d2 && !(drop_d2 && !hit_d2);
-  assign own_wb_d2 = drop_d2 && (prev_d2.state != DIR_I);
+  assign own_wb_d2 = drop_d2 && (prev_d2.state != DIR_I) && !res_d2.mem_write;
   assign evict_d2 = install_d2 && !hit_d2 && way_valid_d2[victim_way_d2] && victim_entry_d2.dirty;
   assign wb_push_d2 = evict_d2 || own_wb_d2;
   assign take_wb_d2 = took_way_d2 && wb_hit_d2;
