@@ -32,6 +32,7 @@ module wf_tb_bw_counters
   int entries_max;
   longint lookups;
   longint lookup_stalls;
+  longint dir_passes;
   longint releases;
 
   // Memory interface
@@ -46,6 +47,8 @@ module wf_tb_bw_counters
   int pending_writes_max;
   longint md_writebacks_sum;
   int md_writebacks_max;
+  longint writes_behind_write_sum;
+  int writes_behind_write_max;
 
   // Data buffer ports: R and merge writes, inbound DAT writes, outbound DAT reads, W reads
   longint buf_mem_wr_stalls;
@@ -84,6 +87,7 @@ module wf_tb_bw_counters
     entries_max = 0;
     lookups = 0;
     lookup_stalls = 0;
+    dir_passes = 0;
     releases = 0;
     mem_rd_stalls = 0;
     mem_wr_stalls = 0;
@@ -96,6 +100,8 @@ module wf_tb_bw_counters
     pending_writes_max = 0;
     md_writebacks_sum = 0;
     md_writebacks_max = 0;
+    writes_behind_write_sum = 0;
+    writes_behind_write_max = 0;
     buf_mem_wr_stalls = 0;
     buf_ing_wr_stalls = 0;
     buf_egr_rd_stalls = 0;
@@ -122,6 +128,7 @@ module wf_tb_bw_counters
       int victims;
       int behind;
       int queued;
+      int waiting;
       cycles++;
 
       // fabric
@@ -165,6 +172,7 @@ module wf_tb_bw_counters
         if (tb_top.u_dut.dir_trk_req_ready) lookups++;
         else lookup_stalls++;
       end
+      if (tb_top.u_dut.dir_perf[PERF_DIR_PASS]) dir_passes++;
       if (tb_top.u_dut.u_tracker.rel_valid) releases++;
 
       // memory interface
@@ -186,6 +194,13 @@ module wf_tb_bw_counters
       note_max(pending_writes_max, int'(tb_top.u_dut.u_mem_if.u_pwt.pend_cnt_q));
       md_writebacks_sum += longint'(tb_top.u_dut.u_mem_if.u_pwt.md_cnt_q);
       note_max(md_writebacks_max, int'(tb_top.u_dut.u_mem_if.u_pwt.md_cnt_q));
+      waiting = 0;
+      for (int e = 0; e < PWT_ENTRIES; e++)
+        if (tb_top.u_dut.u_mem_if.u_pwt.state_q[e] == PWT_QUEUED &&
+            tb_top.u_dut.u_mem_if.u_pwt.pred_pending_q[e])
+          waiting++;
+      writes_behind_write_sum += waiting;
+      note_max(writes_behind_write_max, waiting);
 
       // data buffer
       if (tb_top.u_dut.mem_buf_wr_valid && !tb_top.u_dut.buf_mem_wr_ready) buf_mem_wr_stalls++;
@@ -242,6 +257,7 @@ module wf_tb_bw_counters
     line(test, "tracker_releases", per_cycle(releases));
     line(test, "lookups", per_cycle(lookups));
     line(test, "lookup_stalls", per_cycle(lookup_stalls));
+    line(test, "dir_passes", per_cycle(dir_passes));
     line(test, "mem_rd_req_stalls", per_cycle(mem_rd_stalls));
     line(test, "mem_wr_req_stalls", per_cycle(mem_wr_stalls));
     line(test, "reads_behind_write", mean_max(reads_behind_write_sum, reads_behind_write_max));
@@ -249,6 +265,7 @@ module wf_tb_bw_counters
     line(test, "write_queue", mean_max(wq_used_sum, wq_used_max));
     line(test, "pending_writes", mean_max(pending_writes_sum, pending_writes_max));
     line(test, "md_writebacks_pending", mean_max(md_writebacks_sum, md_writebacks_max));
+    line(test, "writes_behind_write", mean_max(writes_behind_write_sum, writes_behind_write_max));
     line(test, "buf_conflict_r_write", per_cycle(buf_mem_wr_stalls));
     line(test, "buf_conflict_dat_in_write", per_cycle(buf_ing_wr_stalls));
     line(test, "buf_conflict_dat_out_read", per_cycle(buf_egr_rd_stalls));
