@@ -172,7 +172,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.1% and 0.482 lines per cycle | 29.6% and 0.203 lines per cycle (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 99.5% and 0.486 lines per cycle | 41.8% and 0.206 lines per cycle (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -189,10 +189,11 @@ cycles. Over a 3,000-cycle window DAT toward the agents must be valid in 95% of 
 must carry 0.475 lines per cycle. The test also fails when the agents asked for fewer than 64
 reads at any cycle of the window or issued fewer than 1,499 Victims in it, because the figures
 would then measure the stimulus rather than the slice. It prints the cycle counters of
-`dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Four of them read memory-interface
-internals by name (the read slots' states and the write-queue, pending-write and MD writeback
-counts in `u_pwt`). Both variants were run with B 100 cycles after a write's last W beat
-(`knob_axi_b_lat`).
+`dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Five of them read memory-interface
+internals by name (the read slots' states, the write-queue, pending-write and MD writeback
+counts in `u_pwt`, and the writes in `u_pwt` held for the B of their line's issued write), and
+the directory passes come from the DIR_PASS event. Both variants were run with B 100 cycles
+after a write's last W beat (`knob_axi_b_lat`).
 
 Memory read data (R) and pulled Victim data each need a data buffer bank in almost every cycle,
 and with random slots they often want the same one of the four banks. R keeps its bank and the
@@ -201,19 +202,31 @@ the other (the row of refused buffer writes below).
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.487 and 0.486 per cycle | 0.128 and 0.144 per cycle |
-| RETRY_ACK, Victim and coherent class | 22 and 22 | 1,226 and 454 |
-| Tracker shared pool in use | mean 96.7 of 104, max 103 | mean 30.3 of 104, max 73 |
-| Tracker entries held by reads and by Victims | mean 64.3 and 36.3 | mean 18.1 and 15.9 |
-| Inbound DAT beats | 0.965 per cycle | 0.259 per cycle |
+| REQ accepted, Victim and coherent class | 0.491 and 0.492 per cycle | 0.195 and 0.198 per cycle |
+| RETRY_ACK, Victim and coherent class | 16 and 10 | 943 and 387 |
+| CREDIT_GRANT, Victim and coherent class | 16 and 10 | 387 and 324 |
+| Tracker shared pool in use | mean 97.2 of 104, max 103 | mean 35.7 of 104, max 102 |
+| Tracker entries held by reads and by Victims | mean 63.9 and 37.2 | mean 25.9 and 12.4 |
+| Directory pipeline passes, and new lookups among them | 0.980 and 0.980 per cycle | 0.589 and 0.410 per cycle |
+| Inbound DAT beats | 0.969 per cycle | 0.411 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict, outbound DAT and W | 14 and 13 cycles | 7 and 6 cycles |
+| Data buffer reads lost to a bank conflict, outbound DAT and W | 9 and 9 cycles | 25 and 26 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 5.0 (max 9) and mean 54.2 (max 60) | mean 11.9 (max 16) and mean 26.2 (max 52) |
-| MD metadata writebacks pending | | mean 14.2, max 39 |
-| Tracker write requests waiting for the memory interface | 0 cycles | 520 cycles |
-| AR, R beats, AW, W beats and B | 0.486, 0.980, 0.483, 0.965 and 0.481 per cycle | 0.145, 0.295, 0.265, 0.407 and 0.278 per cycle |
+| Write queue and pending writes | mean 5.0 (max 11) and mean 54.9 (max 63) | mean 1.7 (max 10) and mean 23.3 (max 53) |
+| Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.2, max 1 |
+| MD metadata writebacks pending | | mean 0.0, max 0 |
+| Tracker write requests waiting for the memory interface | 0 cycles | 0 cycles |
+| AR, R beats, AW, W beats and B | 0.493, 0.994, 0.486, 0.972 and 0.484 per cycle | 0.198, 0.409, 0.206, 0.413 and 0.214 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
+
+Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
+0.206 lines per cycle in this test, and only 0.144 of those were line writes, because the test
+counts W beats and 0.125 metadata-only writes per cycle took one beat each. That write of I went to
+AW at the Victim's commit, long before the pulled data, so each Victim's data write waited in the
+pending-write table for its B while it held a write-queue entry. The queue then sat at 12.7 of 16
+entries on average with 14.9 metadata writebacks pending, and tracker writes waited for the memory
+interface in 610 cycles of the window. With 16 entries each held about 100 cycles, writes were
+capped near 0.16 lines per cycle.
 
 The MD tests (`__md` names) run on the MD build. The rows shared with SF measure the hit path,
 because their lines stay cached after the first miss. The `_miss` and `_dirty` rows measure
@@ -354,7 +367,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced.
+- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 41.8% of the window and W carries 0.206 lines per cycle, against 95% and 0.475 (SF passes with 99.5% and 0.486). The write path no longer limits it (no tracker write waits for the memory interface and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives (537 such second passes for 593 reads), so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). The test stays below even that (0.589 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried, each retried request crosses the port twice, and in the window retries outnumbered grants (1,330 against 711), so the waiting never cleared although the shared pool was a third full on average (it reached 102 of 104 at its peak).
+- In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
