@@ -327,6 +327,5 @@ these lost data or ownership or left a lookup waiting, and one case differs from
        first pass waits gets the line read, whether it was woken or its speculative read was
        cancelled or has ended. Only a head whose dropped read is still in flight waits for it
        to end and then reads the metadata alone.
-     - ``md_early_ended_read__md``, to be written: the case above, with one ARLEN 1 read of A
-       after the writeback's B, no ARLEN 0 read of A, and the grant's data and state taken from
-       that read
+     - ``md_early_ended_read__md``: the case above, with one ARLEN 1 read of A after the
+       writeback's B, no ARLEN 0 read of A, and the grant's data and state taken from that read

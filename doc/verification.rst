@@ -34,7 +34,8 @@ Testbench
        where the channel allows it and backpressure
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read errors and the metadata on the user
-       bits in MD
+       bits in MD. A test can set the latency of the next read of a line, and hold the B of
+       every metadata-only write until it releases the write's line
    * - ``wf_tb_apb.sv``
      - The APB requester
    * - ``wf_tb_ref_model.sv``
@@ -241,6 +242,12 @@ flow and logs ERR_META, and the line is then read again, clean. ``md_inject_meta
 INJECT.META on an idle slice and checks each case of the injection (a miss, a hit that uses its
 read, a hit that drops it, an Upgrade's metadata-only read) against the reference model, which is
 told of the injection when the register is written.
+``md_early_ended_read`` plays the case of row 27 of *Design review*. The AXI memory holds the B of
+60 metadata writebacks, so the 61st leaves three writeback entries free and stalls D0. A ReadShared
+head of line A waits there while a metadata replay evicts A's dirty entry, which makes the head's
+speculative read unusable. The test releases the B of A's writeback only after that read has
+ended, and checks at the AXI port that the head then reads A once with ARLEN 1 (and never with
+ARLEN 0), after that B, and is served the data and S state of that read.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.

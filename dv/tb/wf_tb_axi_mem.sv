@@ -77,6 +77,7 @@ module wf_tb_axi_mem
     line_addr_t          line_addr;
     longint              ready;
     logic [1:0]          resp;
+    bit                  held;
   } b_t;
 
   rd_t reads[$];
@@ -116,6 +117,11 @@ module wf_tb_axi_mem
   // further error responses for a line in berr_lines before it is cleared
   int  berr_repeat[line_addr_t];
 
+  // Timing set by a test: the latency of the next read of a line, and B of every metadata-only
+  // write held back until the test releases it
+  int  read_latency_next[line_addr_t];
+  bit  b_hold_meta;
+
   // Statistics
   longint ar_count, aw_count, r_beats;
   int reads_open, reads_open_max;
@@ -139,6 +145,8 @@ module wf_tb_axi_mem
     write_ids.delete();
     r_busy = 0;
     b_busy = 0;
+    read_latency_next.delete();
+    b_hold_meta = 0;
     arready_q = 1;
     awready_q = 1;
     wready_q = 1;
@@ -211,6 +219,7 @@ module wf_tb_axi_mem
     b.line_addr = aw.line_addr;
     b.ready = tb_cycle + ((knob_axi_b_lat > 0) ? longint'(knob_axi_b_lat) : latency() / 2 + 1);
     b.resp = AXI_RESP_OKAY;
+    b.held = b_hold_meta && aw.beats == 1;
     if (berr_lines.exists(aw.line_addr)) begin
       b.resp = AXI_RESP_SLVERR;
       if (berr_repeat.exists(aw.line_addr) && berr_repeat[aw.line_addr] > 0)
@@ -239,12 +248,35 @@ module wf_tb_axi_mem
     int cands[$];
     bit seen [int];
     for (int i = 0; i < bs.size(); i++) begin
+      if (bs[i].held) continue;
       if (seen.exists(int'(bs[i].id))) continue;
       seen[int'(bs[i].id)] = 1;
       if (bs[i].ready <= tb_cycle + 1) cands.push_back(i);
     end
     if (cands.size() == 0) return -1;
     return cands[$urandom_range(cands.size()-1)];
+  endfunction
+
+  // Held B responses
+  function automatic int held_b_count();
+    int n;
+    n = 0;
+    foreach (bs[i]) if (bs[i].held) n++;
+    return n;
+  endfunction
+
+  function automatic bit b_held_for(line_addr_t line_addr);
+    foreach (bs[i]) if (bs[i].held && bs[i].line_addr == line_addr) return 1;
+    return 0;
+  endfunction
+
+  function automatic void release_b(line_addr_t line_addr);
+    foreach (bs[i]) if (bs[i].line_addr == line_addr) bs[i].held = 0;
+  endfunction
+
+  function automatic void release_all_b();
+    b_hold_meta = 0;
+    foreach (bs[i]) bs[i].held = 0;
   endfunction
 
   final if (reads_over_write != 0)
@@ -309,6 +341,10 @@ module wf_tb_axi_mem
         rd.line_addr = line_addr;
         rd.beats = int'(home_axi_arlen) + 1;
         rd.ready = tb_cycle + latency();
+        if (read_latency_next.exists(line_addr)) begin
+          rd.ready = tb_cycle + longint'(read_latency_next[line_addr]);
+          read_latency_next.delete(line_addr);
+        end
         rd.data = mem_read(line_addr);
         rd.meta = meta_of(line_addr);
         rd.poison = poison_of(line_addr);

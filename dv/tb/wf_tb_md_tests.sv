@@ -129,6 +129,67 @@ module wf_tb_md_tests
     end
   end
 
+  // The line of md_early_ended_read at the AXI port: each line read with its end, data and
+  // metadata, its metadata writes with their B, and the COMP_DATA its reader gets
+  line_addr_t early_line;
+  int early_reader = -1;
+  longint early_ar_cycle[$];
+  int early_ar_len[$];
+  int early_ar_id[$];
+  longint early_r_end[$];
+  int early_r_beats[$];
+  line_data_t early_r_data[$];
+  logic [META_W-1:0] early_r_meta[$];
+  longint early_aw_cycle[$];
+  int early_aw_id[$];
+  logic [META_W-1:0] early_aw_user[$];
+  longint early_b_cycle[$];
+  line_data_t early_comp_data;
+  int early_comp_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && early_reader >= 0) begin
+      if (tb_top.home_axi_arvalid && tb_top.axi_home_arready &&
+          tb_top.home_axi_araddr[ADDR_W-1:LINE_OFS_W] == early_line) begin
+        early_ar_cycle.push_back(tb_cycle);
+        early_ar_len.push_back(int'(tb_top.home_axi_arlen));
+        early_ar_id.push_back(int'(tb_top.home_axi_arid));
+        early_r_end.push_back(-1);
+        early_r_beats.push_back(0);
+        early_r_data.push_back('0);
+        early_r_meta.push_back('0);
+      end
+      if (tb_top.axi_home_rvalid && tb_top.home_axi_rready)
+        foreach (early_ar_id[i])
+        if (early_ar_id[i] == int'(tb_top.axi_home_rid) && early_r_end[i] < 0) begin
+          if (early_r_beats[i] < BEATS)
+            early_r_data[i][early_r_beats[i]*DATA_W+:DATA_W] = tb_top.axi_home_rdata;
+          early_r_beats[i]++;
+          if (tb_top.axi_home_rlast) begin
+            early_r_end[i]  = tb_cycle;
+            early_r_meta[i] = tb_top.axi_home_ruser[META_W-1:0];
+          end
+        end
+      if (tb_top.home_axi_awvalid && tb_top.axi_home_awready &&
+          tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W] == early_line &&
+          tb_top.home_axi_awlen == 8'd0) begin
+        early_aw_cycle.push_back(tb_cycle);
+        early_aw_id.push_back(int'(tb_top.home_axi_awid));
+        early_aw_user.push_back(tb_top.home_axi_awuser);
+        early_b_cycle.push_back(-1);
+      end
+      if (tb_top.axi_home_bvalid && tb_top.home_axi_bready)
+        foreach (early_aw_id[i])
+        if (early_aw_id[i] == int'(tb_top.axi_home_bid) && early_b_cycle[i] < 0)
+          early_b_cycle[i] = tb_cycle;
+      if (tb_top.home_fab_dat_valid && tb_top.home_fab_dat.opcode == DAT_COMP_DATA &&
+          int'(tb_top.home_fab_dat.tgt) == early_reader) begin
+        early_comp_data[int'(tb_top.home_fab_dat.beat)*DATA_W+:DATA_W] = tb_top.home_fab_dat.data;
+        early_comp_beats++;
+      end
+    end
+  end
+
   function automatic int line_reads(line_addr_t l);
     return ar_lines.exists(l) ? ar_lines[l] : 0;
   endfunction
@@ -1266,12 +1327,205 @@ module wf_tb_md_tests
     tb_top.u_tests.u_races.random_summary(name);
   endtask
 
+  // Design review row 27: a ReadShared head of A whose speculative read is made unusable by the
+  // writeback of A's dirty entry, and which reaches D0 only after that writeback's B and the end
+  // of the dropped read. D0 takes a lookup only while four writeback entries are free, so 60
+  // writebacks are kept waiting for B and the 61st stalls D0 with A's head in front of it.
+  localparam int EARLY_SET = 450;
+  localparam int EARLY_FILL_SET = 400;
+  localparam int EARLY_LATE_SET = 460;
+  localparam int EARLY_HELD = MD_WB_ENTRIES - 4;
+  localparam int EARLY_LATE = 10;
+  localparam int EARLY_BUSY_HOLD = 2000;
+
+  task automatic wait_until_meta_writes(longint count, int limit, string what);
+    int waited;
+    waited = 0;
+    while (aw_meta_total < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    tb_check(aw_meta_total >= count, $sformatf(
+             "early read set-up: %s, %0d metadata writes seen, %0d expected", what, aw_meta_total,
+             count));
+  endtask
+
+  task automatic t_early_ended_read(output string reason);
+    int idx;
+    int first;
+    int waited;
+    int granted;
+    logic [31:0] pass_count;
+    logic [31:0] pass_stalled;
+    longint release_cycle;
+    longint written_before;
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t stall_line;
+    line_addr_t held_line;
+    line_addr_t late[$];
+    logic [META_W-1:0] shared_word;
+    reason = "";
+    a = make_md_line(EARLY_SET, 0);
+    b = make_md_line(EARLY_SET, 20);
+
+    // A dirty in the directory cache as S{1, 3}, the other seven ways owned by agent 0
+    do_req(1, REQ_READ_SHARED, a, idx);
+    do_req(3, REQ_READ_SHARED, a, idx);
+    for (int k = 1; k < MD_CACHE_WAYS; k++)
+      push_req(0, REQ_READ_UNIQUE, make_md_line(EARLY_SET, k), tb_cycle);
+    wait_idle();
+
+    // 60 writebacks of other sets held waiting for B
+    tb_top.u_mem.b_hold_meta = 1;
+    for (int s = 0; s < 8; s++)
+    for (int k = 0; k < MD_CACHE_WAYS; k++)
+      push_req(12 + s % 4, REQ_READ_UNIQUE, make_md_line(EARLY_FILL_SET + s, k), tb_cycle);
+    wait_idle();
+    written_before = aw_meta_total;
+    for (int i = 0; i < EARLY_HELD; i++)
+      push_req(12 + i % 4, REQ_READ_SHARED, make_md_line(EARLY_FILL_SET + i % 8, 8 + i / 8),
+               tb_cycle);
+    wait_idle();
+    wait_cycles(20);
+    tb_check(tb_top.u_mem.held_b_count() == EARLY_HELD && aw_meta_total - written_before == EARLY_HELD,
+             $sformatf("early read set-up: %0d metadata writes, %0d wait for B, expected %0d",
+                       aw_meta_total - written_before, tb_top.u_mem.held_b_count(), EARLY_HELD));
+
+    // the other seven ways of A's set busy, each with a CompAck held in the fabric
+    first = req_log.size();
+    for (int k = 1; k < MD_CACHE_WAYS; k++) begin
+      fab_hold_next[3+k][CH_RSP] += EARLY_BUSY_HOLD;
+      push_req(3 + k, REQ_READ_SHARED, make_md_line(EARLY_SET, k), tb_cycle);
+    end
+    waited = 0;
+    granted = 0;
+    while (waited < 200 && granted < MD_CACHE_WAYS - 1) begin
+      @(posedge clk);
+      waited++;
+      granted = 0;
+      for (int i = first; i < req_log.size(); i++) if (req_log[i].done) granted++;
+    end
+    tb_check(granted == MD_CACHE_WAYS - 1, $sformatf(
+             "early read set-up: %0d of the %0d ReadShared requests that keep A's set busy were granted",
+             granted, MD_CACHE_WAYS - 1));
+
+    // B misses in A's set and ten lines miss elsewhere, all with late metadata
+    tb_top.u_mem.read_latency_next[b] = 300;
+    push_req(11, REQ_READ_SHARED, b, tb_cycle);
+    for (int j = 0; j < EARLY_LATE; j++) begin
+      late.push_back(make_md_line(EARLY_LATE_SET + j, 0));
+      tb_top.u_mem.read_latency_next[late[j]] = 300;
+      push_req(FILLER, REQ_READ_SHARED, late[j], tb_cycle + 1);
+    end
+    wait_cycles(30);
+
+    // a miss with early metadata writes back a 61st entry, so D0 stalls
+    stall_line = make_md_line(EARLY_FILL_SET, 30);
+    tb_top.u_mem.read_latency_next[stall_line] = 10;
+    push_req(14, REQ_READ_SHARED, stall_line, tb_cycle);
+    wait_until_meta_writes(written_before + EARLY_HELD + 1, 200,
+                           "the miss that fills the writeback queue");
+    held_line = last_meta_line;
+    wait_cycles(10);
+    tb_top.u_tests.read_event_count(PERF_DIR_PASS, pass_count);
+
+    // A's ReadShared is allocated and its read issued while D0 stalls
+    early_line = a;
+    early_reader = 2;
+    early_comp_beats = 0;
+    tb_top.u_mem.read_latency_next[a] = 400;
+    first = req_log.size();
+    push_req(2, REQ_READ_SHARED, a, tb_cycle);
+    waited = 0;
+    while (early_ar_cycle.size() == 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(20);
+    tb_top.u_tests.read_event_count(PERF_DIR_PASS, pass_stalled);
+    tb_check(early_ar_cycle.size() == 1 && early_ar_len[0] == 1, $sformatf(
+             "early read: %0d AXI reads of A at allocation, expected one line read",
+             early_ar_cycle.size()));
+    tb_check(pass_stalled == pass_count, $sformatf(
+             "early read set-up: %0d lookups entered D0 with three writeback entries free",
+             pass_stalled - pass_count));
+
+    // one B released: B's metadata replay evicts A, and the writeback of A stalls D0 again
+    wait_cycles(300);
+    tb_top.u_mem.release_b(held_line);
+    waited = 0;
+    while (early_aw_cycle.size() == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    tb_check(early_aw_cycle.size() == 1, "early read set-up: B's miss did not write A's entry back");
+    tb_check(early_r_end.size() > 0 && early_r_end[0] < 0,
+             "early read set-up: A's read ended before the writeback of A was issued");
+    idx = last_rec(2, a, REQ_READ_SHARED, first);
+    waited = 0;
+    while ((early_r_end.size() == 0 || early_r_end[0] < 0) && waited < 600) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(10);
+    tb_check(idx >= 0 && !req_log[idx].done && req_log[idx].commit_cycle < 0,
+             "early read set-up: A's head was decided before the writeback's B");
+    tb_check(early_ar_cycle.size() == 1, $sformatf(
+             "early read: %0d AXI reads of A before the writeback's B, expected the one at allocation",
+             early_ar_cycle.size()));
+
+    // A's B: the head's first pass finds no state and gets one line read
+    release_cycle = tb_cycle;
+    tb_top.u_mem.release_b(a);
+    waited = 0;
+    while (idx >= 0 && !req_log[idx].done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_grant(idx, GS_S, HOME, 0, "ReadShared of A after its writeback");
+    $display("md_early_ended_read: A read at %0d (ended %0d), written back at %0d, B at %0d",
+             early_ar_cycle[0], early_r_end[0], early_aw_cycle[0], early_b_cycle[0]);
+    for (int i = 1; i < early_ar_cycle.size(); i++)
+      $display("md_early_ended_read: A read again at %0d with ARLEN %0d", early_ar_cycle[i],
+               early_ar_len[i]);
+    tb_check(early_b_cycle[0] > release_cycle, "early read: the writeback's B came before its release");
+    tb_check(early_ar_cycle.size() == 2, $sformatf(
+             "early read: %0d AXI reads of A in all, expected the speculative read and one more",
+             early_ar_cycle.size()));
+    for (int i = 1; i < early_ar_cycle.size(); i++)
+      tb_check(early_ar_len[i] == 1, $sformatf(
+               "early read: read %0d of A has ARLEN %0d, expected a line read", i, early_ar_len[i]));
+    if (early_ar_cycle.size() >= 2) begin
+      tb_check(early_ar_cycle[1] > early_b_cycle[0], $sformatf(
+               "early read: A read at %0d, before the writeback's B at %0d", early_ar_cycle[1],
+               early_b_cycle[0]));
+
+      // served from that read, with the state the writeback put in memory
+      shared_word = meta_encode(DIR_S, agent_vec_t'((1 << 1) | (1 << 3)));
+      tb_check(early_aw_user[0] == shared_word, $sformatf(
+               "early read: A written back with AWUSER %h, expected S{1, 3} (%h)",
+               early_aw_user[0], shared_word));
+      tb_check(early_r_end[1] >= 0 && early_r_meta[1] == shared_word, $sformatf(
+               "early read: the line read returned metadata %h, expected %h", early_r_meta[1],
+               shared_word));
+      tb_check(early_comp_beats == BEATS && early_comp_data == early_r_data[1] &&
+               early_comp_data == golden_read(a), $sformatf(
+               "early read: COMP_DATA %h, line read %h, last written %h", early_comp_data,
+               early_r_data[1], golden_read(a)));
+    end
+    early_reader = -1;
+
+    tb_top.u_mem.release_all_b();
+    wait_idle();
+  endtask
+
   function automatic bit owns(string name);
     return name inside {"md_writeback_held", "md_writeback_race", "md_park_all_busy", "md_victim_miss",
                         "md_stream_one_read", "md_meta_read_error", "md_meta_ecc",
                         "md_meta_write_error", "md_reset_enable", "target_ar_latency_miss",
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
-                        "random_md_mixed", "md_inject_meta"};
+                        "random_md_mixed", "md_inject_meta", "md_early_ended_read"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1282,6 +1536,10 @@ module wf_tb_md_tests
         knob_watchdog = 5000;
       end
       "md_reset_enable": knob_chk_reset_edge = 1;
+      "md_early_ended_read": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+      end
       // reads come back after the lookups that drop them
       "md_inject_meta": knob_axi_fixed_lat = 40;
       "target_ar_latency_miss": begin
@@ -1363,6 +1621,7 @@ module wf_tb_md_tests
       "md_meta_write_error": t_meta_write_error(reason);
       "md_reset_enable": t_reset_enable(reason);
       "md_inject_meta": t_inject_meta(reason);
+      "md_early_ended_read": t_early_ended_read(reason);
       "target_ar_latency_miss": t_target_ar_latency_miss(reason);
       "target_fwd_latency_miss": t_target_fwd_latency_miss(reason);
       "target_dat_busy_dirty": t_target_dat_busy_dirty(reason);
