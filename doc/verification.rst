@@ -235,19 +235,37 @@ IRQ_STATUS and a write of ERR_COUNT, 16 positions each. An error on the clear's 
 leave VALID set without OVERFLOW and a count of one, and an error before it is cleared with the
 rest. The test fails if no position lands on the same edge.
 
-The MD build runs the tests of the directory-state, ordering, error, reset, random, case-file
-and target groups that apply to it, under names ending in ``__md``. In the error group MD has
-outcomes of its own: a read error on a read that supplies a line's state takes the broadcast
-flow and logs ERR_META, and the line is then read again, clean. ``md_inject_meta`` arms
-INJECT.META on an idle slice and checks each case of the injection (a miss, a hit that uses its
-read, a hit that drops it, an Upgrade's metadata-only read) against the reference model, which is
-told of the injection when the register is written.
+The MD build runs every top-level test that applies to it, under names ending in ``__md`` (or
+``__2md`` and so on for the other seeds). In the error group MD has outcomes of its own: a read
+error on a read that supplies a line's state takes the broadcast flow and logs ERR_META, and the
+line is then read again, clean. A case file may have an MD version (``<case>_md.txt``), which the
+MD build plays in its place. The pipeline cases ``case_model_pipe_busy_forward``, ``_copy_takes_d3``,
+``_drain_visible`` and ``_wake_in_flight`` have one, aimed at MD set 0 (and set 8, which shares
+its bank) with its eight ways, because their SF lines fall into different MD sets.
+``park_no_starve`` and ``ras_evict_count`` take an MD set and its eight ways in the MD build, and
+``ras_evict_count`` then checks that EVT_COUNT(EVICT) counts the misses that replace a dirty
+directory-cache entry and not the write of a line that a Victim leaves in I.
+
+``md_inject_meta`` arms INJECT.META on an idle slice and checks each case of the injection (a
+miss, a hit that uses its read, a hit that drops it, an Upgrade's metadata-only read) against the
+reference model, which is told of the injection when the register is written.
 ``md_early_ended_read`` plays the case of row 27 of *Design review*. The AXI memory holds the B of
 60 metadata writebacks, so the 61st leaves three writeback entries free and stalls D0. A ReadShared
 head of line A waits there while a metadata replay evicts A's dirty entry, which makes the head's
 speculative read unusable. The test releases the B of A's writeback only after that read has
 ended, and checks at the AXI port that the head then reads A once with ARLEN 1 (and never with
 ARLEN 0), after that B, and is served the data and S state of that read.
+
+The tests of the SF eviction engine have no MD row: ``evict_collide``, ``evict_compare_pipe``,
+``evict_full_tracker``, ``evict_stale_victim``, ``case_model_eviction_held_read``,
+``case_model_eviction_marks_speculative``, ``case_model_pipe_evict_forward``,
+``poison_evict_dirty``, ``target_ar_latency_evict``, ``target_evict_rate`` and
+``target_evict_unrelated``. Each of them sets up a back-invalidation (INV_WB to the holders of a
+way taken from a full SF set) and checks what meets it. MD has no such eviction: a miss in a full
+MD set replaces a directory-cache entry and writes its state to memory without a snoop, and the
+holders keep their copies. The MD tests of that replacement are ``md_writeback_held``,
+``md_writeback_race``, ``md_park_all_busy``, ``md_victim_miss``, ``md_early_ended_read`` and the
+``random_md_*`` tests.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.

@@ -407,33 +407,53 @@ module wf_tb_race_tests
   endtask
 
   // Every way of a set busy and released one by one while new misses to the set keep coming.
-  // Parked lookups replay oldest first, so the misses commit in the order they arrived.
+  // Parked lookups replay oldest first, so the misses commit in the order they arrived. In MD
+  // a miss parks only at its second pass, once its metadata is in, so the fabric and memory run
+  // at fixed delays there. The misses then reach the home three cycles apart and their reads
+  // come back in that order, one at a time.
+  localparam int PARK_SF_SET = 880;
+  localparam int PARK_MD_SET = 120;
+
+  function automatic line_addr_t park_line(int k);
+    return (tb_variant_md != 0) ? make_md_line(PARK_MD_SET, k) : make_line(PARK_SF_SET, k);
+  endfunction
+
+  function automatic bit in_park_set(line_addr_t line_addr);
+    if (tb_variant_md != 0) return md_set_of_line(line_addr) == PARK_MD_SET;
+    return sf_set_of(line_addr) == sf_set_t'(PARK_SF_SET);
+  endfunction
+
   task automatic t_park_no_starve(output string reason);
     int first;
     int misses[$];
     int agent;
+    int ways;
     int out_of_order;
     longint last_commit;
-    line_addr_t l;
     reason = "";
-    for (int w = 0; w < SF_WAYS; w++)
-      push_req(BUSY_OWNER, REQ_READ_UNIQUE, make_line(880, 1 + w), tb_cycle);
+    ways = (tb_variant_md != 0) ? MD_WAYS : SF_WAYS;
+    if (tb_variant_md != 0) begin
+      knob_axi_fixed_lat = 20;
+      knob_fab_delay_min = 1;
+      knob_fab_delay_max = 1;
+    end
+    for (int w = 0; w < ways; w++) push_req(BUSY_OWNER, REQ_READ_UNIQUE, park_line(1 + w), tb_cycle);
     wait_idle();
-    // the twelfth way is kept busy by agent 15 with the others
-    for (int w = 0; w < SF_WAYS; w++) begin
-      agent = (w < BUSY_WAYS) ? BUSY_FIRST + w : 15;
+    // the last way is kept busy by agent 15 with the others
+    for (int w = 0; w < ways; w++) begin
+      agent = (w < ways - 1) ? BUSY_FIRST + w : 15;
       fab_hold_next[agent][CH_RSP] += 120 + 9 * w;
-      push_req(agent, REQ_READ_SHARED, make_line(880, 1 + w), tb_cycle);
+      push_req(agent, REQ_READ_SHARED, park_line(1 + w), tb_cycle);
     end
     wait_cycles(60);
     first = req_log.size();
     for (int i = 0; i < 60; i++) begin
       agent = (i % 3 == 0) ? 1 : ((i % 3 == 1) ? 2 : 14);
-      push_req(agent, REQ_READ_SHARED, make_line(880, 20 + i), tb_cycle + 3 * i);
+      push_req(agent, REQ_READ_SHARED, park_line(20 + i), tb_cycle + 3 * i);
     end
     wait_idle();
     for (int i = first; i < req_log.size(); i++)
-      if (req_log[i].opcode == REQ_READ_SHARED && sf_set_of(req_log[i].line_addr) == sf_set_t'(880))
+      if (req_log[i].opcode == REQ_READ_SHARED && in_park_set(req_log[i].line_addr))
         misses.push_back(i);
     misses.sort() with (req_log[item].send_cycle);
     out_of_order = 0;

@@ -639,13 +639,59 @@ module wf_tb_ras_tests
   endtask
 
   // EVT_COUNT(EVICT) against the evictions that the reference model starts, for misses in a full
-  // SF set one at a time
+  // SF set one at a time. In MD it counts the misses that replace a dirty directory-cache entry,
+  // each seen as a metadata-only write, and not the write of a line that a Victim leaves in I.
+  task automatic t_evict_count_md();
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    longint meta_before;
+    int idx;
+    line_addr_t l;
+    for (int k = 0; k < MD_WAYS; k++)
+      do_req(k % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_md_line(92, k), idx);
+    wait_idle();
+    tb_top.u_tests.u_ext.read_event_count(PERF_EVICT, count_before);
+    meta_before = tb_top.u_tests.u_md.aw_meta_total;
+    for (int k = 0; k < 3; k++) begin
+      do_req((MD_WAYS + k) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_md_line(92, MD_WAYS + k), idx);
+      wait_idle();
+    end
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    tb_top.u_tests.u_ext.read_event_count(PERF_EVICT, count_after);
+    tb_check(tb_top.u_tests.u_md.aw_meta_total - meta_before == 3, $sformatf(
+             "evict count: %0d metadata writes for 3 misses in a set of dirty entries",
+             tb_top.u_tests.u_md.aw_meta_total - meta_before));
+    tb_check(count_after - count_before == 3, $sformatf(
+             "evict count: EVT_COUNT(EVICT) went up by %0d for 3 dirty entries replaced",
+             count_after - count_before));
+
+    // the owner's Victim leaves the newest line in I, which is written back but not counted
+    l = make_md_line(92, MD_WAYS + 2);
+    meta_before = tb_top.u_tests.u_md.aw_meta_total;
+    push_cmd((MD_WAYS + 2) % NUM_CACHE_AGENTS, CMD_EVICT, l, tb_cycle);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    tb_top.u_tests.u_ext.read_event_count(PERF_EVICT, count_before);
+    tb_check(tb_top.u_tests.u_md.aw_meta_total - meta_before == 1, $sformatf(
+             "evict count: %0d metadata writes after a Victim left its line in I, expected 1",
+             tb_top.u_tests.u_md.aw_meta_total - meta_before));
+    tb_check(count_before == count_after, $sformatf(
+             "evict count: EVT_COUNT(EVICT) went up by %0d for a Victim's own write",
+             count_before - count_after));
+  endtask
+
   task automatic t_evict_count(output string reason);
     logic [31:0] count_before;
     logic [31:0] count_after;
     int model_before;
     int idx;
     reason = "";
+    if (tb_variant_md != 0) begin
+      t_evict_count_md();
+      return;
+    end
     for (int w = 0; w < SF_WAYS; w++)
       do_req(w % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(592, 1 + w), idx);
     wait_idle();

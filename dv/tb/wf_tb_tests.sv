@@ -953,6 +953,7 @@ module wf_tb_tests
 
   task automatic run(string name, output string reason);
     string dir;
+    string path;
     reason = "";
     case (name)
       "rs_dir_i": t_rs_dir_i(reason);
@@ -993,7 +994,17 @@ module wf_tb_tests
       "dir_double_bit_error": t_dir_error(1, reason);
       default: begin
         if (!$value$plusargs("cases_dir=%s", dir)) dir = "dv/tests/cases";
-        u_cases.run_case({dir, "/", name.substr(5, name.len() - 1), ".txt"}, reason);
+        path = {dir, "/", name.substr(5, name.len() - 1)};
+        // MD plays its own version of a case where there is one
+        if (tb_variant_md != 0) begin
+          int fd;
+          fd = $fopen({path, "_md.txt"}, "r");
+          if (fd != 0) begin
+            $fclose(fd);
+            path = {path, "_md"};
+          end
+        end
+        u_cases.run_case({path, ".txt"}, reason);
       end
     endcase
   endtask

@@ -222,9 +222,10 @@ dirty entries, `target_fwd_latency_miss` reads a Modified line whose entry was w
 `target_dat_busy_dirty` measures after 4,352 installs, when every set is full of dirty entries.
 The RAS, poison, retry and directory-error tests also run on MD with the outcomes the
 specification gives MD, where a read error or a bad metadata word on a read that supplies a
-line's state takes the broadcast flow. The SF eviction tests have no MD rows, because MD has
-no eviction engine; the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests are their
-MD counterparts.
+line's state takes the broadcast flow. Every other SF test has an MD row as well, except the
+tests of the SF eviction engine, which MD does not have (*Verification*, section "Tests"); the
+`md_writeback_*`, `md_park_all_busy`, `md_early_ended_read` and `random_md_*` tests take their
+place.
 
 Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
 step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
