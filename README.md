@@ -235,9 +235,10 @@ dirty entries, `target_fwd_latency_miss` reads a Modified line whose entry was w
 `target_dat_busy_dirty` measures after 4,352 installs, when every set is full of dirty entries.
 The RAS, poison, retry and directory-error tests also run on MD with the outcomes the
 specification gives MD, where a read error or a bad metadata word on a read that supplies a
-line's state takes the broadcast flow. The SF eviction tests have no MD rows, because MD has
-no eviction engine; the `md_writeback_*`, `md_park_all_busy` and `random_md_*` tests are their
-MD counterparts.
+line's state takes the broadcast flow. Every other SF test has an MD row as well, except the
+tests of the SF eviction engine, which MD does not have (*Verification*, section "Tests"); the
+`md_writeback_*`, `md_park_all_busy`, `md_early_ended_read` and `random_md_*` tests take their
+place.
 
 Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
 step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
@@ -370,7 +371,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 41.8% of the window and W carries 0.206 lines per cycle, against 95% and 0.475 (SF passes with 99.5% and 0.486). The write path no longer limits it (no tracker write waits for the memory interface and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives (537 such second passes for 593 reads), so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). The test stays below even that (0.589 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried, each retried request crosses the port twice, and in the window retries outnumbered grants (1,330 against 711), so the waiting never cleared although the shared pool was a third full on average (it reached 102 of 104 at its peak).
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The park table and the I/O byte-enable store (each a `fakeregfile_128x64`) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the data buffer and the MD metadata path.
 - Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test and the top-level suite in both variants (with `atomic_poison__md` the one regression, listed), but no synthesis of it finished, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
