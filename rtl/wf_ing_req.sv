@@ -95,8 +95,7 @@ module wf_ing_req
     port_src_cache = (fab_home_req.src < AGENT_W'(NUM_CACHE_AGENTS));
     port_src_io = (fab_home_req.src == AGENT_W'(IO_AGENT_BASE)) ||
         (fab_home_req.src == AGENT_W'(IO_AGENT_BASE + 1));
-    port_opcode_bad = (fab_home_req.opcode > REQ_IO_WRITE_PARTIAL) ||
-        ((fab_home_req.opcode == REQ_ATOMIC) && (fab_home_req.atomic_op > ATM_UMAX));
+    port_opcode_bad = (fab_home_req.opcode > REQ_IO_WRITE_PARTIAL);
 
     port_entry.req.msg = fab_home_req;
     port_entry.req.cls = port_cls;

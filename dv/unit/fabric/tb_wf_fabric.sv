@@ -521,15 +521,14 @@ module tb_wf_fabric;
   end
 
   // A resend that the home must refuse: every other one for another slice, the rest, where the
-  // class allows it, malformed atomics
+  // class allows it, an undefined opcode
   int unsigned spoiled;
 
   function automatic req_msg_t spoil(req_msg_t msg);
     if (spoiled % 2 == 0 || ref_class(msg.opcode) != CLS_COH) begin
       msg.addr[SLICE_LSB+:SLICE_W] = msg.addr[SLICE_LSB+:SLICE_W] ^ 4'h3;
     end else begin
-      msg.opcode = REQ_ATOMIC;
-      msg.atomic_op = atomic_op_e'(3'd7);
+      msg.opcode = req_opcode_e'(4'd9);
     end
     spoiled++;
     return msg;
