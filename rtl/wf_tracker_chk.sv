@@ -331,10 +331,10 @@ module wf_tracker_chk
   a_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_grant_valid |-> trk_ing_room[ing_trk_grant_rpool]);
-  a_grant_not_with_own_admit :
+  // Room counts one claim per cycle, so a grant never comes with an admission on room
+  a_grant_not_with_admit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_trk_grant_valid && ing_trk_req_valid && !ing_trk_req.msg.granted
-      |-> ing_trk_req.rpool != ing_trk_grant_rpool);
+      !(ing_trk_grant_valid && ing_trk_req_valid && !ing_trk_req.msg.granted));
 
   // Pools
   a_pool_victim :

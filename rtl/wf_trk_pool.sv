@@ -2,8 +2,10 @@
 // A request is charged to its own reserved pool while that pool has an unclaimed entry and to the
 // shared pool otherwise. A grant claims an entry the same way when it is given, and the granted
 // request later takes the claim over, or the ingress cancels the claim when it refuses the request.
-// Room is registered and counts claims, not just entries in use. Eviction entries come back on a
-// release port of their own, registered, beside the one request release per cycle.
+// Room is registered and counts claims, not just entries in use. The ingress makes at most one new
+// claim per cycle (an admission on room or a grant), so room holds no entry back. Eviction
+// entries come back on a release port of their own, registered, beside the one request release
+// per cycle.
 module wf_trk_pool
   import wf_pkg::*;
 (
@@ -124,7 +126,7 @@ module wf_trk_pool
       end
     end
     for (int k = 0; k < STEPS; k++) begin
-      shared_below[k] = (int'(shared_claim_q) + k < int'(POOL_SHARED_SIZE) - 1 + STEP_BIAS);
+      shared_below[k] = (int'(shared_claim_q) + k < int'(POOL_SHARED_SIZE) + STEP_BIAS);
     end
   end
 

@@ -489,7 +489,7 @@ module tb_wf_tracker;
   function automatic logic [NUM_RPOOLS-1:0] model_room();
     logic [NUM_RPOOLS-1:0] room;
     for (int p = 0; p < NUM_RPOOLS; p++) begin
-      room[p] = model_own_room(p) || (shared_claim() < int'(POOL_SHARED_SIZE) - 1);
+      room[p] = model_own_room(p) || (shared_claim() < int'(POOL_SHARED_SIZE));
     end
     return room;
   endfunction
@@ -837,10 +837,9 @@ module tb_wf_tracker;
     e = pop_due(granted_q, cyc);
     if (e != null) begin
       r = e.r;
-    end else if (new_q.size() != 0) begin
+    end else if (new_q.size() != 0 && !ing_trk_grant_valid) begin
       r = new_q[0];
-      if (wait_q[r.rpool].size() != 0 || !trk_ing_room[r.rpool]
-          || (ing_trk_grant_valid && ing_trk_grant_rpool == r.rpool)) begin
+      if (wait_q[r.rpool].size() != 0 || !trk_ing_room[r.rpool]) begin
         void'(new_q.pop_front());
         wait_q[r.rpool].push_back(r);
         r = null;
@@ -2162,7 +2161,7 @@ module tb_wf_tracker;
     apply_reset(3);
     repeat (600) step();
     peak = int'(trk_ras_active);
-    check(peak == int'(POOL_SHARED_SIZE) - 1 + RSV_VICTIM + 2 * RSV_IO, $sformatf(
+    check(peak == int'(POOL_SHARED_SIZE) + RSV_VICTIM + 2 * RSV_IO, $sformatf(
           "%0d entries in use when full", peak));
     check(trk_ing_room == '0, "room with every pool full");
     check(wait_q[RPOOL_COH].size() != 0 && wait_q[RPOOL_VICTIM].size() != 0,
