@@ -894,8 +894,13 @@ Ordering on AXI:
 * A read of a line with a write pending (queued or awaiting B) is held until that B.
 * An MD metadata writeback is not held for reads of its line that the memory interface took
   before it, and those reads are not held for the writeback either, so such a read may reach AR
-  before or after the write's AW and return the line from before or after the write. The home
-  uses neither its data nor its metadata.
+  before or after the write's AW. Its metadata may be from before the write, and the home does
+  not use it. Its data is the same either way, because the write has zero strobes and changes no
+  data byte, so the home uses that data like the data of any other read, with the poison of an
+  RRESP error. An atomic on a line that the directory cache holds S, for example, leaves the line
+  in I and writes I back at its commit, while its own speculative read is still in flight. The
+  atomic computes on that read's data, and a read error there poisons both its COMP_DATA and its
+  memory write.
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged
@@ -998,9 +1003,10 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
      - One line read (ARLEN 1), issued when the first pass finds no state. Its RUSER metadata
        decides the request and its data serves it, so the line is read once
    * - Other head that misses the directory cache (Upgrade, Victim, I/O write), or a read-type
-       head whose dropped read is still in flight, once that read has ended
-     - One metadata-only read (ARLEN 0) before the decision. A read that then needs memory
-       data reads the line again after it
+       head whose own read brought no usable metadata (it was dropped, or a metadata writeback
+       of the line made its metadata stale), once that read has ended
+     - One metadata-only read (ARLEN 0) before the decision. A head that then needs memory data
+       and has no usable line read of its own reads the line again after it
    * - Directory-cache hit
      - No metadata read
    * - Miss that installs over a dirty entry

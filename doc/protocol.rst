@@ -186,12 +186,15 @@ outside the chain (SF evictions and MD metadata writebacks) enter the
 memory interface's pending-write table as a placeholder the cycle they are
 created, which holds every later read of the line until the write's B or
 until it is cancelled. In that same cycle the tracker marks the speculative
-data of every entry for the line unusable. A head that was woken rather
-than allocated as head, or whose speculative data is unusable, reads memory
-from D3. In MD a woken read that misses the directory cache reads earlier,
-at its first pass (see `MD variant`_). The speculative read is dropped
-when an owner supplies the data, when the decision needs no memory data,
-when the lookup parks on an eviction and when holders are unknown.
+data of every uncommitted entry for the line unusable. An MD writeback has
+zero strobes and changes no data byte, so in MD only the metadata of those
+entries is dropped and their speculative data stays usable. A head that was
+woken rather than allocated as head, or whose speculative data is unusable,
+reads memory from D3. In MD a woken read that misses the directory cache
+reads earlier, at its first pass (see `MD variant`_). The speculative read
+is dropped when an owner supplies the data, when the decision needs no
+memory data, when the lookup parks on an eviction and when holders are
+unknown.
 
 Decision table
 --------------
@@ -495,12 +498,13 @@ already ended. The read counts as the head's speculative read: its
 metadata decides the replay, and its data is used, or dropped, at the
 commit under the rules for speculative data. It is issued after the head
 became head, so every write of the chain is held by the memory interface
-before it, and a writeback of the line created later makes its data
-unusable as for any speculative read. A woken read therefore costs one
-read, as a new head does. Any other head without a read (an Upgrade, a
-Victim or an I/O write) gets a metadata-only read from the pipeline when
-its first pass waits, and so does a read-type head whose dropped read is
-still in flight, once that read has ended.
+before it, and a writeback of the line created later makes its metadata
+stale but leaves its data usable, as for any speculative read in MD. A
+woken read therefore costs one read, as a new head does. Any other head
+without a read (an Upgrade, a Victim or an I/O write) gets a metadata-only
+read from the pipeline when its first pass waits, and so does a read-type
+head whose own read brings no usable metadata, once that read has ended.
+Such a head still uses the data of a read that was not dropped.
 
 Metadata counts only for the use of the tracker entry that read it. It is
 dropped when the entry commits, and when a writeback of the same line is
@@ -544,22 +548,24 @@ state. A dirty victim moves to the writeback queue and is written to memory
 at once as a metadata-only single beat with WSTRB zero. The queue entry,
 and the write's place in the memory interface's pending-write table, stay
 until the write's B. Later reads of the line wait behind that write in the
-memory interface, and the tracker marks the speculative data of the line's
-uncommitted entries unusable in the same cycle.
+memory interface, and the metadata of the line's uncommitted entries is
+dropped in the same cycle. Their speculative data is kept, because the
+write changes no data byte.
 
 The write goes out on AW without waiting for reads of its line that the
 memory interface took before it, whether they are already on AXI or still
-queued for AR. AXI orders neither channel against the other, so such a
-read may return the line as it was before or after the write, and nothing
-uses its data or its metadata. The speculative reads of the line's
-uncommitted entries have just been made unusable, the memory interface
-marks the metadata of every read of the line that is past its write lookup
-stale (a read still held behind an older write of the line looks the line
-up again and then waits for this write too), and no committed transaction
-of the line is in progress. An eviction cannot meet
-one, because a committed transaction holds its way busy until it completes,
-and a transaction's own writeback is created at its commit, so any read it
-issues later waits for the write's B.
+queued for AR. AXI orders neither channel against the other, so such a read
+may return the metadata from before or after the write, and nothing uses
+that metadata. The metadata of the line's uncommitted entries has just been
+dropped, and the memory interface marks the metadata of every read of the
+line that is past its write lookup stale (a read still held behind an older
+write of the line looks the line up again and then waits for this write
+too). The read's data is the same before and after the write, so it is used
+under the rules for speculative data, and an RRESP error on it poisons the
+data as on any read. A transaction's own writeback is created at its
+commit, so it may meet that transaction's speculative read, which the
+transaction then uses, and any read the transaction issues later waits for
+the write's B.
 
 A lookup that takes its state from the writeback queue reinstalls the line
 dirty, and that queue entry then supplies state to no later lookup, so a

@@ -220,8 +220,9 @@ module wf_dcache_meta
     assign have_n = (have_q[entry] && !here_kill) || (here_use && !arrive_kill);
     assign no_read = !have_n && !rd_open_n && !own_open_n && !need_read_q[entry];
 
-    // A read the tracker took counts as open until it goes out. A writeback may cancel it, so
-    // the claim is given up then and the entry falls back to reading on its own.
+    // A read the tracker took counts as open until it goes out. A writeback of the line gives
+    // the claim up and the entry falls back to reading on its own. The claimed read still goes
+    // out behind the writeback, and the first usable metadata decides.
     assign ask[entry] = here_wait && no_read && !asked_q[entry];
     assign asked_n = ((asked_q[entry] && !here_spec) || (ask[entry] && trk_dir_rd_taken))
         && !kill[entry] && !here_commit;

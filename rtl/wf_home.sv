@@ -355,7 +355,9 @@ module wf_home
       .ing_perf            (ing_perf)
   );
 
-  wf_tracker u_tracker (
+  wf_tracker #(
+      .VARIANT(VARIANT)
+  ) u_tracker (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .ing_trk_req_valid     (ing_trk_req_valid),

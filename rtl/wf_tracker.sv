@@ -7,7 +7,9 @@
 // released on a port of their own.
 module wf_tracker
   import wf_pkg::*;
-(
+#(
+    parameter variant_e VARIANT = VAR_SF
+) (
     input logic clk,
     input logic rst_n,
 
@@ -549,7 +551,9 @@ module wf_tracker
 
   // Entry array
   for (genvar i = 0; i < N; i++) begin : g_ent
-    wf_trk_entry u_ent (
+    wf_trk_entry #(
+        .KILL_DATA(VARIANT == VAR_SF)
+    ) u_ent (
         .clk           (clk),
         .rst_n         (rst_n),
         .alloc         (alloc_vec[i]),

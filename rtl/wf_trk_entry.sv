@@ -5,7 +5,11 @@
 // An entry taken by an eviction only lends its data slot and is released when the eviction ends.
 module wf_trk_entry
   import wf_pkg::*;
-(
+#(
+    // A kill also takes the line's speculative data. An MD writeback changes no data byte, so in
+    // MD a kill only makes the metadata stale.
+    parameter bit KILL_DATA = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -201,7 +205,8 @@ module wf_trk_entry
   assign io_write_res = (res_data.opcode == REQ_IO_WRITE) ||
       (res_data.opcode == REQ_IO_WRITE_PARTIAL);
 
-  assign rd_unwanted = kill_hit || (res && (!res_data.mem_data || res_data.holders_unknown));
+  assign rd_unwanted = (KILL_DATA && kill_hit)
+      || (res && (!res_data.mem_data || res_data.holders_unknown));
 
   always_comb begin
     flags_n = flags_q;
