@@ -613,6 +613,69 @@ module tb_ref_model_selftest;
     model.on_axi_b(LINE_B);
   endfunction
 
+  // Two atomic adds on one line, the second queued behind the first. The first reads the line
+  // twice, the second time after the second atomic arrived but before the first sum exists, so
+  // only the second atomic's own read, after the first write's B, holds its old line.
+  function automatic void atomic_after_atomic(bit stale_base);
+    wf_ref_read rd;
+    wf_ref_read extra;
+    wf_ref_read own;
+    line_data_t operand;
+    line_data_t first;
+    line_data_t second;
+    start(0);
+    at(0);
+    req(5, REQ_ATOMIC, LINE_B, 3, 0, 6, ATM_ADD);
+    at(1);
+    req(6, REQ_ATOMIC, LINE_B, 4, 0, 6, ATM_ADD);
+    at(3);
+    rd = ar(LINE_B);
+    at(5);
+    model.on_commit(result(20, REQ_ATOMIC, 5, 3, LINE_B, DIR_I, '0, DIR_I, '0, .mem_data(1),
+                           .grant(GS_I), .pull(1), .data_rsp(1), .mem_write(1)));
+    at(6);
+    rsp_out(5, RSP_DATA_PULL, 3, 20);
+    at(8);
+    extra = ar(LINE_B);
+    at(10);
+    operand = '0;
+    operand[63:0] = 64'd7;
+    data_in(5, DAT_WR_DATA, 20, operand);
+    at(25);
+    model.on_axi_r(rd, DATA_MEM, '0);
+    at(26);
+    model.on_axi_r(extra, DATA_MEM, '0);
+    at(27);
+    data_out(5, 3, 20, GS_I, 0, DATA_MEM);
+    at(30);
+    first = DATA_MEM;
+    first[6*64+:64] = 64'ha5a5_0001_a5a5_0008;
+    mem_write(LINE_B, first);
+    at(40);
+    model.on_axi_b(LINE_B);
+
+    at(45);
+    own = ar(LINE_B);
+    at(50);
+    model.on_commit(result(21, REQ_ATOMIC, 6, 4, LINE_B, DIR_I, '0, DIR_I, '0, .mem_data(1),
+                           .grant(GS_I), .pull(1), .data_rsp(1), .mem_write(1)));
+    at(51);
+    rsp_out(6, RSP_DATA_PULL, 4, 21);
+    at(55);
+    operand[63:0] = 64'd2;
+    data_in(6, DAT_WR_DATA, 21, operand);
+    at(70);
+    model.on_axi_r(own, first, '0);
+    at(72);
+    data_out(6, 4, 21, GS_I, 0, first);
+    at(75);
+    second = first;
+    second[6*64+:64] = stale_base ? 64'ha5a5_0001_a5a5_0003 : 64'ha5a5_0001_a5a5_000a;
+    mem_write(LINE_B, second);
+    at(85);
+    model.on_axi_b(LINE_B);
+  endfunction
+
   // Atomic on a line owned clean elsewhere: the old line is read after the owner's answer
   function automatic void atomic_on_owned(bit early_read);
     wf_ref_read rd;
@@ -982,6 +1045,12 @@ module tb_ref_model_selftest;
     atomic_add(0, 2'b01, 2'b10);
     expect_errors("atomic add over a read with beat 0 bad, poison moved to beat 1", 1,
                   "WUSER poison 10 on its beats, expected 01");
+
+    atomic_after_atomic(0);
+    expect_errors("atomic after an atomic of its line, old line from its own read", 0);
+    atomic_after_atomic(1);
+    expect_errors("atomic after an atomic, sum over a read from before the first sum", 1,
+                  "memory write of line");
 
     io_writes_in_order(0);
     expect_errors("I/O writes completed in sequence order", 0);

@@ -1645,11 +1645,14 @@ package wf_tb_ref_model;
       if (!allow_stray_inbound) fail(msg);
     endfunction
 
+    // A read presented before a write was owed returns the line from before that write, so no
+    // later transaction may use it. The writer has claimed its own read by now.
     function void queue_write(wf_ref_txn t, line_data_t data, line_be_t mask,
                               logic [BEATS-1:0] poison);
       wf_ref_line l;
       l = line_of(t.line);
       void'(shadow_of(t.line));
+      mark_reads_stale(t.line);
       l.wq_data.push_back(data);
       l.wq_mask.push_back(mask);
       l.wq_poison.push_back(poison);
