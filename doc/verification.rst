@@ -242,6 +242,19 @@ INJECT.META on an idle slice and checks each case of the injection (a miss, a hi
 read, a hit that drops it, an Upgrade's metadata-only read) against the reference model, which is
 told of the injection when the register is written.
 
+``random_md_mixed`` adds atomics and I/O requests to the MD writeback traffic of three
+directory-cache sets, with random delays on every fabric channel and memory latencies from 2 to
+120 cycles. On the tree before the tracker kept the data of reads that meet a metadata
+writeback, 9 of the 18 seeds tried between 3 and 32 failed on a memory write whose line differed
+from the expected one in a single word. In each of the five traced (seeds 3, 4, 6, 17 and 18) an
+atomic on a shared line left it I, its own writeback made the tracker read the line a second
+time, and the reference model took that second read, which returned the line from before the
+atomic's sum, as the old line of the next atomic queued on the same line. The slice's write was
+right. Both sides have changed since: the tracker no longer reads the line again, and the model
+treats a read presented before a write of its line was owed as stale for later transactions (its
+self-test has that case). With the tracker change alone, seeds 3 to 8, 16 to 21 and 29 to 34
+pass, and ``random_md_mixed__3md`` keeps seed 3 in the list.
+
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
 
