@@ -46,7 +46,8 @@ marked planned is not written yet, and the entry says what it must show.
      - S
      - The write enters the pending-write table as a placeholder at creation, and a second
        tracker search port marks speculative data for V unusable. MD's D2 also takes state from
-       the writeback queue.
+       the writeback queue, and because an MD writeback changes no data byte, the port drops
+       only the metadata there and the data stays usable.
      - ``make model`` (MARK_SPECULATIVE_ON_EVICT), ``mem_if`` (placeholders hold reads),
        ``tracker`` (kills of speculative data), ``md`` (lookup of a line whose writeback
        awaits its B), ``evict_collide`` (a read or Victim of the
@@ -280,8 +281,8 @@ has seen it yet. It is listed here in the same form.
        the head's speculative read. Its metadata decides the replay and its data serves the
        request, or is dropped, under the rules for speculative data. It is issued after the head
        became head, so the memory interface holds it behind every write of the chain, and a
-       writeback of the line created later makes it unusable. The tracker declines for a head
-       that is not read-type or whose read cannot be reissued, and the pipeline then reads the
+       writeback of the line created later makes its metadata stale. The tracker declines for a
+       head that is not read-type or whose read cannot be reissued, and the pipeline then reads the
        metadata alone.
      - ``md`` (a woken ReadShared of an E line and of an S line each read their line exactly
        once and decide from its metadata, and a head the tracker declines gets one metadata-only
@@ -326,7 +327,10 @@ these lost data or ownership or left a lookup waiting, and one case differs from
        metadata traffic table now say that a read-type head with no read in flight when its
        first pass waits gets the line read, whether it was woken or its speculative read was
        cancelled or has ended. Only a head whose dropped read is still in flight waits for it
-       to end and then reads the metadata alone.
-     - ``md_early_ended_read__md``, to be written: the case above, with one ARLEN 1 read of A
-       after the writeback's B, no ARLEN 0 read of A, and the grant's data and state taken from
-       that read
+       to end and then reads the metadata alone. A later change keeps the data of a read that
+       meets an MD writeback, so in the case above the read is no longer dropped: the head
+       serves the request from it and reads only the metadata (ARLEN 0) after the B.
+     - ``md_early_ended_read__md``, to be written: the case above, with the grant's data taken
+       from A's first read, one ARLEN 0 read of A after the writeback's B and no second ARLEN 1
+       read, and a head allocated in the cycle the writeback is created, which sends no
+       speculative read, with one ARLEN 1 read of A after the B

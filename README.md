@@ -356,7 +356,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
 - `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 29.6% of the window and W carries 0.203 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.482). The data buffer is not the limit (no write refused for a bank). MD retries 1,226 of 1,609 Victims while the shared tracker pool is only a third full, its write queue reaches its 16 entries with 14 metadata writebacks pending on average, and tracker write requests wait for the memory interface in 520 cycles, so the cause lies on the MD write path and has not been traced.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
+- The design review's row 27 (a read-type MD head whose read met a writeback of its line keeps that read's data and reads only the metadata again, and a head without a read gets one line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The park table and the I/O byte-enable store (each a `fakeregfile_128x64`) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the data buffer and the MD metadata path.
 - Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test and the top-level suite in both variants (its one regression, an MD atomic that lost the poison of its own read, has been fixed since in the tracker), but no synthesis of it finished, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
