@@ -253,7 +253,8 @@ atomic's sum, as the old line of the next atomic queued on the same line. The sl
 right. Both sides have changed since: the tracker no longer reads the line again, and the model
 treats a read presented before a write of its line was owed as stale for later transactions (its
 self-test has that case). With the tracker change alone, seeds 3 to 8, 16 to 21 and 29 to 34
-pass, and ``random_md_mixed__3md`` keeps seed 3 in the list.
+pass, and with both changes seeds 1 to 13 pass. ``random_md_mixed__3md`` keeps seed 3 in the
+list.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
