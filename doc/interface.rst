@@ -1095,7 +1095,8 @@ bits. The C header ``sw/wf_home_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - INJECT
      - WO
-     - Directory and data buffer error injection, reads 0
+     - Error injection into the directory, the park table, the data buffer and the byte-enable
+       store, reads 0
    * - 0x010
      - IRQ_STATUS
      - RW1C
@@ -1170,6 +1171,12 @@ Fields (every bit not listed reads 0):
      - 3
      - META. MD only: writing 1 makes the next metadata word read from memory uncorrectable. In
        SF it has no effect
+   * - INJECT
+     - 4
+     - PARK. Writing 1 corrupts the park table row of the next lookup that parks
+   * - INJECT
+     - 5
+     - IO_BE. Writing 1 corrupts the byte-enable store row half of the next WR_DATA beat written
    * - IRQ_STATUS
      - 7:0
      - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
@@ -1217,8 +1224,10 @@ Error classes (``err_class_e``) and what a log holds:
        its entry is free
    * - 2
      - ERR_DIR_CE
-     - A single-bit error in a directory entry or row, or in MD metadata, was corrected
-     - Line looked up, requester
+     - A single-bit error in a directory entry or row, or in MD metadata, was corrected, or a
+       parked lookup whose park table row failed its parity check was issued again
+     - Line looked up, requester. For the park table, the tracker entry in the line address
+       field and 31
    * - 3
      - ERR_DIR_UE
      - A double-bit error in the directory. The set is marked degraded
@@ -1233,8 +1242,9 @@ Error classes (``err_class_e``) and what a log holds:
      - Line, 31
    * - 6
      - ERR_BUF_PAR
-     - A data buffer read found a parity error
-     - Slot number in the line address field, 31
+     - A data buffer read found a parity error, or the byte enables of a partial I/O write
+       failed their parity check
+     - {slot, beat} in the line address field, 31
    * - 7
      - ERR_META
      - MD only: an uncorrectable metadata word or a read error on a state-supplying read, a
@@ -1302,6 +1312,12 @@ reports them as separate sources. The sources are numbered as follows.
    * - 14
      - MD holders-unknown table
      - ERR_META of the table's overflow, with the line whose failed write set it and agent 31
+   * - 15
+     - Directory pipeline, park table
+     - ERR_DIR_CE of a replay whose row failed its parity check
+   * - 16
+     - I/O ordering, byte enables
+     - ERR_BUF_PAR of a partial I/O write whose byte enables failed their parity check
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
@@ -1409,6 +1425,28 @@ address field, until the bad bytes are overwritten. For example, with BUF armed 
 idle slice, the first R beat of the next line read is stored with bad parity, and beat 0 of the
 COMP_DATA to the requester carries ``poison``.
 
+A write of 1 to INJECT.PARK arms one error for the next park table write, which is made by the
+next lookup that parks anew (a replay that parks again keeps its row and does not take the
+error). Its row is stored with bit 0 of the line address inverted and the parity bits of the
+true request, so its replay fails the check (see `Errors and poison`_). The injection stays
+armed until a lookup parks, and writing PARK again while it is armed leaves one error armed.
+For example, with every way of an SF set held by a transaction in flight, INJECT.PARK followed
+by a READ_SHARED that misses in the set parks the reader with the error. When one of those
+transactions completes, the reader's replay is dropped, ERR_DIR_CE is logged with the reader's
+tracker entry in the address field and agent 31, and the tracker issues the lookup again. It
+finds the freed way and the reader is granted its own line as usual.
+
+A write of 1 to INJECT.IO_BE arms one error for the next write to the byte-enable store, which
+is the next WR_DATA beat written to the data buffer (a beat of a Victim line, of an I/O write or
+of an atomic's operands). That beat's byte enables are stored with the enable of its byte 0
+inverted and the parity of the true enables. The injection stays armed until such a beat is
+written. Only a partial I/O write over memory reads the store, so an error taken by any other
+beat, or by a partial write whose line a holder returns dirty, has no effect. For example, on an
+idle slice, INJECT.IO_BE followed by an IO_WRITE_PARTIAL of an uncached line sends the line to
+memory with the enable of byte 0 of beat 0 inverted and both W beats poisoned, and logs
+ERR_BUF_PAR with {slot, 0} in the address field and agent 31. The writer gets its COMP as usual,
+and a later read of the line returns poison on both beats.
+
 Errors and poison
 -----------------
 
@@ -1438,10 +1476,38 @@ it.
      - Unchanged
    * - Write combining copies a newer write into an older one
      - As a write of the newer beat's poison with the newer byte enables
+   * - A partial I/O write's byte enables fail their parity check
+     - Set, on both beats of the slot
 
 So a partial I/O write over a poisoned beat stays poisoned and goes to memory with WUSER set,
 and a partial write into a slot whose previous transaction was poisoned is clean. The poison of
 each W beat is that of the slot's beat when W reads it.
+
+Two register files of the control path carry parity, each chosen by what its 64-bit row leaves
+free. The park table keeps the request of each parked lookup (opcode, requester, transaction
+and line address, 59 bits) in a row per tracker entry. SECDED over 59 bits needs eight check
+bits and the row has five to spare, so the row carries five parity bits. Parity bit i covers
+the request bits whose index leaves remainder i when divided by five, so an upset of up to five
+adjacent bits is detected. The byte-enable store keeps the 64 byte enables of the pulled beats
+of each data buffer slot, which fill the row, so its two parity bits per slot (one over each
+beat's 32 enables) are kept in flops beside it and written with the beat. Neither store needs
+correction, because the slice recovers from a detected error in either without knowing the bad
+bit.
+
+A parked lookup's row is checked when it is read for the replay. A row that fails the check is
+not replayed. Its entry leaves the park table as if the lookup had committed, so the next
+parked lookup of its set moves up, and the tracker, which still holds the request, issues the
+lookup again. That lookup enters D0 as a new head: it parks at the tail of its set's list when
+lookups of the set are parked, and is decided at once otherwise. It loses its place in age
+order and nothing else, so the request is served and the directory is unchanged, and the error
+is logged as corrected (ERR_DIR_CE).
+
+A partial I/O write's byte enables are checked as its row is read for the memory write. If
+either half fails, the write still goes to memory with the byte enables as read, and the poison
+of both of the slot's beats is set before W reads them, so both W beats carry WUSER. The line is
+poisoned in memory rather than written with bytes the agent did not ask for, and its next
+reader gets poison. The error is logged as ERR_BUF_PAR with {slot, beat} of the failing half
+(beat 0 when both fail), and the writer gets its COMP as usual.
 
 A double-bit directory error makes the holders of a line unknown. The transaction that found it
 drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all
