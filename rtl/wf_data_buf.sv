@@ -14,6 +14,8 @@ module wf_data_buf
     input logic    trk_buf_alloc_valid = 1'b0,
     input trk_id_t trk_buf_alloc_id = '0,
     input logic    regs_buf_inject = 1'b0,
+    input logic    io_buf_poison_valid = 1'b0,
+    input trk_id_t io_buf_poison_slot = '0,
 
     input  logic    mem_buf_wr_valid,
     input  buf_wr_t mem_buf_wr,
@@ -216,7 +218,8 @@ module wf_data_buf
   end
 
   // Poison per slot and beat, indexed {slot, beat}. Allocation clears a slot, and a write in the
-  // same cycle still applies on top of the clear.
+  // same cycle still applies on top of the clear. A partial I/O write whose byte enables failed
+  // their check poisons both beats of its slot over anything else.
   always_comb begin
     for (int i = 0; i < SLOT_BEATS; i++) begin
       poison_en[i] = trk_buf_alloc_valid && (trk_buf_alloc_id == trk_id_t'(i / BEATS));
@@ -228,6 +231,10 @@ module wf_data_buf
       if (mem_wr_fire && ({mem_buf_wr.slot, mem_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
         poison_en[i] = poison_en[i] || poison_update(mem_buf_wr.poison, mem_buf_wr.be);
         poison_d[i]  = poison_update(mem_buf_wr.poison, mem_buf_wr.be) && mem_buf_wr.poison;
+      end
+      if (io_buf_poison_valid && (io_buf_poison_slot == trk_id_t'(i / BEATS))) begin
+        poison_en[i] = 1'b1;
+        poison_d[i]  = 1'b1;
       end
     end
   end

@@ -2,7 +2,9 @@
 // Parked lookups of one set form a list in arrival order, and only the head is woken: by a set
 // event, by its predecessor committing, or by eviction resources coming free if it lacked them.
 // Woken heads move toward D0 one at a time, round robin over sets, and the winner's lookup is read
-// from a register file in the next cycle. A replaying head keeps its entry and its row.
+// from a register file in the next cycle and checked into the replay register in the one after.
+// A replaying head keeps its entry and its row. A row that fails its parity check is not replayed:
+// its entry leaves as if it had committed and the tracker issues the lookup again.
 module wf_dir_park
   import wf_pkg::*;
 #(
@@ -31,7 +33,12 @@ module wf_dir_park
 
     output logic        replay_valid,
     output dir_lookup_t replay_lookup,
-    input  logic        replay_take
+    input  logic        replay_take,
+
+    input  logic     inject_park,
+    output logic     reissue_valid,
+    output trk_id_t  reissue_id,
+    output err_evt_t ras_err
 );
 
   localparam int unsigned GROUP_SIZE = 8;
@@ -51,7 +58,19 @@ module wf_dir_park
     line_addr_t  line_addr;
   } park_payload_t;
 
-  localparam int unsigned PAD_W = RF_W - $bits(park_payload_t);
+  localparam int unsigned PAYLOAD_W = $bits(park_payload_t);
+  localparam int unsigned CHECK_W = RF_W - PAYLOAD_W;
+
+  // Parity bit i covers the payload bits whose index is i modulo CHECK_W, so an upset of up to
+  // CHECK_W adjacent bits is seen
+  function automatic logic [CHECK_W-1:0] parity_of(park_payload_t payload);
+    logic [CHECK_W-1:0] parity;
+    parity = '0;
+    for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+      parity[bit_index%CHECK_W] = parity[bit_index%CHECK_W] ^ payload[bit_index];
+    end
+    return parity;
+  endfunction
 
   park_state_e   [TRK_ENTRIES-1:0] state_q;
   logic          [TRK_ENTRIES-1:0] woken_q;
@@ -62,8 +81,13 @@ module wf_dir_park
   sf_set_t       [TRK_ENTRIES-1:0] set_q;
   logic                            pick_valid_q;
   trk_id_t                         pick_id_q;
+  logic                            read_valid_q;
+  trk_id_t                         read_id_q;
   logic                            replay_valid_q;
   trk_id_t                         replay_id_q;
+  park_payload_t                   replay_payload_q;
+  logic                            replay_bad_q;
+  logic                            inject_armed_q;
 
   logic          [TRK_ENTRIES-1:0] occupied;
   logic          [TRK_ENTRIES-1:0] tail_hit;
@@ -73,14 +97,21 @@ module wf_dir_park
   logic          [TRK_ENTRIES-1:0] winner;
   logic                            load;
   logic                            read;
+  logic                            move;
+  logic                            drop;
+  logic                            free_valid;
+  trk_id_t                         free_id;
   trk_id_t                         winner_id;
   logic          [     GROUPS-1:0] group_req;
   logic          [     GROUPS-1:0] group_grant;
   logic                            group_any;
   logic                            park_write;
   park_payload_t                   park_payload;
+  logic                            inject_take;
+  logic          [       RF_W-1:0] rf_wr_data;
   logic          [       RF_W-1:0] rf_rd_data;
-  park_payload_t                   replay_payload;
+  park_payload_t                   rf_payload;
+  logic                            rf_bad;
 
   assign park_payload = '{
           opcode: park_lookup.opcode,
@@ -109,8 +140,11 @@ module wf_dir_park
   end
 
   // Replay choice, round robin in two levels to keep the arbiters short. The picked entry is
-  // read when the replay register is free or being taken.
-  assign read = pick_valid_q && (!replay_valid_q || replay_take);
+  // read when the read stage is free or moving on, and the read stage moves into the replay
+  // register when that is free, taken or dropped.
+  assign drop = replay_valid_q && replay_bad_q && !done_valid;
+  assign move = read_valid_q && (!replay_valid_q || replay_take || drop);
+  assign read = pick_valid_q && (!read_valid_q || move);
   assign load = group_any && (!pick_valid_q || read);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
@@ -161,8 +195,8 @@ module wf_dir_park
 
     assign park_here = park_valid && (park_lookup.trk_id == TRK_ID_W'(entry));
     assign park_new  = park_here && !park_replay;
-    assign done_here = done_valid && (done_id == TRK_ID_W'(entry));
-    assign next_here = has_older_q[entry] && done_valid && (older_id_q[entry] == done_id);
+    assign done_here = free_valid && (free_id == TRK_ID_W'(entry));
+    assign next_here = has_older_q[entry] && free_valid && (older_id_q[entry] == free_id);
 
     always_comb begin
       wake_here = 1'b0;
@@ -231,9 +265,27 @@ module wf_dir_park
     end
   end
 
+  // A commit in D3 and a dropped replay leave the table alike. A drop waits for a cycle without a
+  // commit, so one entry leaves per cycle.
+  assign free_valid = done_valid || drop;
+  assign free_id    = done_valid ? done_id : replay_id_q;
+
   // Lookups of parked entries. An entry is written only when it parks anew, and it is read only
   // while it replays, so a read never meets a write of its own row.
   assign park_write = park_valid && !park_replay;
+
+  // Injection flips line address bit 0 of the next row written, under the true parity
+  assign inject_take = park_write && (inject_armed_q || inject_park);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+    end else begin
+      inject_armed_q <= (inject_armed_q || inject_park) && !park_write;
+    end
+  end
+
+  assign rf_wr_data = {parity_of(park_payload), park_payload} ^ RF_W'(inject_take);
 
   wf_rf_128x64 u_rf (
       .clk    (clk),
@@ -242,9 +294,13 @@ module wf_dir_park
       .rd_data(rf_rd_data),
       .wr_en  (park_write),
       .wr_addr(park_lookup.trk_id),
-      .wr_data({{PAD_W{1'b0}}, park_payload}),
+      .wr_data(rf_wr_data),
       .wr_mask('1)
   );
+
+  // Row check on its way into the replay register
+  assign rf_payload = rf_rd_data[PAYLOAD_W-1:0];
+  assign rf_bad = (parity_of(rf_payload) != rf_rd_data[RF_W-1:PAYLOAD_W]);
 
   // Lookup in D1: any lookup of this set parked or replaying
   always_comb begin
@@ -254,7 +310,7 @@ module wf_dir_park
     end
   end
 
-  // Picked entry, then the replay register toward D0, whose lookup is the register file output
+  // Picked entry, read stage, then the replay register toward D0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
@@ -273,34 +329,56 @@ module wf_dir_park
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
     end else if (read) begin
-      replay_valid_q <= 1'b1;
-    end else if (replay_take) begin
-      replay_valid_q <= 1'b0;
+      read_valid_q <= 1'b1;
+    end else if (move) begin
+      read_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read) begin
-      replay_id_q <= pick_id_q;
+      read_id_q <= pick_id_q;
     end
   end
 
-  assign replay_payload = rf_rd_data[$bits(park_payload_t)-1:0];
-  assign replay_valid = replay_valid_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+    end else if (move) begin
+      replay_valid_q <= 1'b1;
+    end else if (replay_take || drop) begin
+      replay_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      replay_id_q      <= read_id_q;
+      replay_payload_q <= rf_payload;
+      replay_bad_q     <= rf_bad;
+    end
+  end
+
+  assign replay_valid = replay_valid_q && !replay_bad_q;
   assign replay_lookup = '{
           trk_id: replay_id_q,
-          opcode: replay_payload.opcode,
-          req_agent: replay_payload.req_agent,
-          req_txn: replay_payload.req_txn,
-          line_addr: replay_payload.line_addr
+          opcode: replay_payload_q.opcode,
+          req_agent: replay_payload_q.req_agent,
+          req_txn: replay_payload_q.req_txn,
+          line_addr: replay_payload_q.line_addr
       };
 
-  // The padding of a row is never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_pad;
-  assign unused_pad = ^rf_rd_data[RF_W-1:$bits(park_payload_t)];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Dropped replay: the tracker issues the lookup again, and the log names the entry
+  assign reissue_valid = drop;
+  assign reissue_id    = replay_id_q;
+
+  always_comb begin
+    ras_err                 = '0;
+    ras_err.hit[ERR_DIR_CE] = drop;
+    ras_err.line_addr       = LINE_ADDR_W'(replay_id_q);
+    ras_err.agent           = HOME_ID;
+  end
 
 endmodule

@@ -21,6 +21,10 @@ module wf_dir_pipe
     input  trk_id_t     trk_dir_cmpl_id,
     input  logic        snp_dir_stall,
 
+    // Parked lookup whose row failed its check, to be issued again
+    output logic    dir_trk_reissue_valid,
+    output trk_id_t dir_trk_reissue_id,
+
     input  logic       [EVC_HELD_CNT_W-1:0] trk_dir_evc_held,
     input  trk_id_t                         trk_dir_evc_id,
     output logic                            dir_trk_evc_valid,
@@ -42,6 +46,7 @@ module wf_dir_pipe
 
     input  cfg_t      cfg,
     output err_evt_t  dir_ras_err,
+    output err_evt_t  dir_park_ras_err,
     output perf_vec_t dir_perf
 );
 
@@ -596,7 +601,11 @@ module wf_dir_pipe
       .look_parked  (table_parked_d1),
       .replay_valid (replay_valid),
       .replay_lookup(replay_lookup),
-      .replay_take  (replay_take)
+      .replay_take  (replay_take),
+      .inject_park  (cfg.inject_park),
+      .reissue_valid(dir_trk_reissue_valid),
+      .reissue_id   (dir_trk_reissue_id),
+      .ras_err      (dir_park_ras_err)
   );
 
   // Result, errors and events
@@ -638,8 +647,8 @@ module wf_dir_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.inject_meta,
-      cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], prev_entry_d2.tag, wq_count,
-      victim_valid_d2};
+      cfg.inject_io_be, cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], prev_entry_d2.tag,
+      wq_count, victim_valid_d2};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

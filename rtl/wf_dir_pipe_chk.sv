@@ -15,6 +15,8 @@ module wf_dir_pipe_chk
 
     input logic        trk_dir_req_valid,
     input dir_lookup_t trk_dir_req,
+    input logic        dir_trk_reissue_valid,
+    input trk_id_t     dir_trk_reissue_id,
     input logic        dir_trk_req_ready,
     input logic        trk_dir_cmpl_valid,
     input trk_id_t     trk_dir_cmpl_id,
@@ -84,6 +86,9 @@ module wf_dir_pipe_chk
       end
       if (dir_res_valid) begin
         open_q[dir_res.trk_id] <= 1'b0;
+      end
+      if (dir_trk_reissue_valid) begin
+        open_q[dir_trk_reissue_id] <= 1'b0;
       end
       if (trk_dir_req_valid && dir_trk_req_ready) begin
         open_q[trk_dir_req.trk_id] <= 1'b1;
@@ -157,6 +162,13 @@ module wf_dir_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_dir_req_valid && dir_trk_req_ready |-> !open_q[trk_dir_req.trk_id])
   else $error("lookup for entry %0d accepted twice", trk_dir_req.trk_id);
+
+  // A lookup is issued again only while it is open, and then has no result until it is taken
+  a_reissue_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_reissue_valid |-> open_q[dir_trk_reissue_id]
+      && !(dir_res_valid && (dir_res.trk_id == dir_trk_reissue_id)))
+  else $error("entry %0d issued again without an open lookup", dir_trk_reissue_id);
 
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n) dir_res_valid |-> open_q[dir_res.trk_id])
@@ -261,6 +273,8 @@ bind wf_dir_pipe wf_dir_pipe_chk #(
     .rst_n             (rst_n),
     .trk_dir_req_valid (trk_dir_req_valid),
     .trk_dir_req       (trk_dir_req),
+    .dir_trk_reissue_valid(dir_trk_reissue_valid),
+    .dir_trk_reissue_id(dir_trk_reissue_id),
     .dir_trk_req_ready (dir_trk_req_ready),
     .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
     .trk_dir_cmpl_id   (trk_dir_cmpl_id),

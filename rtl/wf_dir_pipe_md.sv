@@ -16,6 +16,10 @@ module wf_dir_pipe_md
     input  trk_id_t     trk_dir_cmpl_id,
     input  logic        snp_dir_stall,
 
+    // Parked lookup whose row failed its check, to be issued again
+    output logic    dir_trk_reissue_valid,
+    output trk_id_t dir_trk_reissue_id,
+
     output logic        dir_res_valid,
     output dir_result_t dir_res,
     output logic        dir_ing_init_done,
@@ -55,6 +59,7 @@ module wf_dir_pipe_md
 
     input  cfg_t      cfg,
     output err_evt_t  dir_ras_err,
+    output err_evt_t  dir_park_ras_err,
     output err_evt_t  dir_wb_ras_err,
     output err_evt_t  dir_overflow_ras_err,
     output perf_vec_t dir_perf
@@ -698,7 +703,11 @@ module wf_dir_pipe_md
       .look_parked  (table_parked_d1),
       .replay_valid (replay_valid),
       .replay_lookup(replay_lookup),
-      .replay_take  (replay_take)
+      .replay_take  (replay_take),
+      .inject_park  (cfg.inject_park),
+      .reissue_valid(dir_trk_reissue_valid),
+      .reissue_id   (dir_trk_reissue_id),
+      .ras_err      (dir_park_ras_err)
   );
 
   wf_dcache_meta u_meta (
@@ -821,8 +830,8 @@ module wf_dir_pipe_md
   // the bound checker, and the spare bits of the SF-sized queue are always zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{cfg.md_enable, cfg.irq_enable, ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W],
-      hit_entry_d2.tag, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
+  assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.irq_enable,
+      ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
       row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],
       trk_mem_rd, mem_trk_rd_done_id};
   /* verilator lint_on UNUSEDSIGNAL */

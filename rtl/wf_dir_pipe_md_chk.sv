@@ -12,6 +12,8 @@ module wf_dir_pipe_md_chk
 
     input logic        trk_dir_req_valid,
     input dir_lookup_t trk_dir_req,
+    input logic        dir_trk_reissue_valid,
+    input trk_id_t     dir_trk_reissue_id,
     input logic        dir_trk_req_ready,
     input logic        dir_res_valid,
     input dir_result_t dir_res,
@@ -54,6 +56,9 @@ module wf_dir_pipe_md_chk
       if (dir_res_valid) begin
         open_q[dir_res.trk_id] <= 1'b0;
       end
+      if (dir_trk_reissue_valid) begin
+        open_q[dir_trk_reissue_id] <= 1'b0;
+      end
       if (req_take) begin
         open_q[trk_dir_req.trk_id] <= 1'b1;
       end
@@ -63,6 +68,11 @@ module wf_dir_pipe_md_chk
   // One result for every lookup the tracker hands over, none for any other
   a_lookup_new :
   assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !open_q[trk_dir_req.trk_id]);
+
+  a_reissue_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_trk_reissue_valid |-> open_q[dir_trk_reissue_id]
+      && !(dir_res_valid && (dir_res.trk_id == dir_trk_reissue_id)));
 
   a_result_open :
   assert property (@(posedge clk) disable iff (!rst_n) dir_res_valid |-> open_q[dir_res.trk_id]);
@@ -120,6 +130,8 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .rst_n             (rst_n),
     .trk_dir_req_valid (trk_dir_req_valid),
     .trk_dir_req       (trk_dir_req),
+    .dir_trk_reissue_valid(dir_trk_reissue_valid),
+    .dir_trk_reissue_id(dir_trk_reissue_id),
     .dir_trk_req_ready (dir_trk_req_ready),
     .dir_res_valid     (dir_res_valid),
     .dir_res           (dir_res),

@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 15;
+  localparam int unsigned NUM_ERR_SRC = 17;
 
   logic rst_sync_n;
 
@@ -127,6 +127,8 @@ module wf_home
   logic                  trk_dir_req_valid;
   dir_lookup_t           trk_dir_req;
   logic                  dir_trk_req_ready;
+  logic                  dir_trk_reissue_valid;
+  trk_id_t               dir_trk_reissue_id;
   logic                  dir_res_valid;
   dir_result_t           dir_res;
   logic                  trk_dir_cmpl_valid;
@@ -268,6 +270,9 @@ module wf_home
   buf_rdata_t            atm_egr_rdata;
   err_evt_t              atm_ras_err;
   err_evt_t              io_ras_err;
+  err_evt_t              io_be_ras_err;
+  logic                  io_buf_poison_valid;
+  trk_id_t               io_buf_poison_slot;
 
   // Registers and RAS
   cfg_t                  cfg;
@@ -278,6 +283,7 @@ module wf_home
   err_evt_t              ing_dat_ras_err;
   err_evt_t              trk_ras_err;
   err_evt_t              dir_ras_err;
+  err_evt_t              dir_park_ras_err;
   err_evt_t              dir_wb_ras_err;
   err_evt_t              dir_overflow_ras_err;
   err_evt_t              snp_ras_err;
@@ -379,6 +385,8 @@ module wf_home
       .trk_dir_req_valid     (trk_dir_req_valid),
       .trk_dir_req           (trk_dir_req),
       .dir_trk_req_ready     (dir_trk_req_ready),
+      .dir_trk_reissue_valid (dir_trk_reissue_valid),
+      .dir_trk_reissue_id    (dir_trk_reissue_id),
       .dir_res_valid         (dir_res_valid),
       .dir_res               (dir_res),
       .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
@@ -461,6 +469,8 @@ module wf_home
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
       .snp_dir_stall     (snp_dir_stall),
+      .dir_trk_reissue_valid(dir_trk_reissue_valid),
+      .dir_trk_reissue_id(dir_trk_reissue_id),
       .trk_dir_evc_held  (trk_dir_evc_held),
       .trk_dir_evc_id    (trk_dir_evc_id),
       .dir_trk_evc_valid (dir_trk_evc_valid),
@@ -479,6 +489,7 @@ module wf_home
       .mem_dir_meta      (mem_dir_meta),
       .cfg               (cfg),
       .dir_ras_err       (dir_ras_err),
+      .dir_park_ras_err  (dir_park_ras_err),
       .dir_perf          (dir_perf)
   );
 
@@ -542,6 +553,8 @@ module wf_home
         .trk_dir_cmpl_valid   (trk_dir_cmpl_valid),
         .trk_dir_cmpl_id      (trk_dir_cmpl_id),
         .snp_dir_stall        (snp_dir_stall),
+        .dir_trk_reissue_valid(dir_trk_reissue_valid),
+        .dir_trk_reissue_id   (dir_trk_reissue_id),
         .dir_res_valid        (dir_res_valid),
         .dir_res              (dir_res),
         .dir_ing_init_done    (dir_ing_init_done),
@@ -571,6 +584,7 @@ module wf_home
         .wb_trk_kill_line     (wb_trk_kill_line),
         .cfg                  (cfg),
         .dir_ras_err          (dir_ras_err),
+        .dir_park_ras_err     (dir_park_ras_err),
         .dir_wb_ras_err       (dir_wb_ras_err),
         .dir_overflow_ras_err (dir_overflow_ras_err),
         .dir_perf             (dir_perf)
@@ -797,7 +811,11 @@ module wf_home
       .trk_io_wr_taken    (mem_trk_wr_take && trk_mem_wr_offer),
       .io_mem_wr_be       (io_mem_wr_be),
       .io_mem_wr_hold     (io_mem_wr_hold),
-      .io_ras_err         (io_ras_err)
+      .inject_be          (cfg.inject_io_be),
+      .io_buf_poison_valid(io_buf_poison_valid),
+      .io_buf_poison_slot (io_buf_poison_slot),
+      .io_ras_err         (io_ras_err),
+      .io_be_ras_err      (io_be_ras_err)
   );
 
   // A partial I/O write over memory is written with its own byte enables
@@ -815,6 +833,8 @@ module wf_home
       .trk_buf_alloc_valid(trk_buf_alloc_valid),
       .trk_buf_alloc_id(trk_buf_alloc_id),
       .regs_buf_inject(regs_buf_inject),
+      .io_buf_poison_valid(io_buf_poison_valid),
+      .io_buf_poison_slot(io_buf_poison_slot),
       .mem_buf_wr_valid(atm_buf_wr_valid),
       .mem_buf_wr      (atm_buf_wr),
       .buf_mem_wr_ready(buf_atm_wr_ready),
@@ -886,6 +906,8 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        io_be_ras_err,
+        dir_park_ras_err,
         dir_overflow_ras_err,
         dir_wb_ras_err,
         buf_mem_ras_err,

@@ -5,6 +5,8 @@
 // The turn to hand data to memory, wake the chain and send COMP passes at each completion.
 // Byte enables of pulled beats are kept per data buffer slot in a register file, so every partial
 // write, ordered or not, is written with its own WSTRB unless a holder returned the line dirty.
+// Their row is full, so the parity of each beat's half is kept in flops beside it. A partial
+// write whose enables fail the check has both beats of its slot poisoned before W reads them.
 module wf_io_order
   import wf_pkg::*;
 (
@@ -44,7 +46,13 @@ module wf_io_order
     output line_be_t io_mem_wr_be,
     output logic     io_mem_wr_hold,
 
-    output err_evt_t io_ras_err
+    // Byte-enable errors: injection, poison of the write's slot, log
+    input  logic     inject_be,
+    output logic     io_buf_poison_valid,
+    output trk_id_t  io_buf_poison_slot,
+
+    output err_evt_t io_ras_err,
+    output err_evt_t io_be_ras_err
 );
 
   localparam int unsigned PLACES = IO_MAX_OUTSTANDING;
@@ -90,8 +98,17 @@ module wf_io_order
   logic                           be_rd_valid_q;
   trk_id_t                        be_rd_id_q;
   line_be_t                       be_rd_data;
+  line_be_t                       be_wr_data;
+  logic       [        BEATS-1:0] be_parity_q         [TRK_ENTRIES];
+  logic       [        BEATS-1:0] be_rd_parity_q;
+  logic       [        BEATS-1:0] be_half_bad;
+  logic                           be_check;
+  logic                           be_bad;
+  logic                           be_inject_armed_q;
+  logic                           be_inject_take;
 
   err_evt_t                       err_q;
+  err_evt_t                       be_err_q;
 
   // A write is taken in order only inside the agent's window of eight, in a free place
   assign arrive_distance = trk_io_arrive.seq - done_next_q[trk_io_arrive.io_agent];
@@ -195,6 +212,24 @@ module wf_io_order
   assign be_wr_en = beat_fire && (ing_buf_wr_opcode == DAT_WR_DATA);
   assign be_wr_mask = ing_buf_wr.beat ? {{BE_W{1'b1}}, {BE_W{1'b0}}} : {{BE_W{1'b0}}, {BE_W{1'b1}}};
 
+  // Injection inverts byte 0's enable of the next beat written, under the true parity
+  assign be_inject_take = be_wr_en && (be_inject_armed_q || inject_be);
+  assign be_wr_data = {BEATS{ing_buf_wr.be ^ beat_be_t'(be_inject_take)}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_inject_armed_q <= 1'b0;
+    end else begin
+      be_inject_armed_q <= (be_inject_armed_q || inject_be) && !be_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_wr_en) begin
+      be_parity_q[ing_buf_wr.slot][ing_buf_wr.beat] <= ^ing_buf_wr.be;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_partial_q <= '0;
@@ -235,6 +270,12 @@ module wf_io_order
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (be_rd_en) begin
+      be_rd_parity_q <= be_parity_q[trk_io_wr_id];
+    end
+  end
+
   wf_rf_128x64 u_be_rf (
       .clk    (clk),
       .rd_en  (be_rd_en),
@@ -242,12 +283,42 @@ module wf_io_order
       .rd_data(be_rd_data),
       .wr_en  (be_wr_en),
       .wr_addr(ing_buf_wr.slot),
-      .wr_data({ing_buf_wr.be, ing_buf_wr.be}),
+      .wr_data(be_wr_data),
       .wr_mask(be_wr_mask)
   );
 
   assign io_mem_wr_hold = be_rd_en && !(be_rd_valid_q && (be_rd_id_q == trk_io_wr_id));
   assign io_mem_wr_be   = be_needed ? be_rd_data : '1;
+
+  // Check of the row the write is offered with. The slot's poison is set in the first cycle the
+  // write can be taken, a cycle before the memory interface can read the slot for W.
+  always_comb begin
+    for (int beat = 0; beat < BEATS; beat++) begin
+      be_half_bad[beat] = (^be_rd_data[beat*BE_W+:BE_W]) != be_rd_parity_q[beat];
+    end
+  end
+
+  assign be_check = be_rd_valid_q && be_rd_en && (be_rd_id_q == trk_io_wr_id);
+  assign be_bad   = be_check && (be_half_bad != '0);
+
+  assign io_buf_poison_valid = be_bad;
+  assign io_buf_poison_slot  = be_rd_id_q;
+
+  // One log per bad write, as it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_err_q <= '0;
+    end else begin
+      be_err_q.hit <= '0;
+      if (be_bad && trk_io_wr_taken) begin
+        be_err_q.hit[ERR_BUF_PAR] <= 1'b1;
+        be_err_q.line_addr        <= LINE_ADDR_W'({be_rd_id_q, !be_half_bad[0]});
+        be_err_q.agent            <= HOME_ID;
+      end
+    end
+  end
+
+  assign io_be_ras_err = be_err_q;
 
   // A write outside the window or on a taken place breaks the agent's limit of eight
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,7 +14,12 @@ module wf_io_order_chk
     input logic       trk_io_link_ready,
     input trk_vec_t   io_trk_turn,
     input io_seq_t    link_next          [NUM_IO_AGENTS],
-    input io_seq_t    done_next          [NUM_IO_AGENTS]
+    input io_seq_t    done_next          [NUM_IO_AGENTS],
+    input logic       trk_io_wr_valid,
+    input trk_id_t    trk_io_wr_id,
+    input logic       io_mem_wr_hold,
+    input logic       io_buf_poison_valid,
+    input trk_id_t    io_buf_poison_slot
 );
 
   io_seq_t outstanding[NUM_IO_AGENTS];
@@ -54,6 +59,12 @@ module wf_io_order_chk
       io_trk_link_id
   ));
 
+  // Poison from a byte-enable check goes to the slot of the write offered in that cycle
+  a_poison_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      io_buf_poison_valid |-> trk_io_wr_valid && !io_mem_wr_hold
+      && (io_buf_poison_slot == trk_io_wr_id));
+
   logic unused_chk;
   assign unused_chk = ^trk_io_arrive;
 
@@ -71,5 +82,10 @@ bind wf_io_order wf_io_order_chk u_wf_io_order_chk (
     .trk_io_link_ready  (trk_io_link_ready),
     .io_trk_turn        (io_trk_turn),
     .link_next          (link_next_q),
-    .done_next          (done_next_q)
+    .done_next          (done_next_q),
+    .trk_io_wr_valid    (trk_io_wr_valid),
+    .trk_io_wr_id       (trk_io_wr_id),
+    .io_mem_wr_hold     (io_mem_wr_hold),
+    .io_buf_poison_valid(io_buf_poison_valid),
+    .io_buf_poison_slot (io_buf_poison_slot)
 );

@@ -584,6 +584,8 @@ package wf_pkg;
     logic inject_ce;
     logic inject_ue;
     logic inject_meta;
+    logic inject_park;
+    logic inject_io_be;
     logic [NUM_ERR_CLS-1:0] irq_enable;
   } cfg_t;
 

@@ -66,6 +66,8 @@ module wf_regs
   localparam int unsigned INJECT_UE_BIT = 1;
   localparam int unsigned INJECT_BUF_BIT = 2;
   localparam int unsigned INJECT_META_BIT = 3;
+  localparam int unsigned INJECT_PARK_BIT = 4;
+  localparam int unsigned INJECT_IO_BE_BIT = 5;
   localparam int unsigned ERR_INFO_VALID_BIT = 31;
   localparam int unsigned ERR_INFO_OVERFLOW_BIT = 30;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -98,6 +100,8 @@ module wf_regs
   logic                                          inject_ue_q;
   logic                                          inject_buf_q;
   logic                                          inject_meta_q;
+  logic                                          inject_park_q;
+  logic                                          inject_io_be_q;
   logic       [NUM_ERR_CLS-1:0]                  irq_enable_q;
   logic                                          irq_q;
   logic                                          req_credits;
@@ -250,11 +254,15 @@ module wf_regs
       inject_ue_q   <= 1'b0;
       inject_buf_q  <= 1'b0;
       inject_meta_q <= 1'b0;
+      inject_park_q <= 1'b0;
+      inject_io_be_q <= 1'b0;
     end else begin
       inject_ce_q   <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
       inject_ue_q   <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
       inject_buf_q  <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
       inject_meta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_META_BIT];
+      inject_park_q <= wr_inject && apb_home_pwdata[INJECT_PARK_BIT];
+      inject_io_be_q <= wr_inject && apb_home_pwdata[INJECT_IO_BE_BIT];
     end
   end
 
@@ -262,6 +270,8 @@ module wf_regs
   assign cfg.inject_ce   = inject_ce_q;
   assign cfg.inject_ue   = inject_ue_q;
   assign cfg.inject_meta = inject_meta_q;
+  assign cfg.inject_park = inject_park_q;
+  assign cfg.inject_io_be = inject_io_be_q;
   assign cfg.irq_enable  = irq_enable_q;
   assign regs_buf_inject = inject_buf_q;
 

@@ -53,6 +53,7 @@ module wf_trk_entry
 
     // Scheduler takes and port events
     input logic lk_take,
+    input logic lk_reissue,
     input logic rd_take,
     input logic rd_acc,
     input logic rd_data,
@@ -221,6 +222,10 @@ module wf_trk_entry
     end
     if (wake) begin
       flags_n.head    = 1'b1;
+      flags_n.lk_pend = 1'b1;
+    end
+    // A parked lookup whose park table row was lost is looked up again from this entry
+    if (lk_reissue) begin
       flags_n.lk_pend = 1'b1;
     end
     if (lk_take) begin

@@ -35,7 +35,8 @@
 
 /* INJECT: writing 1 arms one error, CE and UE in the next directory row written (in the entry of
  * the line whose lookup writes it), BUF in the next data buffer write with an enabled byte, META
- * (MD only) in the next metadata word read from memory. Reads 0. */
+ * (MD only) in the next metadata word read from memory, PARK in the park table row of the next
+ * lookup that parks, IO_BE in the byte-enable store row of the next WR_DATA beat. Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
@@ -45,6 +46,10 @@
 #define WF_HOME_INJECT_BUF_MASK        0x00000004u
 #define WF_HOME_INJECT_META_SHIFT      3u
 #define WF_HOME_INJECT_META_MASK       0x00000008u
+#define WF_HOME_INJECT_PARK_SHIFT      4u
+#define WF_HOME_INJECT_PARK_MASK       0x00000010u
+#define WF_HOME_INJECT_IO_BE_SHIFT     5u
+#define WF_HOME_INJECT_IO_BE_MASK      0x00000020u
 
 /* IRQ_STATUS: one bit per error class, the log's valid bit. Write 1 to clear the log. */
 #define WF_HOME_IRQ_STATUS             0x010u
