@@ -28,6 +28,9 @@ module tb_wf_dir_pipe;
   perf_vec_t   dir_perf;
   logic        snp_dir_stall;
   bit          stall_random = 1'b0;
+  logic        dir_trk_reissue_valid;
+  trk_id_t     dir_trk_reissue_id;
+  err_evt_t    dir_park_ras_err;
 
   // Eviction port
   logic        [EVC_HELD_CNT_W-1:0] trk_dir_evc_held;
@@ -80,6 +83,8 @@ module tb_wf_dir_pipe;
       .trk_dir_cmpl_valid(trk_dir_cmpl_valid),
       .trk_dir_cmpl_id   (trk_dir_cmpl_id),
       .snp_dir_stall     (snp_dir_stall),
+      .dir_trk_reissue_valid(dir_trk_reissue_valid),
+      .dir_trk_reissue_id(dir_trk_reissue_id),
       .trk_dir_evc_held  (trk_dir_evc_held),
       .trk_dir_evc_id    (trk_dir_evc_id),
       .dir_trk_evc_valid (dir_trk_evc_valid),
@@ -98,8 +103,15 @@ module tb_wf_dir_pipe;
       .mem_dir_meta      ('0),
       .cfg               (cfg),
       .dir_ras_err       (dir_ras_err),
+      .dir_park_ras_err  (dir_park_ras_err),
       .dir_perf          (dir_perf)
   );
+
+  // Park table errors seen. The tracker model issues a dropped lookup again from its own copy.
+  int          park_err_count = 0;
+  err_evt_t    park_err_last;
+  int          reissue_count = 0;
+  trk_id_t     reissue_last;
 
   wf_evict u_evict (
       .clk                  (clk),
@@ -901,6 +913,19 @@ module tb_wf_dir_pipe;
 
       monitor_evictions();
 
+      if (dir_park_ras_err.hit != '0) begin
+        park_err_count++;
+        park_err_last = dir_park_ras_err;
+      end
+      if (dir_trk_reissue_valid) begin
+        check(open_valid[dir_trk_reissue_id] && !(dir_res_valid
+              && dir_res.trk_id == dir_trk_reissue_id),
+              $sformatf("entry %0d issued again without an open lookup", dir_trk_reissue_id));
+        reissue_count++;
+        reissue_last = dir_trk_reissue_id;
+        drv_q.push_back(open_lookup[dir_trk_reissue_id]);
+      end
+
       if (trk_dir_cmpl_valid) begin
         foreach (busy_hist[index]) begin
           if ((busy_hist[index].trk_id == trk_dir_cmpl_id) && (busy_hist[index].cmpl < 0)) begin
@@ -1408,6 +1433,65 @@ module tb_wf_dir_pipe;
   endtask
 
   // A way freed by an uncorrectable error goes to the oldest parked lookup, then the next wakes
+  // Park table parity, expected from the interface specification: a replay whose row fails its
+  // check is dropped, logged as ERR_DIR_CE with its tracker entry in the line field and agent
+  // 31, and the tracker's copy of the request is looked up again as a new head. Here it parks
+  // behind the next lookup of the set, and both are served once evictions may start.
+  task automatic test_park_error(input bit injected);
+    sf_set_t    set;
+    line_addr_t lines[$];
+    int         ids  [SF_WAYS];
+    int         first;
+    int         second;
+    int         errs;
+    int         reissues;
+    $display("test_park_error %s", injected ? "injected" : "two adjacent bits");
+    held_limit = 0;
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS + 2, lines);
+    for (int unsigned index = 0; index < SF_WAYS; index++) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
+    end
+    settle();
+    errs = park_err_count;
+    reissues = reissue_count;
+    if (injected) begin
+      @(negedge clk);
+      cfg.inject_park = 1'b1;
+      @(negedge clk);
+      cfg.inject_park = 1'b0;
+    end
+    first = issue(lines[SF_WAYS], 5'd1, REQ_READ_SHARED);
+    tick(10);
+    second = issue(lines[SF_WAYS+1], 5'd2, REQ_READ_UNIQUE);
+    tick(10);
+    check(park_count == 2, "both misses parked");
+    if (!injected) begin
+      u_dut.u_park.u_rf.mem_q[first][3] = !u_dut.u_park.u_rf.mem_q[first][3];
+      u_dut.u_park.u_rf.mem_q[first][4] = !u_dut.u_park.u_rf.mem_q[first][4];
+    end
+    check(park_err_count == errs && reissue_count == reissues, "no error before the replay");
+
+    send_cmpl(ids[0], cycle);
+    tick(30);
+    check(park_err_count == errs + 1 && park_err_last.hit == (8'(1) << ERR_DIR_CE)
+          && park_err_last.line_addr == LINE_ADDR_W'(first) && park_err_last.agent == HOME_ID,
+          $sformatf("one ERR_DIR_CE naming entry %0d, got %0d, line %h", first,
+                    park_err_count - errs, park_err_last.line_addr));
+    check(reissue_count == reissues + 1 && reissue_last == trk_id_t'(first),
+          "the dropped lookup is issued again");
+    check(open_valid[first] && open_valid[second], "both lookups still wait for a way");
+
+    auto_cmpl  = 1'b1;
+    held_limit = EVC_HELD;
+    settle();
+    check(!open_valid[first] && !open_valid[second], "both lookups served");
+    check(park_err_count == errs + 1 && reissue_count == reissues + 1, "one error only");
+    scan_ram();
+  endtask
+
   task automatic test_park_release();
     sf_set_t    set;
     line_addr_t lines  [      $];
@@ -2043,6 +2127,8 @@ module tb_wf_dir_pipe;
       test_wake_window(offset);
     end
     test_park_release();
+    test_park_error(1'b1);
+    test_park_error(1'b0);
     do_reset(1'b1);
     test_random(4000, 6);
     test_random(4000, 2);

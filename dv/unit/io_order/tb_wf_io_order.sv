@@ -54,6 +54,10 @@ module tb_wf_io_order;
   logic trk_io_wr_taken;
   line_be_t io_mem_wr_be;
   logic io_mem_wr_hold;
+  logic inject_be;
+  logic io_buf_poison_valid;
+  trk_id_t io_buf_poison_slot;
+  err_evt_t io_be_ras_err;
 
   wf_io_order u_dut (
       .clk                (clk),
@@ -78,8 +82,29 @@ module tb_wf_io_order;
       .trk_io_wr_taken    (trk_io_wr_taken),
       .io_mem_wr_be       (io_mem_wr_be),
       .io_mem_wr_hold     (io_mem_wr_hold),
-      .io_ras_err         (io_ras_err)
+      .inject_be          (inject_be),
+      .io_buf_poison_valid(io_buf_poison_valid),
+      .io_buf_poison_slot (io_buf_poison_slot),
+      .io_ras_err         (io_ras_err),
+      .io_be_ras_err      (io_be_ras_err)
   );
+
+  // Byte-enable errors seen: poisoned slots and logs
+  int be_poison_count = 0;
+  trk_id_t be_poison_slot;
+  int be_err_count = 0;
+  err_evt_t be_err_last;
+
+  always @(posedge clk) begin
+    if (rst_n && io_buf_poison_valid) begin
+      be_poison_count++;
+      be_poison_slot = io_buf_poison_slot;
+    end
+    if (rst_n && (io_be_ras_err.hit != '0)) begin
+      be_err_count++;
+      be_err_last = io_be_ras_err;
+    end
+  end
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -623,8 +648,66 @@ module tb_wf_io_order;
     idle();
   endtask
 
+  // Byte-enable store errors, expected from the interface specification: a partial write whose
+  // enables fail their parity check goes out with the enables as read, poisons both beats of its
+  // slot and logs ERR_BUF_PAR with {slot, first bad beat} and agent 31
+  task automatic be_error(input int agent, input int mode, input string what);
+    int id;
+    int poisons;
+    int errs;
+    beat_be_t be0;
+    beat_be_t be1;
+    line_be_t stored;
+    io_seq_t base;
+    base = issue_seq[agent];
+    issue_on = 0;
+    be0 = beat_be_t'($urandom);
+    be1 = beat_be_t'($urandom);
+    arrive(agent, base, 0, id, 1);
+    if (mode == 0) begin
+      @(negedge clk);
+      inject_be = 1'b1;
+      @(negedge clk);
+      inject_be = 1'b0;
+    end
+    beat_in(id, 1'b0, DAT_WR_DATA, be0, 0);
+    beat_in(id, 1'b1, DAT_WR_DATA, be1, 0);
+    stored = {be1, be0};
+    if (mode == 0) begin
+      stored[0] = !stored[0];
+    end else if (mode == 1) begin
+      u_dut.u_be_rf.mem_q[id][5] = !u_dut.u_be_rf.mem_q[id][5];
+      u_dut.u_be_rf.mem_q[id][BE_W+9] = !u_dut.u_be_rf.mem_q[id][BE_W+9];
+      stored[5] = !stored[5];
+      stored[BE_W+9] = !stored[BE_W+9];
+    end else if (mode == 2) begin
+      u_dut.u_be_rf.mem_q[id][BE_W+2] = !u_dut.u_be_rf.mem_q[id][BE_W+2];
+      stored[BE_W+2] = !stored[BE_W+2];
+    end
+    poisons = be_poison_count;
+    errs = be_err_count;
+    mem_write(id, stored, 1, what);
+    @(negedge clk);
+    if (mode == 3) begin
+      check(be_poison_count == poisons && be_err_count == errs,
+            $sformatf("%s: clean enables neither poison nor log", what));
+    end else begin
+      check(be_poison_count > poisons && be_poison_slot == trk_id_t'(id),
+            $sformatf("%s: slot %0d poisoned", what, id));
+      check(be_err_count == errs + 1 && be_err_last.hit == (8'(1) << ERR_BUF_PAR)
+            && be_err_last.line_addr == LINE_ADDR_W'({trk_id_t'(id), mode == 2})
+            && be_err_last.agent == HOME_ID,
+            $sformatf("%s: one ERR_BUF_PAR log naming slot %0d, got %0d logs, line %h", what, id,
+                      be_err_count - errs, be_err_last.line_addr));
+    end
+    issue_seq[agent] = base + 8'd1;
+    drain(what);
+    idle();
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    inject_be = 1'b0;
     ing_buf_wr_valid = 1'b0;
     ing_buf_wr = '0;
     ing_buf_wr_opcode = DAT_WR_DATA;
@@ -670,6 +753,13 @@ module tb_wf_io_order;
     run_random(5000, "after the ninth write");
     ninth_partial(0);
     run_random(5000, "after the ninth partial write");
+
+    check(be_poison_count == 0 && be_err_count == 0, "no byte-enable error without one planted");
+    be_error(0, 0, "injected byte-enable error");
+    be_error(1, 1, "one flipped enable in each beat");
+    be_error(0, 2, "one flipped enable in beat 1");
+    be_error(1, 3, "clean partial write after the errors");
+    run_random(5000, "after the byte-enable errors");
 
     $display("io_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

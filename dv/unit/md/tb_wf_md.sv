@@ -43,6 +43,9 @@ module tb_wf_md;
   err_evt_t                        dir_ras_err;
   err_evt_t                        dir_wb_ras_err;
   err_evt_t                        dir_overflow_ras_err;
+  err_evt_t                        dir_park_ras_err;
+  logic                            dir_trk_reissue_valid;
+  trk_id_t                         dir_trk_reissue_id;
   perf_vec_t                       dir_perf;
 
   logic                            trk_mem_rd_valid;
@@ -101,6 +104,8 @@ module tb_wf_md;
       .trk_dir_cmpl_valid   (trk_dir_cmpl_valid),
       .trk_dir_cmpl_id      (trk_dir_cmpl_id),
       .snp_dir_stall        (dir_stall),
+      .dir_trk_reissue_valid(dir_trk_reissue_valid),
+      .dir_trk_reissue_id   (dir_trk_reissue_id),
       .dir_res_valid        (dir_res_valid),
       .dir_res              (dir_res),
       .dir_ing_init_done    (dir_ing_init_done),
@@ -130,6 +135,7 @@ module tb_wf_md;
       .wb_trk_kill_line     (wb_trk_kill_line),
       .cfg                  (cfg),
       .dir_ras_err          (dir_ras_err),
+      .dir_park_ras_err     (dir_park_ras_err),
       .dir_wb_ras_err       (dir_wb_ras_err),
       .dir_overflow_ras_err (dir_overflow_ras_err),
       .dir_perf             (dir_perf)
@@ -474,6 +480,12 @@ module tb_wf_md;
   int unsigned     data_meta_wrong = 0;
   mem_rd_req_t     rd_q                  [          $];
   trk_id_t         cmpl_q                [          $];
+  bit              cmpl_hold = 0;
+  int unsigned     park_count = 0;
+  int unsigned     park_err_count = 0;
+  err_evt_t        park_err_last;
+  int unsigned     reissue_count = 0;
+  trk_id_t         reissue_last;
   trk_id_t         drop_q                [          $];
   bit              busy_id               [TRK_ENTRIES];
   bit              have_res              [TRK_ENTRIES];
@@ -610,6 +622,18 @@ module tb_wf_md;
       end
       if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
 
+      // Park table errors. The tracker issues a dropped lookup again from its own copy.
+      if (dir_perf[PERF_DIR_PARK]) park_count++;
+      if (dir_park_ras_err.hit != '0) begin
+        park_err_count++;
+        park_err_last = dir_park_ras_err;
+      end
+      if (dir_trk_reissue_valid) begin
+        reissue_count++;
+        reissue_last = dir_trk_reissue_id;
+        lk_q.push_back('{lookup: lk_of[dir_trk_reissue_id], spec: has_read[dir_trk_reissue_id]});
+      end
+
       // The head's read asked for by a waiting lookup, taken as the tracker takes it: only for a
       // read-type request that has no read of its own in this use
       if (trk_dir_rd_taken && !has_read[dir_trk_rd_id]) begin
@@ -627,7 +651,7 @@ module tb_wf_md;
 
       // Completions and drops, one each per cycle
       trk_dir_cmpl_valid <= 1'b0;
-      if (cmpl_q.size() > 0) begin
+      if ((cmpl_q.size() > 0) && !cmpl_hold) begin
         trk_dir_cmpl_valid <= 1'b1;
         trk_dir_cmpl_id    <= cmpl_q[0];
         cmpl_sent[cmpl_q[0]] = 1;
@@ -794,6 +818,7 @@ module tb_wf_md;
     end
     take_early = 1;
     early_hold = 0;
+    cmpl_hold = 0;
     early_held.delete();
     kill_extra = '0;
     dir_stall = 1'b0;
@@ -1340,6 +1365,59 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // Park table parity, expected from the interface specification: a miss parked in a set of busy
+  // ways whose row fails its check at the replay is dropped, logged as ERR_DIR_CE with its
+  // tracker entry in the line field and agent 31, and looked up again from the tracker's copy
+  task automatic test_park_error(input bit injected);
+    trk_id_t     ids[MD_WAYS];
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    int unsigned errs;
+    int unsigned reissues;
+    int unsigned parks;
+    int unsigned waited;
+    reset_all();
+    cmpl_hold = 1;
+    for (int n = 0; n < MD_WAYS; n++) begin
+      issue(REQ_READ_SHARED, n, line_in_set(5, 100 + n), 1'b1, ids[n]);
+      wait_result(ids[n], 2000, ok);
+      check(ok, "set filled with busy ways");
+    end
+    errs = park_err_count;
+    reissues = reissue_count;
+    parks = park_count;
+    if (injected) begin
+      cfg.inject_park = 1'b1;
+      @(negedge clk);
+      cfg.inject_park = 1'b0;
+    end
+    line = line_in_set(5, 200);
+    issue(REQ_READ_SHARED, 9, line, 1'b1, id);
+    waited = 0;
+    while (park_count == parks && waited < 500) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (5) @(negedge clk);
+    check(park_count > parks && !have_res[id], "a miss in a set of busy ways parks");
+    if (!injected) begin
+      u_pipe.u_park.u_rf.mem_q[id][3] = !u_pipe.u_park.u_rf.mem_q[id][3];
+      u_pipe.u_park.u_rf.mem_q[id][4] = !u_pipe.u_park.u_rf.mem_q[id][4];
+    end
+    check(park_err_count == errs && reissue_count == reissues, "no error before the replay");
+    cmpl_hold = 0;
+    wait_result(id, 2000, ok);
+    check(ok && results[id].line_addr == line && results[id].req_agent == 9,
+          "the lookup issued again is served for its own line and requester");
+    check(park_err_count == errs + 1 && park_err_last.hit == (8'(1) << ERR_DIR_CE)
+          && park_err_last.line_addr == LINE_ADDR_W'(id) && park_err_last.agent == HOME_ID,
+          $sformatf("one ERR_DIR_CE naming entry %0d, got %0d, line %h", id,
+                    park_err_count - errs, park_err_last.line_addr));
+    check(reissue_count == reissues + 1 && reissue_last == id, "the dropped lookup issued again");
+    quiesce();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -1355,6 +1433,8 @@ module tb_wf_md;
     test_inject_meta();
     test_meta_same_cycle();
     test_commit_before_own_read();
+    test_park_error(1'b1);
+    test_park_error(1'b0);
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -10,7 +10,7 @@ module tb_wf_regs_env
     output int failed
 );
 
-  localparam int unsigned NUM_ERR_SRC = 15;
+  localparam int unsigned NUM_ERR_SRC = 17;
   localparam int unsigned COUNT_MAX = 16'hFFFF;
   localparam string NAME = (VARIANT == VAR_MD) ? "md" : "sf";
 
@@ -35,6 +35,8 @@ module tb_wf_regs_env
   localparam int HDR_INJECT_CE = 31;
   localparam int HDR_INJECT_UE = 32;
   localparam int HDR_INJECT_BUF = 33;
+  localparam int HDR_INJECT_PARK = 34;
+  localparam int HDR_INJECT_IO_BE = 35;
   localparam int HDR_IRQ_STATUS = 40;
   localparam int HDR_IRQ_STATUS_MASK = 41;
   localparam int HDR_IRQ_ENABLE = 42;
@@ -147,6 +149,8 @@ module tb_wf_regs_env
   bit                          m_inject_ce;
   bit                          m_inject_ue;
   bit                          m_inject_buf;
+  bit                          m_inject_park;
+  bit                          m_inject_io_be;
   err_evt_t  [NUM_ERR_SRC-1:0] m_err_seen;
   perf_vec_t                   m_perf_seen;
 
@@ -157,6 +161,8 @@ module tb_wf_regs_env
     m_inject_ce  = 0;
     m_inject_ue  = 0;
     m_inject_buf = 0;
+    m_inject_park = 0;
+    m_inject_io_be = 0;
     m_err_seen   = '0;
     m_perf_seen  = '0;
   endfunction
@@ -178,6 +184,8 @@ module tb_wf_regs_env
     m_inject_ce = 0;
     m_inject_ue = 0;
     m_inject_buf = 0;
+    m_inject_park = 0;
+    m_inject_io_be = 0;
 
     if (m_ready && psel && penable && pwrite) begin
       if (paddr == reg_at(HDR_CONTROL)) begin
@@ -187,6 +195,8 @@ module tb_wf_regs_env
         m_inject_ce  = (pwdata & hdr(HDR_INJECT_CE)) != 0;
         m_inject_ue  = (pwdata & hdr(HDR_INJECT_UE)) != 0;
         m_inject_buf = (pwdata & hdr(HDR_INJECT_BUF)) != 0;
+        m_inject_park = (pwdata & hdr(HDR_INJECT_PARK)) != 0;
+        m_inject_io_be = (pwdata & hdr(HDR_INJECT_IO_BE)) != 0;
       end
       if (paddr == reg_at(HDR_IRQ_STATUS))
         log_clear = NUM_ERR_CLS'(pwdata & hdr(HDR_IRQ_STATUS_MASK));
@@ -287,18 +297,22 @@ module tb_wf_regs_env
   int inject_ce_pulses;
   int inject_ue_pulses;
   int inject_buf_pulses;
+  int inject_park_pulses;
+  int inject_io_be_pulses;
 
   always @(negedge clk) begin
     checked_cycles++;
     if (!rst_n) begin
-      if (pready || irq || cfg.inject_ce || cfg.inject_ue || buf_inject) begin
+      if (pready || irq || cfg.inject_ce || cfg.inject_ue || buf_inject || cfg.inject_park
+          || cfg.inject_io_be) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10) $display("FAIL %s: outputs active in reset at %0t", NAME, $time);
       end
     end else begin
       if (pready !== m_ready || irq !== m_irq || cfg.md_enable !== m.md_enable
           || cfg.irq_enable !== m.irq_enable || cfg.inject_ce !== m_inject_ce
-          || cfg.inject_ue !== m_inject_ue || buf_inject !== m_inject_buf) begin
+          || cfg.inject_ue !== m_inject_ue || buf_inject !== m_inject_buf
+          || cfg.inject_park !== m_inject_park || cfg.inject_io_be !== m_inject_io_be) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10)
           $display(
@@ -324,6 +338,8 @@ module tb_wf_regs_env
       if (cfg.inject_ce) inject_ce_pulses++;
       if (cfg.inject_ue) inject_ue_pulses++;
       if (buf_inject) inject_buf_pulses++;
+      if (cfg.inject_park) inject_park_pulses++;
+      if (cfg.inject_io_be) inject_io_be_pulses++;
     end
   end
 
@@ -538,8 +554,8 @@ module tb_wf_regs_env
     check(last_waits == 0, "transfer set up in the first cycle after reset has no wait state");
     check(data[31:16] == 16'h5746, "ID identification value");
     expect_reg(reg_at(HDR_IRQ_ENABLE), '0, "write presented in reset was not taken");
-    check(inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0,
-          "no injection from reset");
+    check(inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0
+          && inject_park_pulses == 0 && inject_io_be_pulses == 0, "no injection from reset");
   endtask
 
   // Every register after reset, and the whole window for PSLVERR
@@ -610,6 +626,10 @@ module tb_wf_regs_env
     int ce_before;
     int ue_before;
     int buf_before;
+    int park_before;
+    int io_be_before;
+    park_before = inject_park_pulses;
+    io_be_before = inject_io_be_pulses;
     ce_before  = inject_ce_pulses;
     ue_before  = inject_ue_pulses;
     buf_before = inject_buf_pulses;
@@ -643,12 +663,35 @@ module tb_wf_regs_env
         inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
               inject_ue_pulses == ue_before + 4,
         "all three injections from one write");
+    check(inject_park_pulses == park_before && inject_io_be_pulses == io_be_before,
+          "directory and data buffer injections leave the park table and byte enables alone");
+
+    // park table, bit 4, and byte-enable store, bit 5
+    apb_write(reg_at(HDR_INJECT), 32'h10);
+    idle(3);
+    check(inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before
+          && inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4,
+          "one park table injection pulse");
+    apb_write(reg_at(HDR_INJECT), 32'h20);
+    idle(3);
+    check(inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before + 1
+          && inject_buf_pulses == buf_before + 2 && inject_ue_pulses == ue_before + 4,
+          "one byte-enable store injection pulse");
+    expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero after PARK and IO_BE");
     apb_write(reg_at(HDR_INJECT), 32'hFFFF_FFF8);
     idle(3);
     check(
         inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
-              inject_ue_pulses == ue_before + 4,
-        "bits above 2 inject nothing");
+              inject_ue_pulses == ue_before + 4 && inject_park_pulses == park_before + 2 &&
+              inject_io_be_pulses == io_be_before + 2,
+        "bits 4 and 5 inject from a write of every upper bit");
+    apb_write(reg_at(HDR_INJECT), 32'hFFFF_FFC0);
+    idle(3);
+    check(
+        inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
+              inject_ue_pulses == ue_before + 4 && inject_park_pulses == park_before + 2 &&
+              inject_io_be_pulses == io_be_before + 2,
+        "bits above 5 inject nothing");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT still reads zero");
   endtask
 

@@ -25,6 +25,8 @@ extern "C" unsigned tb_hdr(int key, int index) {
     case 31: return WF_HOME_INJECT_CE_MASK;
     case 32: return WF_HOME_INJECT_UE_MASK;
     case 33: return WF_HOME_INJECT_BUF_MASK;
+    case 34: return WF_HOME_INJECT_PARK_MASK;
+    case 35: return WF_HOME_INJECT_IO_BE_MASK;
     case 40: return WF_HOME_IRQ_STATUS;
     case 41: return WF_HOME_IRQ_STATUS_MASK;
     case 42: return WF_HOME_IRQ_ENABLE;
