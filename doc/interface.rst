@@ -1433,8 +1433,9 @@ armed until a lookup parks, and writing PARK again while it is armed leaves one 
 For example, with every way of an SF set held by a transaction in flight, INJECT.PARK followed
 by a READ_SHARED that misses in the set parks the reader with the error. When one of those
 transactions completes, the reader's replay is dropped, ERR_DIR_CE is logged with the reader's
-tracker entry in the address field and agent 31, and the tracker issues the lookup again. It
-finds the freed way and the reader is granted its own line as usual.
+tracker entry in the address field and agent 31, and the tracker issues the lookup again. That
+lookup evicts the line of the way that is no longer busy, and the reader is granted its own line
+as usual.
 
 A write of 1 to INJECT.IO_BE arms one error for the next write to the byte-enable store, which
 is the next WR_DATA beat written to the data buffer (a beat of a Victim line, of an I/O write or

@@ -446,7 +446,10 @@ pipeline model checks them cycle by cycle.
 * A parked lookup keeps its place in age order while it replays. D0 takes
   the oldest woken parked lookup first, then woken chain heads, then new
   heads, and a new miss in a set that has parked lookups parks behind them.
-  D0 stalls only when the write queue is full.
+  D0 stalls only when the write queue is full. The one exception is a
+  replay whose park table row fails its parity check: it leaves the table
+  and the tracker issues it again as a new head (interface specification,
+  Errors and poison).
 * Only a lookup that needs a new way waits behind the parked lookups of its
   set. A hit, and any lookup that installs nothing (a Victim, a losing
   Upgrade), is decided at once beside them, because no parked lookup can be
@@ -639,7 +642,8 @@ memory write is offered to the memory interface. The register file answers
 a cycle later, so a partial write over memory reaches the memory interface
 one cycle after it is offered. Full writes, partial writes whose line a
 holder returned dirty and all other writes are written whole and pass at
-once.
+once. Each beat's half of a row has a parity bit, and a partial write whose
+enables fail the check is written with both beats poisoned.
 
 The home orders only one agent's writes to one slice. An agent that needs a
 write to one slice to follow a write to another waits for the first COMP

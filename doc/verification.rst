@@ -276,7 +276,8 @@ slice, among behavioural models of their neighbours.
      - The operation table of the interface specification, and a shadow of every slot written
    * - ``io_order``
      - ``wf_io_order``
-     - The sequence rules of the protocol specification, kept in the testbench's counters
+     - The sequence rules of the protocol specification, kept in the testbench's counters, and
+       the byte-enable error outcome of the interface specification
    * - ``regs``
      - ``wf_regs``, ``wf_ras`` (one SF and one MD instance)
      - A register model per instance, and the C register header compiled into the testbench

@@ -58,7 +58,9 @@ Built and tested in the SF variant:
   folded so that power-of-two strides spread over the banks), SECDED on
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
   table, pseudo-LRU, parking with oldest-first replay (the parked lookups in a
-  `fakeregfile_128x64`), correction write-back of single-bit errors and the 256-cycle init sweep
+  `fakeregfile_128x64` with five parity bits per row, and a lookup whose row fails the check
+  issued again by the tracker), correction write-back of single-bit errors and the 256-cycle
+  init sweep
 - Upgrade (won with UPG_ACK and the InvAck count, lost with UPG_FAIL) and clean and dirty
   Victims (from the owner with a data pull and one AXI write, from a sharer, and stale)
 - The uncorrectable-error broadcast: after a double-bit directory error, and for later misses
@@ -72,13 +74,16 @@ Built and tested in the SF variant:
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
   parity, poison per beat that is cleared when a slot is allocated, and parity error injection
 - APB registers: identification, control, status, per-class error logs with counts and
-  interrupt enables, error injection and event counters (`sw/wf_home_regs.h`)
+  interrupt enables, event counters (`sw/wf_home_regs.h`), and error injection into the
+  directory rows, the park table, the data buffer, the I/O byte-enable store and (MD) the
+  metadata path
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
   into their line chains in that order so that two agents cannot deadlock; the byte enables of
   pulled beats are kept per data buffer slot in a `fakeregfile_128x64`, so a write beyond the
-  agent's limit of eight keeps them too
+  agent's limit of eight keeps them too, with a parity bit per beat in flops beside it, and a
+  partial write whose enables fail the check goes to memory with both W beats poisoned
 
 Built and tested in the MD variant (every request type, with directed and random top-level
 tests of the directory-cache writeback and the metadata errors):
@@ -358,7 +363,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The park table and the I/O byte-enable store (each a `fakeregfile_128x64`) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the data buffer and the MD metadata path.
+- The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches; no top-level test injects into them yet.
 - Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test and the top-level suite in both variants (with `atomic_poison__md` the one regression, listed), but no synthesis of it finished, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
