@@ -154,7 +154,7 @@ from random values.
    * - Ordering and flow control
      - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
-       ``park_no_starve``
+       ``retry_grant_bad``, ``park_no_starve``
      - Requests to one line are served in arrival order, a retried agent is granted in turn and
        its reserved entry is not lost, and no channel sends without a credit
    * - Races
@@ -222,6 +222,18 @@ of them I/O reads) and 800 dirty Victims in about 15,500 cycles in either varian
 busy about 25% of the cycles, because each line serves one request at a time, and between 111 and
 157 reads per run arrive with a write of their line in flight. In these runs the slice issued no
 AXI read of a line while a write of it was outstanding.
+
+``retry_grant_bad`` spends credit grants on requests that the home refuses or answers with
+RSP_ERR. In each of eight waves the caching agents' reads fill the shared tracker entries with
+400-cycle memory, so further reads and the I/O agents' reads beyond their reserve are retried.
+Every grant an agent then gets goes to a read of another slice, an atomic with operation 7 or
+a misaligned one, or a request of an opcode the agent may not send (sent with ``granted`` set in
+a class the agent holds no grant of), and the retried read is sent again without the grant. The
+test fails unless more grants are spent on other slices than the tracker has entries, every
+refused or malformed request gets RSP_ERR and every other one is served, ERR_SLICE and ERR_PROTO
+count what the reference model counts, STATUS.ACTIVE reads 0 after each wave, and a last burst
+of 128 reads and 16 I/O reads raises STATUS.ACTIVE to exactly 120 (the 104 shared entries and
+both I/O reserves) with no read retried twice.
 
 ``ras_log_classes`` takes each error class on its own through its log: the first error's line and
 agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and

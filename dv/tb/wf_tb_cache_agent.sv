@@ -33,6 +33,7 @@ class wf_tb_cache_model;
     trk_id_t      home_txn;
     bit           poison;
     bit           pulled;
+    logic [2:0]   low_bits;
   } pending_t;
 
   pending_t pend[256];
@@ -43,6 +44,7 @@ class wf_tb_cache_model;
   int issued_random;
   longint next_random;
   longint stores;
+  int bad_issued;
 
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
@@ -57,10 +59,15 @@ class wf_tb_cache_model;
   function new();
     clear_model();
     stores = 0;
+    bad_issued = 0;
   endfunction
 
   function automatic bit is_victim(req_opcode_e opcode);
     return opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY};
+  endfunction
+
+  function automatic bit malformed(int t);
+    return pend[t].opcode == REQ_ATOMIC && (pend[t].atomic_op == 3'd7 || pend[t].low_bits != '0);
   endfunction
 
   // Messages
@@ -106,6 +113,7 @@ class wf_tb_cache_model;
     r.addr = {pend[t].line_addr, {LINE_OFS_W{1'b0}}};
     if (pend[t].opcode == REQ_ATOMIC) begin
       r.addr[5:3] = 3'(pend[t].word);
+      r.addr[2:0] = pend[t].low_bits;
       r.atomic_op = pend[t].atomic_op;
     end
     r.granted = granted;
@@ -116,7 +124,8 @@ class wf_tb_cache_model;
   // Issue
   function automatic bit issue(req_opcode_e opcode, line_addr_t line_addr,
                                atomic_op_e atomic_op = ATM_ADD, bit fixed = 0, int word = 0,
-                               logic [63:0] operand = '0, logic [63:0] compare = '0);
+                               logic [63:0] operand = '0, logic [63:0] compare = '0,
+                               bit granted = 0, logic [2:0] low_bits = '0);
     int t;
     tb_rec_t rec;
     pending_t blank;
@@ -129,6 +138,7 @@ class wf_tb_cache_model;
     pend[t].data_src = -1;
     if (opcode == REQ_ATOMIC) begin
       pend[t].word = $urandom_range(7);
+      pend[t].low_bits = low_bits;
       pend[t].atomic_op = atomic_op;
       pend[t].operand = {$urandom, $urandom};
       pend[t].compare = ($urandom_range(1) == 0) ?
@@ -157,7 +167,7 @@ class wf_tb_cache_model;
     line_txn[line_addr] = t;
     agent_outstanding[agent_id]++;
     if (is_victim(opcode)) agent_victims_open[agent_id]++;
-    send_req(t, 1'b0);
+    send_req(t, granted);
     if (knob_verbose > 1)
       $display(
           "[%0t] agent %0d issues %s line %h txn %0d", $time, agent_id, opcode.name(), line_addr, t
@@ -414,7 +424,8 @@ class wf_tb_cache_model;
           m.operand = pend[t].operand;
           m.compare = pend[t].compare;
           m.beats = '0;
-          pending_merge.push_back(m);
+          // a malformed atomic leaves the word as it was
+          if (!malformed(t)) pending_merge.push_back(m);
           send_line(HOME_ID, DAT_WR_DATA, agent_txn_t'(pend[t].home_txn), pend[t].home_txn, GS_I,
                     '0, operand);
         end else begin
@@ -455,12 +466,19 @@ class wf_tb_cache_model;
           return;
         end
         tb_check(slice_of(pend[t].line_addr) != slice_id_t'(knob_slice) || class_of(pend[t].opcode
-                 ) == CLS_IO, $sformatf(
+                 ) == CLS_IO || malformed(t), $sformatf(
                  "agent %0d: RSP_ERR for %s of line %h of this slice",
                  agent_id,
                  pend[t].opcode.name(),
                  pend[t].line_addr
                  ));
+        // a malformed atomic is answered once its line is written back
+        if (malformed(t))
+          tb_check(pend[t].pulled, $sformatf(
+                   "agent %0d: RSP_ERR for malformed atomic line %h before its DATA_PULL",
+                   agent_id,
+                   pend[t].line_addr
+                   ));
         tb_check(rsp_home_txn(r) == '0, "RSP_ERR with a home txn");
         pend[t].data_src = -2;
         finish(t, GS_I);
@@ -490,8 +508,7 @@ class wf_tb_cache_model;
       req_log[pend[t].rec].retries++;
       if (early_grants[m.cls] > 0) begin
         early_grants[m.cls]--;
-        pend[t].waiting_grant = 0;
-        send_req(t, 1'b1);
+        use_grant(t);
       end
     end else begin
       tb_check(m.txn == '0, "CreditGrant with a nonzero txn");
@@ -507,9 +524,45 @@ class wf_tb_cache_model;
         early_grants[m.cls]++;
         return;
       end
-      pend[oldest].waiting_grant = 0;
-      send_req(oldest, 1'b1);
+      use_grant(oldest);
     end
+  endfunction
+
+  // Spend a grant taken for retried request t, or redirect it to a request the home refuses
+  function automatic void use_grant(int t);
+    bad_kind_e kind;
+    line_addr_t line_addr;
+    bit sent;
+    pend[t].waiting_grant = 0;
+    if (grant_redirects[agent_id] <= 0 || class_of(pend[t].opcode) != CLS_COH) begin
+      send_req(t, 1'b1);
+      return;
+    end
+    // every second one is for another slice, whose entry must come back at once
+    case (bad_issued % 6)
+      1: kind = BAD_ATOMIC_OP;
+      3: kind = BAD_ATOMIC_ALIGN;
+      5: kind = BAD_OPCODE;
+      default: kind = BAD_OTHER_SLICE;
+    endcase
+    line_addr = make_line(bad_issued % SF_SETS, 40 + agent_id + 32 * (bad_issued / SF_SETS),
+                          (kind == BAD_OTHER_SLICE) ? (knob_slice + 1 + bad_issued % 15) % 16 : -1);
+    case (kind)
+      BAD_ATOMIC_OP:
+      sent = issue(REQ_ATOMIC, line_addr, atomic_op_e'(3'd7), 1'b0, 0, '0, '0, 1'b1);
+      BAD_ATOMIC_ALIGN:
+      sent = issue(REQ_ATOMIC, line_addr, ATM_ADD, 1'b0, 0, '0, '0, 1'b1, 3'(1 + bad_issued % 7));
+      BAD_OPCODE: sent = issue(REQ_IO_READ, line_addr, ATM_ADD, 1'b0, 0, '0, '0, 1'b1);
+      default: sent = issue(REQ_READ_SHARED, line_addr, ATM_ADD, 1'b0, 0, '0, '0, 1'b1);
+    endcase
+    if (!sent) begin
+      send_req(t, 1'b1);
+      return;
+    end
+    bad_issued++;
+    grant_redirects[agent_id]--;
+    bad_sent[agent_id][kind]++;
+    send_req(t, kind == BAD_OPCODE);
   endfunction
 
   // A snoop changes the copy wherever it is, in the cache or in the victim buffer

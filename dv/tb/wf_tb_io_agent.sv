@@ -36,6 +36,7 @@ module wf_tb_io_agent
   int writes_out[NUM_SLICES];
   int issued_random;
   longint next_random;
+  int bad_issued;
 
   // What tests look at: read data per request record, and granted requests of other slices
   line_data_t read_data[int];
@@ -65,6 +66,7 @@ module wf_tb_io_agent
   initial begin
     clear_model();
     granted_other_slice = 0;
+    bad_issued = 0;
   end
 
   function automatic bit is_write(req_opcode_e opcode);
@@ -289,7 +291,27 @@ module wf_tb_io_agent
   endfunction
 
   function automatic void use_grant(int t);
+    bad_kind_e kind;
     pend[t].waiting_grant = 0;
+    // reads of another slice alternate with ReadShared, which an I/O agent may not send
+    if (redirect_grants == 0 && grant_redirects[agent_id] > 0) begin
+      kind = (bad_issued % 2 == 0) ? BAD_OTHER_SLICE : BAD_OPCODE;
+      if (issue(
+              (kind == BAD_OPCODE) ? REQ_READ_SHARED : REQ_IO_READ,
+              make_line(bad_issued % 2048, 60 + agent_id + 32 * (bad_issued / 2048),
+                        (kind == BAD_OPCODE) ? -1 : (knob_slice + 1 + bad_issued % 15) % 16),
+              '0,
+              '0,
+              '0,
+              1'b1
+          )) begin
+        bad_issued++;
+        grant_redirects[agent_id]--;
+        bad_sent[agent_id][kind]++;
+        send_req(t, kind == BAD_OPCODE);
+        return;
+      end
+    end
     if (redirect_grants > 0 && issue(
               REQ_IO_READ,
               make_line(2000 + redirect_grants, 9, (knob_slice + 1 + redirect_grants % 15) % 16),

@@ -254,6 +254,26 @@ package wf_tb_pkg;
     endcase
   endfunction
 
+  // A test can have an agent spend its next grants on requests the home must refuse or answer
+  // with RSP_ERR, and resend the retried request it took the grant for without it. A read of
+  // another slice and a malformed atomic spend the grant. A request with an opcode of another
+  // class, which the agent may not send, goes out with granted set as well, but the agent holds
+  // no grant of that class, so it spends nothing and the retried request takes the grant.
+  typedef enum int {
+    BAD_OTHER_SLICE = 0,
+    BAD_ATOMIC_OP = 1,
+    BAD_ATOMIC_ALIGN = 2,
+    BAD_OPCODE = 3
+  } bad_kind_e;
+  localparam int NUM_BAD_KINDS = 4;
+
+  int grant_redirects[NUM_AGENTS];
+  int bad_sent[NUM_AGENTS][NUM_BAD_KINDS];
+
+  function automatic bit atomic_malformed(req_msg_t msg);
+    return msg.opcode == REQ_ATOMIC && (msg.atomic_op == 3'd7 || msg.addr[2:0] != 3'd0);
+  endfunction
+
   // Fabric messages
   typedef enum int {
     CH_REQ   = 0,

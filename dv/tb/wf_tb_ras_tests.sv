@@ -9,6 +9,7 @@ module wf_tb_ras_tests
 
   localparam int HOME = int'(HOME_ID);
   localparam int IO0 = IO_AGENT_BASE;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
 
   // Port observations
@@ -416,6 +417,7 @@ module wf_tb_ras_tests
     expect_count(ERR_DIR_UE, 1, "injected error found once");
   endtask
 
+
   // Test settings; returns 0 for a name this module does not know
   bit owned = 0;
 
@@ -438,6 +440,7 @@ module wf_tb_ras_tests
         knob_fab_reorder = 0;
       end
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
+      "retry_grant_bad": knob_watchdog = 5000;
       default: owned = 0;
     endcase
     return owned;
@@ -460,6 +463,7 @@ module wf_tb_ras_tests
       "ras_buf_parity": t_buf_parity(reason);
       "ras_log_classes": t_log_classes(reason);
       "ras_clear_race": t_clear_race(reason);
+      "retry_grant_bad": t_retry_grant_bad(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
@@ -1089,5 +1093,178 @@ module wf_tb_ras_tests
       tb_test_end(reason);
     end
   end
+
+  // Grants spent on refused and malformed requests
+
+  localparam int BAD_WAVES = 8;
+  localparam int BAD_PER_AGENT = 8;
+  localparam int IO_READS_PER_WAVE = 16;
+
+  function automatic int presented_since(int first);
+    int n;
+    n = 0;
+    for (int i = first; i < req_log.size(); i++) if (req_log[i].sends > 0) n++;
+    return n;
+  endfunction
+
+  function automatic int bad_total(bad_kind_e kind);
+    int n;
+    n = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) n += bad_sent[a][kind];
+    return n;
+  endfunction
+
+  // A request the home must answer with RSP_ERR: another slice's line, an opcode of the other
+  // agent type, or an atomic (every atomic of these tests is malformed)
+  function automatic bit refused_rec(int i);
+    if (slice_of(req_log[i].line_addr) != slice_id_t'(knob_slice)) return 1;
+    if (req_log[i].opcode == REQ_ATOMIC) return 1;
+    return (req_log[i].agent < NUM_CACHE_AGENTS) == (class_of(req_log[i].opcode) == CLS_IO);
+  endfunction
+
+  task automatic read_active(output int active);
+    logic [31:0] status;
+    tb_top.u_tests.u_ext.reg_read(REG_STATUS, status);
+    active = int'(status[15:8]);
+  endtask
+
+  // Each wave fills the shared entries with reads of the caching agents, so that later reads and
+  // the I/O agents' reads beyond their reserve are retried. Every grant the agents then get is
+  // spent on a request for another slice or a malformed atomic, or goes with a request of an
+  // opcode the agent may not send, and the retried read is sent again without it. A refused
+  // request's entry must come back at once, so over the waves far more grants are spent that
+  // way than the tracker has entries, and at the end the tracker is empty and a burst that takes
+  // every shared and I/O entry still runs.
+  task automatic t_retry_grant_bad(output string reason);
+    int first;
+    int start;
+    longint err_before;
+    int refused;
+    int refused_seen;
+    int active;
+    int peak;
+    int worst;
+    int io_retried;
+    int not_done;
+    int wrong_answer;
+    int expected_peak;
+    reason = "";
+    start = req_log.size();
+    err_before = tb_top.u_fabric.rsp_err_count;
+    knob_axi_fixed_lat = 400;
+    for (int wave = 0; wave < BAD_WAVES; wave++) begin
+      first = req_log.size();
+      for (int a = 1; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++)
+      push_req(a, REQ_READ_SHARED, make_line(wave * 128 + a * 8 + i, 4), tb_cycle);
+      for (int guard = 0; guard < 1000 && presented_since(first) < 120; guard++) wait_cycles(1);
+      tb_check(presented_since(first) == 120, $sformatf(
+               "retry_grant_bad: wave %0d presented only %0d of 120 reads", wave, presented_since(
+               first)));
+
+      for (int a = 0; a < NUM_AGENTS; a++) grant_redirects[a] = BAD_PER_AGENT;
+      for (int i = 0; i < IO_READS_PER_WAVE; i++) begin
+        tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_READ, make_line(wave * 32 + i, 5));
+        tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_READ, make_line(wave * 32 + 16 + i, 5));
+      end
+      wait_idle();
+      for (int a = 0; a < NUM_AGENTS; a++) grant_redirects[a] = 0;
+      // an entry frees a few cycles after its last message, and a malformed atomic's after its B
+      tb_top.wait_axi_quiet();
+      read_active(active);
+      tb_check(active == 0, $sformatf(
+               "retry_grant_bad: STATUS.ACTIVE %0d after wave %0d with nothing in flight", active,
+               wave));
+    end
+    knob_axi_fixed_lat = 0;
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    // every request of the waves completed, the refused and malformed ones with RSP_ERR only
+    refused_seen = 0;
+    not_done = 0;
+    wrong_answer = 0;
+    for (int i = start; i < req_log.size(); i++) begin
+      if (!req_log[i].done) not_done++;
+      if (refused_rec(i)) refused_seen++;
+      if (refused_rec(i) != (req_log[i].data_src == -2)) wrong_answer++;
+    end
+    refused = bad_total(BAD_OTHER_SLICE) + bad_total(BAD_ATOMIC_OP) + bad_total(BAD_ATOMIC_ALIGN) +
+        bad_total(BAD_OPCODE);
+    $display(
+        "retry_grant_bad: %0d requests, %0d refused or malformed: %0d for other slices, %0d atomics with op 7, %0d misaligned atomics, %0d opcodes of the other agent type",
+        req_log.size() - start, refused, bad_total(BAD_OTHER_SLICE), bad_total(BAD_ATOMIC_OP),
+        bad_total(BAD_ATOMIC_ALIGN), bad_total(BAD_OPCODE));
+    tb_check(not_done == 0, $sformatf("retry_grant_bad: %0d requests never completed", not_done));
+    tb_check(wrong_answer == 0, $sformatf(
+             "retry_grant_bad: %0d requests answered against their kind (RSP_ERR or service)",
+             wrong_answer));
+    tb_check(refused_seen == refused, $sformatf(
+             "retry_grant_bad: %0d refused requests recorded, the agents sent %0d", refused_seen,
+             refused));
+    tb_check(tb_top.u_fabric.rsp_err_count - err_before == longint'(refused), $sformatf(
+             "retry_grant_bad: %0d RSP_ERR for %0d refused or malformed requests",
+             tb_top.u_fabric.rsp_err_count - err_before, refused));
+    tb_check(bad_total(BAD_OTHER_SLICE) > int'(TRK_ENTRIES), $sformatf(
+             "retry_grant_bad: only %0d grants spent on other slices, fewer than the %0d entries",
+             bad_total(BAD_OTHER_SLICE), TRK_ENTRIES));
+    tb_check(bad_total(BAD_ATOMIC_OP) > 0 && bad_total(BAD_ATOMIC_ALIGN) > 0 &&
+                 bad_total(BAD_OPCODE) > 0, "retry_grant_bad: a kind of bad request was never sent"
+             );
+
+    // the logs count what the model counts, and the model what the agents sent
+    tb_check(tb_top.u_mon.model.err_slice_count == bad_total(BAD_OTHER_SLICE) &&
+                 tb_top.u_mon.model.err_proto_count == bad_total(BAD_ATOMIC_OP) +
+                 bad_total(BAD_ATOMIC_ALIGN) + bad_total(BAD_OPCODE), $sformatf(
+             "retry_grant_bad: the model counts %0d ERR_SLICE and %0d ERR_PROTO",
+             tb_top.u_mon.model.err_slice_count,
+             tb_top.u_mon.model.err_proto_count
+             ));
+    expect_count(ERR_SLICE, tb_top.u_mon.model.err_slice_count, "retry_grant_bad");
+    expect_count(ERR_PROTO, tb_top.u_mon.model.err_proto_count, "retry_grant_bad");
+    tb_top.u_tests.u_ext.expect_reg(tb_top.u_tests.u_ext.reg_err(int'(ERR_SLICE), 2),
+                                    32'hC000_0000, 32'hC000_0000, "retry_grant_bad ERR_SLICE log");
+    tb_top.u_tests.u_ext.expect_reg(tb_top.u_tests.u_ext.reg_err(int'(ERR_PROTO), 2),
+                                    32'hC000_0000, 32'hC000_0000, "retry_grant_bad ERR_PROTO log");
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h3, 32'hFF, "retry_grant_bad IRQ_STATUS");
+    read_active(active);
+    tb_check(active == 0, $sformatf("retry_grant_bad: STATUS.ACTIVE %0d at the end", active));
+
+    // the whole pool is still there: the caching agents' reads take every shared entry and the
+    // I/O agents' reads their reserves, all at once
+    first = req_log.size();
+    knob_axi_fixed_lat = 400;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+    for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1200 + a * 8 + i, 4), tb_cycle);
+    for (int i = 0; i < int'(RSV_IO); i++) begin
+      tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_READ, make_line(1400 + i, 5));
+      tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_READ, make_line(1420 + i, 5));
+    end
+    peak = 0;
+    while (!tb_idle()) begin
+      read_active(active);
+      if (active > peak) peak = active;
+    end
+    knob_axi_fixed_lat = 0;
+    worst = 0;
+    io_retried = 0;
+    not_done = 0;
+    for (int i = first; i < req_log.size(); i++) begin
+      if (!req_log[i].done || req_log[i].data_src == -2) not_done++;
+      if (req_log[i].agent < NUM_CACHE_AGENTS && req_log[i].retries > worst) worst = req_log[i].retries;
+      if (req_log[i].agent >= NUM_CACHE_AGENTS && req_log[i].retries > 0) io_retried++;
+    end
+    expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
+    $display("retry_grant_bad: final burst of %0d reads, STATUS.ACTIVE peak %0d",
+             req_log.size() - first, peak);
+    tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(RSV_IO) && not_done == 0,
+             $sformatf("retry_grant_bad: %0d reads of the final burst not served", not_done));
+    tb_check(peak == expected_peak, $sformatf(
+             "retry_grant_bad: STATUS.ACTIVE peaked at %0d in the final burst, expected %0d",
+             peak, expected_peak));
+    tb_check(worst <= 1, $sformatf("retry_grant_bad: a read was retried %0d times", worst));
+    tb_check(io_retried == 0, $sformatf(
+             "retry_grant_bad: %0d I/O reads retried within their agent's reserve", io_retried));
+  endtask
 
 endmodule

@@ -126,6 +126,11 @@ package wf_tb_ref_model;
     return 1'b0;
   endfunction
 
+  // An atomic whose operation code is 7 or whose PA[2:0] is not zero
+  function automatic bit malformed_atomic(req_msg_t msg);
+    return msg.opcode == REQ_ATOMIC && (msg.atomic_op == 3'd7 || msg.addr[2:0] != 3'd0);
+  endfunction
+
   // Opcodes that may carry a speculative memory read from allocation
   function automatic bit reads_at_alloc(req_opcode_e opcode);
     return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ, REQ_ATOMIC};
@@ -615,6 +620,10 @@ package wf_tb_ref_model;
     int dir_hits;
     int dir_misses;
 
+    // errors the ingress and the atomics unit must log for refused and malformed requests
+    int err_slice_count;
+    int err_proto_count;
+
     // specification state
     wf_ref_line lines[line_addr_t];
     wf_ref_txn by_key[int];
@@ -694,6 +703,8 @@ package wf_tb_ref_model;
       ue_lost.delete();
       dir_hits = 0;
       dir_misses = 0;
+      err_slice_count = 0;
+      err_proto_count = 0;
       for (int i = 0; i < TRK_ENTRIES; i++) by_trk[i] = null;
       for (int a = 0; a < NUM_AGENTS; a++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -791,10 +802,14 @@ package wf_tb_ref_model;
       t.arrive_cycle = now;
       by_key[key] = t;
 
-      // wrong slice, or an opcode its source may not send: consumed and answered with an error
+      // wrong slice, or an opcode its source may not send: consumed and answered with an error.
+      // A refused request sent with granted set spends the grant its agent holds for its class.
       if (slice_of(t.line) != slice_id || !opcode_allowed(msg.opcode, msg.src)) begin
         t.status  = TS_REJECTED;
         t.err_due = 1'b1;
+        if (slice_of(t.line) != slice_id) err_slice_count++;
+        if (!opcode_allowed(msg.opcode, msg.src)) err_proto_count++;
+        if (msg.granted && grants_avail[msg.src][t.cls] > 0) grants_avail[msg.src][t.cls]--;
         return;
       end
 
@@ -1058,6 +1073,8 @@ package wf_tb_ref_model;
       e.value.trk_id = r.trk_id;
       e.value.req_txn = t.req.txn;
       e.value.line_addr = t.line;
+      // the atomics unit, not the directory, turns a malformed atomic's data into RSP_ERR
+      if (malformed_atomic(t.req)) e.care.data_rsp = 1'b0;
       diffs = compare_result(e, r);
       checks++;
       if (diffs != "")
@@ -1125,6 +1142,11 @@ package wf_tb_ref_model;
         end
       end
       t.dat_due  = e.value.data_rsp;
+      if (malformed_atomic(t.req)) begin
+        t.dat_due = 1'b0;
+        t.err_due = 1'b1;
+        err_proto_count++;
+      end
       t.ack_due  = e.value.compack;
       t.pull_due = e.value.pull;
       t.wr_due   = e.value.pull;
@@ -1290,6 +1312,13 @@ package wf_tb_ref_model;
           last_msg_state = DIR_I;
           last_msg_depth = 0;
           t.err_due = 1'b0;
+          // a malformed atomic is answered only once its line, with the word unchanged, is made
+          if (t.status == TS_COMMITTED) begin
+            check(t.write_made, $sformatf(
+                  "RSP_ERR for %s before every holder answered and its data was pulled", t.name()));
+            try_complete(t);
+            return;
+          end
           t.status = TS_DONE;
           t.done_cycle = now;
           by_key.delete(key);
@@ -1709,7 +1738,8 @@ package wf_tb_ref_model;
           end
           w = int'(t.req.addr[5:3]);
           old_word = base[w*64+:64];
-          new_word = atomic_result(t.req.atomic_op, old_word, t.wr_data[63:0], t.wr_data[127:64]);
+          new_word = malformed_atomic(t.req) ? old_word :
+              atomic_result(t.req.atomic_op, old_word, t.wr_data[63:0], t.wr_data[127:64]);
           result = base;
           result[w*64+:64] = new_word;
           // the result word is a clean partial write, so the beats keep the old line's poison
@@ -1735,7 +1765,8 @@ package wf_tb_ref_model;
       last_msg_depth = t.depth_at_commit;
       if (t.status != TS_COMMITTED) return;
       if (!t.all_resp_in()) return;
-      if (t.dat_due || t.ack_due || t.pull_due || t.wr_due || t.rsp_q.size() != 0) return;
+      if (t.dat_due || t.ack_due || t.pull_due || t.wr_due || t.err_due || t.rsp_q.size() != 0)
+        return;
       t.status = TS_DONE;
       t.done_cycle = now;
       l = line_of(t.line);

@@ -365,6 +365,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (seed 1 at cycle 18,886), which is data corruption in MD. The caching agents now draw their random numbers in another order, so these seeds run other traffic than before. Seed 2 passed in the last full run and seed 3 failed the same way on the earlier testbench, so the fault depends on timing; its cause in the RTL has not been traced.
+- `retry_grant_bad`, `retry_grant_bad__md`: an atomic with operation 7 is answered with RSP_ERR at once, without the invalidation, pull and memory write of the old line that a malformed atomic must get, and a last burst of 128 reads and 16 I/O reads gets 25 RETRY_ACKs where 24 are due and reaches 119 active tracker entries, not 120, leaving one entry idle until the first completion. The burst does the same on a slice that has seen no refused request, and STATUS.ACTIVE reads 0 after every wave of refused and malformed requests.
 - `atomic_poison__md`: passed before the memory interface rework, the MD metadata register files and the MD error sources came together, and now fails. An atomic that hits S{5,6} in the directory cache commits to I, a metadata-only write of its line goes to AW 6 cycles later, and the atomic's own speculative read, which got SLVERR, is then not used: the line is read again after that write's B, so neither the requester nor the memory write sees the poison that the read error must give. It fails the same way on the memory interface rework alone, so that change starts the second read; whether the atomic's own metadata write should leave its read usable is not settled by the specification.
 - CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,505 s (25 minutes) against the 30 allowed, with a full-size synthesis and a layout beside it, in a run where every check ran and only mutant M14 failed because its line is gone (replaced by M42 since, which the fabric bench kills). Neither figure is of the landed tree exactly.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
