@@ -179,7 +179,7 @@ from random values.
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
-       ``ras_log_classes``, ``ras_clear_race``
+       ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
@@ -234,6 +234,15 @@ refused or malformed request gets RSP_ERR and every other one is served, ERR_SLI
 count what the reference model counts, STATUS.ACTIVE reads 0 after each wave, and a last burst
 of 128 reads and 16 I/O reads raises STATUS.ACTIVE to exactly 120 (the 104 shared entries and
 both I/O reserves) with no read retried twice.
+
+``ras_park_parity`` holds every way of one set with reads whose CompAck the fabric keeps back,
+so that a miss to the set parks with INJECT.PARK armed, and checks ERR_DIR_CE with the miss's
+tracker entry, the interrupt and the normal service of the miss. Lookups that do not park leave
+the injection armed, and a second parked miss is clean. ``ras_io_be_parity`` arms INJECT.IO_BE
+before a full I/O write and before a partial write over a dirty line, neither of which may be
+affected, and then before a partial write over memory, whose memory write must carry byte 0 of
+beat 0 disabled and WUSER on both beats, with ERR_BUF_PAR naming {slot, 0}, and whose next
+reader gets poison on both beats. The reference model is told which beat takes the error.
 
 ``ras_log_classes`` takes each error class on its own through its log: the first error's line and
 agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and

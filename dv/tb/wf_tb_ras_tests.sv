@@ -441,6 +441,12 @@ module wf_tb_ras_tests
       end
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
       "retry_grant_bad": knob_watchdog = 5000;
+      "ras_park_parity": ;
+      "ras_io_be_parity": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder = 0;
+      end
       default: owned = 0;
     endcase
     return owned;
@@ -464,6 +470,8 @@ module wf_tb_ras_tests
       "ras_log_classes": t_log_classes(reason);
       "ras_clear_race": t_clear_race(reason);
       "retry_grant_bad": t_retry_grant_bad(reason);
+      "ras_park_parity": t_park_parity(reason);
+      "ras_io_be_parity": t_io_be_parity(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
@@ -1265,6 +1273,222 @@ module wf_tb_ras_tests
     tb_check(worst <= 1, $sformatf("retry_grant_bad: a read was retried %0d times", worst));
     tb_check(io_retried == 0, $sformatf(
              "retry_grant_bad: %0d I/O reads retried within their agent's reserve", io_retried));
+  endtask
+
+  // Park table and I/O byte-enable store parity
+
+  localparam logic [31:0] INJECT_PARK = 32'h10;
+  localparam logic [31:0] INJECT_IO_BE = 32'h20;
+
+  // Home transaction of each DATA_PULL, by puller and transaction
+  trk_id_t pull_home_txn[int];
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top.home_fab_rsp_valid && tb_top.home_fab_rsp.opcode == RSP_DATA_PULL)
+      pull_home_txn[rec_key(
+        int'(tb_top.home_fab_rsp.tgt), tb_top.home_fab_rsp.txn
+      )] = tb_top.home_fab_rsp.home_txn;
+  end
+
+  task automatic arm_inject(logic [31:0] value, string what);
+    tb_top.u_tests.u_ext.reg_write(REG_INJECT, value);
+    tb_top.u_tests.u_ext.expect_reg(REG_INJECT, 32'h0, '1, {what, ": INJECT read back"});
+  endtask
+
+  task automatic wait_done(int first, int count);
+    int done;
+    done = 0;
+    while (done < count) begin
+      @(posedge clk);
+      done = 0;
+      for (int i = first; i < req_log.size(); i++) if (req_log[i].done) done++;
+    end
+  endtask
+
+  // Every way of one set is held by a read whose CompAck the fabric keeps back, so a miss to the
+  // set parks. With INJECT.PARK armed its park row is stored bad: when the first way frees, the
+  // replay is dropped, ERR_DIR_CE names the reader's tracker entry and agent 31, and the lookup
+  // issued again is served as usual. Requests that do not park leave the injection armed, and
+  // arming it twice arms one error.
+  task automatic t_park_parity(output string reason);
+    logic [31:0] parks_before;
+    logic [31:0] parks_after;
+    int ways;
+    int first;
+    int idx;
+    int key;
+    trk_id_t entry;
+    line_addr_t l;
+    reason = "";
+    ways = (tb_variant_md != 0) ? 8 : int'(SF_WAYS);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // armed, and left armed by lookups that do not park
+    arm_inject(INJECT_PARK, "park parity");
+    do_req(14, REQ_READ_SHARED, make_line(1500, 1), idx);
+    do_req(15, REQ_READ_UNIQUE, make_line(1501, 1), idx);
+    wait_idle();
+    wait_cycles(10);
+    expect_count(ERR_DIR_CE, 0, "park parity before any lookup parked");
+    arm_inject(INJECT_PARK, "park parity, armed again");
+
+    // every way of the set busy
+    first = req_log.size();
+    for (int w = 0; w < ways; w++) begin
+      l = (tb_variant_md != 0) ? make_md_line(310, w) : make_line(900, 1 + w);
+      fab_hold_next[w][CH_RSP] += 400 + 4 * w;
+      push_req(w, REQ_READ_SHARED, l, tb_cycle);
+    end
+    wait_done(first, ways);
+    tb_top.u_tests.u_ext.read_event_count(PERF_DIR_PARK, parks_before);
+
+    // the miss parks with a bad row and is issued again when the first way frees
+    first = req_log.size();
+    l = (tb_variant_md != 0) ? make_md_line(310, 50) : make_line(900, 30);
+    push_req(13, REQ_READ_SHARED, l, tb_cycle);
+    wait_cycles(60);
+    tb_top.u_tests.u_ext.read_event_count(PERF_DIR_PARK, parks_after);
+    tb_check(parks_after > parks_before, "park parity: the miss to a set of busy ways did not park");
+    tb_check(!req_log[first].done, "park parity: the miss was served while every way was busy");
+    expect_count(ERR_DIR_CE, 0, "park parity while the miss is parked");
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    idx = tb_top.u_tests.last_rec(13, l, REQ_READ_SHARED, first);
+    tb_top.u_tests.expect_rec(idx, GS_E, HOME, 0, "park parity: miss issued again");
+    key = rec_key(13, req_log[first].txn);
+    entry = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    tb_check(comp_home_txn.exists(key), "park parity: no COMP_DATA seen for the miss");
+    expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "park parity");
+    tb_top.u_tests.expect_no_errors("park parity", int'(ERR_DIR_CE));
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h4, 32'hFF, "park parity IRQ_STATUS");
+
+    // the interrupt follows ERR_DIR_CE's enable
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hFB);
+    expect_irq(0, "park parity with every other class enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h4);
+    expect_irq(1, "park parity with ERR_DIR_CE enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h4);
+    expect_irq(0, "park parity after the log was cleared");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // used up: a second miss that parks in the same way is replayed without an error
+    first = req_log.size();
+    for (int w = 0; w < ways; w++) begin
+      l = (tb_variant_md != 0) ? make_md_line(311, w) : make_line(901, 1 + w);
+      fab_hold_next[w][CH_RSP] += 300 + 4 * w;
+      push_req(w, REQ_READ_SHARED, l, tb_cycle);
+    end
+    wait_done(first, ways);
+    l = (tb_variant_md != 0) ? make_md_line(311, 50) : make_line(901, 30);
+    do_req(13, REQ_READ_SHARED, l, idx);
+    tb_top.u_tests.expect_rec(idx, GS_E, HOME, 0, "park parity: a later parked miss");
+    wait_idle();
+    wait_cycles(10);
+    expect_count(ERR_DIR_CE, 1, "park parity after a second parked miss");
+  endtask
+
+  // INJECT.IO_BE spoils the byte enables of the next WR_DATA beat written to the data buffer, so
+  // that beat's byte 0 enable is stored inverted. A full write or a partial write merged over a
+  // dirty line does not read them and uses the error up without effect. A partial write over
+  // memory goes out with the enables as read and both beats poisoned, ERR_BUF_PAR names
+  // {slot, beat} and agent 31, the writer gets COMP, and the next reader gets poison.
+  task automatic t_io_be_parity(output string reason);
+    line_addr_t full_line;
+    line_addr_t dirty_line;
+    line_addr_t bad_line;
+    line_addr_t clean_line;
+    line_data_t data;
+    line_data_t old;
+    line_be_t be;
+    line_be_t be_read;
+    trk_id_t slot;
+    int idx;
+    int key;
+    reason = "";
+    full_line = make_line(1510, 6);
+    dirty_line = make_line(1511, 6);
+    bad_line = make_line(1512, 6);
+    clean_line = make_line(1513, 6);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // a full write takes the error and ignores it
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    tb_top.u_mon.model.io_be_beat = 0;
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE, full_line, tb_top.u_tests.u_ext.random_line(),
+                                '1, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_count(ERR_BUF_PAR, 0, "byte-enable parity on a full write");
+    expect_mem_poison(full_line, 2'b00, "byte-enable parity on a full write");
+
+    // a partial write merged over a holder's dirty line ignores it too
+    make_modified(2, dirty_line, 64'h0bad_0be0_0000_0001);
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    tb_top.u_mon.model.io_be_beat = 0;
+    be = {32'h0000_ffff, 32'hff00_00ff};
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, dirty_line,
+                                tb_top.u_tests.u_ext.random_line(), be, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_count(ERR_BUF_PAR, 0, "byte-enable parity on a partial write over a dirty line");
+    expect_mem_poison(dirty_line, 2'b00, "byte-enable parity on a partial write over a dirty line");
+
+    // a partial write over memory, armed twice for one error. Byte 0 of each beat is enabled, so
+    // the inverted enable leaves memory's old byte 0 in place.
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    arm_inject(INJECT_IO_BE, "byte-enable parity, armed again");
+    tb_top.u_mon.model.io_be_beat = 0;
+    old = golden_read(bad_line);
+    data = tb_top.u_tests.u_ext.random_line();
+    be = {32'h00f0_0ff1, 32'h8000_3c01};
+    be_read = be;
+    be_read[0] = 1'b0;
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, bad_line, data, be, '0, idx);
+    key = rec_key(IO0, req_log[idx].txn);
+    tb_check(pull_home_txn.exists(key), "byte-enable parity: no DATA_PULL seen for the write");
+    slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
+    tb_check(req_log[idx].done && req_log[idx].data_src != -2,
+             "byte-enable parity: the partial write did not get its COMP");
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    // memory holds what the enables as read wrote, poisoned
+    golden_mem[bad_line] = tb_top.u_tests.u_ext.merge_line(old, data, be_read);
+    tb_check(mem_read(bad_line) == golden_mem[bad_line], $sformatf(
+             "byte-enable parity: line %h holds %h in memory, expected %h with enables %h",
+             bad_line, mem_read(bad_line), golden_mem[bad_line], be_read));
+    expect_mem_poison(bad_line, 2'b11, "byte-enable parity on a partial write over memory");
+    expect_log(ERR_BUF_PAR, 1, line_addr_t'({slot, 1'b0}), HOME, 1, 0, "byte-enable parity");
+    tb_top.u_tests.expect_no_errors("byte-enable parity", int'(ERR_BUF_PAR));
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h40, 32'hFF, "byte-enable parity IRQ_STATUS");
+
+    // the interrupt follows ERR_BUF_PAR's enable
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hBF);
+    expect_irq(0, "byte-enable parity with every other class enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h40);
+    expect_irq(1, "byte-enable parity with ERR_BUF_PAR enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h40);
+    expect_irq(0, "byte-enable parity after the log was cleared");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // the next reader of the line gets both beats poisoned
+    expect_poison[bad_line] = 1;
+    do_req(5, REQ_READ_SHARED, bad_line, idx);
+    expect_comp_poison(idx, 2'b11, "byte-enable parity: read after the write");
+
+    // used up: the next partial write over memory is clean
+    be = {32'hffff_0001, 32'h0000_0f01};
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, clean_line,
+                                tb_top.u_tests.u_ext.random_line(), be, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_mem_poison(clean_line, 2'b00, "byte-enable parity after the error was used");
+    expect_count(ERR_BUF_PAR, 1, "byte-enable parity after the error was used");
   endtask
 
 endmodule

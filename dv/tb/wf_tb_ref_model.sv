@@ -478,6 +478,9 @@ package wf_tb_ref_model;
     // An I/O write beyond its agent's limit of eight is served without order
     bit io_unordered;
 
+    // the beat of the pulled data whose byte enables were stored with an injected error
+    int be_error_beat;
+
     // data
     bit needs_read;
     wf_ref_read rd;
@@ -502,6 +505,7 @@ package wf_tb_ref_model;
       pull_due = 1'b0;
       wr_due = 1'b0;
       err_due = 1'b0;
+      be_error_beat = -1;
       needs_read = 1'b0;
       resp_done_cycle = 0;
       rd = null;
@@ -609,6 +613,9 @@ package wf_tb_ref_model;
     bit md_unknown_any;
     // MD: INJECT.META armed, for the next lookup that decides from a metadata word in memory
     bit meta_armed;
+    // INJECT.IO_BE armed: the beat of the next pulled line that takes the error. The model sees
+    // a pulled line only once both beats are in, so the test names the beat that comes first.
+    int io_be_beat;
     bit degraded[sf_set_t];
 
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
@@ -697,6 +704,7 @@ package wf_tb_ref_model;
       ue_armed = 0;
       md_unknown_any = 1'b0;
       meta_armed = 1'b0;
+      io_be_beat = -1;
       degraded.delete();
       ue_line.delete();
       ue_way0.delete();
@@ -1650,6 +1658,8 @@ package wf_tb_ref_model;
           t.wr_data = d.data;
           t.wr_be   = d.be;
           t.wr_poison = d.poison;
+          t.be_error_beat = io_be_beat;
+          io_be_beat = -1;
           if (t.exp.row == ROW_VIC_OWNER) mark_reads_stale(t.line);
           make_writes(t);
           try_complete(t);
@@ -1701,6 +1711,7 @@ package wf_tb_ref_model;
     function void make_writes(wf_ref_txn t);
       line_data_t base;
       line_data_t result;
+      line_be_t mask;
       logic [63:0] old_word;
       logic [63:0] new_word;
       logic [BEATS-1:0] base_poison;
@@ -1722,7 +1733,13 @@ package wf_tb_ref_model;
           else if (t.have_dirty)
             queue_write(t, merge_bytes(t.dirty_data, t.wr_data, t.wr_be), '1,
                         poison_after(base_poison, t.wr_be, t.wr_poison));
-          else queue_write(t, t.wr_data, t.wr_be, poison_after('0, t.wr_be, t.wr_poison));
+          else if (t.be_error_beat >= 0) begin
+            // the enables go out as read, with byte 0 of the bad beat inverted, and both beats
+            // poisoned
+            mask = t.wr_be;
+            mask[t.be_error_beat*BE_W] = !mask[t.be_error_beat*BE_W];
+            queue_write(t, t.wr_data, mask, '1);
+          end else queue_write(t, t.wr_data, t.wr_be, poison_after('0, t.wr_be, t.wr_poison));
           t.write_made = 1'b1;
         end
         ROW_ATOMIC: begin
