@@ -363,14 +363,14 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The design review's row 27 (a read-type MD head whose own read ended before its first pass gets one line read, not a metadata-only read and a second line read) names a directed test, `md_early_ended_read__md`, that has not been written: it needs a head's first pass held out of D0 until a writeback's B has come, which the testbench's memory model cannot arrange for one line. The specification was changed to what the RTL does.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches; no top-level test injects into them yet.
+- The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`.
 - Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test and the top-level suite in both variants (with `atomic_poison__md` the one regression, listed), but no synthesis of it finished, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - `random_md_mixed__md`, `random_md_mixed__2md`: a memory write of a line carries one word other than the data the home received for it (seed 1 at cycle 18,886), which is data corruption in MD. The caching agents now draw their random numbers in another order, so these seeds run other traffic than before. Seed 2 passed in the last full run and seed 3 failed the same way on the earlier testbench, so the fault depends on timing; its cause in the RTL has not been traced.
-- `retry_grant_bad`, `retry_grant_bad__md`: an atomic with operation 7 is answered with RSP_ERR at once, without the invalidation, pull and memory write of the old line that a malformed atomic must get, and a last burst of 128 reads and 16 I/O reads gets 25 RETRY_ACKs where 24 are due and reaches 119 active tracker entries, not 120, leaving one entry idle until the first completion. The burst does the same on a slice that has seen no refused request, and STATUS.ACTIVE reads 0 after every wave of refused and malformed requests.
+- `retry_grant_bad`, `retry_grant_bad__md`: the last burst of 128 reads and 16 I/O reads reaches 119 active tracker entries, not 120 (the 104 shared entries and both I/O reserves), so one entry stays idle until the first completion. Run on a slice that has seen no refused request, the same burst gets 25 RETRY_ACKs where 24 are due and also peaks at 119, and STATUS.ACTIVE reads 0 after every wave of refused and malformed requests, so the refused requests are not the cause.
 - `atomic_poison__md`: passed before the memory interface rework, the MD metadata register files and the MD error sources came together, and now fails. An atomic that hits S{5,6} in the directory cache commits to I, a metadata-only write of its line goes to AW 6 cycles later, and the atomic's own speculative read, which got SLVERR, is then not used: the line is read again after that write's B, so neither the requester nor the memory write sees the poison that the read error must give. It fails the same way on the memory interface rework alone, so that change starts the second read; whether the atomic's own metadata write should leave its read usable is not settled by the specification.
 - CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,505 s (25 minutes) against the 30 allowed, with a full-size synthesis and a layout beside it, in a run where every check ran and only mutant M14 failed because its line is gone (replaced by M42 since, which the fabric bench kills). Neither figure is of the landed tree exactly.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
