@@ -9,6 +9,7 @@ module wf_tb_ras_tests
 
   localparam int HOME = int'(HOME_ID);
   localparam int IO0 = IO_AGENT_BASE;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h00C;
 
   // Port observations
@@ -416,6 +417,7 @@ module wf_tb_ras_tests
     expect_count(ERR_DIR_UE, 1, "injected error found once");
   endtask
 
+
   // Test settings; returns 0 for a name this module does not know
   bit owned = 0;
 
@@ -438,6 +440,13 @@ module wf_tb_ras_tests
         knob_fab_reorder = 0;
       end
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
+      "retry_grant_bad": knob_watchdog = 5000;
+      "ras_park_parity": ;
+      "ras_io_be_parity": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder = 0;
+      end
       default: owned = 0;
     endcase
     return owned;
@@ -460,6 +469,9 @@ module wf_tb_ras_tests
       "ras_buf_parity": t_buf_parity(reason);
       "ras_log_classes": t_log_classes(reason);
       "ras_clear_race": t_clear_race(reason);
+      "retry_grant_bad": t_retry_grant_bad(reason);
+      "ras_park_parity": t_park_parity(reason);
+      "ras_io_be_parity": t_io_be_parity(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
@@ -1135,5 +1147,394 @@ module wf_tb_ras_tests
       tb_test_end(reason);
     end
   end
+
+  // Grants spent on refused and malformed requests
+
+  localparam int BAD_WAVES = 8;
+  localparam int BAD_PER_AGENT = 8;
+  localparam int IO_READS_PER_WAVE = 16;
+
+  function automatic int presented_since(int first);
+    int n;
+    n = 0;
+    for (int i = first; i < req_log.size(); i++) if (req_log[i].sends > 0) n++;
+    return n;
+  endfunction
+
+  function automatic int bad_total(bad_kind_e kind);
+    int n;
+    n = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) n += bad_sent[a][kind];
+    return n;
+  endfunction
+
+  // A request the home must answer with RSP_ERR: another slice's line, an opcode of the other
+  // agent type, or an atomic (every atomic of these tests is malformed)
+  function automatic bit refused_rec(int i);
+    if (slice_of(req_log[i].line_addr) != slice_id_t'(knob_slice)) return 1;
+    if (req_log[i].opcode == REQ_ATOMIC) return 1;
+    return (req_log[i].agent < NUM_CACHE_AGENTS) == (class_of(req_log[i].opcode) == CLS_IO);
+  endfunction
+
+  task automatic read_active(output int active);
+    logic [31:0] status;
+    tb_top.u_tests.u_ext.reg_read(REG_STATUS, status);
+    active = int'(status[15:8]);
+  endtask
+
+  // Each wave fills the shared entries with reads of the caching agents, so that later reads and
+  // the I/O agents' reads beyond their reserve are retried. Every grant the agents then get is
+  // spent on a request for another slice or a malformed atomic, or goes with a request of an
+  // opcode the agent may not send, and the retried read is sent again without it. A refused
+  // request's entry must come back at once, so over the waves far more grants are spent that
+  // way than the tracker has entries, and at the end the tracker is empty and a burst that takes
+  // every shared and I/O entry still runs.
+  task automatic t_retry_grant_bad(output string reason);
+    int first;
+    int start;
+    longint err_before;
+    int refused;
+    int refused_seen;
+    int active;
+    int peak;
+    int worst;
+    int io_retried;
+    int not_done;
+    int wrong_answer;
+    int expected_peak;
+    reason = "";
+    start = req_log.size();
+    err_before = tb_top.u_fabric.rsp_err_count;
+    knob_axi_fixed_lat = 400;
+    for (int wave = 0; wave < BAD_WAVES; wave++) begin
+      first = req_log.size();
+      for (int a = 1; a < NUM_CACHE_AGENTS; a++)
+      for (int i = 0; i < 8; i++)
+      push_req(a, REQ_READ_SHARED, make_line(wave * 128 + a * 8 + i, 4), tb_cycle);
+      for (int guard = 0; guard < 1000 && presented_since(first) < 120; guard++) wait_cycles(1);
+      tb_check(presented_since(first) == 120, $sformatf(
+               "retry_grant_bad: wave %0d presented only %0d of 120 reads", wave, presented_since(
+               first)));
+
+      for (int a = 0; a < NUM_AGENTS; a++) grant_redirects[a] = BAD_PER_AGENT;
+      for (int i = 0; i < IO_READS_PER_WAVE; i++) begin
+        tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_READ, make_line(wave * 32 + i, 5));
+        tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_READ, make_line(wave * 32 + 16 + i, 5));
+      end
+      wait_idle();
+      for (int a = 0; a < NUM_AGENTS; a++) grant_redirects[a] = 0;
+      // an entry frees a few cycles after its last message, and a malformed atomic's after its B
+      tb_top.wait_axi_quiet();
+      read_active(active);
+      tb_check(active == 0, $sformatf(
+               "retry_grant_bad: STATUS.ACTIVE %0d after wave %0d with nothing in flight", active,
+               wave));
+    end
+    knob_axi_fixed_lat = 0;
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    // every request of the waves completed, the refused and malformed ones with RSP_ERR only
+    refused_seen = 0;
+    not_done = 0;
+    wrong_answer = 0;
+    for (int i = start; i < req_log.size(); i++) begin
+      if (!req_log[i].done) not_done++;
+      if (refused_rec(i)) refused_seen++;
+      if (refused_rec(i) != (req_log[i].data_src == -2)) wrong_answer++;
+    end
+    refused = bad_total(BAD_OTHER_SLICE) + bad_total(BAD_ATOMIC_OP) + bad_total(BAD_ATOMIC_ALIGN) +
+        bad_total(BAD_OPCODE);
+    $display(
+        "retry_grant_bad: %0d requests, %0d refused or malformed: %0d for other slices, %0d atomics with op 7, %0d misaligned atomics, %0d opcodes of the other agent type",
+        req_log.size() - start, refused, bad_total(BAD_OTHER_SLICE), bad_total(BAD_ATOMIC_OP),
+        bad_total(BAD_ATOMIC_ALIGN), bad_total(BAD_OPCODE));
+    tb_check(not_done == 0, $sformatf("retry_grant_bad: %0d requests never completed", not_done));
+    tb_check(wrong_answer == 0, $sformatf(
+             "retry_grant_bad: %0d requests answered against their kind (RSP_ERR or service)",
+             wrong_answer));
+    tb_check(refused_seen == refused, $sformatf(
+             "retry_grant_bad: %0d refused requests recorded, the agents sent %0d", refused_seen,
+             refused));
+    tb_check(tb_top.u_fabric.rsp_err_count - err_before == longint'(refused), $sformatf(
+             "retry_grant_bad: %0d RSP_ERR for %0d refused or malformed requests",
+             tb_top.u_fabric.rsp_err_count - err_before, refused));
+    tb_check(bad_total(BAD_OTHER_SLICE) > int'(TRK_ENTRIES), $sformatf(
+             "retry_grant_bad: only %0d grants spent on other slices, fewer than the %0d entries",
+             bad_total(BAD_OTHER_SLICE), TRK_ENTRIES));
+    tb_check(bad_total(BAD_ATOMIC_OP) > 0 && bad_total(BAD_ATOMIC_ALIGN) > 0 &&
+                 bad_total(BAD_OPCODE) > 0, "retry_grant_bad: a kind of bad request was never sent"
+             );
+
+    // the logs count what the model counts, and the model what the agents sent
+    tb_check(tb_top.u_mon.model.err_slice_count == bad_total(BAD_OTHER_SLICE) &&
+                 tb_top.u_mon.model.err_proto_count == bad_total(BAD_ATOMIC_OP) +
+                 bad_total(BAD_ATOMIC_ALIGN) + bad_total(BAD_OPCODE), $sformatf(
+             "retry_grant_bad: the model counts %0d ERR_SLICE and %0d ERR_PROTO",
+             tb_top.u_mon.model.err_slice_count,
+             tb_top.u_mon.model.err_proto_count
+             ));
+    expect_count(ERR_SLICE, tb_top.u_mon.model.err_slice_count, "retry_grant_bad");
+    expect_count(ERR_PROTO, tb_top.u_mon.model.err_proto_count, "retry_grant_bad");
+    tb_top.u_tests.u_ext.expect_reg(tb_top.u_tests.u_ext.reg_err(int'(ERR_SLICE), 2),
+                                    32'hC000_0000, 32'hC000_0000, "retry_grant_bad ERR_SLICE log");
+    tb_top.u_tests.u_ext.expect_reg(tb_top.u_tests.u_ext.reg_err(int'(ERR_PROTO), 2),
+                                    32'hC000_0000, 32'hC000_0000, "retry_grant_bad ERR_PROTO log");
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h3, 32'hFF, "retry_grant_bad IRQ_STATUS");
+    read_active(active);
+    tb_check(active == 0, $sformatf("retry_grant_bad: STATUS.ACTIVE %0d at the end", active));
+
+    // the whole pool is still there: the caching agents' reads take every shared entry and the
+    // I/O agents' reads their reserves, all at once
+    first = req_log.size();
+    knob_axi_fixed_lat = 400;
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+    for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1200 + a * 8 + i, 4), tb_cycle);
+    for (int i = 0; i < int'(RSV_IO); i++) begin
+      tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_READ, make_line(1400 + i, 5));
+      tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_READ, make_line(1420 + i, 5));
+    end
+    peak = 0;
+    while (!tb_idle()) begin
+      read_active(active);
+      if (active > peak) peak = active;
+    end
+    knob_axi_fixed_lat = 0;
+    worst = 0;
+    io_retried = 0;
+    not_done = 0;
+    for (int i = first; i < req_log.size(); i++) begin
+      if (!req_log[i].done || req_log[i].data_src == -2) not_done++;
+      if (req_log[i].agent < NUM_CACHE_AGENTS && req_log[i].retries > worst) worst = req_log[i].retries;
+      if (req_log[i].agent >= NUM_CACHE_AGENTS && req_log[i].retries > 0) io_retried++;
+    end
+    expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
+    $display("retry_grant_bad: final burst of %0d reads, STATUS.ACTIVE peak %0d",
+             req_log.size() - first, peak);
+    tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(RSV_IO) && not_done == 0,
+             $sformatf("retry_grant_bad: %0d reads of the final burst not served", not_done));
+    tb_check(peak == expected_peak, $sformatf(
+             "retry_grant_bad: STATUS.ACTIVE peaked at %0d in the final burst, expected %0d",
+             peak, expected_peak));
+    tb_check(worst <= 1, $sformatf("retry_grant_bad: a read was retried %0d times", worst));
+    tb_check(io_retried == 0, $sformatf(
+             "retry_grant_bad: %0d I/O reads retried within their agent's reserve", io_retried));
+  endtask
+
+  // Park table and I/O byte-enable store parity
+
+  localparam logic [31:0] INJECT_PARK = 32'h10;
+  localparam logic [31:0] INJECT_IO_BE = 32'h20;
+
+  // Home transaction of each DATA_PULL, by puller and transaction
+  trk_id_t pull_home_txn[int];
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top.home_fab_rsp_valid && tb_top.home_fab_rsp.opcode == RSP_DATA_PULL)
+      pull_home_txn[rec_key(
+        int'(tb_top.home_fab_rsp.tgt), tb_top.home_fab_rsp.txn
+      )] = tb_top.home_fab_rsp.home_txn;
+  end
+
+  task automatic arm_inject(logic [31:0] value, string what);
+    tb_top.u_tests.u_ext.reg_write(REG_INJECT, value);
+    tb_top.u_tests.u_ext.expect_reg(REG_INJECT, 32'h0, '1, {what, ": INJECT read back"});
+  endtask
+
+  task automatic wait_done(int first, int count);
+    int done;
+    done = 0;
+    while (done < count) begin
+      @(posedge clk);
+      done = 0;
+      for (int i = first; i < req_log.size(); i++) if (req_log[i].done) done++;
+    end
+  endtask
+
+  // Every way of one set is held by a read whose CompAck the fabric keeps back, so a miss to the
+  // set parks. With INJECT.PARK armed its park row is stored bad: when the first way frees, the
+  // replay is dropped, ERR_DIR_CE names the reader's tracker entry and agent 31, and the lookup
+  // issued again is served as usual. Requests that do not park leave the injection armed, and
+  // arming it twice arms one error.
+  task automatic t_park_parity(output string reason);
+    logic [31:0] parks_before;
+    logic [31:0] parks_after;
+    int ways;
+    int first;
+    int idx;
+    int key;
+    trk_id_t entry;
+    line_addr_t l;
+    reason = "";
+    ways = (tb_variant_md != 0) ? 8 : int'(SF_WAYS);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // armed, and left armed by lookups that do not park
+    arm_inject(INJECT_PARK, "park parity");
+    do_req(14, REQ_READ_SHARED, make_line(1500, 1), idx);
+    do_req(15, REQ_READ_UNIQUE, make_line(1501, 1), idx);
+    wait_idle();
+    wait_cycles(10);
+    expect_count(ERR_DIR_CE, 0, "park parity before any lookup parked");
+    arm_inject(INJECT_PARK, "park parity, armed again");
+
+    // every way of the set busy
+    first = req_log.size();
+    for (int w = 0; w < ways; w++) begin
+      l = (tb_variant_md != 0) ? make_md_line(310, w) : make_line(900, 1 + w);
+      fab_hold_next[w][CH_RSP] += 400 + 4 * w;
+      push_req(w, REQ_READ_SHARED, l, tb_cycle);
+    end
+    wait_done(first, ways);
+    tb_top.u_tests.u_ext.read_event_count(PERF_DIR_PARK, parks_before);
+
+    // the miss parks with a bad row and is issued again when the first way frees
+    first = req_log.size();
+    l = (tb_variant_md != 0) ? make_md_line(310, 50) : make_line(900, 30);
+    push_req(13, REQ_READ_SHARED, l, tb_cycle);
+    wait_cycles(60);
+    tb_top.u_tests.u_ext.read_event_count(PERF_DIR_PARK, parks_after);
+    tb_check(parks_after > parks_before, "park parity: the miss to a set of busy ways did not park");
+    tb_check(!req_log[first].done, "park parity: the miss was served while every way was busy");
+    expect_count(ERR_DIR_CE, 0, "park parity while the miss is parked");
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    idx = tb_top.u_tests.last_rec(13, l, REQ_READ_SHARED, first);
+    tb_top.u_tests.expect_rec(idx, GS_E, HOME, 0, "park parity: miss issued again");
+    key = rec_key(13, req_log[first].txn);
+    entry = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    tb_check(comp_home_txn.exists(key), "park parity: no COMP_DATA seen for the miss");
+    expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "park parity");
+    tb_top.u_tests.expect_no_errors("park parity", int'(ERR_DIR_CE));
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h4, 32'hFF, "park parity IRQ_STATUS");
+
+    // the interrupt follows ERR_DIR_CE's enable
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hFB);
+    expect_irq(0, "park parity with every other class enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h4);
+    expect_irq(1, "park parity with ERR_DIR_CE enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h4);
+    expect_irq(0, "park parity after the log was cleared");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // used up: a second miss that parks in the same way is replayed without an error
+    first = req_log.size();
+    for (int w = 0; w < ways; w++) begin
+      l = (tb_variant_md != 0) ? make_md_line(311, w) : make_line(901, 1 + w);
+      fab_hold_next[w][CH_RSP] += 300 + 4 * w;
+      push_req(w, REQ_READ_SHARED, l, tb_cycle);
+    end
+    wait_done(first, ways);
+    l = (tb_variant_md != 0) ? make_md_line(311, 50) : make_line(901, 30);
+    do_req(13, REQ_READ_SHARED, l, idx);
+    tb_top.u_tests.expect_rec(idx, GS_E, HOME, 0, "park parity: a later parked miss");
+    wait_idle();
+    wait_cycles(10);
+    expect_count(ERR_DIR_CE, 1, "park parity after a second parked miss");
+  endtask
+
+  // INJECT.IO_BE spoils the byte enables of the next WR_DATA beat written to the data buffer, so
+  // that beat's byte 0 enable is stored inverted. A full write or a partial write merged over a
+  // dirty line does not read them and uses the error up without effect. A partial write over
+  // memory goes out with the enables as read and both beats poisoned, ERR_BUF_PAR names
+  // {slot, beat} and agent 31, the writer gets COMP, and the next reader gets poison.
+  task automatic t_io_be_parity(output string reason);
+    line_addr_t full_line;
+    line_addr_t dirty_line;
+    line_addr_t bad_line;
+    line_addr_t clean_line;
+    line_data_t data;
+    line_data_t old;
+    line_be_t be;
+    line_be_t be_read;
+    trk_id_t slot;
+    int idx;
+    int key;
+    reason = "";
+    full_line = make_line(1510, 6);
+    dirty_line = make_line(1511, 6);
+    bad_line = make_line(1512, 6);
+    clean_line = make_line(1513, 6);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // a full write takes the error and ignores it
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    tb_top.u_mon.model.io_be_beat = 0;
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE, full_line, tb_top.u_tests.u_ext.random_line(),
+                                '1, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_count(ERR_BUF_PAR, 0, "byte-enable parity on a full write");
+    expect_mem_poison(full_line, 2'b00, "byte-enable parity on a full write");
+
+    // a partial write merged over a holder's dirty line ignores it too
+    make_modified(2, dirty_line, 64'h0bad_0be0_0000_0001);
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    tb_top.u_mon.model.io_be_beat = 0;
+    be = {32'h0000_ffff, 32'hff00_00ff};
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, dirty_line,
+                                tb_top.u_tests.u_ext.random_line(), be, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_count(ERR_BUF_PAR, 0, "byte-enable parity on a partial write over a dirty line");
+    expect_mem_poison(dirty_line, 2'b00, "byte-enable parity on a partial write over a dirty line");
+
+    // a partial write over memory, armed twice for one error. Byte 0 of each beat is enabled, so
+    // the inverted enable leaves memory's old byte 0 in place.
+    arm_inject(INJECT_IO_BE, "byte-enable parity");
+    arm_inject(INJECT_IO_BE, "byte-enable parity, armed again");
+    tb_top.u_mon.model.io_be_beat = 0;
+    old = golden_read(bad_line);
+    data = tb_top.u_tests.u_ext.random_line();
+    be = {32'h00f0_0ff1, 32'h8000_3c01};
+    be_read = be;
+    be_read[0] = 1'b0;
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, bad_line, data, be, '0, idx);
+    key = rec_key(IO0, req_log[idx].txn);
+    tb_check(pull_home_txn.exists(key), "byte-enable parity: no DATA_PULL seen for the write");
+    slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
+    tb_check(req_log[idx].done && req_log[idx].data_src != -2,
+             "byte-enable parity: the partial write did not get its COMP");
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    // memory holds what the enables as read wrote, poisoned
+    golden_mem[bad_line] = tb_top.u_tests.u_ext.merge_line(old, data, be_read);
+    tb_check(mem_read(bad_line) == golden_mem[bad_line], $sformatf(
+             "byte-enable parity: line %h holds %h in memory, expected %h with enables %h",
+             bad_line, mem_read(bad_line), golden_mem[bad_line], be_read));
+    expect_mem_poison(bad_line, 2'b11, "byte-enable parity on a partial write over memory");
+    expect_log(ERR_BUF_PAR, 1, line_addr_t'({slot, 1'b0}), HOME, 1, 0, "byte-enable parity");
+    tb_top.u_tests.expect_no_errors("byte-enable parity", int'(ERR_BUF_PAR));
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h40, 32'hFF, "byte-enable parity IRQ_STATUS");
+
+    // the interrupt follows ERR_BUF_PAR's enable
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'hBF);
+    expect_irq(0, "byte-enable parity with every other class enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h40);
+    expect_irq(1, "byte-enable parity with ERR_BUF_PAR enabled");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h40);
+    expect_irq(0, "byte-enable parity after the log was cleared");
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // the next reader of the line gets both beats poisoned
+    expect_poison[bad_line] = 1;
+    do_req(5, REQ_READ_SHARED, bad_line, idx);
+    expect_comp_poison(idx, 2'b11, "byte-enable parity: read after the write");
+
+    // used up: the next partial write over memory is clean
+    be = {32'hffff_0001, 32'h0000_0f01};
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, clean_line,
+                                tb_top.u_tests.u_ext.random_line(), be, '0, idx);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    expect_mem_poison(clean_line, 2'b00, "byte-enable parity after the error was used");
+    expect_count(ERR_BUF_PAR, 1, "byte-enable parity after the error was used");
+  endtask
 
 endmodule

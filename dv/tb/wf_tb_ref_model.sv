@@ -126,6 +126,11 @@ package wf_tb_ref_model;
     return 1'b0;
   endfunction
 
+  // An atomic whose operation code is 7 or whose PA[2:0] is not zero
+  function automatic bit malformed_atomic(req_msg_t msg);
+    return msg.opcode == REQ_ATOMIC && (msg.atomic_op == 3'd7 || msg.addr[2:0] != 3'd0);
+  endfunction
+
   // Opcodes that may carry a speculative memory read from allocation
   function automatic bit reads_at_alloc(req_opcode_e opcode);
     return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ, REQ_ATOMIC};
@@ -473,6 +478,9 @@ package wf_tb_ref_model;
     // An I/O write beyond its agent's limit of eight is served without order
     bit io_unordered;
 
+    // the beat of the pulled data whose byte enables were stored with an injected error
+    int be_error_beat;
+
     // data
     bit needs_read;
     wf_ref_read rd;
@@ -497,6 +505,7 @@ package wf_tb_ref_model;
       pull_due = 1'b0;
       wr_due = 1'b0;
       err_due = 1'b0;
+      be_error_beat = -1;
       needs_read = 1'b0;
       resp_done_cycle = 0;
       rd = null;
@@ -604,6 +613,9 @@ package wf_tb_ref_model;
     bit md_unknown_any;
     // MD: INJECT.META armed, for the next lookup that decides from a metadata word in memory
     bit meta_armed;
+    // INJECT.IO_BE armed: the beat of the next pulled line that takes the error. The model sees
+    // a pulled line only once both beats are in, so the test names the beat that comes first.
+    int io_be_beat;
     bit degraded[sf_set_t];
 
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
@@ -614,6 +626,10 @@ package wf_tb_ref_model;
     bit ue_lost[line_addr_t];
     int dir_hits;
     int dir_misses;
+
+    // errors the ingress and the atomics unit must log for refused and malformed requests
+    int err_slice_count;
+    int err_proto_count;
 
     // specification state
     wf_ref_line lines[line_addr_t];
@@ -688,12 +704,15 @@ package wf_tb_ref_model;
       ue_armed = 0;
       md_unknown_any = 1'b0;
       meta_armed = 1'b0;
+      io_be_beat = -1;
       degraded.delete();
       ue_line.delete();
       ue_way0.delete();
       ue_lost.delete();
       dir_hits = 0;
       dir_misses = 0;
+      err_slice_count = 0;
+      err_proto_count = 0;
       for (int i = 0; i < TRK_ENTRIES; i++) by_trk[i] = null;
       for (int a = 0; a < NUM_AGENTS; a++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -791,10 +810,14 @@ package wf_tb_ref_model;
       t.arrive_cycle = now;
       by_key[key] = t;
 
-      // wrong slice, or an opcode its source may not send: consumed and answered with an error
+      // wrong slice, or an opcode its source may not send: consumed and answered with an error.
+      // A refused request sent with granted set spends the grant its agent holds for its class.
       if (slice_of(t.line) != slice_id || !opcode_allowed(msg.opcode, msg.src)) begin
         t.status  = TS_REJECTED;
         t.err_due = 1'b1;
+        if (slice_of(t.line) != slice_id) err_slice_count++;
+        if (!opcode_allowed(msg.opcode, msg.src)) err_proto_count++;
+        if (msg.granted && grants_avail[msg.src][t.cls] > 0) grants_avail[msg.src][t.cls]--;
         return;
       end
 
@@ -1058,6 +1081,8 @@ package wf_tb_ref_model;
       e.value.trk_id = r.trk_id;
       e.value.req_txn = t.req.txn;
       e.value.line_addr = t.line;
+      // the atomics unit, not the directory, turns a malformed atomic's data into RSP_ERR
+      if (malformed_atomic(t.req)) e.care.data_rsp = 1'b0;
       diffs = compare_result(e, r);
       checks++;
       if (diffs != "")
@@ -1125,6 +1150,11 @@ package wf_tb_ref_model;
         end
       end
       t.dat_due  = e.value.data_rsp;
+      if (malformed_atomic(t.req)) begin
+        t.dat_due = 1'b0;
+        t.err_due = 1'b1;
+        err_proto_count++;
+      end
       t.ack_due  = e.value.compack;
       t.pull_due = e.value.pull;
       t.wr_due   = e.value.pull;
@@ -1290,6 +1320,13 @@ package wf_tb_ref_model;
           last_msg_state = DIR_I;
           last_msg_depth = 0;
           t.err_due = 1'b0;
+          // a malformed atomic is answered only once its line, with the word unchanged, is made
+          if (t.status == TS_COMMITTED) begin
+            check(t.write_made, $sformatf(
+                  "RSP_ERR for %s before every holder answered and its data was pulled", t.name()));
+            try_complete(t);
+            return;
+          end
           t.status = TS_DONE;
           t.done_cycle = now;
           by_key.delete(key);
@@ -1621,6 +1658,8 @@ package wf_tb_ref_model;
           t.wr_data = d.data;
           t.wr_be   = d.be;
           t.wr_poison = d.poison;
+          t.be_error_beat = io_be_beat;
+          io_be_beat = -1;
           if (t.exp.row == ROW_VIC_OWNER) mark_reads_stale(t.line);
           make_writes(t);
           try_complete(t);
@@ -1675,6 +1714,7 @@ package wf_tb_ref_model;
     function void make_writes(wf_ref_txn t);
       line_data_t base;
       line_data_t result;
+      line_be_t mask;
       logic [63:0] old_word;
       logic [63:0] new_word;
       logic [BEATS-1:0] base_poison;
@@ -1696,7 +1736,13 @@ package wf_tb_ref_model;
           else if (t.have_dirty)
             queue_write(t, merge_bytes(t.dirty_data, t.wr_data, t.wr_be), '1,
                         poison_after(base_poison, t.wr_be, t.wr_poison));
-          else queue_write(t, t.wr_data, t.wr_be, poison_after('0, t.wr_be, t.wr_poison));
+          else if (t.be_error_beat >= 0) begin
+            // the enables go out as read, with byte 0 of the bad beat inverted, and both beats
+            // poisoned
+            mask = t.wr_be;
+            mask[t.be_error_beat*BE_W] = !mask[t.be_error_beat*BE_W];
+            queue_write(t, t.wr_data, mask, '1);
+          end else queue_write(t, t.wr_data, t.wr_be, poison_after('0, t.wr_be, t.wr_poison));
           t.write_made = 1'b1;
         end
         ROW_ATOMIC: begin
@@ -1712,7 +1758,8 @@ package wf_tb_ref_model;
           end
           w = int'(t.req.addr[5:3]);
           old_word = base[w*64+:64];
-          new_word = atomic_result(t.req.atomic_op, old_word, t.wr_data[63:0], t.wr_data[127:64]);
+          new_word = malformed_atomic(t.req) ? old_word :
+              atomic_result(t.req.atomic_op, old_word, t.wr_data[63:0], t.wr_data[127:64]);
           result = base;
           result[w*64+:64] = new_word;
           // the result word is a clean partial write, so the beats keep the old line's poison
@@ -1738,7 +1785,8 @@ package wf_tb_ref_model;
       last_msg_depth = t.depth_at_commit;
       if (t.status != TS_COMMITTED) return;
       if (!t.all_resp_in()) return;
-      if (t.dat_due || t.ack_due || t.pull_due || t.wr_due || t.rsp_q.size() != 0) return;
+      if (t.dat_due || t.ack_due || t.pull_due || t.wr_due || t.err_due || t.rsp_q.size() != 0)
+        return;
       t.status = TS_DONE;
       t.done_cycle = now;
       l = line_of(t.line);
