@@ -62,7 +62,7 @@ unit-tests: $(UNIT_TESTS:%=unit-%)
 # The reference model on its own, against hand-written message sequences
 ref-model-selftest:
 	@mkdir -p $(BUILD)/selftest
-	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/selftest/obj rtl/wf_pkg.sv dv/tb/wf_tb_pkg.sv dv/tb/wf_tb_ref_model.sv \
+	JOBS=$(JOBS) dv/build_tb.sh $(BUILD)/selftest/obj rtl/wf_cfg_pkg.sv rtl/wf_pkg.sv dv/tb/wf_tb_pkg.sv dv/tb/wf_tb_ref_model.sv \
 	  dv/tb/tb_ref_model_selftest.sv --top-module tb_ref_model_selftest \
 	  > $(BUILD)/selftest/build.log 2>&1 || { tail -30 $(BUILD)/selftest/build.log; exit 1; }
 	$(BUILD)/selftest/obj/tb > $(BUILD)/selftest/run.log 2>&1; grep '^RESULT' $(BUILD)/selftest/run.log

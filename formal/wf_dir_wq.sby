@@ -14,10 +14,11 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang wf_pkg.sv wf_dir_wq.sv wf_dir_wq_fv.sv --top wf_dir_wq_fv -G DEPTH=4
+read_slang wf_cfg_pkg.sv wf_pkg.sv wf_dir_wq.sv wf_dir_wq_fv.sv --top wf_dir_wq_fv -G DEPTH=4
 prep -top wf_dir_wq_fv
 
 [files]
+../rtl/wf_cfg_pkg.sv
 ../rtl/wf_pkg.sv
 ../rtl/wf_dir_wq.sv
 wf_dir_wq_fv.sv

@@ -14,10 +14,11 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang wf_pkg.sv wf_rr_arb.sv wf_snp_track.sv wf_snp_track_fv.sv --top wf_snp_track_fv
+read_slang wf_cfg_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_snp_track.sv wf_snp_track_fv.sv --top wf_snp_track_fv
 prep -top wf_snp_track_fv
 
 [files]
+../rtl/wf_cfg_pkg.sv
 ../rtl/wf_pkg.sv
 ../rtl/wf_rr_arb.sv
 ../rtl/wf_snp_track.sv

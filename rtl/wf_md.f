@@ -1,3 +1,4 @@
+rtl/wf_cfg_pkg.sv
 rtl/wf_pkg.sv
 rtl/wf_secded_pkg.sv
 rtl/wf_mem_pkg.sv

@@ -36,8 +36,8 @@ package wf_pkg;
   typedef logic [IO_SEQ_W-1:0] io_seq_t;
 
   // Tracker
-  localparam int unsigned TRK_ENTRIES = 128;
-  localparam int unsigned TRK_ID_W = 7;
+  localparam int unsigned TRK_ENTRIES = wf_cfg_pkg::TRK_ENTRIES;
+  localparam int unsigned TRK_ID_W = $clog2(TRK_ENTRIES);
   localparam int unsigned TRK_CNT_W = TRK_ID_W + 1;
   typedef logic [TRK_ID_W-1:0] trk_id_t;
   typedef logic [TRK_ENTRIES-1:0] trk_vec_t;
@@ -51,9 +51,9 @@ package wf_pkg;
     POOL_EVICT = 3'd4
   } pool_e;
   localparam int unsigned NUM_POOLS = 5;
-  localparam int unsigned RSV_VICTIM = 4;
-  localparam int unsigned RSV_IO = 8;
-  localparam int unsigned RSV_EVICT = 4;
+  localparam int unsigned RSV_VICTIM = wf_cfg_pkg::RSV_VICTIM;
+  localparam int unsigned RSV_IO = wf_cfg_pkg::RSV_IO;
+  localparam int unsigned RSV_EVICT = wf_cfg_pkg::RSV_EVICT;
   localparam int unsigned POOL_SHARED_SIZE = TRK_ENTRIES - RSV_VICTIM - 2 * RSV_IO - RSV_EVICT;
 
   // Request classes, each with its own REQ credits and queue
@@ -74,12 +74,17 @@ package wf_pkg;
   localparam int unsigned NUM_RPOOLS = 4;
 
   // Memory side
-  localparam int unsigned READ_SLOTS = 64;
-  localparam int unsigned READ_SLOT_W = 6;
-  localparam int unsigned MEM_WQ_ENTRIES = 16;
-  localparam int unsigned MEM_WR_PENDING = 64;
-  localparam int unsigned EVICT_SLOTS = 16;
-  localparam int unsigned MD_WB_ENTRIES = 64;
+  localparam int unsigned READ_SLOTS = wf_cfg_pkg::READ_SLOTS;
+  localparam int unsigned READ_SLOT_W = $clog2(READ_SLOTS);
+  localparam int unsigned MEM_WQ_ENTRIES = wf_cfg_pkg::MEM_WQ_ENTRIES;
+  localparam int unsigned MEM_WR_PENDING = wf_cfg_pkg::MEM_WR_PENDING;
+  localparam int unsigned EVICT_SLOTS = wf_cfg_pkg::EVICT_SLOTS;
+  localparam int unsigned MD_WB_ENTRIES = wf_cfg_pkg::MD_WB_ENTRIES;
+
+  // A write's AWID is its pending-write entry, which serves the data writes and, beside them,
+  // the eviction placeholders (SF) or the metadata writebacks (MD). An ARID is a read slot.
+  localparam int unsigned WR_ID_SPACE =
+      MEM_WR_PENDING + ((MD_WB_ENTRIES > EVICT_SLOTS) ? MD_WB_ENTRIES : EVICT_SLOTS);
 
   // Data path
   localparam int unsigned DATA_W = 256;
@@ -100,7 +105,7 @@ package wf_pkg;
   typedef logic [ACK_CNT_W-1:0] ack_cnt_t;
 
   // AXI4 master
-  localparam int unsigned AXI_ID_W = 7;
+  localparam int unsigned AXI_ID_W = $clog2((WR_ID_SPACE > READ_SLOTS) ? WR_ID_SPACE : READ_SLOTS);
   localparam int unsigned AXI_ADDR_W = ADDR_W;
   localparam int unsigned AXI_DATA_W = DATA_W;
   localparam int unsigned AXI_STRB_W = BE_W;
@@ -308,7 +313,7 @@ package wf_pkg;
   localparam int unsigned MD_ENTRY_W = MD_ENTRY_DATA_W + MD_ENTRY_ECC_W;
   localparam int unsigned MD_ROW_USED_W = MD_WAYS * MD_ENTRY_W + SF_ROWMETA_W;
   localparam int unsigned MD_INIT_CYCLES = MD_ROWS;
-  localparam int unsigned MD_WB_IDX_W = 6;
+  localparam int unsigned MD_WB_IDX_W = $clog2(MD_WB_ENTRIES);
   localparam int unsigned MD_HU_ENTRIES = 8;
 
   typedef logic [MD_SET_W-1:0] md_set_t;
@@ -509,7 +514,7 @@ package wf_pkg;
   // Atomics unit. Rows of the operand table are taken when an atomic's DATA_PULL goes out and
   // freed when its transaction completes.
   localparam int unsigned ATM_ROWS = 16;
-  localparam int unsigned ATM_ROW_W = 4;
+  localparam int unsigned ATM_ROW_W = $clog2(ATM_ROWS);
   localparam int unsigned ATM_WORD_W = 64;
   localparam int unsigned ATM_OP_W = 3;
   typedef logic [ATM_WORD_W-1:0] atm_word_t;

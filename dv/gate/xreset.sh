@@ -13,7 +13,7 @@ mkdir -p "$folder"
 
 # The netlist instantiates only library cells, so the package is read for the testbench's types alone
 iverilog -g2012 -o "$folder/gate_$name.vvp" -s "tb_gate_$name" \
-  rtl/wf_pkg.sv "$netlist" "$cells"/*RVT*.v "$cells/empty.v" "dv/gate/tb_gate_$name.sv" \
+  rtl/wf_cfg_pkg.sv rtl/wf_pkg.sv "$netlist" "$cells"/*RVT*.v "$cells/empty.v" "dv/gate/tb_gate_$name.sv" \
   > "$folder/gate_$name.build.log" 2>&1 || { tail -20 "$folder/gate_$name.build.log"; exit 1; }
 vvp -n "$folder/gate_$name.vvp" > "$folder/gate_$name.log" 2>&1 || true
 grep "^gate_$name:" "$folder/gate_$name.log" || { tail -20 "$folder/gate_$name.log"; exit 1; }

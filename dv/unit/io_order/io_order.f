@@ -1,3 +1,4 @@
+rtl/wf_cfg_pkg.sv
 rtl/wf_pkg.sv
 rtl/wf_rf_128x64.sv
 rtl/wf_io_order.sv

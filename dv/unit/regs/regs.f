@@ -1,3 +1,4 @@
+rtl/wf_cfg_pkg.sv
 rtl/wf_pkg.sv
 rtl/wf_ras.sv
 rtl/wf_regs.sv

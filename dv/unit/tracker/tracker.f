@@ -1,3 +1,4 @@
+rtl/wf_cfg_pkg.sv
 rtl/wf_pkg.sv
 rtl/wf_rr_arb.sv
 rtl/wf_trk_pick.sv
