@@ -1,4 +1,5 @@
-// One data buffer bank: 64 rows of one beat with per-byte even parity, in five register files
+// One data buffer bank: a row of one beat per two slots, with per-byte even parity, in five
+// register files
 module wf_buf_bank
   import wf_pkg::*;
 #(
@@ -43,7 +44,9 @@ module wf_buf_bank
   assign wr_mask = {{SPARE_W{1'b0}}, wr_be, wr_data_mask};
 
   for (genvar i = 0; i < RF_COUNT; i++) begin : g_rf
-    wf_rf_64x64 u_rf (
+    wf_rf_64x64 #(
+        .ROWS(TRK_ENTRIES / 2)
+    ) u_rf (
         .clk    (clk),
         .rd_en  (rd_en),
         .rd_addr(rd_row),

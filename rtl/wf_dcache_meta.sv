@@ -294,7 +294,9 @@ module wf_dcache_meta
   assign meta_wr_en = arrive_q && !arrive_meta_q.stale && !committed_q[arrive_meta_q.trk_id];
   assign meta_wr = '{bad: arrive_meta_q.err || arrive_ue, ce: arrive_ce, state: arrive_state};
 
-  wf_rf_128x64 u_meta_rf (
+  wf_rf_128x64 #(
+      .ROWS(TRK_ENTRIES)
+  ) u_meta_rf (
       .clk    (clk),
       .rd_en  (look_rd_valid),
       .rd_addr(look_rd_id),
@@ -338,7 +340,9 @@ module wf_dcache_meta
           line_addr: wait_lookup.line_addr
       };
 
-  wf_rf_128x64 u_payload_rf (
+  wf_rf_128x64 #(
+      .ROWS(TRK_ENTRIES)
+  ) u_payload_rf (
       .clk    (clk),
       .rd_en  (payload_rd_en),
       .rd_addr(payload_rd_id),

@@ -235,7 +235,9 @@ module wf_dir_park
   // while it replays, so a read never meets a write of its own row.
   assign park_write = park_valid && !park_replay;
 
-  wf_rf_128x64 u_rf (
+  wf_rf_128x64 #(
+      .ROWS(TRK_ENTRIES)
+  ) u_rf (
       .clk    (clk),
       .rd_en  (read),
       .rd_addr(pick_id_q),

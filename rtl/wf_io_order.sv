@@ -235,7 +235,9 @@ module wf_io_order
     end
   end
 
-  wf_rf_128x64 u_be_rf (
+  wf_rf_128x64 #(
+      .ROWS(TRK_ENTRIES)
+  ) u_be_rf (
       .clk    (clk),
       .rd_en  (be_rd_en),
       .rd_addr(trk_io_wr_id),

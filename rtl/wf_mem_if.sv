@@ -218,7 +218,9 @@ module wf_mem_if
 
     assign commit_meta = '{state: dir_res.next_state, vec: dir_res.next_vec};
 
-    wf_rf_128x64 u_commit_rf (
+    wf_rf_128x64 #(
+        .ROWS(TRK_ENTRIES)
+    ) u_commit_rf (
         .clk    (clk),
         .rd_en  (wr_fire),
         .rd_addr(wr_req.trk_id),

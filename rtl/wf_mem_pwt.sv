@@ -625,13 +625,15 @@ module wf_mem_pwt
   // through the write mask, so no read is needed.
   logic [63:0] be_rd_data;
 
-  wf_rf_64x64 u_be_rf (
+  wf_rf_64x64 #(
+      .ROWS(MEM_WQ_ENTRIES)
+  ) u_be_rf (
       .clk    (clk),
       .rd_en  (wseq_be_read),
-      .rd_addr(6'(wseq_wq)),
+      .rd_addr(wseq_wq),
       .rd_data(be_rd_data),
       .wr_en  (wq_take || merge_push),
-      .wr_addr(6'(wq_take ? wq_new : wr_queued_wq)),
+      .wr_addr(wq_take ? wq_new : wr_queued_wq),
       .wr_data(wq_take ? st_be_q : '1),
       .wr_mask(wq_take ? '1 : st_be_q)
   );
@@ -718,7 +720,9 @@ module wf_mem_pwt
   if (HAS_MD) begin : g_meta
     logic [63:0] meta_rd_data;
 
-    wf_rf_128x64 u_meta_rf (
+    wf_rf_128x64 #(
+        .ROWS(PWT_ENTRIES)
+    ) u_meta_rf (
         .clk    (clk),
         .rd_en  (aw_load),
         .rd_addr(aw_load_idx),

@@ -1,13 +1,17 @@
-// 64x64 1R1W register file with per-bit write mask (fakeregfile_64x64)
-module wf_rf_64x64 (
-    input  logic        clk,
-    input  logic        rd_en,
-    input  logic [ 5:0] rd_addr,
-    output logic [63:0] rd_data,
-    input  logic        wr_en,
-    input  logic [ 5:0] wr_addr,
-    input  logic [63:0] wr_data,
-    input  logic [63:0] wr_mask
+// 64x64 1R1W register file with per-bit write mask (fakeregfile_64x64). A configuration
+// with fewer rows keeps the macro and uses its low rows.
+module wf_rf_64x64 #(
+    parameter  int unsigned ROWS   = 64,
+    localparam int unsigned ADDR_W = $clog2(ROWS)
+) (
+    input  logic              clk,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [      63:0] rd_data,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [      63:0] wr_data,
+    input  logic [      63:0] wr_mask
 );
 
 `ifdef SYNTHESIS
@@ -15,18 +19,16 @@ module wf_rf_64x64 (
   fakeregfile_64x64 u_macro (
       .rclk     (clk),
       .ren_in   (rd_en),
-      .raddr_in (rd_addr),
+      .raddr_in (6'(rd_addr)),
       .rdata_out(rd_data),
       .wclk     (clk),
       .wen_in   (wr_en),
-      .waddr_in (wr_addr),
+      .waddr_in (6'(wr_addr)),
       .wdata_in (wr_data),
       .wmask_in (wr_mask)
   );
 
 `else
-
-  localparam int unsigned ROWS = 64;
 
   logic [63:0] mem_q[ROWS];
 
