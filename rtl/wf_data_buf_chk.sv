@@ -22,11 +22,11 @@ module wf_data_buf_chk
     input trk_id_t                         trk_buf_alloc_id,
     input logic    [TRK_ENTRIES*BEATS-1:0] poison_q,
 
-    input logic       init_done,
-    input logic [3:0] bank_wr_en,
-    input logic [5:0] bank_wr_row[4],
-    input logic [3:0] bank_rd_en,
-    input logic [5:0] bank_rd_row[4]
+    input logic                init_done,
+    input logic [         3:0] bank_wr_en,
+    input logic [TRK_ID_W-2:0] bank_wr_row[4],
+    input logic [         3:0] bank_rd_en,
+    input logic [TRK_ID_W-2:0] bank_rd_row[4]
 );
 
   logic [1:0] mem_wr_bank;

@@ -63,8 +63,6 @@ module wf_mem_rd
     input  logic       head_done
 );
 
-  localparam int unsigned ID_PAD_W = AXI_ID_W - READ_SLOT_W;
-
   rd_state_e    state_q             [READ_SLOTS];
   trk_id_t      trk_id_q            [READ_SLOTS];
   line_addr_t   line_q              [READ_SLOTS];
@@ -305,7 +303,7 @@ module wf_mem_rd
   end
 
   assign home_axi_arvalid = arvalid_q;
-  assign home_axi_arid = {{ID_PAD_W{1'b0}}, ar_slot_q};
+  assign home_axi_arid = AXI_ID_W'(ar_slot_q);
   assign home_axi_araddr = {ar_line_q, {LINE_OFS_W{1'b0}}};
   assign home_axi_arlen = ar_meta_only_q ? 8'd0 : 8'(BEATS - 1);
   assign home_axi_arsize = 3'($clog2(AXI_STRB_W));

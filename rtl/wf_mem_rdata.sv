@@ -126,8 +126,8 @@ module wf_mem_rdata
           meta: head.meta
       };
 
-  // The upper ID bit is never issued
+  // The ID bits above the read slots are never issued
   logic unused_r;
-  assign unused_r = fifo_in_ready ^ (^axi_home_rid[AXI_ID_W-1:READ_SLOT_W]);
+  assign unused_r = fifo_in_ready ^ (^(axi_home_rid >> READ_SLOT_W));
 
 endmodule
