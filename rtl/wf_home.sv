@@ -88,6 +88,50 @@ module wf_home
   // Error sources, in the order a log prefers them within one class
   localparam int unsigned NUM_ERR_SRC = 15;
 
+  // Configuration rules. The data buffer splits a slot into its row and bank bits, the park
+  // table and the staged picks take entries in groups of eight, and the register files hold at
+  // most 128 rows. A tracker ID must also leave the top bit of an agent's txn clear.
+  localparam int unsigned RESERVED = RSV_VICTIM + 2 * RSV_IO + RSV_EVICT;
+  localparam int unsigned WQ_RF_ROWS = 64;
+  localparam int unsigned WB_ROOM_MIN = 4;
+
+  if ((TRK_ENTRIES & (TRK_ENTRIES - 1)) != 0 || TRK_ENTRIES < 8 || TRK_ENTRIES > 128)
+  begin : g_bad_trk
+    $error("TRK_ENTRIES (%0d) must be a power of two from 8 to 128", TRK_ENTRIES);
+  end
+  if (RESERVED >= TRK_ENTRIES) begin : g_bad_reserve
+    $error("pool reservations (%0d) leave no shared entry of the %0d", RESERVED, TRK_ENTRIES);
+  end
+  if (RSV_VICTIM < 1) begin : g_bad_victim
+    $error("RSV_VICTIM (%0d) must be at least 1", RSV_VICTIM);
+  end
+  if (RSV_IO < IO_MAX_OUTSTANDING) begin : g_bad_io
+    $error("RSV_IO (%0d) must hold the %0d writes an I/O agent may have in flight", RSV_IO,
+           IO_MAX_OUTSTANDING);
+  end
+  if (RSV_EVICT < EVC_HELD) begin : g_bad_evict_reserve
+    $error("RSV_EVICT (%0d) must cover the %0d entries held for evictions", RSV_EVICT, EVC_HELD);
+  end
+  if (READ_SLOTS < 2 || READ_SLOTS > TRK_ENTRIES) begin : g_bad_read
+    $error("READ_SLOTS (%0d) must be from 2 to TRK_ENTRIES (%0d)", READ_SLOTS, TRK_ENTRIES);
+  end
+  if (MEM_WQ_ENTRIES < 2 || MEM_WQ_ENTRIES > MEM_WR_PENDING || MEM_WQ_ENTRIES > WQ_RF_ROWS)
+  begin : g_bad_write_queue
+    $error("MEM_WQ_ENTRIES (%0d) must be from 2 to MEM_WR_PENDING (%0d) and at most %0d",
+           MEM_WQ_ENTRIES, MEM_WR_PENDING, WQ_RF_ROWS);
+  end
+  if (WR_ID_SPACE > 128) begin : g_bad_pending
+    $error("MEM_WR_PENDING and its placeholders or writebacks (%0d) exceed 128 entries",
+           WR_ID_SPACE);
+  end
+  if (EVICT_SLOTS < 2 || EVICT_SLOTS > TRK_ENTRIES) begin : g_bad_evict
+    $error("EVICT_SLOTS (%0d) must be from 2 to TRK_ENTRIES (%0d)", EVICT_SLOTS, TRK_ENTRIES);
+  end
+  if (MD_WB_ENTRIES <= WB_ROOM_MIN) begin : g_bad_writeback
+    $error("MD_WB_ENTRIES (%0d) must exceed the %0d kept free for D0 to D3", MD_WB_ENTRIES,
+           WB_ROOM_MIN);
+  end
+
   logic rst_sync_n;
 
   // Ingress to tracker, snoop engine and data buffer
