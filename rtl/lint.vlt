@@ -6,3 +6,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/wf_secded_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv"
 // The synchronizer's last flop is the asynchronous reset of every other flop, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*rtl/wf_rst_sync.sv"
+// A small configuration's file holds the one configuration package under its usual name
+lint_off -rule DECLFILENAME -file "*rtl/cfg/wf_cfg_*_pkg.sv"
