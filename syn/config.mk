@@ -1,13 +1,21 @@
 # OpenROAD flow configuration of wf_home, one variant per run (WF_VARIANT = sf or md)
 # DESIGN_NAME may be set to one unit (wf_tracker, wf_dir_pipe, ...) to synthesize it alone.
 # The flow ignores VARIANT on a unit that has no such parameter.
+# WF_CONFIG = small takes the small configuration's file list from rtl/cfg/ and adds _small to the
+# nickname, so its results sit beside those of the full size.
 WF_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 WF_VARIANT ?= sf
+export WF_CONFIG ?= full
+
+WF_FLIST_full   = rtl/wf_$(WF_VARIANT).f
+WF_FLIST_small  = rtl/cfg/wf_$(WF_VARIANT)_small.f
+WF_SUFFIX_full  =
+WF_SUFFIX_small = _small
 
 export DESIGN_NAME       ?= wf_home
-export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(WF_VARIANT)
+export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(WF_VARIANT)$(WF_SUFFIX_$(WF_CONFIG))
 export PLATFORM           = asap7
-export VERILOG_FILES     := $(addprefix $(WF_ROOT)/,$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(WF_ROOT)/rtl/wf_$(WF_VARIANT).f))
+export VERILOG_FILES     := $(addprefix $(WF_ROOT)/,$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(WF_ROOT)/$(WF_FLIST_$(WF_CONFIG))))
 export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z)
 export SDC_FILE           = $(WF_ROOT)/syn/wf_home.sdc
 

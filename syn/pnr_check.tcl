@@ -72,6 +72,7 @@ if {$unconstrained ne ""} {
 # Slack at each corner, recovery and removal included
 set period [get_property [get_clocks clk] period]
 set lines {}
+lappend lines [format "%-28s %s" "Configuration" $::env(WF_CONFIG)]
 lappend lines [format "%-28s %d" "Standard cells" $cells]
 lappend lines [format "%-28s %d" "Macros" $macros]
 lappend lines [format "%-28s %d of %d" "Routed nets" $routed $nets]
