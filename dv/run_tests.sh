@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Top-level tests of dv/tests/tests.list: one testbench build per variant, then the tests spread over the cores.
+# WF_CONFIG=small builds the slice from the small configuration's file lists in rtl/cfg/, in top_small/.
 # A failing test named in the README's known-issues list is reported but does not fail the run. A line
 # "@skip <variant> <reason>" in the list skips every test of that variant and prints the reason.
 set -u
-build=$(realpath -m "${BUILD:-build}/top")
+build=$(realpath -m "${BUILD:-build}/top${WF_CONFIG:+_$WF_CONFIG}")
 jobs=${JOBS:-$(nproc)}
 test_jobs=${TEST_JOBS:-$(nproc)}
 list=dv/tests/tests.list
@@ -25,9 +26,11 @@ if [[ "${1:-}" == --variant ]]; then
   variant=$2
   param=0
   [[ "$variant" == md ]] && param=1
+  flist=rtl/wf_$variant.f
+  [[ -n "${WF_CONFIG:-}" ]] && flist=rtl/cfg/wf_${variant}_$WF_CONFIG.f
   rm -f "$build/$variant.built"
   JOBS=0 dv/build_tb.sh "$build/$variant" --coverage-line --coverage-user dv/coverage/tb.vlt -GVARIANT=$param \
-    -f "rtl/wf_$variant.f" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1 ||
+    -f "$flist" -f rtl/wf_chk.f -f dv/tb/tb.f --top-module tb_top > "$build/$variant.build.log" 2>&1 ||
     exit 0
   touch "$build/$variant.built"
   export -f run_one

@@ -10,6 +10,12 @@ module wf_tb_cov
   import wf_tb_ref_model::*;
 ();
 
+  // Occupancy bands of the tracker, the last one reaching into the reserves. At full size they
+  // start at 16 and 64 entries, and a small configuration draws them below its shared pool.
+  localparam int OCC_BUSY = TRK_ENTRIES / 8;
+  localparam int OCC_HEAVY = (TRK_ENTRIES / 2 < POOL_SHARED_SIZE - OCC_BUSY) ? TRK_ENTRIES / 2 :
+      POOL_SHARED_SIZE - OCC_BUSY;
+
   // Commit: tracker state (chain depth, occupancy) by lookup result, directory state and request
   covergroup cg_commit with function sample (
       int commit_depth,
@@ -23,10 +29,10 @@ module wf_tb_cov
       bins head_alone = {0}; bins one_waiter = {1}; bins many_waiters = {[2 : $]};
     }
     cp_occupancy: coverpoint commit_occupancy {
-      bins light = {[0 : 15]};
-      bins busy = {[16 : 63]};
-      bins heavy = {[64 : 103]};
-      bins reserved = {[104 : $]};
+      bins light = {[0 : OCC_BUSY - 1]};
+      bins busy = {[OCC_BUSY : OCC_HEAVY - 1]};
+      bins heavy = {[OCC_HEAVY : POOL_SHARED_SIZE - 1]};
+      bins reserved = {[POOL_SHARED_SIZE : $]};
     }
     cp_hit: coverpoint commit_hit {bins miss = {0}; bins hit = {1};}
     cp_state: coverpoint commit_state {

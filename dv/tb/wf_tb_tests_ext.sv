@@ -832,12 +832,12 @@ module wf_tb_tests_ext
     stray.tgt = HOME_ID;
     stray.opcode = RSP_COMP_ACK;
     stray.txn = 8'd5;
-    stray.home_txn = 7'd5;
+    stray.home_txn = trk_id_t'(5);
     agent_send(9, msg_rsp(stray));
     stray.src = 5'd10;
     stray.opcode = RSP_SNP_RESP;
     stray.txn = 8'd6;
-    stray.home_txn = 7'd6;
+    stray.home_txn = trk_id_t'(6);
     agent_send(10, msg_rsp(stray));
     wait_idle();
 
