@@ -318,6 +318,9 @@ Running
      - Only the performance targets
    * - ``make ci``
      - All the checks above side by side, as ``.ci/run`` does
+   * - ``make test-small``
+     - Lint of the small configuration and the top-level tests of ``dv/tests/small.list`` built
+       at that size (outside CI)
 
 One top-level test or a few are run with ``TESTS='<regex>' BUILD=build dv/run_tests.sh``. The
 variables ``JOBS`` (compile jobs, which the two variant builds share), ``TEST_JOBS`` (top-level
@@ -328,6 +331,14 @@ tests run at once per variant) and ``BUILD`` (the build folder) are taken by the
 .. code-block:: sh
 
    build/top/sf/tb +test=random_bp__2 +seed=2 +verilator+rand+reset+2 +verbose=1
+
+``WF_CONFIG=small`` builds the testbench around the small configuration (interface document,
+section Configuration) in ``build/top_small/``. The testbench takes its widths and table sizes
+from the packages, but some tests aim their stimulus at the full sizes (performance targets and
+streams, for example), so ``dv/tests/small.list`` names the tests whose stimulus does not depend
+on them: the directed reads, line chains, retries and credit grants, ``random_small``, the atomics
+and the I/O writes, each in both variants. The reference model and the monitor check them as at
+the full size.
 
 Coverage
 --------
