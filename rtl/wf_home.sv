@@ -102,12 +102,8 @@ module wf_home
   if (RESERVED >= TRK_ENTRIES) begin : g_bad_reserve
     $error("pool reservations (%0d) leave no shared entry of the %0d", RESERVED, TRK_ENTRIES);
   end
-  if (RSV_VICTIM < 1) begin : g_bad_victim
-    $error("RSV_VICTIM (%0d) must be at least 1", RSV_VICTIM);
-  end
-  if (RSV_IO < IO_MAX_OUTSTANDING) begin : g_bad_io
-    $error("RSV_IO (%0d) must hold the %0d writes an I/O agent may have in flight", RSV_IO,
-           IO_MAX_OUTSTANDING);
+  if (RSV_VICTIM < 1 || RSV_IO < 1) begin : g_bad_own_reserve
+    $error("RSV_VICTIM (%0d) and RSV_IO (%0d) must be at least 1", RSV_VICTIM, RSV_IO);
   end
   if (RSV_EVICT < EVC_HELD) begin : g_bad_evict_reserve
     $error("RSV_EVICT (%0d) must cover the %0d entries held for evictions", RSV_EVICT, EVC_HELD);

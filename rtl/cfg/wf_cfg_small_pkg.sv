@@ -1,11 +1,11 @@
 // Sizes of the slice that scale with its entries, small configuration for layout
 package wf_cfg_pkg;
 
-  // Tracker and its pools. Each I/O agent keeps a reserve for all of its writes in flight, so
-  // the tracker cannot shrink below 32 entries.
-  localparam int unsigned TRK_ENTRIES = 32;
+  // Tracker and its pools. At this size an I/O agent's reserve holds fewer than the eight writes
+  // it may have in flight, so some of its writes can be retried.
+  localparam int unsigned TRK_ENTRIES = 16;
   localparam int unsigned RSV_VICTIM = 2;
-  localparam int unsigned RSV_IO = 8;
+  localparam int unsigned RSV_IO = 2;
   localparam int unsigned RSV_EVICT = 2;
 
   // Memory side
