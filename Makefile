@@ -19,7 +19,7 @@ UNIT_TESTS := secded fabric regs dir_pipe mem_if tracker data_buf atomic io_orde
 # Parallel recipes in make ci, each compiling with two jobs
 CI_SLOTS  ?= $(shell nproc)
 
-.PHONY: all ci ci-times lint lint-small elab test test-small unit-tests ref-model-selftest top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
+.PHONY: all ci ci-times lint lint-small elab elab-small test test-small unit-tests ref-model-selftest top-tests coverage targets model formal mutants mutants-run mutants-eqy synth synth-units pnr clean
 
 all: lint elab test
 
@@ -54,8 +54,8 @@ elab-%:
 	VARIANT=$(ENUM_$*) FLIST=rtl/wf_$*.f \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
-# Small configuration (rtl/cfg/), outside CI: lint of both variants, then the top-level tests of
-# dv/tests/small.list, built and logged in $(BUILD)/top_small
+# Small configuration (rtl/cfg/), outside CI: lint and elaboration of both variants, and the
+# top-level tests of dv/tests/small.list, built and logged in $(BUILD)/top_small
 SMALL_TESTS = $(shell grep -v -e '^\#' -e '^$$' dv/tests/small.list | paste -sd'|')
 
 lint-small: $(VARIANTS:%=lint-small-%)
@@ -63,6 +63,13 @@ lint-small: $(VARIANTS:%=lint-small-%)
 lint-small-%:
 	$(VL) --lint-only -Wall rtl/lint.vlt -f rtl/cfg/wf_$*_small.f -f rtl/wf_chk.f --top-module wf_home -GVARIANT=$(VARIANT_$*)
 	$(SLANG) -q -f rtl/cfg/wf_$*_small.f -f rtl/wf_chk.f --top wf_home -G VARIANT=$(ENUM_$*)
+
+elab-small: $(VARIANTS:%=elab-small-%)
+
+elab-small-%:
+	@mkdir -p $(BUILD)/elab
+	VARIANT=$(ENUM_$*) FLIST=rtl/cfg/wf_$*_small.f \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*_small.log -c syn/elab.tcl
 
 test-small: lint-small
 	BUILD=$(BUILD) WF_CONFIG=small JOBS=$(TOP_JOBS) TESTS='$(SMALL_TESTS)' dv/run_tests.sh
