@@ -9,7 +9,8 @@ reference model from it. Internal timing is given only where a target depends on
 
 The message structs, opcodes and widths live in ``wf_pkg``. Both variants (SF with an on-chip
 snoop filter, MD with the directory in memory) have the same ports. The ``VARIANT`` parameter
-selects between them.
+selects between them. The sizes that scale with the number of entries come from a configuration
+package, and this document gives their full-size values (see `Configuration`_).
 
 Ports
 -----
@@ -1596,3 +1597,131 @@ of the slice must therefore also reset its AXI slave (so no R or B from before t
 arrives), its fabric port (credits in both directions and messages in flight) and the coherence
 state of every agent. A slice reset without them is not supported: a response from before it
 could match an entry allocated after it.
+
+Configuration
+-------------
+
+The tables that scale with the number of entries take their sizes from ``wf_cfg_pkg``, and
+``wf_pkg`` derives every width from them. The file list picks the package, so the RTL is the same
+at every size. ``rtl/wf_sf.f`` and ``rtl/wf_md.f`` read ``rtl/wf_cfg_pkg.sv``, the full size that
+the rest of this document describes. ``rtl/cfg/wf_sf_small.f`` and ``rtl/cfg/wf_md_small.f`` read
+``rtl/cfg/wf_cfg_small_pkg.sv``, a small configuration that we use to take the large units
+through layout. It is not a product: the performance figures above hold at the full size only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 14 14
+
+   * - Parameter
+     - Sets
+     - Full
+     - Small
+   * - ``TRK_ENTRIES``
+     - Tracker entries, and with them the data buffer slots, park table, snoop records and the
+       register files kept per entry
+     - 128
+     - 16
+   * - ``RSV_VICTIM``
+     - Entries reserved for Victims
+     - 4
+     - 2
+   * - ``RSV_IO``
+     - Entries reserved for each I/O agent
+     - 8
+     - 2
+   * - ``RSV_EVICT``
+     - Entries reserved for evictions
+     - 4
+     - 2
+   * - ``READ_SLOTS``
+     - Reads in flight
+     - 64
+     - 8
+   * - ``MEM_WQ_ENTRIES``
+     - Data writes still holding their data in the slice
+     - 16
+     - 4
+   * - ``MEM_WR_PENDING``
+     - Data writes from acceptance to B
+     - 64
+     - 8
+   * - ``EVICT_SLOTS``
+     - SF evictions in flight, and with them the eviction placeholders of the pending-write table
+     - 16
+     - 4
+   * - ``MD_WB_ENTRIES``
+     - MD metadata writebacks in flight
+     - 64
+     - 8
+
+The derived sizes change the ports and registers as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 36 14 14
+
+   * - Size
+     - Derived as
+     - Full
+     - Small
+   * - Shared tracker entries
+     - ``TRK_ENTRIES - RSV_VICTIM - 2 * RSV_IO - RSV_EVICT``
+     - 104
+     - 8
+   * - Tracker ID (``home_txn`` of SNP, RSP and DAT, and the ``txn`` of WR_DATA)
+     - log2 of ``TRK_ENTRIES`` bits
+     - 7
+     - 4
+   * - Pending-write table
+     - ``MEM_WR_PENDING`` plus ``EVICT_SLOTS`` (SF) or ``MD_WB_ENTRIES`` (MD)
+     - 80, 128
+     - 12, 16
+   * - AXI IDs (``arid``, ``rid``, ``awid``, ``bid``)
+     - log2 of the larger of ``READ_SLOTS`` and the larger pending-write table, rounded up
+     - 7
+     - 4
+   * - STATUS.ACTIVE
+     - Tracker ID plus one bit, from bit 8 upward
+     - 15:8
+     - 12:8
+
+The directory geometry, the fabric queues and credits, the snoop queues, the atomics operand
+table (which has room signalling of its own), the holders-unknown table and the I/O write window
+of eight do not change. The register files keep their macros at the small size and use their low
+rows.
+
+A configuration must keep the rules below. Each is an elaboration-time ``$error`` in ``wf_home``,
+which stops slang, Yosys and Verilator (the simulation builds take ``-Werror-USERERROR``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Rule
+     - Reason
+   * - ``TRK_ENTRIES`` is a power of two from 8 to 128
+     - The data buffer splits a slot into row and bank bits, the park table and the staged picks
+       take entries in groups of eight, the register files hold 128 rows, and a tracker ID must
+       leave the top bit of an agent's ``txn`` clear
+   * - ``RSV_VICTIM + 2 * RSV_IO + RSV_EVICT`` is below ``TRK_ENTRIES``
+     - Coherent requests have no reserve and need at least one shared entry
+   * - ``RSV_VICTIM`` and ``RSV_IO`` are at least 1
+     - Victims and each I/O agent have entries that no other pool can take
+   * - ``RSV_EVICT`` is at least 2
+     - The tracker holds two entries ready for evictions
+   * - ``READ_SLOTS`` is from 2 to ``TRK_ENTRIES``
+     - Every read belongs to a tracker entry
+   * - ``MEM_WQ_ENTRIES`` is from 2 to ``MEM_WR_PENDING`` and at most 64
+     - A write that holds data also awaits its B, and the byte enables sit in a 64-row register
+       file
+   * - The larger pending-write table has at most 128 entries
+     - Its MD metadata sits in a 128-row register file
+   * - ``EVICT_SLOTS`` is from 2 to ``TRK_ENTRIES``
+     - D2 and D3 can each start an eviction in one cycle, and each eviction lends a tracker
+       entry's data buffer slot
+   * - ``MD_WB_ENTRIES`` is above 4
+     - Four entries are kept free for the lookups in D0 to D3
+
+At the full size each I/O agent's reserve holds the eight writes it may have in flight. The small
+configuration's reserve of two does not, so there an I/O write can find its pool full and be
+retried.
