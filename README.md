@@ -113,6 +113,18 @@ tests of the directory-cache writeback and the metadata errors):
 | `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 | `make pnr` | Place and route of each unit in the OpenROAD flow from the same config and SDC, a sign-off check of each routed unit, and the checks on a synthesized netlist (outside CI) |
+| `make lint-small`, `make elab-small` | `make lint` and `make elab` on the small configuration (`rtl/cfg/wf_sf_small.f`, `rtl/cfg/wf_md_small.f`) |
+| `make test-small` | `make lint-small`, then the top-level tests of `dv/tests/small.list` on both variants built at the small configuration, in `build/top_small/` (outside CI) |
+
+The sizes that scale with the entries (tracker entries and pool reserves, read slots, write
+queue, pending writes, eviction slots and MD writebacks) come from the configuration package
+`wf_cfg_pkg`, which the file list picks, and `wf_pkg` derives every width from them. The
+file lists in `rtl/` read the full size. Those in `rtl/cfg/` read a small configuration with
+16 tracker entries (2 reserved for Victims, 2 for each I/O agent and 2 for evictions), 8 read slots, 4 write-queue entries, 8 pending writes, 4 eviction slots and
+8 MD writebacks, which we use to take the large units through layout. The interface document
+(section Configuration) lists the parameters and the rules that `wf_home` checks when it is
+elaborated. `WF_CONFIG=small` selects the small configuration in `dv/run_tests.sh`,
+`make synth` and `syn/pnr.mk`, and the synthesis and layout runs carry `_small` in their names.
 
 A testbench is built once per run and variant, with Verilator's line coverage on, and each test
 writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
@@ -141,10 +153,10 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The slice (`wf_home`), one module per file, file lists per variant, bound checkers |
+| `rtl/` | The slice (`wf_home`), one module per file, the full-size configuration package, file lists per variant, bound checkers; `rtl/cfg/` holds the small configuration and its file lists |
 | `dv/tb/` | Top-level testbench: caching and I/O agents, fabric model, AXI memory, APB driver, reference model, monitor and coverage |
 | `dv/unit/` | Unit testbenches of the tracker, directory pipeline, memory interface with data buffer, fabric units with the snoop engine, data buffer poison and injection, registers, SECDED, atomics unit with data buffer and I/O ordering |
-| `dv/tests/` | Test list and the case files the tests read |
+| `dv/tests/` | Test list, the list of tests run at the small configuration, and the case files the tests read |
 | `dv/mutants/` | Mutant table, draw and run scripts |
 | `dv/coverage/` | Coverage scope, exclusions and the merge and report script |
 | `dv/gate/` | Checks on a synthesized netlist: reset from X in Icarus, and unit and top-level tests with one unit replaced by its netlist |
@@ -297,10 +309,12 @@ other cell held in place, and runs the detailed router again. That second routin
 the whole unit and costs about as much time as the first. In `wf_fab_egress` the script found
 290 endpoints below 2 ps (worst -0.6 ps) and inserted 290 buffers, and the unit now passes.
 
-No unit has a size parameter: the tracker's 128 entries, the 64 read slots and the directory
-sizes are constants of `wf_pkg` that the whole slice shares. A unit above 40,000 cells can
-therefore be taken neither whole nor at a reduced size, and `make pnr` stops it after synthesis
-and counts it as failed.
+A unit above 40,000 cells at the full size is synthesized again at the small configuration
+(`WF_CONFIG=small`, see Using it) and laid out at that size, under the name
+`<unit>_<variant>_small`. The first line of its summary names the configuration it took. A unit
+still above the limit at the small size stops after synthesis and counts as failed. Only the
+tables that scale with the entries shrink; the directory RAMs, queues and other fixed structures
+keep their full size.
 
 Each routed row below comes from `make pnr PNR_UNITS=<unit>` with `NUM_CORES=2`, one unit per
 run. The cells after synthesis come from the same target, which synthesizes a unit before its
@@ -315,10 +329,16 @@ size check. The slacks are the worst at each corner after extraction.
 | `wf_regs` | 12,795 | | | | | | | | | not run |
 | `wf_atomic` | 22,413 | | | | | | | | | not run |
 | `wf_fab_ingress` | 30,629 | | | | | | | | | not run |
-| `wf_snoop`, `wf_dir_pipe`, `wf_mem_if`, `wf_tracker` | 74,693 to 208,585 in `make synth` | not taken | | | | | | | | over the limit, without a size parameter |
+| `wf_tracker` | 180,588 in `make synth`; 30,218 at the small configuration | small | | | | | | | | not run |
+| `wf_snoop`, `wf_dir_pipe`, `wf_mem_if` | 74,693 to 208,585 in `make synth` | small | | | | | | | | not run, not synthesized at the small configuration |
 
 The layout of `wf_io_order` had not finished when this table was written, so it has no figures
 yet. The five units marked not run synthesize under the limit but have not been through layout.
+The small configuration's `wf_tracker` figure comes from one
+`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker SYNTH_VARIANT=sf WF_CONFIG=small`, which also
+reports 2,577 flops and +136.8 ps of setup slack at WC before placement. The same synthesis with
+a 32-entry tracker (and the I/O reserves of the full size) gave 58,582 cells, still above the
+limit, so the small configuration has 16 entries.
 
 The history of `wf_fab_egress`, each from `make pnr PNR_UNITS=wf_fab_egress`:
 
@@ -369,4 +389,4 @@ Every item is one line and its reason. A top-level test named here may fail with
 - CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,505 s (25 minutes) against the 30 allowed, with a full-size synthesis and a layout beside it, in a run where every check ran and only mutant M14 failed because its line is gone (replaced by M42 since, which the fabric bench kills). Neither figure is of the landed tree exactly.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has taken only `wf_fab_egress` through layout, where it passes, and the layout of `wf_io_order` has not finished. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
-- `make pnr` cannot pass while `wf_tracker` (180,588 cells in the SF `make synth`) and any other unit above 40,000 cells has no size parameter, because such a unit routes here neither whole nor at a reduced size; its sizes would have to become module parameters.
+- No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
