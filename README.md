@@ -276,6 +276,13 @@ With the speed script the memory interface alone (142,000 gates before mapping) 
 minutes of processor time and the tracker about as long, so a full `make synth` of both variants
 takes several hours on this machine.
 
+### Small configuration
+
+`make test-small` builds both variants at the small configuration (16 tracker entries) and runs
+the 58 tests of `dv/tests/small.list`: 57 pass, and `atomic_poison__md` fails with the same
+first error as at the full size (see Known issues). `make lint-small` and `make elab-small` are
+clean.
+
 ### Place and route
 
 The full SF slice (about 400,000 cells and 44 macros) is far larger than what routes on one of
