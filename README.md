@@ -279,9 +279,9 @@ takes several hours on this machine.
 ### Small configuration
 
 `make test-small` builds both variants at the small configuration (16 tracker entries) and runs
-the 58 tests of `dv/tests/small.list`: 57 pass, and `atomic_poison__md` fails with the same
-first error as at the full size (see Known issues). `make lint-small` and `make elab-small` are
-clean.
+the 58 tests of `dv/tests/small.list`: 57 pass, and `atomic_poison__md`, a known issue at the
+full size, fails with a memory write of the atomic's line whose beats lack their poison.
+`make lint-small` and `make elab-small` are clean.
 
 ### Place and route
 
