@@ -287,7 +287,9 @@ module wf_dir_park
 
   assign rf_wr_data = {parity_of(park_payload), park_payload} ^ RF_W'(inject_take);
 
-  wf_rf_128x64 u_rf (
+  wf_rf_128x64 #(
+      .ROWS(TRK_ENTRIES)
+  ) u_rf (
       .clk    (clk),
       .rd_en  (read),
       .rd_addr(pick_id_q),
