@@ -251,10 +251,12 @@ miss, a hit that uses its read, a hit that drops it, an Upgrade's metadata-only 
 reference model, which is told of the injection when the register is written.
 ``md_early_ended_read`` plays the case of row 27 of *Design review*. The AXI memory holds the B of
 60 metadata writebacks, so the 61st leaves three writeback entries free and stalls D0. A ReadShared
-head of line A waits there while a metadata replay evicts A's dirty entry, which makes the head's
-speculative read unusable. The test releases the B of A's writeback only after that read has
-ended, and checks at the AXI port that the head then reads A once with ARLEN 1 (and never with
-ARLEN 0), after that B, and is served the data and S state of that read.
+head of line A waits there while a metadata replay evicts A's dirty entry, which makes the
+metadata of the head's speculative read stale and leaves its data usable. DIR_PASS stays unchanged
+while A's writeback waits for B, and the test releases that B only after the read has ended. It
+then checks at the AXI port that the head reads A once more, with ARLEN 0, after that B, that this
+read returns the S state the writeback wrote and ends before the commit, and that the S grant
+carries the data of the first read.
 
 The tests of the SF eviction engine have no MD row: ``evict_collide``, ``evict_compare_pipe``,
 ``evict_full_tracker``, ``evict_stale_victim``, ``case_model_eviction_held_read``,

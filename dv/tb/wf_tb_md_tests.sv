@@ -1327,10 +1327,11 @@ module wf_tb_md_tests
     tb_top.u_tests.u_races.random_summary(name);
   endtask
 
-  // Design review row 27: a ReadShared head of A whose speculative read is made unusable by the
-  // writeback of A's dirty entry, and which reaches D0 only after that writeback's B and the end
-  // of the dropped read. D0 takes a lookup only while four writeback entries are free, so 60
-  // writebacks are kept waiting for B and the 61st stalls D0 with A's head in front of it.
+  // Design review row 27: a ReadShared head of A whose speculative read meets the writeback of
+  // A's dirty entry, which leaves the read's data usable and its metadata stale, and which reaches
+  // D0 only after that writeback's B and the end of the read. D0 takes a lookup only while four
+  // writeback entries are free, so 60 writebacks are kept waiting for B and the 61st stalls D0
+  // with A's head in front of it.
   localparam int EARLY_SET = 450;
   localparam int EARLY_FILL_SET = 400;
   localparam int EARLY_LATE_SET = 460;
@@ -1357,6 +1358,8 @@ module wf_tb_md_tests
     int granted;
     logic [31:0] pass_count;
     logic [31:0] pass_stalled;
+    logic [31:0] pass_written;
+    logic [31:0] pass_released;
     longint release_cycle;
     longint written_before;
     line_addr_t a;
@@ -1463,6 +1466,8 @@ module wf_tb_md_tests
     tb_check(early_r_end.size() > 0 && early_r_end[0] < 0,
              "early read set-up: A's read ended before the writeback of A was issued");
     idx = last_rec(2, a, REQ_READ_SHARED, first);
+    wait_cycles(10);
+    tb_top.u_tests.read_event_count(PERF_DIR_PASS, pass_written);
     waited = 0;
     while ((early_r_end.size() == 0 || early_r_end[0] < 0) && waited < 600) begin
       @(posedge clk);
@@ -1475,7 +1480,12 @@ module wf_tb_md_tests
              "early read: %0d AXI reads of A before the writeback's B, expected the one at allocation",
              early_ar_cycle.size()));
 
-    // A's B: the head's first pass finds no state and gets one line read
+    // A's B: the head's first pass finds no state, reads the metadata alone and uses the data
+    // of its first read
+    tb_top.u_tests.read_event_count(PERF_DIR_PASS, pass_released);
+    tb_check(pass_released == pass_written, $sformatf(
+             "early read set-up: %0d lookups entered D0 while A's writeback waited for B",
+             pass_released - pass_written));
     release_cycle = tb_cycle;
     tb_top.u_mem.release_b(a);
     waited = 0;
@@ -1487,33 +1497,37 @@ module wf_tb_md_tests
     $display("md_early_ended_read: A read at %0d (ended %0d), written back at %0d, B at %0d",
              early_ar_cycle[0], early_r_end[0], early_aw_cycle[0], early_b_cycle[0]);
     for (int i = 1; i < early_ar_cycle.size(); i++)
-      $display("md_early_ended_read: A read again at %0d with ARLEN %0d", early_ar_cycle[i],
-               early_ar_len[i]);
+      $display("md_early_ended_read: A read again at %0d with ARLEN %0d (ended %0d)",
+               early_ar_cycle[i], early_ar_len[i], early_r_end[i]);
     tb_check(early_b_cycle[0] > release_cycle, "early read: the writeback's B came before its release");
     tb_check(early_ar_cycle.size() == 2, $sformatf(
-             "early read: %0d AXI reads of A in all, expected the speculative read and one more",
+             "early read: %0d AXI reads of A in all, expected the line read and one metadata read",
              early_ar_cycle.size()));
     for (int i = 1; i < early_ar_cycle.size(); i++)
-      tb_check(early_ar_len[i] == 1, $sformatf(
-               "early read: read %0d of A has ARLEN %0d, expected a line read", i, early_ar_len[i]));
+      tb_check(early_ar_len[i] == 0, $sformatf(
+               "early read: read %0d of A has ARLEN %0d, expected a metadata-only read", i,
+               early_ar_len[i]));
+
+    // the state the writeback put in memory decides, and the first read serves
+    shared_word = meta_encode(DIR_S, agent_vec_t'((1 << 1) | (1 << 3)));
+    tb_check(early_aw_user[0] == shared_word, $sformatf(
+             "early read: A written back with AWUSER %h, expected S{1, 3} (%h)", early_aw_user[0],
+             shared_word));
     if (early_ar_cycle.size() >= 2) begin
       tb_check(early_ar_cycle[1] > early_b_cycle[0], $sformatf(
                "early read: A read at %0d, before the writeback's B at %0d", early_ar_cycle[1],
                early_b_cycle[0]));
-
-      // served from that read, with the state the writeback put in memory
-      shared_word = meta_encode(DIR_S, agent_vec_t'((1 << 1) | (1 << 3)));
-      tb_check(early_aw_user[0] == shared_word, $sformatf(
-               "early read: A written back with AWUSER %h, expected S{1, 3} (%h)",
-               early_aw_user[0], shared_word));
       tb_check(early_r_end[1] >= 0 && early_r_meta[1] == shared_word, $sformatf(
-               "early read: the line read returned metadata %h, expected %h", early_r_meta[1],
+               "early read: the metadata read returned %h, expected %h", early_r_meta[1],
                shared_word));
-      tb_check(early_comp_beats == BEATS && early_comp_data == early_r_data[1] &&
-               early_comp_data == golden_read(a), $sformatf(
-               "early read: COMP_DATA %h, line read %h, last written %h", early_comp_data,
-               early_r_data[1], golden_read(a)));
+      tb_check(idx >= 0 && req_log[idx].commit_cycle > early_r_end[1], $sformatf(
+               "early read: A's head committed at %0d, before its metadata read ended at %0d",
+               idx >= 0 ? req_log[idx].commit_cycle : -1, early_r_end[1]));
     end
+    tb_check(early_comp_beats == BEATS && early_comp_data == early_r_data[0] &&
+             early_comp_data == golden_read(a), $sformatf(
+             "early read: COMP_DATA %h, first read %h, last written %h", early_comp_data,
+             early_r_data[0], golden_read(a)));
     early_reader = -1;
 
     tb_top.u_mem.release_all_b();
