@@ -999,13 +999,14 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
      - One line read (ARLEN 1), as in SF. On a directory-cache miss its RUSER metadata decides
        the request, and no other read is issued for the decision
    * - Read-type head (READ_SHARED, READ_UNIQUE, IO_READ or ATOMIC) with no read in flight
-       when its first pass misses the directory cache, because it was woken from its chain or
-       its speculative read was cancelled or has ended
+       when its first pass misses the directory cache, because it was woken from its chain, or
+       its speculative read was cancelled, or was dropped and has ended
      - One line read (ARLEN 1), issued when the first pass finds no state. Its RUSER metadata
        decides the request and its data serves it, so the line is read once
    * - Other head that misses the directory cache (Upgrade, Victim, I/O write), or a read-type
-       head whose own read brought no usable metadata (it was dropped, or a metadata writeback
-       of the line made its metadata stale), once that read has ended
+       head whose own read brings no usable metadata (it was dropped while still in flight at
+       the first pass, or a metadata writeback of the line made its metadata stale), once that
+       read has ended
      - One metadata-only read (ARLEN 0) before the decision. A head that then needs memory data
        and has no usable line read of its own reads the line again after it
    * - Directory-cache hit

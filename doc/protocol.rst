@@ -496,8 +496,8 @@ is used.
 
 A read-type head with no read in flight when its first pass waits has the
 tracker issue its line read, at that pass's D3. That covers a head woken
-from its chain and a head whose speculative read was cancelled or has
-already ended. The read counts as the head's speculative read: its
+from its chain and a head whose speculative read was cancelled, or was
+dropped and has already ended. The read counts as the head's speculative read: its
 metadata decides the replay, and its data is used, or dropped, at the
 commit under the rules for speculative data. It is issued after the head
 became head, so every write of the chain is held by the memory interface
@@ -506,7 +506,9 @@ stale but leaves its data usable, as for any speculative read in MD. A
 woken read therefore costs one read, as a new head does. Any other head
 without a read (an Upgrade, a Victim or an I/O write) gets a metadata-only
 read from the pipeline when its first pass waits, and so does a read-type
-head whose own read brings no usable metadata, once that read has ended.
+head whose own read brings no usable metadata (a read dropped while still
+in flight at the first pass, or one whose metadata a writeback made
+stale), once that read has ended.
 Such a head still uses the data of a read that was not dropped.
 
 Metadata counts only for the use of the tracker entry that read it. It is
