@@ -529,7 +529,7 @@ task automatic test_grant_cancel();
   wait_cycles(20);
   check(retry_log.size() == 0, "retried while filling");
   check(!pool_room[RPOOL_COH], "the COH pool never ran out of room");
-  check(pool_used[POOL_SHARED] == TRK_CNT_W'(POOL_SHARED_SIZE - 1), $sformatf(
+  check(pool_used[POOL_SHARED] == TRK_CNT_W'(POOL_SHARED_SIZE), $sformatf(
         "%0d shared entries in use when the room went", pool_used[POOL_SHARED]));
   clear_logs();
 
