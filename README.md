@@ -410,7 +410,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- `retry_grant_bad`, `retry_grant_bad__md`: the last burst of 128 reads and 16 I/O reads reaches 119 active tracker entries, not 120 (the 104 shared entries and both I/O reserves), so one entry stays idle until the first completion. Run on a slice that has seen no refused request, the same burst gets 25 RETRY_ACKs where 24 are due and also peaks at 119, and STATUS.ACTIVE reads 0 after every wave of refused and malformed requests, so the refused requests are not the cause.
 - CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,505 s (25 minutes) against the 30 allowed, with a full-size synthesis and a layout beside it, in a run where every check ran and only mutant M14 failed because its line is gone (replaced by M42 since, which the fabric bench kills). Neither figure is of the landed tree exactly.
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has taken only `wf_fab_egress` through layout, where it passes, and the layout of `wf_io_order` has not finished. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
