@@ -189,7 +189,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 99.5% and 0.486 lines per cycle | 41.8% and 0.206 lines per cycle (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.1% and 0.483 lines per cycle | 50.3% and 0.244 lines per cycle (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -219,21 +219,21 @@ the other (the row of refused buffer writes below).
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.491 and 0.492 per cycle | 0.195 and 0.198 per cycle |
-| RETRY_ACK, Victim and coherent class | 16 and 10 | 943 and 387 |
-| CREDIT_GRANT, Victim and coherent class | 16 and 10 | 387 and 324 |
-| Tracker shared pool in use | mean 97.2 of 104, max 103 | mean 35.7 of 104, max 102 |
-| Tracker entries held by reads and by Victims | mean 63.9 and 37.2 | mean 25.9 and 12.4 |
-| Directory pipeline passes, and new lookups among them | 0.980 and 0.980 per cycle | 0.589 and 0.410 per cycle |
-| Inbound DAT beats | 0.969 per cycle | 0.411 per cycle |
+| REQ accepted, Victim and coherent class | 0.486 and 0.485 per cycle | 0.232 and 0.234 per cycle |
+| RETRY_ACK, Victim and coherent class | 21 and 24 | 776 and 363 |
+| CREDIT_GRANT, Victim and coherent class | 21 and 24 | 357 and 296 |
+| Tracker shared pool in use | mean 100.1 of 104, max 104 | mean 45.7 of 104, max 101 |
+| Tracker entries held by reads and by Victims | mean 64.7 and 39.3 | mean 31.3 and 17.2 |
+| Directory pipeline passes, and new lookups among them | 0.973 and 0.973 per cycle | 0.695 and 0.488 per cycle |
+| Inbound DAT beats | 0.970 per cycle | 0.485 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict, outbound DAT and W | 9 and 9 cycles | 25 and 26 cycles |
+| Data buffer reads lost to a bank conflict, outbound DAT and W | 12 and 11 cycles | 31 and 32 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 5.0 (max 11) and mean 54.9 (max 63) | mean 1.7 (max 10) and mean 23.3 (max 53) |
+| Write queue and pending writes | mean 7.1 (max 12) and mean 56.7 (max 64) | mean 1.9 (max 7) and mean 27.4 (max 50) |
 | Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.2, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 0 cycles | 0 cycles |
-| AR, R beats, AW, W beats and B | 0.493, 0.994, 0.486, 0.972 and 0.484 per cycle | 0.198, 0.409, 0.206, 0.413 and 0.214 per cycle |
+| Tracker write requests waiting for the memory interface | 59 cycles | 0 cycles |
+| AR, R beats, AW, W beats and B | 0.486, 0.980, 0.486, 0.965 and 0.480 per cycle | 0.234, 0.493, 0.243, 0.487 and 0.252 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
@@ -400,7 +400,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 41.8% of the window and W carries 0.206 lines per cycle, against 95% and 0.475 (SF passes with 99.5% and 0.486). The write path no longer limits it (no tracker write waits for the memory interface and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives (537 such second passes for 593 reads), so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). The test stays below even that (0.589 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried, each retried request crosses the port twice, and in the window retries outnumbered grants (1,330 against 711), so the waiting never cleared although the shared pool was a third full on average (it reached 102 of 104 at its peak).
+- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 50.3% of the window and W carries 0.244 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.483). The write path no longer limits it (no tracker write waits for the memory interface, the write queue holds 1.9 entries on average and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives, so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). Meeting the target needs a second way into D0 for those replays or an install that needs no second pass, which this design does not have. The test stays below even that cap (0.695 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried and crosses the port twice, and in the window retries outnumbered grants (1,139 against 653), so the waiting never cleared although the shared pool was under half full on average (45.7 of 104).
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
@@ -410,7 +410,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- CI time was measured on 2026-12-21, on trees of this landing a few commits apart, on the 8-core machine while syntheses and a layout ran beside it. `.ci/run` under `taskset -c 0,1` on a clean clone with an empty `HOME` took 3,022 s (50 minutes) against the 90 allowed; in that run the MD unit testbench did not build (its file list lacked a register file, fixed since), so the md unit bench and coverage (about 16 s) did not run, and other jobs shared the two cores for its last 25 minutes. `.ci/run` on all eight cores took 1,505 s (25 minutes) against the 30 allowed, with a full-size synthesis and a layout beside it, in a run where every check ran and only mutant M14 failed because its line is gone (replaced by M42 since, which the fabric bench kills). Neither figure is of the landed tree exactly.
+- CI time: `.ci/run` on a clean clone with an empty `HOME` took 1,882 s (31.4 minutes) on the 8-core machine, against the 30 minutes allowed on eight cores, while two full-size syntheses and a layout held three of the eight cores for the whole run; it passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants are the last part to end: they start when the unit testbenches are built and run four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on an idle machine, nor on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has taken only `wf_fab_egress` through layout, where it passes, and the layout of `wf_io_order` has not finished. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
 - No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
+- At the small configuration each I/O agent reserves 2 tracker entries while it may have 8 writes outstanding, so an I/O write can be retried there while later writes of its agent hold entries; freedom from deadlock has not been analysed or tested at that size. At the full size the 8 reserved entries of an I/O agent serve its reads as well as its writes, so they do not guarantee room for every outstanding write either.
