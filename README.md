@@ -348,7 +348,7 @@ size check. The slacks are the worst at each corner after extraction.
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 3,796 (one `fakeregfile_128x64`) | whole | | | | | | | | not finished |
+| `wf_io_order` | 3,796 (one `fakeregfile_128x64`) | whole | 4,715 | 4,878 of 4,878 | 0 | +158.2 ps | +20.8 ps | +559.9 ps | +2.0 ps | pass, before its byte-enable parity |
 | `wf_evict` | 9,477 | | | | | | | | | not run |
 | `wf_data_buf` | 11,673 (20 `fakeregfile_64x64`) | | | | | | | | | not run |
 | `wf_regs` | 12,795 | | | | | | | | | not run |
@@ -357,8 +357,9 @@ size check. The slacks are the worst at each corner after extraction.
 | `wf_tracker` | 180,588 in `make synth`; 30,218 at the small configuration | small | | | | | | | | not run |
 | `wf_snoop`, `wf_dir_pipe`, `wf_mem_if` | 74,693 to 208,585 in `make synth` | small | | | | | | | | not run, not synthesized at the small configuration |
 
-The layout of `wf_io_order` had not finished when this table was written, so it has no figures
-yet. The five units marked not run synthesize under the limit but have not been through layout.
+The layout of `wf_io_order` is of the unit before its byte-enable parity bits and the
+configuration package were added, run with `NUM_CORES=1` beside two full-size syntheses. The five
+units marked not run synthesize under the limit but have not been through layout.
 The small configuration's `wf_tracker` figure comes from one
 `make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker SYNTH_VARIANT=sf WF_CONFIG=small`, which also
 reports 2,577 flops and +136.8 ps of setup slack at WC before placement. The same synthesis with
@@ -411,7 +412,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - CI time: `.ci/run` on a clean clone with an empty `HOME` took 1,882 s (31.4 minutes) on the 8-core machine, against the 30 minutes allowed on eight cores, while two full-size syntheses and a layout held three of the eight cores for the whole run; it passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants are the last part to end: they start when the unit testbenches are built and run four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on an idle machine, nor on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
-- `make pnr` has taken only `wf_fab_egress` through layout, where it passes, and the layout of `wf_io_order` has not finished. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
+- `make pnr` has taken only `wf_fab_egress` and `wf_io_order` through layout, where both pass, and `wf_io_order` only as it was before its byte-enable parity bits. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
 - No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
 - At the small configuration the MD test chain_order__2md loses a write: after an agent writes a word of its line, every later reader gets the line without it (seeds 2, 7 and 9 of the nine seeds tried fail, each with over 40 errors from the caching agents' checks). The same test passes at the full size on ten seeds, and it passed at the small configuration before the MD changes to the own metadata writeback and to the data kept across a metadata writeback were merged with it, so one of those changes, or their meeting with the small tables (4 write-queue entries, 8 pending writes, 8 MD writebacks), is the likely cause; it has not been traced. The name is written without marks here on purpose, so that `make test-small` fails on it and a failure at the full size is not hidden.
 - At the small configuration each I/O agent reserves 2 tracker entries while it may have 8 writes outstanding, so an I/O write can be retried there while later writes of its agent hold entries; freedom from deadlock has not been analysed or tested at that size. At the full size the 8 reserved entries of an I/O agent serve its reads as well as its writes, so they do not guarantee room for every outstanding write either.
