@@ -258,42 +258,53 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 place.
 
 Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
-step behind `make synth`. The SF run is of the slice before its latest memory interface change (a
-write's entry released at W and 64 writes in the pending-write table), the tracker's eviction
-release port and chain change, the data buffer's byte-enable file and the shared MD stage
-modules. The MD run is of the slice before the rework of the memory interface's tables, mapped
-with ABC's area script (`ABC_AREA=1`) to finish in 82 minutes. That script maps for area rather than delay, so its slack errs low.
+step behind `make synth`, with ABC's speed script. Both variants were synthesized from the tree
+before the configuration package, the parity of the park table and the I/O byte enables, the
+tracker's last shared entry and the MD changes to the own metadata writeback and to the data kept
+across a metadata writeback. None of those changes touches the failing paths below. The earlier
+figures in the right-hand columns of the unit table come from the same target on older trees
+(the MD one with ABC's area script), before the rework of the memory interface's tables.
 
-| Build | ABC script | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero | Worst hold BC, ideal clocks |
+| Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | speed | 646,166 | 73,638 | 45 | +120.7 ps | 0 | -51.6 ps |
-| `wf_home`, MD | area | 801,242 | 89,216 | 38 | -476.4 ps | 707, all in `u_mem_if` | -51.5 ps |
+| `wf_home`, SF | 623,600 | 68,946 | 47 | -1,126.3 ps | 9,487 | +666.0 ps | -51.6 ps |
+| `wf_home`, MD | 648,459 | 74,388 | 43 | -1,090.4 ps | 9,487 | +684.4 ps | -52.0 ps |
 
-The SF slice meets 2.5 ns at the slow corner. Its worst path runs from the read pointer of the
-ingress's DAT queue into the tracker's drop pick, followed by the tracker's release pick (+171 ps).
-In MD every failing endpoint is in the memory interface as it stands now: the pending-write
-table's combine counts into the 128-entry AW round robin (-476 ps) and the B response's ID into
-the release of the reads that wait on that write (-443 ps). The MD directory pipeline, tracker
-and every other unit have no negative slack there, even with the area script. Hold is repaired
+Neither variant meets 2.5 ns at the slow corner. Every failing endpoint lies on one chain, which
+the inbound DAT sink's bank rule made. The state of the memory interface's R FIFO decides which
+data buffer bank R takes in the cycle. The data buffer turns that into the free-bank flags, the
+sink picks a held beat by those flags, and its pick drives the buffer write, the I/O byte-enable
+register file's write mask and the done reports to the snoop engine, the atomics unit and the
+tracker, all in one cycle. The worst path (-1,126 ps in SF) runs from the R FIFO's read pointer
+into the byte-enable file's write mask. Of its 3,526 ps, 1,835 ps are two nets that the synthesis
+step leaves unbuffered: the sink's selected beat (fanout 36) and the write mask (32 macro pins).
+The failing endpoints by unit in SF are 2,946 in the snoop engine (worst -901 ps), 2,701 in the
+data buffer and its macros (-646 ps), 2,064 in the atomics unit (-433 ps), 1,231 in the ingress
+(-624 ps), 384 in the tracker (-551 ps) and 161 in `wf_io_order`. Registering the sink's pick, or
+deciding R's bank from the FIFO state one cycle ahead, would cut the chain. Hold is repaired
 after clock-tree synthesis.
 
-| Unit (instance) | SF cells | SF flops | MD cells | MD flops |
-| --- | --- | --- | --- | --- |
-| `u_tracker` | 180,588 | 18,517 | 217,708 | 18,400 |
-| `u_mem_if` | 208,585 | 21,050 | 241,674 | 24,181 |
-| `u_dir_pipe` | 77,326 | 9,469 | 168,702 | 23,795 |
-| `u_snoop` | 74,693 | 9,360 | 74,710 | 9,444 |
-| `u_ingress` | 30,191 | 5,602 | 31,639 | 5,602 |
-| `u_atomic` | 24,547 | 3,974 | 26,856 | 3,974 |
-| `u_regs` | 15,179 | 1,622 | 14,372 | 1,679 |
-| `u_data_buf` | 11,409 | 302 | 14,979 | 312 |
-| `u_evict` (SF) | 9,555 | 1,114 | | |
-| `u_io_order` | 7,219 | 1,280 | 3,970 | 488 |
-| `u_egress` | 6,844 | 1,301 | 6,574 | 1,301 |
+The memory interface alone, synthesized from the same tree with
+`make -f syn/synth.mk synth-one SYNTH_TOP=wf_mem_if SYNTH_VARIANT=md`, has +289.4 ps of setup
+slack at WC (on a path from an input to an output, each with the 30% port delay) and no endpoint
+below zero. Its two failing paths of the earlier MD synthesis are gone.
 
-With the speed script the memory interface alone (142,000 gates before mapping) took about 90
-minutes of processor time and the tracker about as long, so a full `make synth` of both variants
-takes several hours on this machine.
+| Unit (instance) | SF cells | SF flops | MD cells | MD flops | Earlier SF cells and flops | Earlier MD cells and flops |
+| --- | --- | --- | --- | --- | --- | --- |
+| `u_tracker` | 218,262 | 18,400 | 218,089 | 18,400 | 180,588 and 18,517 | 217,708 and 18,400 |
+| `u_mem_if` | 140,386 | 15,674 | 159,445 | 18,006 | 208,585 and 21,050 | 241,674 and 24,181 |
+| `u_dir_pipe` | 77,172 | 9,469 | 94,128 | 13,695 | 77,326 and 9,469 | 168,702 and 23,795 |
+| `u_snoop` | 73,803 | 9,444 | 73,448 | 9,444 | 74,693 and 9,360 | 74,710 and 9,444 |
+| `u_ingress` | 40,352 | 6,905 | 40,352 | 6,905 | 30,191 and 5,602 | 31,639 and 5,602 |
+| `u_atomic` | 24,787 | 3,974 | 24,669 | 3,974 | 24,547 and 3,974 | 26,856 and 3,974 |
+| `u_regs` | 16,971 | 1,820 | 16,306 | 1,822 | 15,179 and 1,622 | 14,372 and 1,679 |
+| `u_data_buf` | 11,401 | 308 | 11,422 | 308 | 11,409 and 302 | 14,979 and 312 |
+| `u_evict` (SF) | 9,804 | 1,114 | | | 9,555 and 1,114 | |
+| `u_io_order` | 3,782 | 488 | 3,733 | 488 | 7,219 and 1,280 | 3,970 and 488 |
+| `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,574 and 1,301 |
+
+Each variant's `make synth` run took about four hours on this machine beside other work, most of
+it in ABC's mapping of the tracker and the memory interface.
 
 ### Small configuration
 
@@ -405,7 +416,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`.
-- Timing: before the rework of its pending-write table, the MD slice missed 2.5 ns at the slow corner by 476 ps on 707 endpoints, all in that table (combine counts into the 128-entry AW round robin, and the B response's ID into the release of waiting reads), measured with ABC's area script. The rework registers the AW pick and the B, sizes the table per variant (80 entries in SF, 128 in MD) and moves the byte enables and the MD metadata into register files. It passes the `mem_if` unit test and the top-level suite in both variants (with `atomic_poison__md` the one regression, listed), but no synthesis of it finished, so its timing, cells and flops are not known. The SF slice met 2.5 ns (+120.7 ps) before the earlier memory interface change, and has not been synthesized since.
+- Timing: both variants miss 2.5 ns at the slow corner in `make synth`, SF by 1,126 ps and MD by 1,090 ps, each on 9,487 endpoints, all on one chain from the memory interface's R FIFO through the data buffer's free-bank flags and the inbound DAT sink's pick into the buffer write, the I/O byte-enable file's write mask and the done reports to the snoop engine, atomics unit and tracker (see Measured results). The chain came with the sink's bank rule, which lets R and pulled data share the four banks at full rate, and it has not been cut yet. The memory interface's own failing paths are gone (+289.4 ps alone).
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
