@@ -237,6 +237,9 @@ module wf_tb_tests
     first = req_log.size();
     for (int round = 0; round < 6; round++) begin
       for (int a = 0; a < NUM_CACHE_AGENTS; a++) begin
+        // The owner sits the round out, because a read from the recorded owner is a protocol
+        // error that the home serves from memory, without the owner's dirty data
+        if (state_of(a, l) inside {GS_E, GS_M}) continue;
         if (state_of(a, l) == GS_S || $urandom_range(1) == 0)
           push_req(a, REQ_READ_UNIQUE, l, tb_cycle);
         else if (state_of(a, l) == GS_I) push_req(a, REQ_READ_SHARED, l, tb_cycle);
@@ -259,6 +262,7 @@ module wf_tb_tests
     tb_check(order_errors == 0, $sformatf(
              "chain order: %0d requests served out of arrival order", order_errors));
     tb_check(req_log.size() - first > 40, "chain order: too few requests");
+    expect_no_errors("chain order");
   endtask
 
   // Tracker exhaustion: retried requests are granted and then always accepted
