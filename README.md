@@ -309,8 +309,11 @@ it in ABC's mapping of the tracker and the memory interface.
 ### Small configuration
 
 `make test-small` builds both variants at the small configuration (16 tracker entries) and runs
-the 58 tests of `dv/tests/small.list`: 57 pass, and chain_order__2md fails (see Known issues), so
-`make test-small` fails. `make lint-small` and `make elab-small` are clean.
+the 58 tests of `dv/tests/small.list`, and all 58 pass. `make lint-small` and `make elab-small`
+are clean. An earlier run failed `chain_order__2md` on three seeds, because that test could have
+the line's owner send READ_UNIQUE for its own dirty line, which the specification answers from
+memory as a protocol error. The test now leaves the owner out of such a round and fails on any
+logged error.
 
 ### Place and route
 
@@ -425,5 +428,4 @@ Every item is one line and its reason. A top-level test named here may fail with
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has taken only `wf_fab_egress` and `wf_io_order` through layout, where both pass, and `wf_io_order` only as it was before its byte-enable parity bits. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
 - No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
-- At the small configuration the MD test chain_order__2md loses a write: after an agent writes a word of its line, every later reader gets the line without it (seeds 2, 7 and 9 of the eleven seeds tried fail, each with over 40 errors from the caching agents' checks, while the monitor and reference model report nothing). The same test passes at the full size on ten seeds. At the small size it passes on those three seeds when the tracker's pool room again holds the last shared entry back, and still fails with either MD change to the own metadata writeback or to the data kept across a metadata writeback undone, so using the last shared entry (8 instead of 7 at that size) brings it out. Whether that change breaks an accounting rule or uncovers an older fault has not been traced. The name is written without marks here on purpose, so that `make test-small` fails on it and a failure at the full size is not hidden.
 - At the small configuration each I/O agent reserves 2 tracker entries while it may have 8 writes outstanding, so an I/O write can be retried there while later writes of its agent hold entries; freedom from deadlock has not been analysed or tested at that size. At the full size the 8 reserved entries of an I/O agent serve its reads as well as its writes, so they do not guarantee room for every outstanding write either.
