@@ -424,7 +424,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- CI time: `.ci/run` on a clean clone with an empty `HOME` took 1,882 s (31.4 minutes) on the 8-core machine, against the 30 minutes allowed on eight cores, while two full-size syntheses and a layout held three of the eight cores for the whole run; it passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants are the last part to end: they start when the unit testbenches are built and run four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on an idle machine, nor on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
+- CI time: `.ci/run` on a clean clone of this tree with an empty `HOME` took 1,674 s (27.9 minutes) on the 8-core machine with nothing else running, against the 30 minutes allowed, and passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants end last, four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has taken only `wf_fab_egress` and `wf_io_order` through layout, where both pass, and `wf_io_order` only as it was before its byte-enable parity bits. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
 - No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
