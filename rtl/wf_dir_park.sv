@@ -374,7 +374,7 @@ module wf_dir_park
 
   // Dropped replay: the tracker issues the lookup again, and the log names the entry
   assign reissue_valid = drop;
-  assign reissue_id    = replay_id_q;
+  assign reissue_id = replay_id_q;
 
   always_comb begin
     ras_err                 = '0;

@@ -834,7 +834,8 @@ module wf_dir_pipe_md
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.irq_enable,
-      ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2, wq_drain_row, wq_drain_code, table_busy_d1,
+      ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2,
+      wq_drain_row, wq_drain_code, table_busy_d1,
       row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],
       trk_mem_rd, mem_trk_rd_done_id};
   /* verilator lint_on UNUSEDSIGNAL */

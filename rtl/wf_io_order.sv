@@ -47,9 +47,9 @@ module wf_io_order
     output logic     io_mem_wr_hold,
 
     // Byte-enable errors: injection, poison of the write's slot, log
-    input  logic     inject_be,
-    output logic     io_buf_poison_valid,
-    output trk_id_t  io_buf_poison_slot,
+    input  logic    inject_be,
+    output logic    io_buf_poison_valid,
+    output trk_id_t io_buf_poison_slot,
 
     output err_evt_t io_ras_err,
     output err_evt_t io_be_ras_err
@@ -99,7 +99,7 @@ module wf_io_order
   trk_id_t                        be_rd_id_q;
   line_be_t                       be_rd_data;
   line_be_t                       be_wr_data;
-  logic       [        BEATS-1:0] be_parity_q         [TRK_ENTRIES];
+  logic       [        BEATS-1:0] be_parity_q         [  TRK_ENTRIES];
   logic       [        BEATS-1:0] be_rd_parity_q;
   logic       [        BEATS-1:0] be_half_bad;
   logic                           be_check;
@@ -301,10 +301,10 @@ module wf_io_order
   end
 
   assign be_check = be_rd_valid_q && be_rd_en && (be_rd_id_q == trk_io_wr_id);
-  assign be_bad   = be_check && (be_half_bad != '0);
+  assign be_bad = be_check && (be_half_bad != '0);
 
   assign io_buf_poison_valid = be_bad;
-  assign io_buf_poison_slot  = be_rd_id_q;
+  assign io_buf_poison_slot = be_rd_id_q;
 
   // One log per bad write, as it is taken
   always_ff @(posedge clk or negedge rst_n) begin

@@ -250,29 +250,29 @@ module wf_regs
   // Injection pulses, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_ce_q   <= 1'b0;
-      inject_ue_q   <= 1'b0;
-      inject_buf_q  <= 1'b0;
+      inject_ce_q <= 1'b0;
+      inject_ue_q <= 1'b0;
+      inject_buf_q <= 1'b0;
       inject_meta_q <= 1'b0;
       inject_park_q <= 1'b0;
       inject_io_be_q <= 1'b0;
     end else begin
-      inject_ce_q   <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
-      inject_ue_q   <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
-      inject_buf_q  <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
+      inject_ce_q <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
+      inject_ue_q <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
+      inject_buf_q <= wr_inject && apb_home_pwdata[INJECT_BUF_BIT];
       inject_meta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_META_BIT];
       inject_park_q <= wr_inject && apb_home_pwdata[INJECT_PARK_BIT];
       inject_io_be_q <= wr_inject && apb_home_pwdata[INJECT_IO_BE_BIT];
     end
   end
 
-  assign cfg.md_enable   = md_enable_q;
-  assign cfg.inject_ce   = inject_ce_q;
-  assign cfg.inject_ue   = inject_ue_q;
+  assign cfg.md_enable = md_enable_q;
+  assign cfg.inject_ce = inject_ce_q;
+  assign cfg.inject_ue = inject_ue_q;
   assign cfg.inject_meta = inject_meta_q;
   assign cfg.inject_park = inject_park_q;
   assign cfg.inject_io_be = inject_io_be_q;
-  assign cfg.irq_enable  = irq_enable_q;
+  assign cfg.irq_enable = irq_enable_q;
   assign regs_buf_inject = inject_buf_q;
 
   // Error logs
