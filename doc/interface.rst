@@ -1195,6 +1195,21 @@ Fields (every bit not listed reads 0):
    * - INJECT
      - 5
      - IO_BE. Writing 1 corrupts the byte-enable store row half of the next WR_DATA beat written
+   * - INJECT
+     - 6
+     - WQ_BE. Writing 1 corrupts the copy of the next byte-enable row written into the memory
+       interface's write queue
+   * - INJECT
+     - 7
+     - COMMIT. MD only: writing 1 corrupts two bits of the next committed state that the memory
+       interface keeps for a data write
+   * - INJECT
+     - 8
+     - DMETA. MD only: writing 1 corrupts the next state row written into the metadata table
+   * - INJECT
+     - 9
+     - WAIT. MD only: writing 1 corrupts the next waiting-request row written into the metadata
+       table
    * - IRQ_STATUS
      - 7:0
      - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
@@ -1336,6 +1351,18 @@ reports them as separate sources. The sources are numbered as follows.
    * - 16
      - I/O ordering, byte enables
      - ERR_BUF_PAR of a partial I/O write whose byte enables failed their parity check
+   * - 17
+     - Memory interface, write-queue byte enables
+     - ERR_BUF_PAR of a write whose two byte-enable copies differ
+   * - 18
+     - Memory interface, MD committed state
+     - ERR_DIR_CE of a corrected single-bit error, ERR_META of an uncorrectable one
+   * - 19
+     - MD metadata table, state
+     - ERR_META of a lookup whose state row failed its parity check
+   * - 20
+     - MD metadata table, waiting requests
+     - ERR_DIR_CE of a replay or metadata-only read whose row failed its parity check
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with

@@ -647,7 +647,8 @@ module wf_dir_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{mem_dir_meta_valid, mem_dir_meta, cfg.md_enable, cfg.inject_meta,
-      cfg.inject_io_be, cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], prev_entry_d2.tag,
+      cfg.inject_io_be, cfg.inject_wq_be, cfg.inject_commit, cfg.inject_dmeta,
+      cfg.inject_wait, cfg.irq_enable, ram_rd_data[SF_ROW_W-1:SF_ROW_USED_W], prev_entry_d2.tag,
       wq_count, victim_valid_d2};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -833,7 +833,8 @@ module wf_dir_pipe_md
   // the bound checker, and the spare bits of the SF-sized queue are always zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.irq_enable,
+  assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.inject_wq_be, cfg.inject_commit, cfg.inject_dmeta,
+      cfg.inject_wait, cfg.irq_enable,
       ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2,
       wq_drain_row, wq_drain_code, table_busy_d1,
       row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],

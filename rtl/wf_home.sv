@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 17;
+  localparam int unsigned NUM_ERR_SRC = 21;
 
   // Configuration rules. The data buffer splits a slot into its row and bank bits, the park
   // table and the staged picks take entries in groups of eight, and the register files hold at
@@ -332,6 +332,10 @@ module wf_home
   err_evt_t              mem_wr_ras_err;
   err_evt_t              buf_ras_err;
   err_evt_t              buf_mem_ras_err;
+  err_evt_t              mem_wq_ras_err;
+  err_evt_t              mem_commit_ras_err;
+  err_evt_t              dir_meta_ras_err;
+  err_evt_t              dir_wait_ras_err;
   perf_vec_t             ing_perf;
   perf_vec_t             trk_perf;
   perf_vec_t             dir_perf;
@@ -928,6 +932,12 @@ module wf_home
       .fab_home_dat_crd      (fab_home_dat_crd)
   );
 
+  // Check bits of the write queue's byte enables, the MD committed state and the MD metadata table
+  assign mem_wq_ras_err     = '0;
+  assign mem_commit_ras_err = '0;
+  assign dir_meta_ras_err   = '0;
+  assign dir_wait_ras_err   = '0;
+
   wf_regs #(
       .VARIANT    (VARIANT),
       .NUM_ERR_SRC(NUM_ERR_SRC)
@@ -948,6 +958,10 @@ module wf_home
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        dir_wait_ras_err,
+        dir_meta_ras_err,
+        mem_commit_ras_err,
+        mem_wq_ras_err,
         io_be_ras_err,
         dir_park_ras_err,
         dir_overflow_ras_err,

@@ -591,6 +591,10 @@ package wf_pkg;
     logic inject_meta;
     logic inject_park;
     logic inject_io_be;
+    logic inject_wq_be;
+    logic inject_commit;
+    logic inject_dmeta;
+    logic inject_wait;
     logic [NUM_ERR_CLS-1:0] irq_enable;
   } cfg_t;
 

@@ -68,6 +68,10 @@ module wf_regs
   localparam int unsigned INJECT_META_BIT = 3;
   localparam int unsigned INJECT_PARK_BIT = 4;
   localparam int unsigned INJECT_IO_BE_BIT = 5;
+  localparam int unsigned INJECT_WQ_BE_BIT = 6;
+  localparam int unsigned INJECT_COMMIT_BIT = 7;
+  localparam int unsigned INJECT_DMETA_BIT = 8;
+  localparam int unsigned INJECT_WAIT_BIT = 9;
   localparam int unsigned ERR_INFO_VALID_BIT = 31;
   localparam int unsigned ERR_INFO_OVERFLOW_BIT = 30;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -102,6 +106,10 @@ module wf_regs
   logic                                          inject_meta_q;
   logic                                          inject_park_q;
   logic                                          inject_io_be_q;
+  logic                                          inject_wq_be_q;
+  logic                                          inject_commit_q;
+  logic                                          inject_dmeta_q;
+  logic                                          inject_wait_q;
   logic       [NUM_ERR_CLS-1:0]                  irq_enable_q;
   logic                                          irq_q;
   logic                                          req_credits;
@@ -256,6 +264,10 @@ module wf_regs
       inject_meta_q <= 1'b0;
       inject_park_q <= 1'b0;
       inject_io_be_q <= 1'b0;
+      inject_wq_be_q <= 1'b0;
+      inject_commit_q <= 1'b0;
+      inject_dmeta_q <= 1'b0;
+      inject_wait_q <= 1'b0;
     end else begin
       inject_ce_q <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
       inject_ue_q <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
@@ -263,6 +275,10 @@ module wf_regs
       inject_meta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_META_BIT];
       inject_park_q <= wr_inject && apb_home_pwdata[INJECT_PARK_BIT];
       inject_io_be_q <= wr_inject && apb_home_pwdata[INJECT_IO_BE_BIT];
+      inject_wq_be_q <= wr_inject && apb_home_pwdata[INJECT_WQ_BE_BIT];
+      inject_commit_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_COMMIT_BIT];
+      inject_dmeta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_DMETA_BIT];
+      inject_wait_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_WAIT_BIT];
     end
   end
 
@@ -272,6 +288,10 @@ module wf_regs
   assign cfg.inject_meta = inject_meta_q;
   assign cfg.inject_park = inject_park_q;
   assign cfg.inject_io_be = inject_io_be_q;
+  assign cfg.inject_wq_be = inject_wq_be_q;
+  assign cfg.inject_commit = inject_commit_q;
+  assign cfg.inject_dmeta = inject_dmeta_q;
+  assign cfg.inject_wait = inject_wait_q;
   assign cfg.irq_enable = irq_enable_q;
   assign regs_buf_inject = inject_buf_q;
 

@@ -39,7 +39,8 @@ module wf_regs_chk
   a_outputs_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue && !cfg.inject_meta
-      && !cfg.inject_park && !cfg.inject_io_be && !regs_buf_inject);
+      && !cfg.inject_park && !cfg.inject_io_be && !cfg.inject_wq_be && !cfg.inject_commit
+      && !cfg.inject_dmeta && !cfg.inject_wait && !regs_buf_inject);
 
   // Requester side of the protocol
   a_penable_needs_psel :
@@ -95,6 +96,17 @@ module wf_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_park |=> !cfg.inject_park);
   a_inject_io_be_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_io_be |=> !cfg.inject_io_be);
+  a_inject_wq_be_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_wq_be |=> !cfg.inject_wq_be);
+  a_inject_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_commit |=> !cfg.inject_commit);
+  a_inject_dmeta_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_dmeta |=> !cfg.inject_dmeta);
+  a_inject_wait_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_wait |=> !cfg.inject_wait);
+  a_inject_md_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(VARIANT == VAR_SF && (cfg.inject_commit || cfg.inject_dmeta || cfg.inject_wait)));
   a_inject_buf_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_buf_inject |=> !regs_buf_inject);
   a_md_enable_variant :

@@ -36,7 +36,10 @@
 /* INJECT: writing 1 arms one error, CE and UE in the next directory row written (in the entry of
  * the line whose lookup writes it), BUF in the next data buffer write with an enabled byte, META
  * (MD only) in the next metadata word read from memory, PARK in the park table row of the next
- * lookup that parks, IO_BE in the byte-enable store row of the next WR_DATA beat. Reads 0. */
+ * lookup that parks, IO_BE in the byte-enable store row of the next WR_DATA beat, WQ_BE in the
+ * next byte-enable row of the memory write queue, and (MD only) COMMIT in the next committed state
+ * the memory interface keeps, DMETA in the next metadata table state row and WAIT in the next
+ * waiting-request row. Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
@@ -50,6 +53,14 @@
 #define WF_HOME_INJECT_PARK_MASK       0x00000010u
 #define WF_HOME_INJECT_IO_BE_SHIFT     5u
 #define WF_HOME_INJECT_IO_BE_MASK      0x00000020u
+#define WF_HOME_INJECT_WQ_BE_SHIFT     6u
+#define WF_HOME_INJECT_WQ_BE_MASK      0x00000040u
+#define WF_HOME_INJECT_COMMIT_SHIFT    7u
+#define WF_HOME_INJECT_COMMIT_MASK     0x00000080u
+#define WF_HOME_INJECT_DMETA_SHIFT     8u
+#define WF_HOME_INJECT_DMETA_MASK      0x00000100u
+#define WF_HOME_INJECT_WAIT_SHIFT      9u
+#define WF_HOME_INJECT_WAIT_MASK       0x00000200u
 
 /* IRQ_STATUS: one bit per error class, the log's valid bit. Write 1 to clear the log. */
 #define WF_HOME_IRQ_STATUS             0x010u
