@@ -8,7 +8,7 @@ set -u
 table=dv/mutants/mutants.tsv
 build_root=$(realpath -m "${BUILD:-build}")
 build=$build_root/mutants
-units=${*:-$(grep -v '^#' dv/mutants/units.ci)}
+units=$(printf "%s\n" ${*:-$(grep -v "^#" dv/mutants/units.ci)})
 parallel=${MUTANT_JOBS:-4}
 mkdir -p "$build"
 if [[ $(grep -c '^M' dv/mutants/waivers.tsv) -gt 2 ]]; then
@@ -74,9 +74,14 @@ run_one() {
 export -f run_one
 export build build_root
 
+# Rows start in the order of their units in the list, so the slow unit testbenches listed first
+# do not end the run alone
 results=$(grep '^M' "$table" | while IFS=$'\t' read -r id file line class old new test; do
   [[ "$test" == *:eqy ]] && continue
-  grep -qw -- "${test%%:*}" <<< "$units" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  rank=$(grep -nwx -- "${test%%:*}" <<< "$units" | cut -d: -f1)
+  [[ -n "$rank" ]] && printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$old" "$new" "$test"
+done | sort -t$'\t' -k1,1n -s | while IFS=$'\t' read -r rank id file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _)
 sort <<< "$results"
 killed=$(grep -c '^KILLED' <<< "$results")
