@@ -106,6 +106,13 @@ module wf_io_order
   logic                           be_bad;
   logic                           be_inject_armed_q;
   logic                           be_inject_take;
+  logic                           be_want;
+  logic                           be_rd_block;
+  logic                           be_st_valid_q;
+  trk_id_t                        be_st_slot_q;
+  logic                           be_st_beat_q;
+  beat_be_t                       be_st_be_q;
+  logic                           be_st_inject_q;
 
   err_evt_t                       err_q;
   err_evt_t                       be_err_q;
@@ -206,15 +213,14 @@ module wf_io_order
   end
 
   // Byte enables of pulled beats, and whether a holder sent the line dirty
-  // A slot stops being partial once its write is taken or its entry completes. Both beats of a pull always arrive, a beat with no enabled byte included, so each beat
-  // writes its half of the slot's row and the row needs no clearing.
+  // A slot stops being partial once its write is taken or its entry completes. Both beats of a
+  // pull always arrive, a beat with no enabled byte included, so each beat writes its half of the
+  // slot's row and the row needs no clearing.
   assign beat_fire = ing_buf_wr_valid && buf_ing_wr_ready;
   assign be_wr_en = beat_fire && (ing_buf_wr_opcode == DAT_WR_DATA);
-  assign be_wr_mask = ing_buf_wr.beat ? {{BE_W{1'b1}}, {BE_W{1'b0}}} : {{BE_W{1'b0}}, {BE_W{1'b1}}};
 
   // Injection inverts byte 0's enable of the next beat written, under the true parity
   assign be_inject_take = be_wr_en && (be_inject_armed_q || inject_be);
-  assign be_wr_data = {BEATS{ing_buf_wr.be ^ beat_be_t'(be_inject_take)}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,9 +230,32 @@ module wf_io_order
     end
   end
 
+  // Write stage. The beat the ingress picks arrives late in the cycle and the write mask fans out
+  // to every column of the register file, so a beat's enables and parity are written a cycle
+  // after the beat. A read of the slot waits while its write is staged.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_st_valid_q <= 1'b0;
+    end else begin
+      be_st_valid_q <= be_wr_en;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (be_wr_en) begin
-      be_parity_q[ing_buf_wr.slot][ing_buf_wr.beat] <= ^ing_buf_wr.be;
+      be_st_slot_q   <= ing_buf_wr.slot;
+      be_st_beat_q   <= ing_buf_wr.beat;
+      be_st_be_q     <= ing_buf_wr.be;
+      be_st_inject_q <= be_inject_take;
+    end
+  end
+
+  assign be_wr_mask = be_st_beat_q ? {{BE_W{1'b1}}, {BE_W{1'b0}}} : {{BE_W{1'b0}}, {BE_W{1'b1}}};
+  assign be_wr_data = {BEATS{be_st_be_q ^ beat_be_t'(be_st_inject_q)}};
+
+  always_ff @(posedge clk) begin
+    if (be_st_valid_q) begin
+      be_parity_q[be_st_slot_q][be_st_beat_q] <= ^be_st_be_q;
     end
   end
 
@@ -255,8 +284,10 @@ module wf_io_order
   // Strobe read
   // The register file answers a cycle after the read, so a partial write is held from the
   // memory interface for one cycle while its row is read. Other writes pass at once.
-  assign be_needed = slot_partial_q[trk_io_wr_id] && !slot_dirty_q[trk_io_wr_id];
-  assign be_rd_en  = trk_io_wr_valid && be_needed;
+  assign be_needed   = slot_partial_q[trk_io_wr_id] && !slot_dirty_q[trk_io_wr_id];
+  assign be_want     = trk_io_wr_valid && be_needed;
+  assign be_rd_block = be_st_valid_q && (be_st_slot_q == trk_io_wr_id);
+  assign be_rd_en    = be_want && !be_rd_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,13 +314,13 @@ module wf_io_order
       .rd_en  (be_rd_en),
       .rd_addr(trk_io_wr_id),
       .rd_data(be_rd_data),
-      .wr_en  (be_wr_en),
-      .wr_addr(ing_buf_wr.slot),
+      .wr_en  (be_st_valid_q),
+      .wr_addr(be_st_slot_q),
       .wr_data(be_wr_data),
       .wr_mask(be_wr_mask)
   );
 
-  assign io_mem_wr_hold = be_rd_en && !(be_rd_valid_q && (be_rd_id_q == trk_io_wr_id));
+  assign io_mem_wr_hold = be_want && !(be_rd_valid_q && (be_rd_id_q == trk_io_wr_id));
   assign io_mem_wr_be   = be_needed ? be_rd_data : '1;
 
   // Check of the row the write is offered with. The slot's poison is set in the first cycle the
@@ -300,7 +331,7 @@ module wf_io_order
     end
   end
 
-  assign be_check = be_rd_valid_q && be_rd_en && (be_rd_id_q == trk_io_wr_id);
+  assign be_check = be_rd_valid_q && be_want && (be_rd_id_q == trk_io_wr_id);
   assign be_bad = be_check && (be_half_bad != '0);
 
   assign io_buf_poison_valid = be_bad;

@@ -673,6 +673,8 @@ module tb_wf_io_order;
     beat_in(id, 1'b0, DAT_WR_DATA, be0, 0);
     beat_in(id, 1'b1, DAT_WR_DATA, be1, 0);
     stored = {be1, be0};
+    // A beat's enables reach the register file a cycle after the beat
+    @(negedge clk);
     if (mode == 0) begin
       stored[0] = !stored[0];
     end else if (mode == 1) begin
