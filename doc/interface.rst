@@ -598,17 +598,27 @@ nothing waits on them. The fabric must not send a message without a credit. Outb
 waits only for fabric credits.
 
 The data buffer has four banks, selected by a beat's index and the parity of its slot, and each
-bank takes one write per cycle. Memory read data (R) always gets its bank, because holding
-``rready`` low would cost read bandwidth. The ingress checks inbound DAT beats in arrival order
-at the head of its queue. A beat that passes is written at once if its bank is free, and
-otherwise it is placed in a held set of four beats and its credit is returned. Every cycle the
-oldest held beat whose bank R leaves free is written, and the head of the queue is written
-when no held beat can be. The tracker and the snoop engine learn of a beat in the cycle it is
+bank takes one write per cycle. The memory side's writes (R data, write-combining merges and
+atomic results) are never refused, because holding ``rready`` low would cost read bandwidth.
+Such a write is complete for its writer once it is accepted. It is held for one cycle in a
+stage register and written into its bank in the next cycle, so the free banks that inbound DAT
+sees depend on flops only. The ingress checks inbound DAT beats in arrival order at the head of
+its queue. A beat that passes is written at once if its bank is free, and otherwise it is
+placed in a held set of four beats and its credit is returned. Every cycle the oldest held beat
+whose bank the staged write leaves free is written, and the head of the queue is written when
+no held beat can be. The tracker and the snoop engine learn of a beat in the cycle it is
 written, so a slot's beats can be declared complete in a different order from their arrival.
 
 For example, take Victim data for slots 5 and 7, both odd, arriving as 5/0, 5/1, 7/0, 7/1
 while R writes bank 1 (beat 0 of odd slots) for several cycles. Beats 5/1 and 7/1 are
 written first, and 5/0 and 7/0 follow in that order once R moves on.
+
+Writes of one beat take effect in the order in which they were accepted. When R and inbound
+DAT write the same beat in one cycle, the DAT write counts as the later one, and its bytes are
+kept. A read of the beat whose staged write is placed in the bank in that cycle is refused for
+the cycle, in the same way as the loser of two reads in one bank, so no reader sees the bytes
+from before the write. The two readers (outbound DAT and the memory side's W and atomic reads)
+that meet in a bank take turns.
 
 Two beats of one slot and beat index are always written in arrival order. The head of the queue
 is not checked while a held beat of its slot has the same beat index, another opcode or

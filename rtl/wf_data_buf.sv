@@ -1,9 +1,10 @@
 // Line data buffer: 128 slots of two beats in four banks selected by beat and slot parity.
-// Every bank takes one write and one read per cycle. Memory read data always has its bank, and
-// inbound DAT is told which banks are left so that it can write a beat that fits. The two read
-// clients that meet in a bank take turns by a per-bank round-robin bit. Read data follows
-// acceptance by one cycle and is poisoned when the beat was stored poisoned or fails its byte
-// parity, and a slot's poison is cleared when the tracker allocates the slot. After reset we sweep every row to zero with good parity.
+// Every bank takes one write and one read per cycle. A memory-side write waits one cycle in a
+// stage before its bank write, and inbound DAT is told which banks the stage leaves so that it
+// can write a beat that fits. The two read clients that meet in a bank take turns by a per-bank
+// round-robin bit. Read data follows acceptance by one cycle and is poisoned when the beat was
+// stored poisoned or fails its byte parity, and a slot's poison is cleared when the tracker
+// allocates the slot. After reset we sweep every row to zero with good parity.
 module wf_data_buf
   import wf_pkg::*;
 (
@@ -47,6 +48,13 @@ module wf_data_buf
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
 
+  typedef struct packed {
+    buf_rd_t    addr;
+    beat_be_t   be;
+    logic       flip;
+    beat_data_t data;
+  } stage_t;
+
   // Poison changes only on a poisoned write with some byte or a clean write of every byte
   function automatic logic poison_update(logic poison, beat_be_t be);
     return poison ? (be != '0) : (be == '1);
@@ -55,27 +63,36 @@ module wf_data_buf
   logic                        init_done_q;
   row_t                        init_row_q;
 
-  bank_t                       mem_wr_bank;
   bank_t                       ing_wr_bank;
   logic                        mem_wr_fire;
   logic                        ing_wr_fire;
+  logic                        ing_same_beat;
+
+  logic                        stage_valid_q;
+  stage_t                      stage_q;
+  stage_t                      stage_d;
+  bank_t                       stage_bank;
 
   bank_t                       egr_rd_bank;
   bank_t                       mem_rd_bank;
+  logic                        egr_rd_hit;
+  logic                        mem_rd_hit;
   logic                        rd_conflict;
   logic                        egr_rd_fire;
   logic                        mem_rd_fire;
   logic       [     BANKS-1:0] rd_mem_first_q;
 
   logic       [     BANKS-1:0] bank_wr_en;
-  row_t                        bank_wr_row     [BANKS];
-  beat_data_t                  bank_wr_data    [BANKS];
-  beat_be_t                    bank_wr_be      [BANKS];
+  row_t                        bank_wr_row      [BANKS];
+  beat_data_t                  bank_wr_data     [BANKS];
+  beat_be_t                    bank_wr_be       [BANKS];
   logic       [     BANKS-1:0] bank_rd_en;
-  row_t                        bank_rd_row     [BANKS];
-  beat_data_t                  bank_rd_data    [BANKS];
+  row_t                        bank_rd_row      [BANKS];
+  beat_data_t                  bank_rd_data     [BANKS];
   logic       [     BANKS-1:0] bank_par_err;
 
+  logic                        mem_poison_write;
+  logic                        ing_poison_write;
   logic       [SLOT_BEATS-1:0] poison_q;
   logic       [SLOT_BEATS-1:0] poison_en;
   logic       [SLOT_BEATS-1:0] poison_d;
@@ -111,15 +128,16 @@ module wf_data_buf
   end
 
   // Write arbitration
-  // R must never wait, because RREADY backpressure costs read bandwidth, so inbound DAT takes
-  // whatever bank R leaves.
-  assign mem_wr_bank = {mem_buf_wr.beat, mem_buf_wr.slot[0]};
+  // R must never wait, because RREADY backpressure costs read bandwidth, so the stage takes every
+  // memory-side write and inbound DAT takes whatever bank the stage leaves. The free-bank flags
+  // come from flops only, so the sink's pick does not wait for the memory interface.
+  assign stage_bank  = {stage_q.addr.beat, stage_q.addr.slot[0]};
   assign ing_wr_bank = {ing_buf_wr.beat, ing_buf_wr.slot[0]};
 
   always_comb begin
     buf_ing_bank_free = {BANKS{init_done_q}};
-    if (mem_buf_wr_valid) begin
-      buf_ing_bank_free[mem_wr_bank] = 1'b0;
+    if (stage_valid_q) begin
+      buf_ing_bank_free[stage_bank] = 1'b0;
     end
   end
 
@@ -128,16 +146,51 @@ module wf_data_buf
   assign mem_wr_fire = mem_buf_wr_valid && buf_mem_wr_ready;
   assign ing_wr_fire = ing_buf_wr_valid && buf_ing_wr_ready;
 
+  // Memory-side write stage
+  // Inbound DAT can write a beat in the cycle that R's write of the same beat enters the stage.
+  // The DAT write counts as the later one, as when it had to wait for R's bank, so the staged
+  // write leaves the bytes it enables alone.
+  assign ing_same_beat = ing_wr_fire && (ing_buf_wr.slot == mem_buf_wr.slot) &&
+      (ing_buf_wr.beat == mem_buf_wr.beat);
+
+  always_comb begin
+    stage_d.addr.slot = mem_buf_wr.slot;
+    stage_d.addr.beat = mem_buf_wr.beat;
+    stage_d.be        = mem_buf_wr.be & ~(ing_same_beat ? ing_buf_wr.be : '0);
+    stage_d.flip      = inject_mem;
+    stage_d.data      = mem_buf_wr.data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= mem_wr_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_wr_fire) begin
+      stage_q <= stage_d;
+    end
+  end
+
   // Read arbitration
+  // A read of the beat in the stage is refused for the cycle, because its bank still holds the
+  // old bytes. Both readers already retry a refused read, and forwarding would need a second
+  // copy of the staged beat and a byte merge on the read data path. Such a read takes no part
+  // in the bank's turns.
   assign egr_rd_bank = {egr_buf_rd.beat, egr_buf_rd.slot[0]};
   assign mem_rd_bank = {mem_buf_rd.beat, mem_buf_rd.slot[0]};
-  assign rd_conflict = init_done_q && egr_buf_rd_valid && mem_buf_rd_valid &&
-      (egr_rd_bank == mem_rd_bank);
+  assign egr_rd_hit = stage_valid_q && (egr_buf_rd == stage_q.addr);
+  assign mem_rd_hit = stage_valid_q && (mem_buf_rd == stage_q.addr);
+  assign rd_conflict = init_done_q && egr_buf_rd_valid && mem_buf_rd_valid && !egr_rd_hit &&
+      !mem_rd_hit && (egr_rd_bank == mem_rd_bank);
 
-  assign buf_egr_rd_ready = init_done_q &&
-      !(mem_buf_rd_valid && (mem_rd_bank == egr_rd_bank) && rd_mem_first_q[egr_rd_bank]);
-  assign buf_mem_rd_ready = init_done_q &&
-      !(egr_buf_rd_valid && (egr_rd_bank == mem_rd_bank) && !rd_mem_first_q[mem_rd_bank]);
+  assign buf_egr_rd_ready = init_done_q && !egr_rd_hit &&
+      !(rd_conflict && rd_mem_first_q[egr_rd_bank]);
+  assign buf_mem_rd_ready = init_done_q && !mem_rd_hit &&
+      !(rd_conflict && !rd_mem_first_q[mem_rd_bank]);
   assign egr_rd_fire = egr_buf_rd_valid && buf_egr_rd_ready;
   assign mem_rd_fire = mem_buf_rd_valid && buf_mem_rd_ready;
 
@@ -155,7 +208,8 @@ module wf_data_buf
   end
 
   // Parity injection, taken by the next write with an enabled byte, inbound DAT first. The
-  // write stores every enabled byte with bad parity, so a read of that beat is poisoned and logged.
+  // write stores every enabled byte with bad parity, so a read of that beat is poisoned and
+  // logged. A memory-side write carries its flip through the stage.
   assign inject_ing = inject_armed_q && ing_wr_fire && (ing_buf_wr.be != '0);
   assign inject_mem = inject_armed_q && mem_wr_fire && (mem_buf_wr.be != '0) && !inject_ing;
 
@@ -177,18 +231,18 @@ module wf_data_buf
       bank_wr_flip[b] = 1'b0;
       if (!init_done_q) begin
         bank_wr_en[b] = 1'b1;
+      end else if (stage_valid_q && (stage_bank == bank_t'(b))) begin
+        bank_wr_en[b]   = 1'b1;
+        bank_wr_row[b]  = stage_q.addr.slot[TRK_ID_W-1:1];
+        bank_wr_data[b] = stage_q.data;
+        bank_wr_be[b]   = stage_q.be;
+        bank_wr_flip[b] = stage_q.flip;
       end else if (ing_wr_fire && (ing_wr_bank == bank_t'(b))) begin
         bank_wr_en[b]   = 1'b1;
         bank_wr_row[b]  = ing_buf_wr.slot[TRK_ID_W-1:1];
         bank_wr_data[b] = ing_buf_wr.data;
         bank_wr_be[b]   = ing_buf_wr.be;
         bank_wr_flip[b] = inject_ing;
-      end else if (mem_wr_fire && (mem_wr_bank == bank_t'(b))) begin
-        bank_wr_en[b]   = 1'b1;
-        bank_wr_row[b]  = mem_buf_wr.slot[TRK_ID_W-1:1];
-        bank_wr_data[b] = mem_buf_wr.data;
-        bank_wr_be[b]   = mem_buf_wr.be;
-        bank_wr_flip[b] = inject_mem;
       end
 
       bank_rd_en[b]  = 1'b0;
@@ -217,20 +271,24 @@ module wf_data_buf
     );
   end
 
-  // Poison per slot and beat, indexed {slot, beat}. Allocation clears a slot, and a write in the
-  // same cycle still applies on top of the clear. A partial I/O write whose byte enables failed
-  // their check poisons both beats of its slot over anything else.
+  // Poison per slot and beat, indexed {slot, beat}, updated when a write is accepted. Allocation
+  // clears a slot, and a write in the same cycle still applies on top of the clear. Inbound DAT
+  // applies after R, as in the stage. A partial I/O write whose byte enables failed their check
+  // poisons both beats of its slot over anything else.
+  assign mem_poison_write = mem_wr_fire && poison_update(mem_buf_wr.poison, mem_buf_wr.be);
+  assign ing_poison_write = ing_wr_fire && poison_update(ing_buf_wr.poison, ing_buf_wr.be);
+
   always_comb begin
     for (int i = 0; i < SLOT_BEATS; i++) begin
       poison_en[i] = trk_buf_alloc_valid && (trk_buf_alloc_id == trk_id_t'(i / BEATS));
       poison_d[i]  = 1'b0;
-      if (ing_wr_fire && ({ing_buf_wr.slot, ing_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
-        poison_en[i] = poison_en[i] || poison_update(ing_buf_wr.poison, ing_buf_wr.be);
-        poison_d[i]  = poison_update(ing_buf_wr.poison, ing_buf_wr.be) && ing_buf_wr.poison;
+      if (mem_poison_write && ({mem_buf_wr.slot, mem_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
+        poison_en[i] = 1'b1;
+        poison_d[i]  = mem_buf_wr.poison;
       end
-      if (mem_wr_fire && ({mem_buf_wr.slot, mem_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
-        poison_en[i] = poison_en[i] || poison_update(mem_buf_wr.poison, mem_buf_wr.be);
-        poison_d[i]  = poison_update(mem_buf_wr.poison, mem_buf_wr.be) && mem_buf_wr.poison;
+      if (ing_poison_write && ({ing_buf_wr.slot, ing_buf_wr.beat} == (TRK_ID_W + 1)'(i))) begin
+        poison_en[i] = 1'b1;
+        poison_d[i]  = ing_buf_wr.poison;
       end
       if (io_buf_poison_valid && (io_buf_poison_slot == trk_id_t'(i / BEATS))) begin
         poison_en[i] = 1'b1;

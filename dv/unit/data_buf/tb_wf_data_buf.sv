@@ -98,6 +98,12 @@ module tb_wf_data_buf;
   buf_rd_t  err_due_rd     [2];
   int       same_cycle_bad;
 
+  // Last cycle's R write, which is written into its bank this cycle
+  bit       staged;
+  buf_rd_t  staged_rd;
+  int       stage_hits;
+  int       shared_beats;
+
   function automatic void ref_reset();
     foreach (ref_data[s, b]) begin
       ref_data[s][b]   = '0;
@@ -105,6 +111,7 @@ module tb_wf_data_buf;
       ref_bad[s][b]    = '0;
     end
     ref_armed = 0;
+    staged = 0;
     pend[0].valid = 0;
     pend[1].valid = 0;
     err_due = '{0, 0};
@@ -193,16 +200,41 @@ module tb_wf_data_buf;
       egr_rd_fire   = egr_rd_valid && egr_rd_ready;
       mem_rd_fire   = mem_rd_valid && mem_rd_ready;
 
-      // Write priority: R always, inbound DAT in any bank R leaves
+      // Write priority: R always, into the stage, and inbound DAT in any bank the stage leaves
       if (u_dut.init_done_q) begin
         logic [3:0] free_exp;
         free_exp = '1;
-        if (mem_wr_valid) free_exp[{mem_wr.beat, mem_wr.slot[0]}] = 1'b0;
+        if (staged) free_exp[{staged_rd.beat, staged_rd.slot[0]}] = 1'b0;
         check(ing_bank_free == free_exp, $sformatf("free banks %b, expected %b", ing_bank_free, free_exp));
         check(!mem_wr_valid || mem_wr_ready, "R write refused");
         check(!ing_wr_valid || (ing_wr_ready == free_exp[{ing_wr.beat, ing_wr.slot[0]}]),
               "inbound DAT write not taken by its free bank");
       end
+
+      // A read of the staged beat is refused, and a read alone in its bank is taken
+      if (u_dut.init_done_q) begin
+        bit egr_hit;
+        bit mem_hit;
+        egr_hit = staged && (egr_rd == staged_rd);
+        mem_hit = staged && (mem_rd == staged_rd);
+        if (egr_rd_valid && egr_hit) stage_hits++;
+        if (mem_rd_valid && mem_hit) stage_hits++;
+        check(!(egr_rd_valid && egr_hit && egr_rd_ready), "egress read of the staged beat taken");
+        check(!(mem_rd_valid && mem_hit && mem_rd_ready), "memory read of the staged beat taken");
+        if (egr_rd_valid && !egr_hit &&
+            !(mem_rd_valid && !mem_hit && mem_rd.beat == egr_rd.beat &&
+              mem_rd.slot[0] == egr_rd.slot[0])) begin
+          check(egr_rd_ready, "egress read refused alone in its bank");
+        end
+        if (mem_rd_valid && !mem_hit &&
+            !(egr_rd_valid && !egr_hit && mem_rd.beat == egr_rd.beat &&
+              mem_rd.slot[0] == egr_rd.slot[0])) begin
+          check(mem_rd_ready, "memory read refused alone in its bank");
+        end
+      end
+      staged = mem_wr_fire;
+      staged_rd.slot = mem_wr.slot;
+      staged_rd.beat = mem_wr.beat;
 
       pend[0].valid = egr_rd_fire;
       pend[1].valid = mem_rd_fire;
@@ -223,10 +255,15 @@ module tb_wf_data_buf;
         ref_poison[alloc_id][0] = 0;
         ref_poison[alloc_id][1] = 0;
       end
+      // Writes apply in acceptance order, and inbound DAT after R in the same cycle, as when it
+      // waited for R's bank
       take_ing = ref_armed && ing_wr_fire && ing_wr.be != '0;
       take_mem = ref_armed && mem_wr_fire && mem_wr.be != '0 && !take_ing;
-      if (ing_wr_fire) ref_write(ing_wr, take_ing);
       if (mem_wr_fire) ref_write(mem_wr, take_mem);
+      if (ing_wr_fire) ref_write(ing_wr, take_ing);
+      if (mem_wr_fire && ing_wr_fire && mem_wr.slot == ing_wr.slot && mem_wr.beat == ing_wr.beat) begin
+        shared_beats++;
+      end
       if (take_ing || take_mem) injections_taken++;
       if (inject) ref_armed = 1;
       else if (take_ing || take_mem) ref_armed = 0;
@@ -427,6 +464,8 @@ module tb_wf_data_buf;
     exp_err_events = 0;
     seen_err_events = 0;
     same_cycle_bad = 0;
+    stage_hits = 0;
+    shared_beats = 0;
     injections_taken = 0;
     idle_inputs();
     alloc_id = '0;
@@ -441,6 +480,8 @@ module tb_wf_data_buf;
     check(seen_err_events == exp_err_events && exp_err_events > 50, $sformatf(
           "%0d parity logs, %0d bad reads", seen_err_events, exp_err_events));
     check(same_cycle_bad > 0, "no cycle with two bad reads");
+    check(stage_hits > 50, $sformatf("%0d reads of the staged beat", stage_hits));
+    check(shared_beats > 50, $sformatf("%0d cycles of R and DAT writes of one beat", shared_beats));
     $display("data_buf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "data buffer tests failed");
     $finish;

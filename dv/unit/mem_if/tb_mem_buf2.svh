@@ -6,6 +6,7 @@ beat_be_t   b2_ref_bad         [TRK_ENTRIES] [2];
 int         b2_exp_err_events;
 int         b2_seen_err_events;
 int         b2_fires           [          4];
+int         b2_offers          [          4];
 
 // Read checks due at the next edge
 bit         b2_chk_valid       [          2];
@@ -37,6 +38,7 @@ function automatic void b2_reset_ref();
   b2_exp_err_events = 0;
   b2_seen_err_events = 0;
   for (int c = 0; c < 4; c++) b2_fires[c] = 0;
+  for (int c = 0; c < 4; c++) b2_offers[c] = 0;
 endfunction
 
 function automatic void b2_ref_write(buf_wr_t wr);
@@ -117,6 +119,10 @@ task automatic b2_cycle(bit mw_v, buf_wr_t mw, bit iw_v, buf_wr_t iw, bit er_v, 
   if (fired[0]) b2_ref_write(b2_mem_wr);
   if (fired[1]) b2_ref_write(b2_ing_wr);
 
+  b2_offers[0] += int'(mw_v);
+  b2_offers[1] += int'(iw_v);
+  b2_offers[2] += int'(er_v);
+  b2_offers[3] += int'(mr_v);
   b2_mem_wr_valid <= mw_v;
   b2_mem_wr       <= mw;
   b2_ing_wr_valid <= iw_v;
@@ -257,7 +263,8 @@ task automatic test_buf_random(int cycles, int slots);
 endtask
 
 // Every client on one bank: R data always takes its bank and inbound DAT yields, while the two
-// readers alternate and each gets half the cycles
+// readers alternate and each gets half the cycles. Only the first DAT offer finds the bank free,
+// because every later cycle writes the R beat taken the cycle before.
 task automatic test_buf_conflict();
   bit fired[4];
   int start[4];
@@ -273,7 +280,7 @@ task automatic test_buf_conflict();
   b2_idle(4);
   check((b2_fires[0] - start[0]) == 200, $sformatf(
         "buffer conflict: R data served %0d of 200 cycles", b2_fires[0] - start[0]));
-  check((b2_fires[1] - start[1]) == 0, $sformatf(
+  check((b2_fires[1] - start[1]) == 1, $sformatf(
         "buffer conflict: inbound DAT served %0d of 200 cycles against R data", b2_fires[1] - start[1]));
   for (int c = 2; c < 4; c++) begin
     check((b2_fires[c] - start[c]) >= 99 && (b2_fires[c] - start[c]) <= 101, $sformatf(
@@ -281,19 +288,27 @@ task automatic test_buf_conflict();
   end
 endtask
 
-// Poison flag rules and parity errors on one slot beat
+// Poison flag rules and parity errors on one slot beat. An R write reaches its bank in the
+// cycle after it is taken and the beat cannot be read in that cycle, so its read waits one more.
 task automatic test_buf_poison_parity();
   bit fired[4];
   buf_wr_t wr;
   buf_rd_t rd;
   int events;
   trk_id_t slot;
+  int offers[4];
+  int fires[4];
+  for (int c = 0; c < 4; c++) begin
+    offers[c] = b2_offers[c];
+    fires[c]  = b2_fires[c];
+  end
   slot = 7'd45;
   rd   = '{slot: slot, beat: 1'b1};
   wr   = '{slot: slot, beat: 1'b1, be: '1, poison: 1'b0, data: rand_beat()};
 
   // Full clean write, then a poisoned write of some bytes
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
   wr.be = 32'h0000_00f0;
   wr.poison = 1'b1;
@@ -305,15 +320,18 @@ task automatic test_buf_poison_parity();
   wr.be = 32'h0f00_0000;
   wr.poison = 1'b0;
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
   wr.be = '1;
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
 
   // A poisoned write with no byte enabled changes nothing
   wr.be = '0;
   wr.poison = 1'b1;
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
   b2_idle(3);
   check(!b2_ref_poison[slot][1], "buffer poison: empty poisoned write leaves the beat clean");
@@ -344,6 +362,7 @@ task automatic test_buf_poison_parity();
   // Rewriting other bytes keeps the error, rewriting the bad byte repairs it
   wr = '{slot: slot, beat: 1'b1, be: 32'h0000_0008, poison: 1'b0, data: rand_beat()};
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
   wr.be = 32'h0000_0200;
   b2_cycle(0, '0, 1, wr, 0, '0, 0, '0, fired);
@@ -354,9 +373,18 @@ task automatic test_buf_poison_parity();
   b2_cycle(0, '0, 0, '0, 0, '0, 1, rd, fired);
   wr.be = '1;
   b2_cycle(1, wr, 0, '0, 0, '0, 0, '0, fired);
+  b2_idle(1);
   b2_cycle(0, '0, 0, '0, 1, rd, 0, '0, fired);
   b2_idle(4);
   #1ns;
   check(b2_seen_err_events == b2_exp_err_events, $sformatf(
         "buffer poison: %0d parity logs, expected %0d", b2_seen_err_events, b2_exp_err_events));
+  for (int c = 2; c < 4; c++) begin
+    check((b2_fires[c] - fires[c]) == (b2_offers[c] - offers[c]), $sformatf(
+          "buffer poison: client %0d took %0d of %0d reads",
+          c,
+          b2_fires[c] - fires[c],
+          b2_offers[c] - offers[c]
+          ));
+  end
 endtask

@@ -46,7 +46,7 @@ always_comb begin
   end
   cover_now[17] = u_mem_if.rdata_wr_valid && u_mem_if.merge_wr_valid;
   cover_now[18] = u_mem_if.wseq_rd_valid && u_mem_if.merge_rd_valid;
-  cover_now[19] = u_buf.mem_buf_wr_valid && u_buf.ing_buf_wr_valid && (u_buf.mem_wr_bank == u_buf.ing_wr_bank);
+  cover_now[19] = u_buf.stage_valid_q && u_buf.ing_buf_wr_valid && (u_buf.stage_bank == u_buf.ing_wr_bank);
   cover_now[20] = u_buf.rd_conflict;
   cover_now[21] = rvalid && rready && rresp != AXI_RESP_OKAY;
   cover_now[22] = bvalid && bready && bresp != AXI_RESP_OKAY;
