@@ -788,6 +788,10 @@ module wf_home
       .home_axi_bready      (home_axi_bready),
       .axi_home_bid         (axi_home_bid),
       .axi_home_bresp       (axi_home_bresp),
+      .inject_wq_be         (cfg.inject_wq_be),
+      .inject_commit        (cfg.inject_commit),
+      .mem_wq_ras_err       (mem_wq_ras_err),
+      .mem_commit_ras_err   (mem_commit_ras_err),
       .mem_ras_err          (mem_ras_err),
       .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
@@ -932,9 +936,7 @@ module wf_home
       .fab_home_dat_crd      (fab_home_dat_crd)
   );
 
-  // Check bits of the write queue's byte enables, the MD committed state and the MD metadata table
-  assign mem_wq_ras_err     = '0;
-  assign mem_commit_ras_err = '0;
+  // Check bits of the MD metadata table
   assign dir_meta_ras_err   = '0;
   assign dir_wait_ras_err   = '0;
 

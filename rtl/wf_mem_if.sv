@@ -103,6 +103,12 @@ module wf_mem_if
     input  logic [    AXI_ID_W-1:0] axi_home_bid,
     input  logic [             1:0] axi_home_bresp,
 
+    // Check bits of the write queue's byte enables and of the MD committed state
+    input  logic     inject_wq_be = 1'b0,
+    input  logic     inject_commit = 1'b0,
+    output err_evt_t mem_wq_ras_err,
+    output err_evt_t mem_commit_ras_err,
+
     output err_evt_t  mem_ras_err,
     output err_evt_t  mem_wr_ras_err,
     output perf_vec_t mem_perf
@@ -140,7 +146,11 @@ module wf_mem_if
   trk_id_t    wseq_slot;
   line_be_t   wseq_be;
   logic       wseq_be_read;
+  logic       wseq_be_bad;
   logic       wseq_done;
+  logic       wq_err_valid;
+  trk_id_t    wq_err_slot;
+  err_evt_t   wq_err_q;
   logic       b_err_valid;
   line_addr_t b_err_line;
 
@@ -206,17 +216,48 @@ module wf_mem_if
   logic                     md_room;
   logic                     meta_valid;
 
-  // MD data writes carry the state their transaction committed, kept per tracker entry in a
-  // register file. It is read as the write is accepted and reaches the table with the staged
-  // write. A commit and an accepted write of one entry in the same cycle read the older state,
-  // as a flop would.
+  // MD data writes carry the state their transaction committed, kept SECDED-coded per tracker
+  // entry in a register file. It is read as the write is accepted and reaches the table with the
+  // staged write. A commit and an accepted write of one entry in the same cycle read the older
+  // state, as a flop would.
   logic [META_W-1:0] st_wr_meta;
 
   if (VARIANT == VAR_MD) begin : g_commit_meta
-    md_meta_t    commit_meta;
-    logic [63:0] commit_rd_data;
+    md_meta_t                     commit_meta;
+    logic       [     META_W-1:0] commit_code;
+    logic       [     META_W-1:0] commit_wr_code;
+    logic                         commit_inject_armed_q;
+    logic                         commit_inject_take;
+    logic       [           63:0] commit_rd_data;
+    logic       [     META_W-1:0] commit_rd_code;
+    logic       [META_DATA_W-1:0] commit_fixed;
+    logic       [     META_W-1:0] commit_recoded;
+    logic                         commit_single;
+    logic                         commit_double;
+    logic                         commit_check_q;
+    line_addr_t                   commit_line_q;
+    err_evt_t                     commit_err_q;
 
     assign commit_meta = '{state: dir_res.next_state, vec: dir_res.next_vec};
+
+    wf_secded_enc #(
+        .DATA_W(META_DATA_W)
+    ) u_commit_enc (
+        .data_in (commit_meta),
+        .code_out(commit_code)
+    );
+
+    // Injection inverts data bits 0 and 1 of the next row written, an uncorrectable pair
+    assign commit_inject_take = dir_res_valid && (commit_inject_armed_q || inject_commit);
+    assign commit_wr_code = commit_code ^ META_W'({2{commit_inject_take}});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_inject_armed_q <= 1'b0;
+      end else begin
+        commit_inject_armed_q <= (commit_inject_armed_q || inject_commit) && !dir_res_valid;
+      end
+    end
 
     wf_rf_128x64 #(
         .ROWS(TRK_ENTRIES)
@@ -227,29 +268,70 @@ module wf_mem_if
         .rd_data(commit_rd_data),
         .wr_en  (dir_res_valid),
         .wr_addr(dir_res.trk_id),
-        .wr_data(64'(commit_meta)),
-        .wr_mask(64'({META_DATA_W{1'b1}}))
+        .wr_data(64'(commit_wr_code)),
+        .wr_mask(64'({META_W{1'b1}}))
+    );
+
+    // A single-bit error is corrected and coded again. A double-bit error goes to memory as
+    // read, so the line's next metadata read finds it uncorrectable.
+    assign commit_rd_code = commit_rd_data[META_W-1:0];
+
+    wf_secded_dec #(
+        .DATA_W(META_DATA_W)
+    ) u_commit_dec (
+        .code_in   (commit_rd_code),
+        .data_out  (commit_fixed),
+        .single_err(commit_single),
+        .double_err(commit_double)
     );
 
     wf_secded_enc #(
         .DATA_W(META_DATA_W)
-    ) u_meta_enc (
-        .data_in (commit_rd_data[META_DATA_W-1:0]),
-        .code_out(st_wr_meta)
+    ) u_commit_recode (
+        .data_in (commit_fixed),
+        .code_out(commit_recoded)
     );
+
+    assign st_wr_meta = commit_double ? commit_rd_code : commit_recoded;
+
+    // Error log, one per staged write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_check_q <= 1'b0;
+        commit_err_q   <= '0;
+      end else begin
+        commit_check_q               <= wr_fire;
+        commit_err_q.hit             <= '0;
+        commit_err_q.hit[ERR_DIR_CE] <= commit_check_q && commit_single;
+        commit_err_q.hit[ERR_META]   <= commit_check_q && commit_double;
+        if (commit_check_q && (commit_single || commit_double)) begin
+          commit_err_q.line_addr <= commit_line_q;
+          commit_err_q.agent     <= HOME_ID;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wr_fire) begin
+        commit_line_q <= wr_req.line_addr;
+      end
+    end
+
+    assign mem_commit_ras_err = commit_err_q;
 
     // Only the entry and its committed state are kept
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_res;
-    assign unused_res = ^dir_res ^ (^commit_rd_data[63:META_DATA_W]);
+    assign unused_res = ^dir_res ^ (^commit_rd_data[63:META_W]);
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_no_meta
     // SF writes carry no metadata, and AWUSER is zero
     assign st_wr_meta = '0;
+    assign mem_commit_ras_err = '0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_res;
-    assign unused_res = dir_res_valid ^ (^dir_res);
+    assign unused_res = dir_res_valid ^ (^dir_res) ^ inject_commit;
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -336,7 +418,9 @@ module wf_mem_if
       .wseq_slot       (wseq_slot),
       .wseq_be_read    (wseq_be_read),
       .wseq_be         (wseq_be),
+      .wseq_be_bad     (wseq_be_bad),
       .wseq_done       (wseq_done),
+      .inject_be       (inject_wq_be),
       .axi_home_bvalid (axi_home_bvalid),
       .home_axi_bready (home_axi_bready),
       .axi_home_bid    (axi_home_bid),
@@ -433,7 +517,10 @@ module wf_mem_if
       .wseq_slot      (wseq_slot),
       .wseq_be_read   (wseq_be_read),
       .wseq_be        (wseq_be),
+      .wseq_be_bad    (wseq_be_bad),
       .wseq_done      (wseq_done),
+      .be_err_valid   (wq_err_valid),
+      .be_err_slot    (wq_err_slot),
       .rd_valid       (wseq_rd_valid),
       .rd             (wseq_rd),
       .rd_ready       (wseq_rd_ready),
@@ -548,6 +635,23 @@ module wf_mem_if
   assign mem_perf = perf_q;
   assign mem_ras_err = err_q;
   assign mem_wr_ras_err = wr_err_q;
+
+  // A write whose byte-enable copies differ, logged at its first beat with the slot and beat in
+  // place of the line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_err_q <= '0;
+    end else begin
+      wq_err_q.hit <= '0;
+      if (wq_err_valid) begin
+        wq_err_q.hit[ERR_BUF_PAR] <= 1'b1;
+        wq_err_q.line_addr        <= LINE_ADDR_W'({wq_err_slot, 1'b0});
+        wq_err_q.agent            <= HOME_ID;
+      end
+    end
+  end
+
+  assign mem_wq_ras_err = wq_err_q;
 
   // A tracker write always carries data, and a writeback's slot and strobes are not used
   /* verilator lint_off UNUSEDSIGNAL */

@@ -77,7 +77,9 @@ module wf_mem_if_chk
     input pwt_vec_t     pwt_queued_data,
     input pwt_vec_t     pwt_has_wq,
     input logic         pwt_wq_take,
-    input wq_vec_t      pwt_wq_busy
+    input wq_vec_t      pwt_wq_busy,
+    input err_evt_t     mem_wq_ras_err,
+    input err_evt_t     mem_commit_ras_err
 );
 
   localparam int unsigned AXI_IDS = 1 << AXI_ID_W;
@@ -372,10 +374,27 @@ module wf_mem_if_chk
   a_merge_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) merge_push |-> merge_room);
 
+  // Check-bit logs: a byte-enable log names beat 0 of its slot, and a committed state is either
+  // corrected or uncorrectable
+  a_wq_err_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_wq_ras_err.hit & ~(NUM_ERR_CLS'(1) << ERR_BUF_PAR)) == '0);
+
+  a_wq_err_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wq_ras_err.hit[ERR_BUF_PAR] |-> !mem_wq_ras_err.line_addr[0]);
+
+  a_commit_err_class :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      mem_commit_ras_err.hit
+  ) && ((mem_commit_ras_err.hit & ~((NUM_ERR_CLS'(1) << ERR_DIR_CE) |
+                                    (NUM_ERR_CLS'(1) << ERR_META))) == '0));
+
   logic unused_chk;
   assign unused_chk = trk_mem_rd_valid ^ trk_mem_rd.spec ^ trk_mem_rd.meta_only ^
       (^trk_mem_rd.line_addr) ^ (^trk_mem_wr) ^ (^home_axi_arsize) ^ (^home_axi_awlen) ^
-      (^home_axi_awsize) ^ (^home_axi_awburst) ^ mem_trk_rdata.err;
+      (^home_axi_awsize) ^ (^home_axi_awburst) ^ mem_trk_rdata.err ^ (^mem_wq_ras_err) ^
+      (^mem_commit_ras_err);
 
 endmodule
 
@@ -449,5 +468,7 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .pwt_queued_data      (u_pwt.is_queued & ~u_pwt.meta_only_q),
     .pwt_has_wq           (u_pwt.has_wq_q),
     .pwt_wq_take          (u_pwt.wq_take),
-    .pwt_wq_busy          (u_pwt.wq_busy_q)
+    .pwt_wq_busy          (u_pwt.wq_busy_q),
+    .mem_wq_ras_err       (mem_wq_ras_err),
+    .mem_commit_ras_err   (mem_commit_ras_err)
 );

@@ -6,7 +6,8 @@
 // write. Entries that are free to go to AW are marked one cycle ahead, and one of them is picked
 // into a register in front of the AW register. An MD metadata writeback is a write without a
 // slot: it is sent as one beat, hands its metadata to a queued write of its line, and is sent
-// once more after an error response.
+// once more after an error response. The byte enables of the write queue are kept twice, and a
+// write whose two copies differ at its W read is sent poisoned.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -86,7 +87,11 @@ module wf_mem_pwt
     output trk_id_t  wseq_slot,
     input  logic     wseq_be_read,
     output line_be_t wseq_be,
+    output logic     wseq_be_bad,
     input  logic     wseq_done,
+
+    // Error injection into the copy of the byte enables
+    input logic inject_be,
 
     // B channel
     input  logic                axi_home_bvalid,
@@ -622,8 +627,33 @@ module wf_mem_pwt
   end
 
   // Byte enables per write-queue entry, one row each. A merge sets the newer write's bytes
-  // through the write mask, so no read is needed.
-  logic [63:0] be_rd_data;
+  // through the write mask, so no read is needed. A parity bit could not follow such a write,
+  // so a second file keeps a copy, written and read in the same cycles.
+  logic    [63:0] be_rd_data;
+  logic    [63:0] be_copy_rd_data;
+  logic           be_wr_en;
+  wq_idx_t        be_wr_addr;
+  logic    [63:0] be_wr_data;
+  logic    [63:0] be_wr_mask;
+  logic           be_inject_armed_q;
+  logic           be_inject_take;
+
+  assign be_wr_en = wq_take || merge_push;
+  assign be_wr_addr = wq_take ? wq_new : wr_queued_wq;
+  assign be_wr_data = wq_take ? st_be_q : '1;
+  assign be_wr_mask = wq_take ? '1 : st_be_q;
+
+  // Injection inverts bit 0 of the copy. A merge that leaves byte 0 alone cannot change the bit,
+  // so it leaves the injection armed.
+  assign be_inject_take = (be_inject_armed_q || inject_be) && (wq_take || (merge_push && st_be_q[0]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_inject_armed_q <= 1'b0;
+    end else begin
+      be_inject_armed_q <= (be_inject_armed_q || inject_be) && !be_inject_take;
+    end
+  end
 
   wf_rf_64x64 #(
       .ROWS(MEM_WQ_ENTRIES)
@@ -632,13 +662,28 @@ module wf_mem_pwt
       .rd_en  (wseq_be_read),
       .rd_addr(wseq_wq),
       .rd_data(be_rd_data),
-      .wr_en  (wq_take || merge_push),
-      .wr_addr(wq_take ? wq_new : wr_queued_wq),
-      .wr_data(wq_take ? st_be_q : '1),
-      .wr_mask(wq_take ? '1 : st_be_q)
+      .wr_en  (be_wr_en),
+      .wr_addr(be_wr_addr),
+      .wr_data(be_wr_data),
+      .wr_mask(be_wr_mask)
   );
 
+  wf_rf_64x64 #(
+      .ROWS(MEM_WQ_ENTRIES)
+  ) u_be_copy_rf (
+      .clk    (clk),
+      .rd_en  (wseq_be_read),
+      .rd_addr(wseq_wq),
+      .rd_data(be_copy_rd_data),
+      .wr_en  (be_wr_en),
+      .wr_addr(be_wr_addr),
+      .wr_data(be_wr_data ^ 64'(be_inject_take)),
+      .wr_mask(be_wr_mask)
+  );
+
+  // The first copy goes to W either way
   assign wseq_be = be_rd_data;
+  assign wseq_be_bad = (be_rd_data != be_copy_rd_data);
 
   // Room is counted from acceptance, and given back when the staged write needs no entry, at B
   // and when a write's beats have been read

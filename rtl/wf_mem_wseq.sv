@@ -1,6 +1,7 @@
 // W sequencer: reads each issued write's slot and byte enables, beat by beat in AW order, into
 // the W queue, and releases the write-queue entry after the second read. A metadata-only write
-// has no slot and gets its single zero-strobe beat without a read.
+// has no slot and gets its single zero-strobe beat without a read. A write whose byte-enable
+// copies differ is sent with both beats poisoned and reported once, at its first beat.
 module wf_mem_wseq
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -14,7 +15,11 @@ module wf_mem_wseq
     input  trk_id_t  wseq_slot,
     output logic     wseq_be_read,
     input  line_be_t wseq_be,
+    input  logic     wseq_be_bad,
     output logic     wseq_done,
+
+    output logic    be_err_valid,
+    output trk_id_t be_err_slot,
 
     output logic       rd_valid,
     output buf_rd_t    rd,
@@ -44,6 +49,7 @@ module wf_mem_wseq
   w_beat_t                    meta_beat;
   logic                       inflight_q;
   logic                       inflight_last_q;
+  trk_id_t                    inflight_slot_q;
   w_beat_t                    w_in;
   logic                       w_in_ready;
   logic                       w_valid;
@@ -92,6 +98,7 @@ module wf_mem_wseq
   always_ff @(posedge clk) begin
     if (rd_fire) begin
       inflight_last_q <= beat_q;
+      inflight_slot_q <= wseq_slot;
     end
   end
 
@@ -100,10 +107,13 @@ module wf_mem_wseq
 
   assign w_in = '{
           last: inflight_last_q,
-          poison: rdata.poison,
+          poison: rdata.poison || wseq_be_bad,
           strb: inflight_last_q ? wseq_be[BE_W+:BE_W] : wseq_be[BE_W-1:0],
           data: rdata.data
       };
+
+  assign be_err_valid = inflight_q && !inflight_last_q && wseq_be_bad;
+  assign be_err_slot  = inflight_slot_q;
 
   wf_fifo #(
       .T    (w_beat_t),
