@@ -645,7 +645,8 @@ module wf_mem_pwt
 
   // Injection inverts bit 0 of the copy. A merge that leaves byte 0 alone cannot change the bit,
   // so it leaves the injection armed.
-  assign be_inject_take = (be_inject_armed_q || inject_be) && (wq_take || (merge_push && st_be_q[0]));
+  assign be_inject_take = (be_inject_armed_q || inject_be)
+      && (wq_take || (merge_push && st_be_q[0]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
