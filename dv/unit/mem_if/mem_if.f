@@ -1,7 +1,10 @@
 rtl/wf_cfg_pkg.sv
 rtl/wf_pkg.sv
+rtl/wf_secded_pkg.sv
 rtl/wf_mem_pkg.sv
 rtl/wf_fifo.sv
+rtl/wf_secded_enc.sv
+rtl/wf_secded_dec.sv
 rtl/wf_rr_arb.sv
 rtl/wf_rf_64x64.sv
 rtl/wf_rf_128x64.sv

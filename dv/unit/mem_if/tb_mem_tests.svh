@@ -807,6 +807,8 @@ initial begin
   test_write_pending_full();
   test_write_stream();
   test_errors();
+  test_wq_be_check();
+  test_md_commit_check();
   test_random(6, 400);
   test_reset_mid();
   test_first_cycle_after_reset();

@@ -1,6 +1,6 @@
 // Memory interface and data buffer unit testbench. The tracker side is a model with its own
 // reference memory, the AXI side a random memory, and a second data buffer runs alone against
-// a reference array. Expected values come only from these models.
+// a reference array. An MD instance of the memory interface checks the committed state. Expected values come only from these models.
 module tb_wf_mem_if;
   import wf_pkg::*;
   import tb_mem_pkg::*;
@@ -52,6 +52,9 @@ module tb_wf_mem_if;
   buf_rdata_t                      buf_egr_rdata;
   err_evt_t                        mem_ras_err;
   err_evt_t                        mem_wr_ras_err;
+  logic                            inject_wq_be = 1'b0;
+  err_evt_t                        mem_wq_ras_err;
+  err_evt_t                        mem_commit_ras_err;
   perf_vec_t                       mem_perf;
   err_evt_t                        buf_ras_err;
 
@@ -194,6 +197,10 @@ module tb_wf_mem_if;
       .home_axi_bready      (bready),
       .axi_home_bid         (bid),
       .axi_home_bresp       (bresp),
+      .inject_wq_be         (inject_wq_be),
+      .inject_commit        (1'b0),
+      .mem_wq_ras_err       (mem_wq_ras_err),
+      .mem_commit_ras_err   (mem_commit_ras_err),
       .mem_ras_err          (mem_ras_err),
       .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
@@ -293,6 +300,7 @@ module tb_wf_mem_if;
   `include "tb_mem_trk.svh"
   `include "tb_mem_buf2.svh"
   `include "tb_mem_cover.svh"
+  `include "tb_mem_ras.svh"
   `include "tb_mem_tests.svh"
 
 endmodule

@@ -37,6 +37,10 @@ module tb_wf_regs_env
   localparam int HDR_INJECT_BUF = 33;
   localparam int HDR_INJECT_PARK = 34;
   localparam int HDR_INJECT_IO_BE = 35;
+  localparam int HDR_INJECT_WQ_BE = 36;
+  localparam int HDR_INJECT_COMMIT = 37;
+  localparam int HDR_INJECT_DMETA = 38;
+  localparam int HDR_INJECT_WAIT = 39;
   localparam int HDR_IRQ_STATUS = 40;
   localparam int HDR_IRQ_STATUS_MASK = 41;
   localparam int HDR_IRQ_ENABLE = 42;
@@ -151,6 +155,10 @@ module tb_wf_regs_env
   bit                          m_inject_buf;
   bit                          m_inject_park;
   bit                          m_inject_io_be;
+  bit                          m_inject_wq_be;
+  bit                          m_inject_commit;
+  bit                          m_inject_dmeta;
+  bit                          m_inject_wait;
   err_evt_t  [NUM_ERR_SRC-1:0] m_err_seen;
   perf_vec_t                   m_perf_seen;
 
@@ -163,6 +171,10 @@ module tb_wf_regs_env
     m_inject_buf = 0;
     m_inject_park = 0;
     m_inject_io_be = 0;
+    m_inject_wq_be = 0;
+    m_inject_commit = 0;
+    m_inject_dmeta = 0;
+    m_inject_wait = 0;
     m_err_seen   = '0;
     m_perf_seen  = '0;
   endfunction
@@ -186,6 +198,10 @@ module tb_wf_regs_env
     m_inject_buf = 0;
     m_inject_park = 0;
     m_inject_io_be = 0;
+    m_inject_wq_be = 0;
+    m_inject_commit = 0;
+    m_inject_dmeta = 0;
+    m_inject_wait = 0;
 
     if (m_ready && psel && penable && pwrite) begin
       if (paddr == reg_at(HDR_CONTROL)) begin
@@ -197,6 +213,10 @@ module tb_wf_regs_env
         m_inject_buf = (pwdata & hdr(HDR_INJECT_BUF)) != 0;
         m_inject_park = (pwdata & hdr(HDR_INJECT_PARK)) != 0;
         m_inject_io_be = (pwdata & hdr(HDR_INJECT_IO_BE)) != 0;
+        m_inject_wq_be = (pwdata & hdr(HDR_INJECT_WQ_BE)) != 0;
+        m_inject_commit = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_COMMIT)) != 0;
+        m_inject_dmeta = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_DMETA)) != 0;
+        m_inject_wait = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_WAIT)) != 0;
       end
       if (paddr == reg_at(HDR_IRQ_STATUS))
         log_clear = NUM_ERR_CLS'(pwdata & hdr(HDR_IRQ_STATUS_MASK));
@@ -299,12 +319,17 @@ module tb_wf_regs_env
   int inject_buf_pulses;
   int inject_park_pulses;
   int inject_io_be_pulses;
+  int inject_wq_be_pulses;
+  int inject_commit_pulses;
+  int inject_dmeta_pulses;
+  int inject_wait_pulses;
 
   always @(negedge clk) begin
     checked_cycles++;
     if (!rst_n) begin
       if (pready || irq || cfg.inject_ce || cfg.inject_ue || buf_inject || cfg.inject_park
-          || cfg.inject_io_be) begin
+          || cfg.inject_io_be || cfg.inject_wq_be || cfg.inject_commit || cfg.inject_dmeta
+          || cfg.inject_wait) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10) $display("FAIL %s: outputs active in reset at %0t", NAME, $time);
       end
@@ -312,7 +337,9 @@ module tb_wf_regs_env
       if (pready !== m_ready || irq !== m_irq || cfg.md_enable !== m.md_enable
           || cfg.irq_enable !== m.irq_enable || cfg.inject_ce !== m_inject_ce
           || cfg.inject_ue !== m_inject_ue || buf_inject !== m_inject_buf
-          || cfg.inject_park !== m_inject_park || cfg.inject_io_be !== m_inject_io_be) begin
+          || cfg.inject_park !== m_inject_park || cfg.inject_io_be !== m_inject_io_be
+          || cfg.inject_wq_be !== m_inject_wq_be || cfg.inject_commit !== m_inject_commit
+          || cfg.inject_dmeta !== m_inject_dmeta || cfg.inject_wait !== m_inject_wait) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10)
           $display(
@@ -340,6 +367,10 @@ module tb_wf_regs_env
       if (buf_inject) inject_buf_pulses++;
       if (cfg.inject_park) inject_park_pulses++;
       if (cfg.inject_io_be) inject_io_be_pulses++;
+      if (cfg.inject_wq_be) inject_wq_be_pulses++;
+      if (cfg.inject_commit) inject_commit_pulses++;
+      if (cfg.inject_dmeta) inject_dmeta_pulses++;
+      if (cfg.inject_wait) inject_wait_pulses++;
     end
   end
 
@@ -518,6 +549,10 @@ module tb_wf_regs_env
     check(tb_hdr(HDR_ID_IDENT_VALUE, 0) == 32'h5746, "identification value");
     check(tb_hdr(HDR_INJECT_CE, 0) == 32'h1 && tb_hdr(HDR_INJECT_UE, 0) == 32'h2 && tb_hdr(
           HDR_INJECT_BUF, 0) == 32'h4, "INJECT fields");
+    check(tb_hdr(HDR_INJECT_PARK, 0) == 32'h10 && tb_hdr(HDR_INJECT_IO_BE, 0) == 32'h20 && tb_hdr(
+          HDR_INJECT_WQ_BE, 0) == 32'h40 && tb_hdr(HDR_INJECT_COMMIT, 0) == 32'h80 && tb_hdr(
+          HDR_INJECT_DMETA, 0) == 32'h100 && tb_hdr(HDR_INJECT_WAIT, 0) == 32'h200,
+          "INJECT fields of the park table, byte enables and MD state");
   endtask
 
   // No transfer is accepted in reset, and one started in the first cycle after it completes
@@ -555,7 +590,9 @@ module tb_wf_regs_env
     check(data[31:16] == 16'h5746, "ID identification value");
     expect_reg(reg_at(HDR_IRQ_ENABLE), '0, "write presented in reset was not taken");
     check(inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0
-          && inject_park_pulses == 0 && inject_io_be_pulses == 0, "no injection from reset");
+          && inject_park_pulses == 0 && inject_io_be_pulses == 0 && inject_wq_be_pulses == 0
+          && inject_commit_pulses == 0 && inject_dmeta_pulses == 0 && inject_wait_pulses == 0,
+        "no injection from reset");
   endtask
 
   // Every register after reset, and the whole window for PSLVERR
@@ -628,6 +665,16 @@ module tb_wf_regs_env
     int buf_before;
     int park_before;
     int io_be_before;
+    int wq_be_before;
+    int commit_before;
+    int dmeta_before;
+    int wait_before;
+    int md;
+    md = (VARIANT == VAR_MD) ? 1 : 0;
+    wq_be_before = inject_wq_be_pulses;
+    commit_before = inject_commit_pulses;
+    dmeta_before = inject_dmeta_pulses;
+    wait_before = inject_wait_pulses;
     park_before = inject_park_pulses;
     io_be_before = inject_io_be_pulses;
     ce_before  = inject_ce_pulses;
@@ -685,13 +732,52 @@ module tb_wf_regs_env
               inject_ue_pulses == ue_before + 4 && inject_park_pulses == park_before + 2 &&
               inject_io_be_pulses == io_be_before + 2,
         "bits 4 and 5 inject from a write of every upper bit");
-    apb_write(reg_at(HDR_INJECT), 32'hFFFF_FFC0);
+    check(
+        inject_wq_be_pulses == wq_be_before + 1 && inject_commit_pulses == commit_before + md
+          && inject_dmeta_pulses == dmeta_before + md && inject_wait_pulses == wait_before + md,
+        "bits 6 to 9 inject from a write of every upper bit, 7 to 9 in MD only");
+
+    // write queue's byte enables, bit 6, and the MD committed state, metadata table and
+    // waiting requests, bits 7 to 9, one at a time
+    apb_write(reg_at(HDR_INJECT), 32'h40);
+    idle(3);
+    check(
+        inject_wq_be_pulses == wq_be_before + 2 && inject_commit_pulses == commit_before + md
+          && inject_io_be_pulses == io_be_before + 2 && inject_park_pulses == park_before + 2,
+        "one write-queue byte-enable injection pulse");
+    apb_write(reg_at(HDR_INJECT), 32'h80);
+    idle(3);
+    check(
+        inject_commit_pulses == commit_before + 2 * md && inject_wq_be_pulses == wq_be_before + 2
+          && inject_dmeta_pulses == dmeta_before + md && inject_wait_pulses == wait_before + md,
+        "one committed-state injection pulse in MD, none in SF");
+    apb_write(reg_at(HDR_INJECT), 32'h100);
+    idle(3);
+    check(
+        inject_dmeta_pulses == dmeta_before + 2 * md
+          && inject_commit_pulses == commit_before + 2 * md
+          && inject_wait_pulses == wait_before + md && inject_wq_be_pulses == wq_be_before + 2,
+        "one metadata-table injection pulse in MD, none in SF");
+    apb_write(reg_at(HDR_INJECT), 32'h200);
+    idle(3);
+    check(
+        inject_wait_pulses == wait_before + 2 * md && inject_dmeta_pulses == dmeta_before + 2 * md
+          && inject_commit_pulses == commit_before + 2 * md
+          && inject_wq_be_pulses == wq_be_before + 2
+          && inject_ce_pulses == ce_before + 4 && inject_buf_pulses == buf_before + 2,
+        "one waiting-request injection pulse in MD, none in SF");
+    expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero after bits 6 to 9");
+
+    apb_write(reg_at(HDR_INJECT), 32'hFFFF_FC00);
     idle(3);
     check(
         inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
               inject_ue_pulses == ue_before + 4 && inject_park_pulses == park_before + 2 &&
-              inject_io_be_pulses == io_be_before + 2,
-        "bits above 5 inject nothing");
+              inject_io_be_pulses == io_be_before + 2 && inject_wq_be_pulses == wq_be_before + 2
+              && inject_commit_pulses == commit_before + 2 * md
+              && inject_dmeta_pulses == dmeta_before + 2 * md
+              && inject_wait_pulses == wait_before + 2 * md,
+        "bits above 9 inject nothing");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT still reads zero");
   endtask
 

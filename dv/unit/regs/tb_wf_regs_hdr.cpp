@@ -27,6 +27,10 @@ extern "C" unsigned tb_hdr(int key, int index) {
     case 33: return WF_HOME_INJECT_BUF_MASK;
     case 34: return WF_HOME_INJECT_PARK_MASK;
     case 35: return WF_HOME_INJECT_IO_BE_MASK;
+    case 36: return WF_HOME_INJECT_WQ_BE_MASK;
+    case 37: return WF_HOME_INJECT_COMMIT_MASK;
+    case 38: return WF_HOME_INJECT_DMETA_MASK;
+    case 39: return WF_HOME_INJECT_WAIT_MASK;
     case 40: return WF_HOME_IRQ_STATUS;
     case 41: return WF_HOME_IRQ_STATUS_MASK;
     case 42: return WF_HOME_IRQ_ENABLE;
