@@ -1493,6 +1493,28 @@ memory with the enable of byte 0 of beat 0 inverted and both W beats poisoned, a
 ERR_BUF_PAR with {slot, 0} in the address field and agent 31. The writer gets its COMP as usual,
 and a later read of the line returns poison on both beats.
 
+A write of 1 to INJECT.WQ_BE arms one error for the next byte-enable row that the memory
+interface's write queue writes with bit 0 set: the row of any write with data that takes a
+write-queue entry, or a write that combines into a queued write and enables byte 0. The copy of
+that row is written with bit 0 inverted. A combining write that leaves byte 0 alone does not
+take the error. The injection stays armed until it is taken, and writing WQ_BE again while it is
+armed leaves one error armed. A later combining write that enables byte 0 sets the bit in both
+copies and so removes the error. For example, on an idle slice, INJECT.WQ_BE followed by a
+VictimDirty sends the line to memory with its true byte enables and both W beats poisoned, and
+logs ERR_BUF_PAR with {slot, 0} in the address field and agent 31, slot being the Victim's
+tracker entry. A later read of the line returns poison on both beats.
+
+A write of 1 to INJECT.COMMIT (MD only) arms one error for the next state that the memory
+interface stores for a tracker entry, which is the next directory result of a lookup that
+decides. That state is stored with data bits 0 and 1 of its metadata word inverted (the presence
+bits of agents 0 and 1), which leaves its parity even and its syndrome nonzero. The injection
+stays armed until a result is stored, and writing COMMIT again while it is armed leaves one error
+armed. Only a data write of the transaction reads the state, so the error taken by a transaction
+without one has no effect. For example, on an idle MD slice, INJECT.COMMIT followed by a
+VictimDirty from the line's owner writes the line with the metadata word of state I and bits 0
+and 1 inverted on AWUSER, and logs ERR_META with the line and agent 31. The next lookup that reads
+the line's metadata from memory takes the broadcast flow.
+
 Errors and poison
 -----------------
 
@@ -1529,14 +1551,39 @@ So a partial I/O write over a poisoned beat stays poisoned and goes to memory wi
 and a partial write into a slot whose previous transaction was poisoned is clean. The poison of
 each W beat is that of the slot's beat when W reads it.
 
-Two register files of the control path carry parity, each chosen by what its 64-bit row leaves
-free. The park table keeps the request of each parked lookup (opcode, requester, transaction
-and line address, 59 bits) in a row per tracker entry. SECDED over 59 bits needs eight check
-bits and the row has five to spare, so the row carries five parity bits. Parity bit i covers
-the request bits whose index leaves remainder i when divided by five, so an upset of up to five
-adjacent bits is detected. The byte-enable store keeps the 64 byte enables of the pulled beats
-of each data buffer slot, which fill the row, so its two parity bits per slot (one over each
-beat's 32 enables) are kept in flops beside it and written with the beat. Neither store needs
+The register files of the control path carry check bits. The kind of check in each depends on
+what its 64-bit row leaves free and on how the row is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 28 20
+
+   * - Register file
+     - Row
+     - Check
+     - Error source
+   * - Park table
+     - Request of a parked lookup (59 bits), one row per tracker entry
+     - Five parity bits in the row
+     - 15
+   * - I/O byte-enable store
+     - Byte enables of a slot's pulled beats (64 bits), one row per data buffer slot
+     - Two parity bits per slot, in flops
+     - 16
+   * - Memory interface write queue
+     - Byte enables of a queued write (64 bits), one row per write-queue entry
+     - A second copy of every row, in a register file of its own
+     - 17
+   * - MD committed state, in the memory interface
+     - State and presence vector that a tracker entry committed (18 bits), one row per entry
+     - SECDED, the six check bits of the metadata code (see `Memory (AXI4)`_)
+     - 18
+
+SECDED over the park table's 59 bits needs eight check bits and the row has five to spare, so
+the row carries five parity bits. Parity bit i covers the request bits whose index leaves
+remainder i when divided by five, so an upset of up to five adjacent bits is detected. The
+byte-enable store's row is full, so its two parity bits per slot (one over each beat's 32
+enables) are kept in flops beside it and written with the beat. Neither of these two needs
 correction, because the slice recovers from a detected error in either without knowing the bad
 bit.
 
@@ -1554,6 +1601,27 @@ of both of the slot's beats is set before W reads them, so both W beats carry WU
 poisoned in memory rather than written with bytes the agent did not ask for, and its next
 reader gets poison. The error is logged as ERR_BUF_PAR with {slot, beat} of the failing half
 (beat 0 when both fail), and the writer gets its COMP as usual.
+
+The write queue's byte enables cannot carry parity, because a write that combines into a
+queued write sets its bytes through the row's write mask without reading the row. A second
+register file therefore holds a copy of every row, written in the same cycles with the same
+data and mask and read with the first for each W beat. If the two copies differ, the write still
+goes to memory with the byte enables of the first copy, and both of its W beats carry WUSER,
+whatever the poison of the slot. As for a partial I/O write, the line is poisoned in memory
+rather than written with bytes the agents did not ask for, and its next reader gets poison. The
+error is logged once per write as ERR_BUF_PAR with {slot, 0} in the address field and agent 31,
+where slot is the data buffer slot the write is sent from (that of the oldest write combined into
+it). The poison kept in the data buffer is not changed. A metadata-only write has no row and is
+not checked.
+
+In MD the memory interface keeps, for each tracker entry, the state that the entry's transaction
+committed, which a data write of the transaction carries on AWUSER. The row holds the 24-bit
+metadata word, check bits included, and is decoded when a data write reads it in the cycle after
+the write is accepted. A single-bit error is corrected: the write carries the corrected word
+with correct check bits, and ERR_DIR_CE is logged. A double-bit error is left as read, so memory
+stores the word with its error. When the line's metadata is next read from memory, the lookup
+finds it uncorrectable and takes the broadcast flow below. The write itself is logged as
+ERR_META. Both logs carry the write's line and agent 31.
 
 A double-bit directory error makes the holders of a line unknown. The transaction that found it
 drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all

@@ -325,8 +325,9 @@ slice, among behavioural models of their neighbours.
      - ``wf_dir_pipe_md``, ``wf_dcache_wb``, ``wf_mem_if``
      - A reference directory and an AXI memory
    * - ``mem_if``
-     - ``wf_mem_if``, ``wf_data_buf``
-     - A tracker model with its own memory, and a random AXI memory
+     - ``wf_mem_if``, ``wf_data_buf``, and an MD ``wf_mem_if`` for the committed state
+     - A tracker model with its own memory, and a random AXI memory. The byte-enable and
+       committed-state error outcomes and the metadata code of the interface specification
    * - ``fabric``
      - ``wf_fab_ingress``, ``wf_snoop``, ``wf_fab_egress``
      - Fabric, tracker, data buffer and directory models

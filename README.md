@@ -70,13 +70,15 @@ Built and tested in the SF variant:
   entry reserved at D2, up to 16 evictions with INV_WB answers collected by target, dirty
   write-back or placeholder cancel, lookups of the victim line parked until the eviction is done
 - Memory interface with speculative reads at allocation, 64 read slots, drops, read-after-write
-  and write-after-write order per line, write combining and pending-write placeholders
+  and write-after-write order per line, write combining and pending-write placeholders; the
+  write queue's byte enables are kept in two `fakeregfile_64x64`, and a write whose two copies
+  differ goes to memory with both W beats poisoned
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
   parity, poison per beat that is cleared when a slot is allocated, and parity error injection
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, event counters (`sw/wf_home_regs.h`), and error injection into the
-  directory rows, the park table, the data buffer, the I/O byte-enable store and (MD) the
-  metadata path
+  directory rows, the park table, the data buffer, the I/O byte-enable store, the write queue's
+  byte enables and (MD) the metadata path and the committed state
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
@@ -97,6 +99,8 @@ tests of the directory-cache writeback and the metadata errors):
   reads once, and other heads without a read get a metadata-only read
 - Per-entry metadata and the requests of waiting lookups in two `fakeregfile_128x64`, read in
   the cycle before their use
+- The state each tracker entry committed, kept SECDED-coded in the memory interface for its
+  data write: a single-bit error is corrected, and a double-bit error goes to memory as read
 - Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
@@ -418,7 +422,8 @@ Every item is one line and its reason. A top-level test named here may fail with
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`.
+- In MD the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable.
+- The park table's parity and its replay through the tracker, and the I/O byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`. The second copy of the memory interface's write-queue byte enables and the SECDED code of the MD committed state, with `INJECT.WQ_BE` and `INJECT.COMMIT`, have run only in the `mem_if` and `regs` unit testbenches.
 - Timing: both variants miss 2.5 ns at the slow corner in `make synth`, SF by 1,126 ps and MD by 1,090 ps, each on 9,487 endpoints, all on one chain from the memory interface's R FIFO through the data buffer's free-bank flags and the inbound DAT sink's pick into the buffer write, the I/O byte-enable file's write mask and the done reports to the snoop engine, atomics unit and tracker (see Measured results). The chain came with the sink's bank rule, which lets R and pulled data share the four banks at full rate, and it has not been cut yet. The memory interface's own failing paths are gone (+289.4 ps alone).
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
