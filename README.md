@@ -264,10 +264,12 @@ place.
 Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
 step behind `make synth`, with ABC's speed script. Both variants were synthesized from the tree
 before the configuration package, the parity of the park table and the I/O byte enables, the
-tracker's last shared entry and the MD changes to the own metadata writeback and to the data kept
-across a metadata writeback. None of those changes touches the failing paths below. The earlier
-figures in the right-hand columns of the unit table come from the same target on older trees
-(the MD one with ABC's area script), before the rework of the memory interface's tables.
+tracker's last shared entry, the MD changes to the own metadata writeback and to the data kept
+across a metadata writeback, and the check bits of the memory interface's write queue and MD
+committed state (one more `fakeregfile_64x64`). None of those changes touches the failing paths
+below. The earlier figures in the right-hand columns of the unit table come from the same target
+on older trees (the MD one with ABC's area script), before the rework of the memory interface's
+tables.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
