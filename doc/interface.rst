@@ -1493,11 +1493,11 @@ memory with the enable of byte 0 of beat 0 inverted and both W beats poisoned, a
 ERR_BUF_PAR with {slot, 0} in the address field and agent 31. The writer gets its COMP as usual,
 and a later read of the line returns poison on both beats.
 
-A write of 1 to INJECT.WQ_BE arms one error for the next byte-enable row that the memory
-interface's write queue writes with bit 0 set: the row of any write with data that takes a
-write-queue entry, or a write that combines into a queued write and enables byte 0. The copy of
-that row is written with bit 0 inverted. A combining write that leaves byte 0 alone does not
-take the error. The injection stays armed until it is taken, and writing WQ_BE again while it is
+A write of 1 to INJECT.WQ_BE arms one error for the next write into the memory interface's write
+queue that writes bit 0 of a byte-enable row. A write with data that takes a write-queue entry
+writes its whole row, and a write that combines into a queued write writes only the bits of the
+bytes it enables. The copy of the row is written with bit 0 inverted, so a combining write that
+leaves byte 0 alone does not take the error. The injection stays armed until it is taken, and writing WQ_BE again while it is
 armed leaves one error armed. A later combining write that enables byte 0 sets the bit in both
 copies and so removes the error. For example, on an idle slice, INJECT.WQ_BE followed by a
 VictimDirty sends the line to memory with its true byte enables and both W beats poisoned, and
@@ -1617,7 +1617,7 @@ not checked.
 In MD the memory interface keeps, for each tracker entry, the state that the entry's transaction
 committed, which a data write of the transaction carries on AWUSER. The row holds the 24-bit
 metadata word, check bits included, and is decoded when a data write reads it in the cycle after
-the write is accepted. A single-bit error is corrected: the write carries the corrected word
+the write is accepted. A single-bit error is corrected, the write carries the corrected word
 with correct check bits, and ERR_DIR_CE is logged. A double-bit error is left as read, so memory
 stores the word with its error. When the line's metadata is next read from memory, the lookup
 finds it uncorrectable and takes the broadcast flow below. The write itself is logged as
