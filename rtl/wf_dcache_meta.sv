@@ -4,7 +4,9 @@
 // tracker to issue its line read, and gets a metadata-only read from here when the tracker
 // declines. Metadata is kept only until its entry commits, so nothing carries over from one use
 // of a tracker entry to the next. Metadata and waiting requests are kept in two register files,
-// read one cycle ahead of their use.
+// read one cycle ahead of their use, with five interleaved parity bits per row. A state row that
+// fails its check counts as uncorrectable metadata, and a waiting request whose row fails is handed
+// back to the tracker to be issued again.
 module wf_dcache_meta
   import wf_pkg::*;
 (
@@ -20,8 +22,11 @@ module wf_dcache_meta
     input logic      mem_meta_valid,
     input mem_meta_t mem_meta,
 
-    // Software-injected error for the next metadata word that arrives
+    // Software-injected errors: the next metadata word that arrives, and check bits of the next
+    // state row and waiting-request row written
     input logic inject_ue,
+    input logic inject_state,
+    input logic inject_wait,
 
     input logic    commit_valid,
     input trk_id_t commit_id,
@@ -39,6 +44,7 @@ module wf_dcache_meta
     output md_meta_t look_meta,
     output logic     look_ce,
     output logic     look_bad,
+    output logic     look_row_err,
 
     input logic        wait_valid,
     input dir_lookup_t wait_lookup,
@@ -51,13 +57,21 @@ module wf_dcache_meta
     output logic        replay_valid,
     output dir_lookup_t replay_lookup,
     input  logic        replay_take,
+    output logic        replay_fail,
 
     output logic        dir_mem_rd_valid,
     output mem_rd_req_t dir_mem_rd,
-    input  logic        mem_dir_rd_ready
+    input  logic        mem_dir_rd_ready,
+
+    // Waiting lookups whose row failed, to be issued again by the tracker
+    input  logic     reissue_busy,
+    output logic     reissue_valid,
+    output trk_id_t  reissue_id,
+    output err_evt_t ras_err
 );
 
   localparam int unsigned RF_W = 64;
+  localparam int unsigned CHECK_W = 5;
 
   typedef struct packed {
     logic     bad;
@@ -74,6 +88,30 @@ module wf_dcache_meta
 
   localparam int unsigned STORED_W = $bits(stored_meta_t);
   localparam int unsigned PAYLOAD_W = $bits(wait_payload_t);
+  localparam int unsigned STATE_ROW_W = STORED_W + CHECK_W;
+
+  // Column c of a row belongs to check group c modulo CHECK_W, and each group has even parity.
+  // The check bits sit just above the data, so any CHECK_W adjacent columns, check bits included,
+  // hold one bit of every group and an upset of up to CHECK_W adjacent bits is seen.
+  function automatic logic [CHECK_W-1:0] group_parity(logic [RF_W-1:0] row);
+    logic [CHECK_W-1:0] parity;
+    parity = '0;
+    for (int unsigned column = 0; column < RF_W; column++) begin
+      parity[column%CHECK_W] = parity[column%CHECK_W] ^ row[column];
+    end
+    return parity;
+  endfunction
+
+  function automatic logic [RF_W-1:0] with_check(logic [RF_W-1:0] data, int unsigned check_at);
+    logic [CHECK_W-1:0] parity;
+    logic [   RF_W-1:0] row;
+    parity = group_parity(data);
+    row = data;
+    for (int unsigned column = check_at; column < check_at + CHECK_W; column++) begin
+      row[column] = parity[column%CHECK_W];
+    end
+    return row;
+  endfunction
 
   trk_vec_t                   rd_open_q;
   trk_vec_t                   own_open_q;
@@ -90,16 +128,26 @@ module wf_dcache_meta
   // Register files
   logic                       meta_wr_en;
   stored_meta_t               meta_wr;
+  logic          [  RF_W-1:0] meta_wr_row;
+  logic          [  RF_W-1:0] meta_wr_flip;
+  logic          [  RF_W-1:0] meta_rd_row;
+  logic                       state_armed_q;
+  logic                       state_inject_take;
   logic          [  RF_W-1:0] meta_rd_data;
   stored_meta_t               meta_rd;
   logic                       meta_bypass_q;
   stored_meta_t               meta_bypass_data_q;
   stored_meta_t               look_stored;
   wait_payload_t              payload_wr;
+  logic          [  RF_W-1:0] payload_wr_row;
+  logic          [  RF_W-1:0] payload_wr_flip;
+  logic                       wait_armed_q;
+  logic                       wait_inject_take;
   logic                       payload_rd_en;
   trk_id_t                    payload_rd_id;
   logic          [  RF_W-1:0] payload_rd_data;
   wait_payload_t              payload_rd;
+  logic                       payload_bad;
 
   // Arrival register and decode. Read ends are delayed with it, so an end never runs ahead of
   // the metadata of its read.
@@ -129,6 +177,16 @@ module wf_dcache_meta
   trk_id_t                    read_fetch_id_q;
   logic                       read_valid_q;
   mem_rd_req_t                read_q;
+
+  // Rows that failed their check, on their way back to the tracker
+  logic                       replay_fail_q;
+  trk_id_t                    replay_fail_id_q;
+  logic                       read_fail_q;
+  logic                       pend_valid_q;
+  trk_id_t                    pend_id_q;
+  logic                       pend_go;
+  logic                       pend_load;
+  logic                       read_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,6 +252,7 @@ module wf_dcache_meta
     logic here_issue;
     logic here_pick;
     logic here_kill;
+    logic here_drop;
     logic arrive_kill;
     logic rd_open_n;
     logic own_open_n;
@@ -212,11 +271,12 @@ module wf_dcache_meta
     assign here_issue = read_load && read_grant[entry];
     assign here_pick = replay_load && replay_grant[entry];
     assign here_kill = kill[entry] && !wait_q[entry];
+    assign here_drop = read_drop && (read_fetch_id_q == TRK_ID_W'(entry));
     assign arrive_kill = here_kill || (kill_q[entry] && !wait_q[entry]);
 
     // Open reads after this cycle's returns
     assign rd_open_n = (rd_open_q[entry] && !here_done && !(here_arrive && !here_own)) || here_spec;
-    assign own_open_n = (own_open_q[entry] && !here_own) || here_issue;
+    assign own_open_n = (own_open_q[entry] && !here_own && !here_drop) || here_issue;
     assign have_n = (have_q[entry] && !here_kill) || (here_use && !arrive_kill);
     assign no_read = !have_n && !rd_open_n && !own_open_n && !need_read_q[entry];
 
@@ -245,9 +305,10 @@ module wf_dcache_meta
         // A waiting lookup whose reads all ended without usable metadata reads on its own. Its
         // read counts as open only once it is issued, because the entry can still commit before
         // then on a read it had given up (a claimed read that a writeback released), and a read
-        // that never goes out would keep the entry from its next use.
+        // that never goes out would keep the entry from its next use. A read whose request row
+        // failed is not issued, and its lookup leaves to be issued again by the tracker.
         own_open_q[entry] <= own_open_n;
-        if (here_commit || here_issue) begin
+        if (here_commit || here_issue || here_drop) begin
           need_read_q[entry] <= 1'b0;
         end else if ((here_wait || wait_q[entry]) && no_read && !asked_n) begin
           need_read_q[entry] <= 1'b1;
@@ -259,7 +320,7 @@ module wf_dcache_meta
           have_q[entry] <= have_n;
         end
 
-        if (here_commit) begin
+        if (here_commit || here_drop) begin
           wait_q[entry]     <= 1'b0;
           replayed_q[entry] <= 1'b0;
         end else if (here_wait) begin
@@ -295,6 +356,20 @@ module wf_dcache_meta
   assign meta_wr_en = arrive_q && !arrive_meta_q.stale && !committed_q[arrive_meta_q.trk_id];
   assign meta_wr = '{bad: arrive_meta_q.err || arrive_ue, ce: arrive_ce, state: arrive_state};
 
+  // Injection inverts the first check bit of the next state row written
+  assign state_inject_take = meta_wr_en && (state_armed_q || inject_state);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_armed_q <= 1'b0;
+    end else begin
+      state_armed_q <= (state_armed_q || inject_state) && !meta_wr_en;
+    end
+  end
+
+  assign meta_wr_flip = state_inject_take ? RF_W'(1) << STORED_W : '0;
+  assign meta_wr_row  = with_check(RF_W'(meta_wr), STORED_W) ^ meta_wr_flip;
+
   wf_rf_128x64 #(
       .ROWS(TRK_ENTRIES)
   ) u_meta_rf (
@@ -304,7 +379,7 @@ module wf_dcache_meta
       .rd_data(meta_rd_data),
       .wr_en  (meta_wr_en),
       .wr_addr(arrive_meta_q.trk_id),
-      .wr_data(RF_W'(meta_wr)),
+      .wr_data(meta_wr_row),
       .wr_mask('1)
   );
 
@@ -322,13 +397,16 @@ module wf_dcache_meta
     end
   end
 
-  // Lookup in D1
+  // Lookup in D1. Only a row read from the register file is checked, and a row that fails is
+  // taken as uncorrectable metadata, with no correction logged. The check feeds D2 flops only.
   assign meta_rd = meta_rd_data[STORED_W-1:0];
   assign look_stored = meta_bypass_q ? meta_bypass_data_q : meta_rd;
+  assign meta_rd_row = RF_W'(meta_rd_data[STATE_ROW_W-1:0]);
+  assign look_row_err = !meta_bypass_q && (group_parity(meta_rd_row) != '0);
   assign look_valid = have_q[look_id];
   assign look_meta = look_stored.state;
-  assign look_bad = look_stored.bad;
-  assign look_ce = look_stored.ce;
+  assign look_bad = look_stored.bad || look_row_err;
+  assign look_ce = look_stored.ce && !look_row_err;
 
   // Requests of waiting lookups, written when they start to wait. The read port serves the
   // replay, whose lookup is the read data itself, and the metadata-only reads, which copy the
@@ -341,6 +419,20 @@ module wf_dcache_meta
           line_addr: wait_lookup.line_addr
       };
 
+  // Injection inverts the first check bit of the next waiting-request row written
+  assign wait_inject_take = wait_valid && (wait_armed_q || inject_wait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_armed_q <= 1'b0;
+    end else begin
+      wait_armed_q <= (wait_armed_q || inject_wait) && !wait_valid;
+    end
+  end
+
+  assign payload_wr_flip = wait_inject_take ? RF_W'(1) << PAYLOAD_W : '0;
+  assign payload_wr_row  = with_check(RF_W'(payload_wr), PAYLOAD_W) ^ payload_wr_flip;
+
   wf_rf_128x64 #(
       .ROWS(TRK_ENTRIES)
   ) u_payload_rf (
@@ -350,11 +442,12 @@ module wf_dcache_meta
       .rd_data(payload_rd_data),
       .wr_en  (wait_valid),
       .wr_addr(wait_lookup.trk_id),
-      .wr_data(RF_W'(payload_wr)),
+      .wr_data(payload_wr_row),
       .wr_mask('1)
   );
 
   assign payload_rd = payload_rd_data[PAYLOAD_W-1:0];
+  assign payload_bad = (group_parity(payload_rd_data) != '0);
   assign payload_rd_en = replay_load || read_load;
   assign payload_rd_id = replay_load ? replay_grant_id : read_grant_id;
 
@@ -389,7 +482,9 @@ module wf_dcache_meta
     end
   end
 
-  assign replay_valid = replay_valid_q;
+  // A held replay waits while a failed row is on its way back to the tracker, so a failed
+  // replay always finds the way back free
+  assign replay_valid = replay_valid_q && !pend_valid_q && !replay_fail_q;
   assign replay_lookup = '{
           trk_id: replay_id_q,
           opcode: payload_rd.opcode,
@@ -413,18 +508,24 @@ module wf_dcache_meta
 
   // One metadata-only read at a time: its line is fetched, then copied into the request
   assign read_load = read_grant_valid && !replay_load && !(replay_valid_q && !replay_take)
-      && !read_fetch_q && !read_valid_q;
+      && !read_fetch_q && !read_valid_q && !read_fail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_fetch_q <= 1'b0;
       read_valid_q <= 1'b0;
+      read_fail_q  <= 1'b0;
     end else begin
       read_fetch_q <= read_load;
-      if (read_fetch_q) begin
+      if (read_fetch_q && !payload_bad) begin
         read_valid_q <= 1'b1;
       end else if (mem_dir_rd_ready) begin
         read_valid_q <= 1'b0;
+      end
+      if (read_fetch_q && payload_bad) begin
+        read_fail_q <= 1'b1;
+      end else if (read_drop) begin
+        read_fail_q <= 1'b0;
       end
     end
   end
@@ -446,10 +547,61 @@ module wf_dcache_meta
   assign dir_mem_rd_valid = read_valid_q;
   assign dir_mem_rd = read_q;
 
-  // The register files are wider than what they keep
+  // Failed rows. The check of a replay's row runs beside D0 and its result is registered, so
+  // the failed lookup is dropped in D1. A failed metadata-only read is not issued. Either
+  // lookup goes back to the tracker, one per cycle and after any park table drop, and the
+  // failed replay goes first because it cannot wait.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_fail_q <= 1'b0;
+    end else begin
+      replay_fail_q <= replay_take && payload_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_take) begin
+      replay_fail_id_q <= replay_id_q;
+    end
+  end
+
+  assign replay_fail = replay_fail_q;
+
+  assign pend_go = pend_valid_q && !reissue_busy;
+  assign read_drop = read_fail_q && !replay_fail_q && !replay_take && (!pend_valid_q || pend_go);
+  assign pend_load = replay_fail_q || read_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else if (pend_load) begin
+      pend_valid_q <= 1'b1;
+    end else if (pend_go) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_load) begin
+      pend_id_q <= replay_fail_q ? replay_fail_id_q : read_fetch_id_q;
+    end
+  end
+
+  assign reissue_valid = pend_go;
+  assign reissue_id = pend_id_q;
+
+  // The log names the tracker entry
+  always_comb begin
+    ras_err                 = '0;
+    ras_err.hit[ERR_DIR_CE] = pend_load;
+    ras_err.line_addr       = LINE_ADDR_W'(replay_fail_q ? replay_fail_id_q : read_fetch_id_q);
+    ras_err.agent           = HOME_ID;
+  end
+
+  // The state rows are wider than the word and its check bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{meta_rd_data[RF_W-1:STORED_W], payload_rd_data[RF_W-1:PAYLOAD_W]};
+  assign unused_bits = ^{meta_rd_data[RF_W-1:STATE_ROW_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,7 +16,7 @@ module wf_dir_pipe_md
     input  trk_id_t     trk_dir_cmpl_id,
     input  logic        snp_dir_stall,
 
-    // Parked lookup whose row failed its check, to be issued again
+    // Parked or waiting lookup whose row failed its check, to be issued again
     output logic    dir_trk_reissue_valid,
     output trk_id_t dir_trk_reissue_id,
 
@@ -62,6 +62,8 @@ module wf_dir_pipe_md
     output err_evt_t  dir_park_ras_err,
     output err_evt_t  dir_wb_ras_err,
     output err_evt_t  dir_overflow_ras_err,
+    output err_evt_t  dir_meta_ras_err,
+    output err_evt_t  dir_wait_ras_err,
     output perf_vec_t dir_perf
 );
 
@@ -81,6 +83,7 @@ module wf_dir_pipe_md
   logic                            meta_replay_valid;
   dir_lookup_t                     meta_replay_lookup;
   logic                            meta_replay_take;
+  logic                            meta_replay_fail_d1;
   logic                            replay_valid;
   dir_lookup_t                     replay_lookup;
   logic                            replay_take;
@@ -133,6 +136,7 @@ module wf_dir_pipe_md
   md_meta_t                        mem_meta_d1;
   logic                            mem_meta_ce_d1;
   logic                            mem_meta_bad_d1;
+  logic                            mem_meta_row_err_d1;
 
   // D2
   logic                            valid_d2;
@@ -156,6 +160,7 @@ module wf_dir_pipe_md
   md_meta_t                        mem_meta_d2;
   logic                            mem_meta_ce_d2;
   logic                            mem_meta_bad_d2;
+  logic                            mem_meta_row_err_d2;
 
   md_tag_t                         tag_d2;
   md_entry_t   [      MD_WAYS-1:0] row_entry_d2;
@@ -202,6 +207,7 @@ module wf_dir_pipe_md
   logic                            write_d2;
   logic                            frees_way_d2;
   logic                            meta_err_d2;
+  logic                            meta_row_err_d2;
   md_entry_t                       install_entry_d2;
   dir_result_t                     res_d2;
 
@@ -224,6 +230,7 @@ module wf_dir_pipe_md
   logic                            ce_d3;
   logic                            ue_d3;
   logic                            meta_err_d3;
+  logic                            meta_row_err_d3;
   logic                            proto_err_d3;
   logic                            evict_d3;
   logic                            victim_wb_d3;
@@ -245,6 +252,10 @@ module wf_dir_pipe_md
   logic                            wb_overflow;
   logic                            wb_overflow_q;
   line_addr_t                      wb_err_line_q;
+  logic                            park_reissue_valid;
+  trk_id_t                         park_reissue_id;
+  logic                            meta_reissue_valid;
+  trk_id_t                         meta_reissue_id;
 
   // Init sweep: one row of every bank per cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,11 +416,12 @@ module wf_dir_pipe_md
   assign wb_idx_d1 = wb_push_same_d1 ? wb_mem_wr_idx : wb_table_idx_d1;
   assign wb_meta_d1 = wb_push_same_d1 ? evict_meta_d3 : wb_table_meta_d1;
 
+  // A metadata replay whose request row failed its check ends here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d2 <= 1'b0;
     end else begin
-      valid_d2 <= valid_d1;
+      valid_d2 <= valid_d1 && !meta_replay_fail_d1;
     end
   end
 
@@ -435,6 +447,7 @@ module wf_dir_pipe_md
       mem_meta_d2         <= mem_meta_d1;
       mem_meta_ce_d2      <= mem_meta_ce_d1;
       mem_meta_bad_d2     <= mem_meta_bad_d1;
+      mem_meta_row_err_d2 <= mem_meta_row_err_d1;
     end
   end
 
@@ -491,7 +504,8 @@ module wf_dir_pipe_md
   assign holders_unknown_d2 = (degraded_d2 && !hit_d2) || (from_memory_d2 && (unknown_d2
       || (have_meta_d2 && mem_meta_bad_d2)));
   assign wait_d2 = from_memory_d2 && !holders_unknown_d2 && !have_meta_d2;
-  assign meta_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_bad_d2;
+  assign meta_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_bad_d2 && !mem_meta_row_err_d2;
+  assign meta_row_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_row_err_d2;
 
   always_comb begin
     if (hit_d2) begin
@@ -653,6 +667,7 @@ module wf_dir_pipe_md
       ce_d3 <= ce_d2 || (from_memory_d2 && have_meta_d2 && mem_meta_ce_d2);
       ue_d3 <= ue_d2;
       meta_err_d3 <= meta_err_d2;
+      meta_row_err_d3 <= meta_row_err_d2;
       proto_err_d3 <= proto_err_d2;
       evict_d3 <= wb_push_d2;
       victim_wb_d3 <= evict_d2;
@@ -708,8 +723,8 @@ module wf_dir_pipe_md
       .replay_lookup(replay_lookup),
       .replay_take  (replay_take),
       .inject_park  (cfg.inject_park),
-      .reissue_valid(dir_trk_reissue_valid),
-      .reissue_id   (dir_trk_reissue_id),
+      .reissue_valid(park_reissue_valid),
+      .reissue_id   (park_reissue_id),
       .ras_err      (dir_park_ras_err)
   );
 
@@ -723,6 +738,8 @@ module wf_dir_pipe_md
       .mem_meta_valid   (mem_dir_meta_valid),
       .mem_meta         (mem_dir_meta),
       .inject_ue        (cfg.inject_meta),
+      .inject_state     (cfg.inject_dmeta),
+      .inject_wait      (cfg.inject_wait),
       .commit_valid     (commit_d3),
       .commit_id        (res_d3.trk_id),
       .cmpl_valid       (trk_dir_cmpl_valid),
@@ -735,6 +752,7 @@ module wf_dir_pipe_md
       .look_meta        (mem_meta_d1),
       .look_ce          (mem_meta_ce_d1),
       .look_bad         (mem_meta_bad_d1),
+      .look_row_err     (mem_meta_row_err_d1),
       .wait_valid       (valid_d3 && wait_d3),
       .wait_lookup      (lookup_d3),
       .dir_trk_rd_valid (dir_trk_rd_valid),
@@ -743,10 +761,19 @@ module wf_dir_pipe_md
       .replay_valid     (meta_replay_valid),
       .replay_lookup    (meta_replay_lookup),
       .replay_take      (meta_replay_take),
+      .replay_fail      (meta_replay_fail_d1),
       .dir_mem_rd_valid (dir_mem_rd_valid),
       .dir_mem_rd       (dir_mem_rd),
-      .mem_dir_rd_ready (mem_dir_rd_ready)
+      .mem_dir_rd_ready (mem_dir_rd_ready),
+      .reissue_busy     (park_reissue_valid),
+      .reissue_valid    (meta_reissue_valid),
+      .reissue_id       (meta_reissue_id),
+      .ras_err          (dir_wait_ras_err)
   );
+
+  // Lookups issued again: the metadata table holds its own back while the park table drops one
+  assign dir_trk_reissue_valid = park_reissue_valid || meta_reissue_valid;
+  assign dir_trk_reissue_id    = park_reissue_valid ? park_reissue_id : meta_reissue_id;
 
   wf_dcache_wb u_wb (
       .clk                (clk),
@@ -797,9 +824,10 @@ module wf_dir_pipe_md
     end
   end
 
-  // A lookup's errors, a metadata write that failed twice and the overflow of the holders-unknown
-  // table are separate sources, because all three can be ERR_META in one cycle. The overflow is
-  // set by a failed write and seen one cycle later, so it names that write's line.
+  // A lookup's errors, a metadata write that failed twice, the overflow of the holders-unknown
+  // table and a lookup's failed state row are separate sources, because they can be ERR_META in
+  // one cycle. The overflow is set by a failed write and seen one cycle later, so it names that
+  // write's line.
   always_comb begin
     dir_ras_err                 = '0;
     dir_ras_err.hit[ERR_DIR_CE] = valid_d3 && ce_d3;
@@ -818,6 +846,11 @@ module wf_dir_pipe_md
     dir_overflow_ras_err.hit[ERR_META] = wb_overflow && !wb_overflow_q;
     dir_overflow_ras_err.line_addr     = wb_err_line_q;
     dir_overflow_ras_err.agent         = HOME_ID;
+
+    dir_meta_ras_err               = '0;
+    dir_meta_ras_err.hit[ERR_META] = commit_d3 && meta_row_err_d3;
+    dir_meta_ras_err.line_addr     = res_d3.line_addr;
+    dir_meta_ras_err.agent         = res_d3.req_agent;
   end
 
   always_comb begin
@@ -833,9 +866,8 @@ module wf_dir_pipe_md
   // the bound checker, and the spare bits of the SF-sized queue are always zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.inject_wq_be, cfg.inject_commit, cfg.inject_dmeta,
-      cfg.inject_wait, cfg.irq_enable,
-      ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2,
+  assign unused_bits = ^{cfg.md_enable, cfg.inject_io_be, cfg.inject_wq_be, cfg.inject_commit,
+      cfg.irq_enable, ram_rd_data[MD_ROW_W-1:MD_ROW_USED_W], hit_entry_d2.tag, wq_count, victim_free_d2,
       wq_drain_row, wq_drain_code, table_busy_d1,
       row_meta_d2.plru[SF_PLRU_W-1:PLRU_W],
       trk_mem_rd, mem_trk_rd_done_id};

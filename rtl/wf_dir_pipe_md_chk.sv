@@ -22,6 +22,11 @@ module wf_dir_pipe_md_chk
     input logic        meta_replay_take,
     input dir_lookup_t meta_replay_lookup,
     input logic        replay_take,
+    input logic        valid_d1,
+    input logic        meta_replay_fail_d1,
+    input logic        park_reissue_valid,
+    input logic        meta_reissue_valid,
+    input logic        meta_pend_valid,
     input logic        valid_d3,
     input logic        wait_d3,
     input logic        park_d3,
@@ -92,6 +97,19 @@ module wf_dir_pipe_md_chk
       {meta_replay_take, replay_take, req_take}
   ));
 
+  // A failed metadata replay is the lookup in D1, and its way back to the tracker is free, so
+  // neither it nor a park table drop of the same cycle is lost
+  a_replay_fail_in_d1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_replay_fail_d1 |-> valid_d1 && !meta_pend_valid);
+
+  a_reissue_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(park_reissue_valid && meta_reissue_valid));
+
+  a_reissue_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_pend_valid && park_reissue_valid |=> meta_pend_valid);
+
   // A waiting lookup neither parks, installs nor evicts
   a_wait_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,6 +157,11 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .meta_replay_take  (meta_replay_take),
     .meta_replay_lookup(meta_replay_lookup),
     .replay_take       (replay_take),
+    .valid_d1          (valid_d1),
+    .meta_replay_fail_d1(meta_replay_fail_d1),
+    .park_reissue_valid(park_reissue_valid),
+    .meta_reissue_valid(meta_reissue_valid),
+    .meta_pend_valid   (u_meta.pend_valid_q),
     .valid_d3          (valid_d3),
     .wait_d3           (wait_d3),
     .park_d3           (park_d3),

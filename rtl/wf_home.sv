@@ -582,6 +582,8 @@ module wf_home
     assign wb_trk_kill_line  = '0;
     assign dir_wb_ras_err       = '0;
     assign dir_overflow_ras_err = '0;
+    assign dir_meta_ras_err     = '0;
+    assign dir_wait_ras_err     = '0;
 
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
@@ -633,6 +635,8 @@ module wf_home
         .dir_park_ras_err     (dir_park_ras_err),
         .dir_wb_ras_err       (dir_wb_ras_err),
         .dir_overflow_ras_err (dir_overflow_ras_err),
+        .dir_meta_ras_err     (dir_meta_ras_err),
+        .dir_wait_ras_err     (dir_wait_ras_err),
         .dir_perf             (dir_perf)
     );
   
@@ -935,8 +939,6 @@ module wf_home
   // Check bits of the write queue's byte enables, the MD committed state and the MD metadata table
   assign mem_wq_ras_err     = '0;
   assign mem_commit_ras_err = '0;
-  assign dir_meta_ras_err   = '0;
-  assign dir_wait_ras_err   = '0;
 
   wf_regs #(
       .VARIANT    (VARIANT),
