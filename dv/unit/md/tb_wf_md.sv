@@ -44,6 +44,8 @@ module tb_wf_md;
   err_evt_t                        dir_wb_ras_err;
   err_evt_t                        dir_overflow_ras_err;
   err_evt_t                        dir_park_ras_err;
+  err_evt_t                        dir_meta_ras_err;
+  err_evt_t                        dir_wait_ras_err;
   logic                            dir_trk_reissue_valid;
   trk_id_t                         dir_trk_reissue_id;
   perf_vec_t                       dir_perf;
@@ -138,6 +140,8 @@ module tb_wf_md;
       .dir_park_ras_err     (dir_park_ras_err),
       .dir_wb_ras_err       (dir_wb_ras_err),
       .dir_overflow_ras_err (dir_overflow_ras_err),
+      .dir_meta_ras_err     (dir_meta_ras_err),
+      .dir_wait_ras_err     (dir_wait_ras_err),
       .dir_perf             (dir_perf)
   );
 
@@ -509,11 +513,16 @@ module tb_wf_md;
   int unsigned     ce_count = 0;
   line_addr_t      meta_err_lines        [          $];
   longint unsigned meta_err_cycles       [          $];
-  err_evt_t        meta_sources          [         3];
+  err_evt_t        meta_sources          [         4];
+  int unsigned     state_err_count = 0;
+  err_evt_t        state_err_last;
+  int unsigned     wait_err_count = 0;
+  err_evt_t        wait_err_last;
 
   assign meta_sources[0] = dir_ras_err;
   assign meta_sources[1] = dir_wb_ras_err;
   assign meta_sources[2] = dir_overflow_ras_err;
+  assign meta_sources[3] = dir_meta_ras_err;
 
   // The taken answer is combinational, so the entry's read is marked away from the clock edge.
   // A speculative read not yet accepted by the memory interface also counts as taken.
@@ -612,7 +621,7 @@ module tb_wf_md;
       end
 
       // Errors
-      // each source is one event, and all three may report in one cycle
+      // each source is one event, and all of them may report in one cycle
       foreach (meta_sources[k]) begin
         if (meta_sources[k].hit[ERR_META]) begin
           meta_err_count++;
@@ -621,6 +630,14 @@ module tb_wf_md;
         end
       end
       if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
+      if (dir_meta_ras_err.hit != '0) begin
+        state_err_count++;
+        state_err_last = dir_meta_ras_err;
+      end
+      if (dir_wait_ras_err.hit != '0) begin
+        wait_err_count++;
+        wait_err_last = dir_wait_ras_err;
+      end
 
       // Park table errors. The tracker issues a dropped lookup again from its own copy.
       if (dir_perf[PERF_DIR_PARK]) park_count++;
@@ -829,6 +846,9 @@ module tb_wf_md;
     write_latency = 20;
     meta_err_count = 0;
     ce_count = 0;
+    state_err_count = 0;
+    wait_err_count = 0;
+    reissue_count = 0;
     ar_total = 0;
     wb_meta_mismatch = 0;
     repeat (3) @(negedge clk);
@@ -1418,6 +1438,176 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // Metadata table state rows, expected from the interface specification: a lookup that decides
+  // from a state row failing its parity check treats the holders as unknown, broadcasts and logs
+  // ERR_META with its line and requester on its own source, and no correction. Without injection
+  // five adjacent bits of the row, across its data and check bits, are inverted in place.
+  task automatic test_state_row_error(input bit injected);
+    dir_result_t res;
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    reset_all();
+    line = line_in_set(26, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0010);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0010};
+    expect_unknown[line] = 1;
+    if (injected) begin
+      cfg.inject_dmeta = 1'b1;
+      @(negedge clk);
+      cfg.inject_dmeta = 1'b0;
+      repeat (5) @(negedge clk);
+      check(state_err_count == 0, "arming DMETA logs nothing");
+      issue(REQ_READ_SHARED, 5, line, 1'b1, id);
+    end else begin
+      issue_read_first(REQ_READ_SHARED, 5, line, id);
+      repeat (read_latency + 40) @(negedge clk);
+      check(u_pipe.u_meta.have_q[id], "the read's metadata is in before the lookup");
+      for (int column = 18; column < 23; column++) begin
+        u_pipe.u_meta.u_meta_rf.mem_q[id][column] = !u_pipe.u_meta.u_meta_rf.mem_q[id][column];
+      end
+      release_lookup(id);
+    end
+    wait_result(id, 2000, ok);
+    check(ok && results[id].holders_unknown && results[id].invwb_vec == '1,
+          "a lookup on a failed state row sends InvWb to all");
+    check(state_err_count == 1 && state_err_last.hit == (8'(1) << ERR_META)
+          && state_err_last.line_addr == line && state_err_last.agent == 5, $sformatf(
+          "one ERR_META of the state row naming the line and requester, saw %0d",
+          state_err_count));
+    check(meta_err_count == 1, $sformatf("the failed row is one metadata error, saw %0d",
+                                         meta_err_count));
+    check(ce_count == 0 && wait_err_count == 0, "a failed state row logs nothing else");
+    check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
+          "the line is read once");
+    quiesce();
+
+    // One row only: the next miss decides from its metadata
+    line = line_in_set(27, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0040);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0040};
+    lookup(REQ_READ_SHARED, 5, line, 1'b1, res);
+    check(!res.holders_unknown && res.fwd && res.fwd_tgt == 6,
+          "the miss after the failed row decides from memory");
+    check(state_err_count == 1, "one state row error in all");
+    quiesce();
+  endtask
+
+  // DMETA taken by the metadata of a lookup that then hits the directory cache has no effect
+  task automatic test_state_row_hit();
+    dir_result_t res;
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    reset_all();
+    line = line_in_set(28, 0);
+    mem_meta[line] = meta_code(DIR_S, 16'h0006);
+    ref_dir[line] = '{state: DIR_S, vec: 16'h0006};
+    lookup(REQ_READ_SHARED, 3, line, 1'b1, res);
+    quiesce();
+    cfg.inject_dmeta = 1'b1;
+    @(negedge clk);
+    cfg.inject_dmeta = 1'b0;
+    issue_read_first(REQ_READ_SHARED, 4, line, id);
+    repeat (read_latency + 40) @(negedge clk);
+    release_lookup(id);
+    wait_result(id, 2000, ok);
+    check(ok && results[id].hit && !results[id].holders_unknown,
+          "a hit does not use the metadata that took the error");
+    check(state_err_count == 0 && meta_err_count == 0, "the error is used up without effect");
+    quiesce();
+    line = line_in_set(29, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0100);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0100};
+    lookup(REQ_READ_SHARED, 2, line, 1'b1, res);
+    check(!res.holders_unknown && res.fwd && res.fwd_tgt == 8, "no error is left armed");
+    quiesce();
+  endtask
+
+  // Waiting-request rows, expected from the interface specification: a replay whose row fails
+  // its check is not replayed, ERR_DIR_CE names its tracker entry with agent 31, and the tracker
+  // issues the lookup again. The reissued lookup finds the metadata that has already arrived and
+  // decides from it, so the line is read once.
+  task automatic test_wait_replay_error(input bit injected);
+    trk_id_t    id;
+    line_addr_t line;
+    bit         ok;
+    int unsigned waited;
+    reset_all();
+    read_latency = 60;
+    line = line_in_set(33, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0200);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0200};
+    if (injected) begin
+      cfg.inject_wait = 1'b1;
+      @(negedge clk);
+      cfg.inject_wait = 1'b0;
+      repeat (5) @(negedge clk);
+    end
+    issue(REQ_READ_UNIQUE, 4, line, 1'b1, id);
+    waited = 0;
+    while (!u_pipe.u_meta.wait_q[id] && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(u_pipe.u_meta.wait_q[id] && !u_pipe.u_meta.have_q[id], "the miss waits for its metadata");
+    if (!injected) begin
+      u_pipe.u_meta.u_payload_rf.mem_q[id][41] = !u_pipe.u_meta.u_payload_rf.mem_q[id][41];
+      u_pipe.u_meta.u_payload_rf.mem_q[id][42] = !u_pipe.u_meta.u_payload_rf.mem_q[id][42];
+    end
+    check(wait_err_count == 0 && reissue_count == 0, "no error while the lookup waits");
+    wait_result(id, 2000, ok);
+    check(ok && results[id].line_addr == line && results[id].req_agent == 4
+          && results[id].opcode == REQ_READ_UNIQUE,
+          "the lookup issued again is served for its own request");
+    check(ok && !results[id].holders_unknown && results[id].fwd && results[id].fwd_tgt == 9,
+          "the lookup issued again decides from the metadata already in");
+    check(wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
+          && wait_err_last.line_addr == LINE_ADDR_W'(id) && wait_err_last.agent == HOME_ID,
+          $sformatf("one ERR_DIR_CE naming entry %0d, saw %0d", id, wait_err_count));
+    check(reissue_count == 1 && reissue_last == id, "the failed replay is issued again once");
+    check(ce_count == 0 && meta_err_count == 0 && state_err_count == 0,
+          "a failed waiting request logs nothing else");
+    quiesce();
+    check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
+          "the line is read once");
+  endtask
+
+  // A metadata-only read whose request row fails is not issued: the lookup goes back to the
+  // tracker, waits again on its reissue and gets a metadata-only read from the new row
+  task automatic test_wait_read_error();
+    dir_result_t res;
+    line_addr_t  line;
+    reset_all();
+    take_early = 1'b0;
+    line = line_in_set(34, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0400);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0400};
+    cfg.inject_wait = 1'b1;
+    @(negedge clk);
+    cfg.inject_wait = 1'b0;
+    repeat (5) @(negedge clk);
+    lookup(REQ_READ_SHARED, 1, line, 1'b0, res);
+    check(!res.holders_unknown && res.fwd && res.fwd_tgt == 10,
+          "the lookup issued again decides from its metadata-only read");
+    check(wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
+          && wait_err_last.line_addr == LINE_ADDR_W'(res.trk_id) && wait_err_last.agent == HOME_ID,
+          "one ERR_DIR_CE naming the entry");
+    check(reissue_count == 1 && reissue_last == res.trk_id, "the lookup is issued again once");
+    quiesce();
+    check(count_of(ar_meta_count, line) == 1 && count_of(ar_count, line) == 0,
+          "the failed row's read is not issued, the reissued lookup's read is");
+
+    // One row only
+    line = line_in_set(35, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0800);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0800};
+    lookup(REQ_READ_SHARED, 1, line, 1'b0, res);
+    check(res.fwd && res.fwd_tgt == 11 && wait_err_count == 1 && reissue_count == 1,
+          "the next waiting lookup is served without error");
+    quiesce();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -1435,6 +1625,12 @@ module tb_wf_md;
     test_commit_before_own_read();
     test_park_error(1'b1);
     test_park_error(1'b0);
+    test_state_row_error(1'b1);
+    test_state_row_error(1'b0);
+    test_state_row_hit();
+    test_wait_replay_error(1'b1);
+    test_wait_replay_error(1'b0);
+    test_wait_read_error();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end
