@@ -513,7 +513,7 @@ module tb_wf_md;
   int unsigned     ce_count = 0;
   line_addr_t      meta_err_lines        [          $];
   longint unsigned meta_err_cycles       [          $];
-  err_evt_t        meta_sources          [         4];
+  err_evt_t        meta_sources          [          4];
   int unsigned     state_err_count = 0;
   err_evt_t        state_err_last;
   int unsigned     wait_err_count = 0;
@@ -1471,12 +1471,13 @@ module tb_wf_md;
     wait_result(id, 2000, ok);
     check(ok && results[id].holders_unknown && results[id].invwb_vec == '1,
           "a lookup on a failed state row sends InvWb to all");
-    check(state_err_count == 1 && state_err_last.hit == (8'(1) << ERR_META)
-          && state_err_last.line_addr == line && state_err_last.agent == 5, $sformatf(
-          "one ERR_META of the state row naming the line and requester, saw %0d",
-          state_err_count));
-    check(meta_err_count == 1, $sformatf("the failed row is one metadata error, saw %0d",
-                                         meta_err_count));
+    check(
+        state_err_count == 1 && state_err_last.hit == (8'(1) << ERR_META)
+          && state_err_last.line_addr == line && state_err_last.agent == 5,
+        $sformatf(
+        "one ERR_META of the state row naming the line and requester, saw %0d", state_err_count));
+    check(meta_err_count == 1, $sformatf(
+          "the failed row is one metadata error, saw %0d", meta_err_count));
     check(ce_count == 0 && wait_err_count == 0, "a failed state row logs nothing else");
     check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
           "the line is read once");
@@ -1529,9 +1530,9 @@ module tb_wf_md;
   // issues the lookup again. The reissued lookup finds the metadata that has already arrived and
   // decides from it, so the line is read once.
   task automatic test_wait_replay_error(input bit injected);
-    trk_id_t    id;
-    line_addr_t line;
-    bit         ok;
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
     int unsigned waited;
     reset_all();
     read_latency = 60;
@@ -1557,14 +1558,16 @@ module tb_wf_md;
     end
     check(wait_err_count == 0 && reissue_count == 0, "no error while the lookup waits");
     wait_result(id, 2000, ok);
-    check(ok && results[id].line_addr == line && results[id].req_agent == 4
+    check(
+        ok && results[id].line_addr == line && results[id].req_agent == 4
           && results[id].opcode == REQ_READ_UNIQUE,
-          "the lookup issued again is served for its own request");
+        "the lookup issued again is served for its own request");
     check(ok && !results[id].holders_unknown && results[id].fwd && results[id].fwd_tgt == 9,
           "the lookup issued again decides from the metadata already in");
-    check(wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
+    check(
+        wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
           && wait_err_last.line_addr == LINE_ADDR_W'(id) && wait_err_last.agent == HOME_ID,
-          $sformatf("one ERR_DIR_CE naming entry %0d, saw %0d", id, wait_err_count));
+        $sformatf("one ERR_DIR_CE naming entry %0d, saw %0d", id, wait_err_count));
     check(reissue_count == 1 && reissue_last == id, "the failed replay is issued again once");
     check(ce_count == 0 && meta_err_count == 0 && state_err_count == 0,
           "a failed waiting request logs nothing else");
@@ -1590,9 +1593,10 @@ module tb_wf_md;
     lookup(REQ_READ_SHARED, 1, line, 1'b0, res);
     check(!res.holders_unknown && res.fwd && res.fwd_tgt == 10,
           "the lookup issued again decides from its metadata-only read");
-    check(wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
+    check(
+        wait_err_count == 1 && wait_err_last.hit == (8'(1) << ERR_DIR_CE)
           && wait_err_last.line_addr == LINE_ADDR_W'(res.trk_id) && wait_err_last.agent == HOME_ID,
-          "one ERR_DIR_CE naming the entry");
+        "one ERR_DIR_CE naming the entry");
     check(reissue_count == 1 && reissue_last == res.trk_id, "the lookup is issued again once");
     quiesce();
     check(count_of(ar_meta_count, line) == 1 && count_of(ar_count, line) == 0,
@@ -1606,6 +1610,87 @@ module tb_wf_md;
     check(res.fwd && res.fwd_tgt == 11 && wait_err_count == 1 && reissue_count == 1,
           "the next waiting lookup is served without error");
     quiesce();
+  endtask
+
+  // A park table drop and a failed metadata replay in one cycle both reach the tracker. A parked
+  // lookup with a bad park row is woken by releasing the busy ways of its set, and a waiting
+  // lookup with a bad request row replays when its metadata arrives. A first round measures the
+  // gap between the two, and the later rounds release the ways that much later or earlier.
+  longint unsigned drop_cycles[$];
+  longint unsigned fail_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.park_reissue_valid) drop_cycles.push_back(cycle);
+    if (rst_n && u_pipe.meta_replay_fail_d1) fail_cycles.push_back(cycle);
+  end
+
+  task automatic reissue_round(input int unsigned delay, output longint gap);
+    trk_id_t     busy    [MD_WAYS];
+    trk_id_t     parked;
+    trk_id_t     waiting;
+    bit          ok;
+    int unsigned parks;
+    int unsigned waited;
+    reset_all();
+    read_latency   = 40;
+    park_err_count = 0;
+    drop_cycles.delete();
+    fail_cycles.delete();
+    cmpl_hold = 1;
+    for (int n = 0; n < MD_WAYS; n++) begin
+      issue(REQ_READ_SHARED, n, line_in_set(6, 100 + n), 1'b1, busy[n]);
+      wait_result(busy[n], 2000, ok);
+    end
+    parks = park_count;
+    cfg.inject_park = 1'b1;
+    @(negedge clk);
+    cfg.inject_park = 1'b0;
+    issue(REQ_READ_SHARED, 9, line_in_set(6, 200), 1'b1, parked);
+    waited = 0;
+    while (park_count == parks && waited < 500) begin
+      @(negedge clk);
+      waited++;
+    end
+    cfg.inject_wait = 1'b1;
+    @(negedge clk);
+    cfg.inject_wait = 1'b0;
+    issue(REQ_READ_UNIQUE, 10, line_in_set(7, 200), 1'b1, waiting);
+    repeat (delay) @(negedge clk);
+    cmpl_hold = 0;
+    wait_result(parked, 2000, ok);
+    check(ok && results[parked].line_addr == line_in_set(6, 200), $sformatf(
+          "delay %0d: the parked lookup is served", delay));
+    wait_result(waiting, 2000, ok);
+    check(ok && results[waiting].line_addr == line_in_set(7, 200), $sformatf(
+          "delay %0d: the waiting lookup is served", delay));
+    check(park_err_count == 1 && wait_err_count == 1 && reissue_count == 2, $sformatf(
+          "delay %0d: %0d park and %0d waiting-request errors, %0d lookups issued again",
+          delay,
+          park_err_count,
+          wait_err_count,
+          reissue_count
+          ));
+    check(drop_cycles.size() == 1 && fail_cycles.size() == 1, $sformatf(
+          "delay %0d: one park drop and one failed replay", delay));
+    gap = (drop_cycles.size() == 1 && fail_cycles.size() == 1) ?
+        longint'(fail_cycles[0]) - longint'(drop_cycles[0]) : -1000;
+    quiesce();
+  endtask
+
+  task automatic test_reissue_same_cycle();
+    longint      gap;
+    longint      first;
+    int unsigned together;
+    int unsigned start;
+    reissue_round(0, first);
+    together = 0;
+    start = (first > 3) ? 32'(first - 3) : 0;
+    for (int unsigned delay = start; delay <= start + 6; delay++) begin
+      reissue_round(delay, gap);
+      if (gap == 0) together++;
+    end
+    check(together > 0, $sformatf("no round brought the two into one cycle (first gap %0d)", first
+          ));
   endtask
 
   initial begin
@@ -1631,6 +1716,7 @@ module tb_wf_md;
     test_wait_replay_error(1'b1);
     test_wait_replay_error(1'b0);
     test_wait_read_error();
+    test_reissue_same_cycle();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end
