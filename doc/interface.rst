@@ -1482,6 +1482,31 @@ tracker entry in the address field and agent 31, and the tracker issues the look
 lookup evicts the line of the way that is no longer busy, and the reader is granted its own line
 as usual.
 
+A write of 1 to INJECT.DMETA (MD only) arms one error for the next state row written into the
+metadata table. A row is written when a word of directory state arrives for a tracker entry
+whose lookup has not committed (from a speculative read, the read of a waiting head or a
+metadata-only read). A read that was dropped, or whose word a metadata writeback of the line
+made stale, does not count. The row is stored with one
+parity bit inverted, so the lookup that decides from it fails the check (see `Errors and
+poison`_). If that lookup hits the directory cache or finds its line in the writeback queue, the
+error is used up without effect. The injection stays armed until a state row is written, and
+writing DMETA again while it is armed leaves one error armed. For example, on an idle MD slice,
+INJECT.DMETA followed by a READ_SHARED of a line that misses the directory cache produces 16
+INV_WB, one ERR_META on source 19 naming the line and the reader, and then the usual grant.
+
+A write of 1 to INJECT.WAIT (MD only) arms one error for the next waiting-request row written,
+which is made by the next lookup that starts to wait for its metadata (a directory-cache miss
+whose entry has no metadata yet). The row is stored with one parity bit inverted, so the
+lookup's replay or its metadata-only read fails the check. The injection stays armed until a
+lookup starts to wait, and writing WAIT again while it is armed leaves one error armed. For
+example, on an idle MD slice, INJECT.WAIT followed by a READ_SHARED of a line that misses the
+directory cache makes the reader wait with the error. When its metadata arrives, the replay is
+dropped, ERR_DIR_CE is logged with the reader's tracker entry in the address field and agent 31,
+and the tracker issues the lookup again. That lookup decides from the metadata already in, the
+line is read from memory once, and the reader is granted as usual. For a waiting lookup that
+gets a metadata-only read (an Upgrade, for example), the error stops that read instead, and the
+reissued lookup waits again and gets its read from the new row.
+
 A write of 1 to INJECT.IO_BE arms one error for the next write to the byte-enable store, which
 is the next WR_DATA beat written to the data buffer (a beat of a Victim line, of an I/O write or
 of an atomic's operands). That beat's byte enables are stored with the enable of its byte 0
@@ -1547,6 +1572,47 @@ lookup again. That lookup enters D0 as a new head: it parks at the tail of its s
 lookups of the set are parked, and is decided at once otherwise. It loses its place in age
 order and nothing else, so the request is served and the directory is unchanged, and the error
 is logged as corrected (ERR_DIR_CE).
+
+In MD the metadata table keeps two more register files of 128 rows, one row per tracker entry,
+and both carry parity. A state row holds the directory state that memory returned for the
+entry's read, in the form the lookup uses: the 18-bit state, a bit that marks it uncorrectable
+(an uncorrectable word or a read error) and a bit that marks a corrected word, 20 bits in all. A
+waiting-request row holds the request of a lookup that waits for its metadata, the same 59 bits
+as a park table row. Each row has five parity bits just above its data (bits 24:20 of a state
+row, bits 63:59 of a waiting-request row). Column c of the row, parity bits included, belongs to
+parity group c modulo five, and each group has even parity. Any five adjacent columns then hold
+one bit of each group, so an upset of up to five adjacent bits is detected. The state row has
+room for SECDED (six check bits over 20), but neither row is ever corrected, because the slice
+recovers from a failed row without knowing the bad bit. Five groups detect the same upsets as in
+the park table, and each group of a state row is only four data bits wide, so its check fits in
+the D1 cycle ahead of a flop.
+
+A state row is checked when a lookup reads it in D1 and decides from memory's state, which is
+when the lookup misses the directory cache and the writeback queue and the entry's metadata has
+arrived. A row that fails is taken as uncorrectable metadata. The lookup takes the broadcast
+flow and, when it commits, logs ERR_META with its line and requester on source 19 (not on
+source 2), and no ERR_DIR_CE. A lookup that parks after reading a failed row logs nothing until
+its replay commits, and the replay reads the same row again. A lookup that enters D0 in the
+cycle its metadata is stored takes the word as it is stored, without a check, and a later pass
+of the same entry reads the stored row.
+
+A waiting-request row is read for the replay of its lookup into D0, once the metadata has
+arrived, and for a metadata-only read, which takes the line address from it. Both reads are
+checked. The replay's check runs beside D0 and its result is registered, so a replay that fails
+enters D0 and is dropped in D1, before it changes anything. It is not replayed. Its entry stays
+in the metadata table with the metadata, counted as replayed, and the tracker, which still holds
+the request, issues the lookup again. The reissued lookup finds that metadata and is decided
+from it, as the replay would have been: it commits, or parks when its set has no way to give.
+Nothing is read from memory again. A metadata-only read whose row fails is not issued. Its entry
+stops waiting, and the tracker issues the lookup again. The reissued lookup decides from the
+entry's metadata if some has arrived in the meantime (from a read still in flight), and
+otherwise waits again with a new row and gets its metadata as a waiting head does (the
+tracker's line read or a metadata-only read). In both cases the request is served and the directory is
+unchanged, and ERR_DIR_CE is logged on source 20 with the tracker entry in the line address
+field and agent 31. The dropped replay counts as a DIR_PASS, and so does the reissued lookup.
+The tracker takes one reissued lookup per cycle. When the park table drops a replay in the same
+cycle, the metadata table holds its lookup back and, until that lookup has gone, presents no
+replay to D0.
 
 A partial I/O write's byte enables are checked as its row is read for the memory write. If
 either half fails, the write still goes to memory with the byte enables as read, and the poison
