@@ -582,6 +582,8 @@ module wf_home
     assign wb_trk_kill_line  = '0;
     assign dir_wb_ras_err       = '0;
     assign dir_overflow_ras_err = '0;
+    assign dir_meta_ras_err     = '0;
+    assign dir_wait_ras_err     = '0;
 
     // MD writeback returns have no reader in SF
     /* verilator lint_off UNUSEDSIGNAL */
@@ -633,6 +635,8 @@ module wf_home
         .dir_park_ras_err     (dir_park_ras_err),
         .dir_wb_ras_err       (dir_wb_ras_err),
         .dir_overflow_ras_err (dir_overflow_ras_err),
+        .dir_meta_ras_err     (dir_meta_ras_err),
+        .dir_wait_ras_err     (dir_wait_ras_err),
         .dir_perf             (dir_perf)
     );
   
@@ -935,10 +939,6 @@ module wf_home
       .home_fab_dat          (home_fab_dat),
       .fab_home_dat_crd      (fab_home_dat_crd)
   );
-
-  // Check bits of the MD metadata table
-  assign dir_meta_ras_err   = '0;
-  assign dir_wait_ras_err   = '0;
 
   wf_regs #(
       .VARIANT    (VARIANT),
