@@ -419,7 +419,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The memory interface's write-queue byte enables (a `fakeregfile_64x64`) and, in MD, the state each tracker entry committed (in the memory interface) and the metadata table's state and waiting requests (a `fakeregfile_128x64` each) carry no check bits, so an error in them is neither detected nor injectable. INJECT reaches the directory RAMs, the park table, the data buffer, the I/O byte-enable store and the MD metadata path. The park table's parity and its replay through the tracker, and the byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`.
-- Timing: both variants miss 2.5 ns at the slow corner in `make synth`, SF by 1,126 ps and MD by 1,090 ps, each on 9,487 endpoints, all on one chain from the memory interface's R FIFO through the data buffer's free-bank flags and the inbound DAT sink's pick into the buffer write, the I/O byte-enable file's write mask and the done reports to the snoop engine, atomics unit and tracker (see Measured results). The chain came with the sink's bank rule, which lets R and pulled data share the four banks at full rate, and it has not been cut yet. The memory interface's own failing paths are gone (+289.4 ps alone).
+- Timing: both variants miss 2.5 ns at the slow corner in `make synth`, SF by 1,126 ps and MD by 1,090 ps, each on 9,487 endpoints, all on one chain from the memory interface's R FIFO through the data buffer's free-bank flags and the inbound DAT sink's pick into the buffer write, the I/O byte-enable file's write mask and the done reports to the snoop engine, atomics unit and tracker (see Measured results). The chain came with the sink's bank rule, which lets R and pulled data share the four banks at full rate. The data buffer now holds each memory-side write for a cycle before its bank write, so its free-bank flags come from flops and the memory interface has left the chain, but neither variant has been synthesized since. The memory interface's own failing paths are gone (+289.4 ps alone).
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
