@@ -1581,11 +1581,11 @@ what its 64-bit row leaves free and on how the row is written.
 
 SECDED over the park table's 59 bits needs eight check bits and the row has five to spare, so
 the row carries five parity bits. Parity bit i covers the request bits whose index leaves
-remainder i when divided by five, so an upset of up to five adjacent bits is detected. The
-byte-enable store's row is full, so its two parity bits per slot (one over each beat's 32
-enables) are kept in flops beside it and written with the beat. Neither of these two needs
-correction, because the slice recovers from a detected error in either without knowing the bad
-bit.
+remainder i when divided by five, so an upset that flips a run of up to five adjacent bits of
+the row, parity bits included, is detected. The byte-enable store's row is full, so its two
+parity bits per slot (one over each beat's 32 enables) are kept in flops beside it and written
+with the beat. Neither of these two needs correction, because the slice recovers from a detected
+error in either without knowing the bad bit.
 
 A parked lookup's row is checked when it is read for the replay. A row that fails the check is
 not replayed. Its entry leaves the park table as if the lookup had committed, so the next
