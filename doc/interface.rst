@@ -1197,8 +1197,8 @@ Fields (every bit not listed reads 0):
      - IO_BE. Writing 1 corrupts the byte-enable store row half of the next WR_DATA beat written
    * - INJECT
      - 6
-     - WQ_BE. Writing 1 corrupts the copy of the next byte-enable row written into the memory
-       interface's write queue
+     - WQ_BE. Writing 1 corrupts the copy of bit 0 in the next write of that bit in a byte-enable
+       row of the memory interface's write queue
    * - INJECT
      - 7
      - COMMIT. MD only: writing 1 corrupts two bits of the next committed state that the memory
