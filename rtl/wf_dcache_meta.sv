@@ -167,6 +167,8 @@ module wf_dcache_meta
   trk_id_t                    replay_grant_id;
   logic                       replay_load;
   logic                       replay_valid_q;
+  logic                       replay_valid_n;
+  logic                       replay_shown_q;
   trk_id_t                    replay_id_q;
 
   trk_vec_t                   read_grant;
@@ -183,6 +185,7 @@ module wf_dcache_meta
   trk_id_t                    replay_fail_id_q;
   logic                       read_fail_q;
   logic                       pend_valid_q;
+  logic                       pend_valid_n;
   trk_id_t                    pend_id_q;
   logic                       pend_go;
   logic                       pend_load;
@@ -483,8 +486,20 @@ module wf_dcache_meta
   end
 
   // A held replay waits while a failed row is on its way back to the tracker, so a failed
-  // replay always finds the way back free
-  assign replay_valid = replay_valid_q && !pend_valid_q && !replay_fail_q;
+  // replay always finds the way back free. The condition is kept in a flop of its own to leave
+  // the D0 select as short as before.
+  assign replay_valid_n = replay_load || (replay_valid_q && !replay_take);
+  assign pend_valid_n   = pend_load || (pend_valid_q && !pend_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_shown_q <= 1'b0;
+    end else begin
+      replay_shown_q <= replay_valid_n && !pend_valid_n && !(replay_take && payload_bad);
+    end
+  end
+
+  assign replay_valid = replay_shown_q;
   assign replay_lookup = '{
           trk_id: replay_id_q,
           opcode: payload_rd.opcode,

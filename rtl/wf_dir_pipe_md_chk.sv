@@ -27,6 +27,8 @@ module wf_dir_pipe_md_chk
     input logic        park_reissue_valid,
     input logic        meta_reissue_valid,
     input logic        meta_pend_valid,
+    input logic        meta_replay_valid,
+    input logic        meta_replay_held,
     input logic        valid_d3,
     input logic        wait_d3,
     input logic        park_d3,
@@ -106,6 +108,11 @@ module wf_dir_pipe_md_chk
   a_reissue_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(park_reissue_valid && meta_reissue_valid));
 
+  // The replay's flop shows exactly a held replay with the way back to the tracker free
+  a_replay_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_replay_valid == (meta_replay_held && !meta_pend_valid && !meta_replay_fail_d1));
+
   a_reissue_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       meta_pend_valid && park_reissue_valid |=> meta_pend_valid);
@@ -162,6 +169,8 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .park_reissue_valid(park_reissue_valid),
     .meta_reissue_valid(meta_reissue_valid),
     .meta_pend_valid   (u_meta.pend_valid_q),
+    .meta_replay_valid (meta_replay_valid),
+    .meta_replay_held  (u_meta.replay_valid_q),
     .valid_d3          (valid_d3),
     .wait_d3           (wait_d3),
     .park_d3           (park_d3),
