@@ -98,7 +98,8 @@ tests of the directory-cache writeback and the metadata errors):
 - Per-entry metadata and the requests of waiting lookups in two `fakeregfile_128x64`, read in
   the cycle before their use, with five parity bits per row: a failed state row takes the
   broadcast flow, and a waiting lookup whose row fails is issued again by the tracker
-- Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
+- Metadata error injection (`INJECT.META`, and `INJECT.DMETA` and `INJECT.WAIT` for the
+  metadata table's rows) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
