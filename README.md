@@ -102,7 +102,8 @@ tests of the directory-cache writeback and the metadata errors):
   broadcast flow, and a waiting lookup whose row fails is issued again by the tracker
 - The state each tracker entry committed, kept SECDED-coded in the memory interface for its
   data write: a single-bit error is corrected, and a double-bit error goes to memory as read
-- Metadata error injection (`INJECT.META`) and an EVICT count of dirty victims written back
+- Metadata error injection (`INJECT.META`, and `INJECT.DMETA` and `INJECT.WAIT` for the
+  metadata table's rows) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
 
