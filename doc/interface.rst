@@ -1613,13 +1613,24 @@ what its 64-bit row leaves free and on how the row is written.
      - State and presence vector that a tracker entry committed (18 bits), one row per entry
      - SECDED, the six check bits of the metadata code (see `Memory (AXI4)`_)
      - 18
+   * - MD metadata table, state
+     - Directory state that memory returned for a tracker entry's read (20 bits), one row per
+       entry
+     - Five parity bits in the row
+     - 19
+   * - MD metadata table, waiting requests
+     - Request of a lookup that waits for its metadata (59 bits), one row per tracker entry
+     - Five parity bits in the row
+     - 20
 
 SECDED over the park table's 59 bits needs eight check bits and the row has five to spare, so
 the row carries five parity bits. Parity bit i covers the request bits whose index leaves
 remainder i when divided by five, so an upset that flips a run of up to five adjacent bits of
 the row, parity bits included, is detected. The byte-enable store's row is full, so its two
-parity bits per slot (one over each beat's 32 enables) are kept in flops beside it and written
-with the beat. Neither of these two needs correction, because the slice recovers from a detected
+parity bits per slot (one over each beat's 32 enables) are kept in flops beside it. A beat's
+enables and their parity are written a cycle after the beat, because the write mask reaches
+every column of the register file, and a read of the slot for its memory write waits while that
+write is pending. Neither of these two needs correction, because the slice recovers from a detected
 error in either without knowing the bad bit.
 
 A parked lookup's row is checked when it is read for the replay. A row that fails the check is
