@@ -1,5 +1,5 @@
-# OpenROAD flow configuration of wf_home, one variant per run (WF_VARIANT = sf or md)
-# DESIGN_NAME may be set to one unit (wf_tracker, wf_dir_pipe, ...) to synthesize it alone.
+# OpenROAD flow configuration of wf_home and of each unit alone (DESIGN_NAME), one variant per run
+# (WF_VARIANT = sf or md). syn/synth.mk builds wf_home from the units' own netlists.
 # The flow ignores VARIANT on a unit that has no such parameter.
 # WF_CONFIG = small takes the small configuration's file list from rtl/cfg/ and adds _small to the
 # nickname, so its results sit beside those of the full size.
@@ -16,7 +16,13 @@ export DESIGN_NAME       ?= wf_home
 export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(WF_VARIANT)$(WF_SUFFIX_$(WF_CONFIG))
 export PLATFORM           = asap7
 export VERILOG_FILES     := $(addprefix $(WF_ROOT)/,$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(WF_ROOT)/$(WF_FLIST_$(WF_CONFIG))))
-export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z)
+
+# wf_home gives the register block 17 error sources, so a run of wf_regs alone takes the same
+# value to match the slice's ports
+WF_TOP_PARAMS_wf_regs     = NUM_ERR_SRC 17
+export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z) \
+                            $(WF_TOP_PARAMS_$(DESIGN_NAME))
+
 export SDC_FILE           = $(WF_ROOT)/syn/wf_home.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -31,19 +37,6 @@ export SYNTH_ARGS         = -noabc -nofsm
 # 4,096-bit limit for register arrays, which is meant to catch RAMs left out of the macros.
 export SYNTH_MEMORY_MAX_BITS = 8192
 export SYNTH_HIERARCHICAL = 0
-
-# The slice keeps its units as modules through mapping, so ABC maps one unit at a time. One ABC run
-# over the flat slice took about two hours of processor time and the units together take far less.
-# Yosys names a unit by its module, the top and the instance path.
-WF_UNITS_sf = wf_dir_pipe$$wf_home.g_sf.u_dir_pipe wf_evict$$wf_home.g_sf.u_evict
-WF_UNITS_md = wf_dir_pipe_md$$wf_home.g_md.u_dir_pipe
-WF_UNITS    = wf_fab_ingress$$wf_home.u_ingress wf_tracker$$wf_home.u_tracker \
-              wf_snoop$$wf_home.u_snoop wf_mem_if$$wf_home.u_mem_if wf_atomic$$wf_home.u_atomic \
-              wf_io_order$$wf_home.u_io_order wf_data_buf$$wf_home.u_data_buf \
-              wf_fab_egress$$wf_home.u_egress wf_regs$$wf_home.u_regs $(WF_UNITS_$(WF_VARIANT))
-ifeq ($(DESIGN_NAME),wf_home)
-export SYNTH_KEEP_MODULES = $(WF_UNITS)
-endif
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

@@ -25,8 +25,9 @@ if {$cells == 0} {
   error "no standard cell in the synthesized netlist"
 }
 
-# Counts per unit kept as a module in synthesis. OpenROAD joins the levels of such a unit's
-# instance names with a slash, while Yosys has already flattened everything inside it with dots.
+# Counts per unit. The joined netlist of wf_home keeps each unit as a module, and OpenROAD joins
+# the unit's instance name to its cells' names with a slash, while the unit run has already
+# flattened everything inside the unit with dots.
 set unit_counts [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]

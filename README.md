@@ -115,7 +115,7 @@ tests of the directory-cache writeback and the metadata errors):
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
 | `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
 | `make ci-times` | The parts of `make ci` one after another, with the wall and CPU time of each (and of each top-level build step and test set) in `build/ci-times/table.txt`; run it under `taskset` to see a smaller machine |
-| `make synth` | Synthesis of the full-size SF and MD slices in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
+| `make synth` | Synthesis of the full-size SF and MD slices unit by unit in the flow's synthesis step (`syn/config.mk`, `syn/wf_home.sdc`), the units joined into `wf_home`, timing before placement at both corners, and cell, flop and macro counts per unit (outside CI) |
 | `make synth-units` | The same for each unit alone, with `SYNTH_VARIANT=sf` or `md` |
 | `make pnr` | Place and route of each unit in the OpenROAD flow from the same config and SDC, a sign-off check of each routed unit, and the checks on a synthesized netlist (outside CI) |
 | `make lint-small`, `make elab-small` | `make lint` and `make elab` on the small configuration (`rtl/cfg/wf_sf_small.f`, `rtl/cfg/wf_md_small.f`) |
@@ -135,12 +135,22 @@ A testbench is built once per run and variant, with Verilator's line coverage on
 writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
 build side by side. `dv/build_tb.sh` recompiles only the C++ files that
 changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
-build and costs one or two object files. `make synth` needs `FLOW_HOME`, takes `NUM_CORES` and
-`SYNTH_VARIANTS`, and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
-(`synth_sta_*.rpt` for the paths, `synth_units.txt` for the counts). The slice's units stay
-modules through mapping (`SYNTH_KEEP_MODULES` in `syn/config.mk`), so ABC maps one unit at a time
-and the counts per unit come from the instance names of the flow's own netlist. Logic is therefore
-not optimized across the units' ports.
+build and costs one or two object files.
+
+`make synth` needs `FLOW_HOME`, takes `NUM_CORES`, `SYNTH_VARIANTS` and `SYNTH_JOBS` (runs at a
+time, 4 by default), and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
+(`synth_sta_*.rpt` for the paths, `synth_units.txt` for the counts). It builds the slice bottom up.
+Every unit is synthesized alone in the flow's synthesis step, from the same configuration and with
+ABC's speed script, and the units of both variants run in parallel. A unit without a `VARIANT`
+parameter elaborates the same in both variants, so its one netlist (named after SF) serves both.
+`wf_home` itself is then synthesized with every unit as a black box, which leaves the reset
+synchronizer, a few gates and the unit instances, and the flow joins that netlist with the unit
+netlists (`SYNTH_NETLIST_FILES`) into the `wf_home` run that the timing reads. The unit runs
+overlap instead of adding up, paths between units are timed through the joined netlist, and the
+counts per unit come from its instance names. Logic is not optimized across the units' ports. The
+join stops on a module defined twice, a missing unit or a port whose width differs between the
+slice and the unit, so a unit run must get the parameters that `wf_home` gives it (`wf_regs` takes
+17 error sources from `syn/config.mk`).
 
 The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
 (fabric 6, memory interface 11, directory pipeline 7 with one of them in `wf_evict`, tracker 4, MD
