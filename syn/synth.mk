@@ -33,8 +33,9 @@ synth_results  = $(SYNTH_WORK)/results/asap7/$(call synth_nick,$1,$2)/$(or $3,ba
 synth_logs     = $(SYNTH_WORK)/logs/asap7/$(call synth_nick,$1,$2)/$(or $3,base)
 synth_reports  = $(SYNTH_WORK)/reports/asap7/$(call synth_nick,$1,$2)/$(or $3,base)
 
-# The flow on one design ($1) and variant ($2)
-SYNTH_FLOW = --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow on one design ($1) and variant ($2). Each flow run is serial, because the flow makes
+# its Yosys netlist and SDC in one rule with two targets, which a parallel make runs twice at once.
+SYNTH_FLOW = --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) \
              WORK_HOME=$(SYNTH_WORK) \
              WF_CONFIG=$(WF_CONFIG) \
