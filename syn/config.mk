@@ -17,9 +17,14 @@ export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(WF_VARIANT)$(WF_SUFFIX_$(WF_CONFIG)
 export PLATFORM           = asap7
 export VERILOG_FILES     := $(addprefix $(WF_ROOT)/,$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*//' -e '^[[:space:]]*$$' $(WF_ROOT)/$(WF_FLIST_$(WF_CONFIG))))
 
-# wf_home gives the register block 17 error sources, so a run of wf_regs alone takes the same
-# value to match the slice's ports
-WF_TOP_PARAMS_wf_regs     = NUM_ERR_SRC 17
+# wf_home sets the register block's number of error sources, so a run of wf_regs alone reads
+# that value from wf_home to match the slice's ports
+WF_NUM_ERR_SRC := $(shell sed -n 's/^ *localparam int unsigned NUM_ERR_SRC = \([0-9]*\);.*/\1/p' \
+                    $(WF_ROOT)/rtl/wf_home.sv)
+ifeq ($(WF_NUM_ERR_SRC),)
+$(error no NUM_ERR_SRC localparam found in rtl/wf_home.sv)
+endif
+WF_TOP_PARAMS_wf_regs     = NUM_ERR_SRC $(WF_NUM_ERR_SRC)
 export VERILOG_TOP_PARAMS = VARIANT wf_pkg::VAR_$(shell echo $(WF_VARIANT) | tr a-z A-Z) \
                             $(WF_TOP_PARAMS_$(DESIGN_NAME))
 

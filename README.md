@@ -149,8 +149,8 @@ netlists (`SYNTH_NETLIST_FILES`) into the `wf_home` run that the timing reads. T
 overlap instead of adding up, paths between units are timed through the joined netlist, and the
 counts per unit come from its instance names. Logic is not optimized across the units' ports. The
 join stops on a module defined twice, a missing unit or a port whose width differs between the
-slice and the unit, so a unit run must get the parameters that `wf_home` gives it (`wf_regs` takes
-17 error sources from `syn/config.mk`).
+slice and the unit, so a unit run must get the parameters that `wf_home` gives it (`syn/config.mk`
+reads the number of error sources of `wf_regs` from `wf_home`).
 
 The mutant table holds the 30 rows drawn across the units, split by the testbench that runs them
 (fabric 6, memory interface 11, directory pipeline 7 with one of them in `wf_evict`, tracker 4, MD
