@@ -29,6 +29,9 @@ module wf_tb_md_tests
   longint ar_total;
   line_addr_t last_meta_line;
   longint dat_out_cycles;
+  // lines whose next data write may carry an uncorrectable AWUSER, and the word it carried
+  bit awuser_bad_lines[line_addr_t];
+  logic [META_W-1:0] awuser_bad_seen[line_addr_t];
 
   initial begin
     aw_meta_total = 0;
@@ -73,6 +76,17 @@ module wf_tb_md_tests
     return syndrome == '0 && ^word == 1'b0;
   endfunction
 
+  // Even parity with a nonzero syndrome: two bits in error
+  function automatic bit meta_uncorrectable(logic [META_W-1:0] word);
+    logic [4:0] syndrome;
+    syndrome = '0;
+    for (int i = 0; i < 5; i++) begin
+      syndrome[i] = word[18+i];
+      for (int j = 0; j < 18; j++) if (((meta_position(j) >> i) & 1) != 0) syndrome[i] ^= word[j];
+    end
+    return syndrome != '0 && ^word == 1'b0;
+  endfunction
+
   function automatic bit meta_legal(logic [META_W-1:0] word);
     dir_state_e state;
     agent_vec_t vec;
@@ -103,12 +117,17 @@ module wf_tb_md_tests
       if (tb_top.home_axi_awvalid && tb_top.axi_home_awready && tb_variant_md != 0) begin
         line_addr_t l;
         l = tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W];
-        tb_check(meta_valid(tb_top.home_axi_awuser) && meta_legal(tb_top.home_axi_awuser),
-                 $sformatf(
-                 "md: AWUSER %h of the write of line %h is not a valid directory state",
-                 tb_top.home_axi_awuser,
-                 l
-                 ));
+        if (tb_top.home_axi_awlen != 8'd0 && awuser_bad_lines.exists(l)) begin
+          awuser_bad_lines.delete(l);
+          awuser_bad_seen[l] = tb_top.home_axi_awuser;
+        end else begin
+          tb_check(meta_valid(tb_top.home_axi_awuser) && meta_legal(tb_top.home_axi_awuser),
+                   $sformatf(
+                   "md: AWUSER %h of the write of line %h is not a valid directory state",
+                   tb_top.home_axi_awuser,
+                   l
+                   ));
+        end
         if (tb_top.home_axi_awlen == 8'd0) begin
           if (!aw_meta.exists(l)) aw_meta[l] = 0;
           aw_meta[l]++;

@@ -442,11 +442,12 @@ module wf_tb_ras_tests
       "poison_evict_dirty", "poison_ue_dirty", "dir_ue_own_line": ;
       "retry_grant_bad": knob_watchdog = 5000;
       "ras_park_parity": ;
-      "ras_io_be_parity": begin
+      "ras_io_be_parity", "ras_wq_be_parity": begin
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
         knob_fab_reorder = 0;
       end
+      "ras_commit_parity", "ras_dmeta_parity", "ras_wait_parity": ;
       default: owned = 0;
     endcase
     return owned;
@@ -472,6 +473,10 @@ module wf_tb_ras_tests
       "retry_grant_bad": t_retry_grant_bad(reason);
       "ras_park_parity": t_park_parity(reason);
       "ras_io_be_parity": t_io_be_parity(reason);
+      "ras_wq_be_parity": t_wq_be_parity(reason);
+      "ras_commit_parity": t_commit_parity(reason);
+      "ras_dmeta_parity": t_dmeta_parity(reason);
+      "ras_wait_parity": t_wait_parity(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
@@ -1535,6 +1540,458 @@ module wf_tb_ras_tests
     wait_cycles(10);
     expect_mem_poison(clean_line, 2'b00, "byte-enable parity after the error was used");
     expect_count(ERR_BUF_PAR, 1, "byte-enable parity after the error was used");
+  endtask
+
+  // Write-queue byte-enable copies, and the MD committed state and metadata table rows
+
+  localparam logic [31:0] INJECT_WQ_BE = 32'h40;
+  localparam logic [31:0] INJECT_COMMIT = 32'h80;
+  localparam logic [31:0] INJECT_DMETA = 32'h100;
+  localparam logic [31:0] INJECT_WAIT = 32'h200;
+  localparam int FILLER = 15;
+
+  // Data writes on AXI by line, and the home transaction of each response to an agent
+  int data_writes[line_addr_t];
+  trk_id_t rsp_home_txn[int];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tb_top.home_axi_awvalid && tb_top.axi_home_awready && tb_top.home_axi_awlen != 8'd0) begin
+        line_addr_t l;
+        l = tb_top.home_axi_awaddr[ADDR_W-1:LINE_OFS_W];
+        if (!data_writes.exists(l)) data_writes[l] = 0;
+        data_writes[l]++;
+      end
+      if (tb_top.home_fab_rsp_valid)
+        rsp_home_txn[rec_key(
+          int'(tb_top.home_fab_rsp.tgt), tb_top.home_fab_rsp.txn
+        )] = tb_top.home_fab_rsp.home_txn;
+    end
+  end
+
+  function automatic int data_writes_of(line_addr_t l);
+    return data_writes.exists(l) ? data_writes[l] : 0;
+  endfunction
+
+  task automatic clear_log(err_class_e cls);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h1 << int'(cls));
+    tb_top.u_tests.u_ext.reg_write(tb_top.u_tests.u_ext.reg_err(int'(cls), 3), 32'h0);
+  endtask
+
+  task automatic expect_active_zero(string what);
+    int active;
+    read_active(active);
+    tb_check(active == 0, $sformatf("%s: STATUS.ACTIVE reads %0d after the traffic", what, active));
+  endtask
+
+  task automatic settle();
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+  endtask
+
+  // The owner's dirty Victim, and the data buffer slot that its DATA_PULL names
+  task automatic victim_dirty(int agent, line_addr_t l, output trk_id_t slot);
+    int first;
+    int idx;
+    int key;
+    first = req_log.size();
+    push_cmd(agent, CMD_EVICT, l, tb_cycle);
+    wait_idle();
+    idx = tb_top.u_tests.last_rec(agent, l, REQ_VICTIM_DIRTY, first);
+    tb_check(idx >= 0 && req_log[idx].done, $sformatf(
+             "dirty Victim of line %h from agent %0d did not complete", l, agent));
+    key = (idx >= 0) ? rec_key(agent, req_log[idx].txn) : -1;
+    tb_check(pull_home_txn.exists(key), $sformatf("no DATA_PULL seen for the Victim of line %h", l
+             ));
+    slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
+  endtask
+
+  // MD: misses in the line's directory-cache set until its dirty entry has been written back
+  task automatic md_write_back(line_addr_t l, ref int next_k);
+    int prior;
+    int tries;
+    int idx;
+    prior = tb_top.u_tests.u_md.meta_writes(l);
+    tries = 0;
+    while (tb_top.u_tests.u_md.meta_writes(
+        l
+    ) == prior && tries < 40) begin
+      do_req(FILLER, REQ_READ_SHARED, make_md_line(md_set_of_line(l), next_k), idx);
+      next_k++;
+      tries++;
+      wait_cycles(4);
+    end
+    tb_check(tb_top.u_tests.u_md.meta_writes(l) > prior, $sformatf(
+             "line %h was not written back after %0d misses in its set", l, tries));
+    settle();
+  endtask
+
+  // INJECT.WQ_BE spoils the second byte-enable copy of the next row written into the write
+  // queue. Requests that write nothing leave it armed. A dirty Victim's write then goes out with
+  // full strobes and WUSER on both beats, ERR_BUF_PAR names {slot, 0} and agent 31, and the next
+  // reader gets poison. The combine case holds the B of a partial I/O write for 400 cycles, so a
+  // second write of the line waits in the queue and a third is merged into it with the error
+  // armed.
+  task automatic t_wq_be_parity(output string reason);
+    line_addr_t vic_line;
+    line_addr_t read_line;
+    line_addr_t clean_line;
+    line_addr_t merge_line;
+    line_be_t be[3];
+    trk_id_t slot;
+    trk_id_t clean_slot;
+    int idx;
+    int key;
+    int guard;
+    reason = "";
+    if (tb_variant_md != 0) begin
+      vic_line   = make_md_line(140, 0);
+      read_line  = make_md_line(141, 0);
+      clean_line = make_md_line(142, 0);
+      merge_line = make_md_line(143, 0);
+    end else begin
+      vic_line   = make_line(1520, 7);
+      read_line  = make_line(1521, 7);
+      clean_line = make_line(1522, 7);
+      merge_line = make_line(1523, 7);
+    end
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // armed, and left armed by a read
+    make_modified(1, vic_line, 64'h5157_0000_0000_0001);
+    wait_idle();
+    arm_inject(INJECT_WQ_BE, "write-queue byte enables");
+    do_req(3, REQ_READ_SHARED, read_line, idx);
+    settle();
+    expect_count(ERR_BUF_PAR, 0, "write-queue byte enables after a read");
+
+    // a full-line write: the owner's dirty Victim
+    tb_top.u_mon.model.wq_be_lines[vic_line] = 1;
+    victim_dirty(1, vic_line, slot);
+    settle();
+    tb_check(data_writes_of(vic_line) == 1, $sformatf(
+             "write-queue byte enables: %0d data writes of the Victim's line, expected 1",
+             data_writes_of(
+                 vic_line
+             )
+             ));
+    tb_check(mem_read(vic_line) == golden_read(vic_line), $sformatf(
+             "write-queue byte enables: line %h holds %h in memory, expected %h",
+             vic_line,
+             mem_read(
+                 vic_line
+             ),
+             golden_read(
+                 vic_line
+             )
+             ));
+    expect_mem_poison(vic_line, 2'b11, "write-queue byte enables on a Victim");
+    expect_log(ERR_BUF_PAR, 1, line_addr_t'({slot, 1'b0}), HOME, 1, 0,
+               "write-queue byte enables on a Victim");
+    tb_top.u_tests.expect_no_errors("write-queue byte enables on a Victim", int'(ERR_BUF_PAR));
+    tb_top.u_tests.u_ext.expect_reg(REG_IRQ_STATUS, 32'h40, 32'hFF,
+                                    "write-queue byte enables IRQ_STATUS");
+
+    // another agent reads the line poisoned
+    expect_poison[vic_line] = 1;
+    do_req(4, REQ_READ_SHARED, vic_line, idx);
+    expect_comp_poison(idx, 2'b11, "write-queue byte enables: read after the Victim");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0,
+                                "write-queue byte enables: read after the Victim");
+
+    // used up: the next Victim is clean
+    make_modified(2, clean_line, 64'h5157_0000_0000_0002);
+    wait_idle();
+    victim_dirty(2, clean_line, clean_slot);
+    settle();
+    expect_mem_poison(clean_line, 2'b00, "write-queue byte enables after the error was used");
+    do_req(5, REQ_READ_SHARED, clean_line, idx);
+    expect_comp_poison(idx, 2'b00, "write-queue byte enables: clean line read");
+    expect_count(ERR_BUF_PAR, 1, "write-queue byte enables after the error was used");
+    clear_log(ERR_BUF_PAR);
+
+    // a combine: the second write waits for the first write's B, and the third merges into it
+    for (int k = 0; k < 3; k++) be[k] = line_be_t'(64'h0000_00FF_0000_000F) << (8 * k);
+    knob_axi_b_lat = 400;
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                tb_top.u_tests.u_ext.random_line(), be[0], '0, idx);
+    guard = 0;
+    while (data_writes_of(
+        merge_line
+    ) == 0 && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                tb_top.u_tests.u_ext.random_line(), be[1], '0, idx);
+    key = rec_key(IO0, req_log[idx].txn);
+    tb_check(pull_home_txn.exists(key),
+             "write-queue byte enables: no DATA_PULL for the queued write");
+    slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
+    wait_cycles(20);
+    tb_top.u_mon.model.wq_be_lines[merge_line] = 1;
+    arm_inject(INJECT_WQ_BE, "write-queue byte enables, combine");
+    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                tb_top.u_tests.u_ext.random_line(), be[2], '0, idx);
+    wait_cycles(20);
+    tb_check(data_writes_of(merge_line) == 1, $sformatf(
+             "write-queue byte enables: %0d data writes before the first write's B, expected 1",
+             data_writes_of(
+                 merge_line
+             )
+             ));
+    knob_axi_b_lat = 0;
+    settle();
+    tb_check(data_writes_of(merge_line) == 2, $sformatf(
+             "write-queue byte enables: %0d data writes for three partial writes, expected 2",
+             data_writes_of(
+                 merge_line
+             )
+             ));
+    tb_check(mem_read(merge_line) == golden_read(merge_line), $sformatf(
+             "write-queue byte enables: line %h holds %h in memory, expected %h",
+             merge_line,
+             mem_read(
+                 merge_line
+             ),
+             golden_read(
+                 merge_line
+             )
+             ));
+    expect_mem_poison(merge_line, 2'b11, "write-queue byte enables on a combined write");
+    expect_log(ERR_BUF_PAR, 1, line_addr_t'({slot, 1'b0}), HOME, 1, 0,
+               "write-queue byte enables on a combined write");
+    expect_poison[merge_line] = 1;
+    do_req(6, REQ_READ_SHARED, merge_line, idx);
+    expect_comp_poison(idx, 2'b11, "write-queue byte enables: read after the combined write");
+    expect_mem_poison(clean_line, 2'b00, "write-queue byte enables: other line");
+    tb_top.u_tests.expect_no_errors("write-queue byte enables", int'(ERR_BUF_PAR));
+    expect_active_zero("write-queue byte enables");
+  endtask
+
+  // INJECT.COMMIT spoils two bits of the next committed state kept for a data write. MD: the
+  // dirty Victim's write carries the word on AWUSER uncorrectable, ERR_META names the line and
+  // agent 31, and the line's next directory-cache miss broadcasts. SF: no effect.
+  task automatic t_commit_parity(output string reason);
+    line_addr_t l;
+    line_addr_t clean_line;
+    logic [META_W-1:0] word;
+    trk_id_t slot;
+    int idx;
+    int prior;
+    int next_k;
+    reason = "";
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+    if (tb_variant_md == 0) begin
+      l = make_line(1530, 7);
+      make_modified(1, l, 64'h5143_0000_0000_0001);
+      wait_idle();
+      arm_inject(INJECT_COMMIT, "committed state in SF");
+      victim_dirty(1, l, slot);
+      settle();
+      expect_mem_poison(l, 2'b00, "committed state in SF");
+      do_req(2, REQ_READ_SHARED, l, idx);
+      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "committed state in SF");
+      expect_comp_poison(idx, 2'b00, "committed state in SF");
+      settle();
+      tb_top.u_tests.expect_no_errors("committed state in SF");
+      expect_active_zero("committed state in SF");
+      return;
+    end
+
+    // the Victim's own commit keeps the bad word, and its write carries it
+    l = make_md_line(150, 0);
+    clean_line = make_md_line(151, 0);
+    make_modified(1, l, 64'h5143_0000_0000_0001);
+    wait_idle();
+    arm_inject(INJECT_COMMIT, "committed state");
+    tb_top.u_tests.u_md.awuser_bad_lines[l] = 1;
+    victim_dirty(1, l, slot);
+    settle();
+    tb_check(tb_top.u_tests.u_md.awuser_bad_seen.exists(l), $sformatf(
+             "committed state: no data write of line %h", l));
+    word = tb_top.u_tests.u_md.awuser_bad_seen.exists(l) ? tb_top.u_tests.u_md.awuser_bad_seen[l] :
+        '0;
+    tb_check(tb_top.u_tests.u_md.meta_uncorrectable(word) && $countones(
+             word ^ tb_top.u_tests.u_md.meta_encode(DIR_I, '0)) == 2, $sformatf(
+             "committed state: AWUSER %h of the Victim's write is not state I with two bits flipped",
+             word
+             ));
+    tb_check(
+        mem_read(l) == golden_read(l), $sformatf(
+        "committed state: line %h holds %h in memory, expected %h", l, mem_read(l), golden_read(l)
+        ));
+    expect_mem_poison(l, 2'b00, "committed state");
+    expect_log(ERR_META, 1, l, HOME, 1, 0, "committed state");
+    tb_top.u_tests.expect_no_errors("committed state", int'(ERR_META));
+
+    // misses that fill the set push the line out of the directory cache, and its next miss
+    // finds the bad word
+    next_k = 1;
+    for (int k = 0; k < 2 * MD_WAYS; k++) begin
+      do_req(FILLER, REQ_READ_SHARED, make_md_line(150, next_k), idx);
+      next_k++;
+    end
+    settle();
+    tb_top.u_mon.model.meta_bad_lines[l] = 1;
+    prior = tb_top.u_tests.u_md.invwb_of(l);
+    do_req(2, REQ_READ_SHARED, l, idx);
+    tb_top.u_tests.u_md.expect_broadcast(l, prior, "miss on the line written with bad metadata");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "miss on the line written with bad metadata");
+    expect_comp_poison(idx, 2'b00, "miss on the line written with bad metadata");
+    settle();
+    expect_log(ERR_META, 1, l, HOME, 2, 1, "miss on the line written with bad metadata");
+
+    // used up: the next Victim's write carries a good word, which the MD monitor checks
+    make_modified(3, clean_line, 64'h5143_0000_0000_0002);
+    wait_idle();
+    victim_dirty(3, clean_line, slot);
+    settle();
+    expect_count(ERR_META, 2, "committed state after the error was used");
+    expect_count(ERR_DIR_CE, 0, "committed state after the error was used");
+    expect_active_zero("committed state");
+  endtask
+
+  // INJECT.DMETA spoils the next state row that a miss's metadata writes into the metadata
+  // table, so the lookup that uses it broadcasts and ERR_META names the line and the requester.
+  // The reference model takes it as it takes INJECT.META, for the next miss.
+  task automatic t_dmeta_parity(output string reason);
+    line_addr_t fresh;
+    line_addr_t dirty_line;
+    line_addr_t after;
+    int idx;
+    int prior;
+    int next_k;
+    reason = "";
+    fresh = make_md_line(160, 0);
+    dirty_line = make_md_line(161, 0);
+    after = make_md_line(162, 0);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // an uncached line
+    arm_inject(INJECT_DMETA, "metadata table state");
+    tb_top.u_mon.model.meta_armed = 1'b1;
+    prior = tb_top.u_tests.u_md.invwb_of(fresh);
+    do_req(2, REQ_READ_SHARED, fresh, idx);
+    tb_top.u_tests.u_md.expect_broadcast(fresh, prior, "metadata table state, uncached line");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "metadata table state, uncached line");
+    settle();
+    expect_log(ERR_META, 1, fresh, 2, 1, 0, "metadata table state, uncached line");
+    tb_top.u_tests.expect_no_errors("metadata table state, uncached line", int'(ERR_META));
+    clear_log(ERR_META);
+
+    // a line Modified in agent 1 and written back: its dirty answer serves the reader
+    next_k = 1;
+    make_modified(1, dirty_line, 64'h5144_0000_0000_0001);
+    wait_idle();
+    md_write_back(dirty_line, next_k);
+    arm_inject(INJECT_DMETA, "metadata table state");
+    tb_top.u_mon.model.meta_armed = 1'b1;
+    prior = tb_top.u_tests.u_md.invwb_of(dirty_line);
+    do_req(3, REQ_READ_SHARED, dirty_line, idx);
+    tb_top.u_tests.u_md.expect_broadcast(dirty_line, prior,
+                                         "metadata table state, line Modified elsewhere");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0,
+                                "metadata table state, line Modified elsewhere");
+    tb_check(copy_of(1, dirty_line) == GS_I, "metadata table state: the old owner kept its copy");
+    settle();
+    expect_log(ERR_META, 1, dirty_line, 3, 1, 0, "metadata table state, line Modified elsewhere");
+
+    // used up
+    prior = tb_top.u_tests.u_md.invwb_of(after);
+    do_req(4, REQ_READ_SHARED, after, idx);
+    tb_top.u_tests.u_md.expect_no_broadcast(after, prior, "miss after the error was used");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "miss after the error was used");
+    settle();
+    expect_count(ERR_META, 1, "metadata table state after the error was used");
+    tb_top.u_tests.expect_no_errors("metadata table state", int'(ERR_META));
+    expect_active_zero("metadata table state");
+  endtask
+
+  // INJECT.WAIT spoils the next waiting-request row. The replay or metadata-only read that reads
+  // it is dropped and the tracker issues the lookup again, so the request is served as usual,
+  // and ERR_DIR_CE names its tracker entry and agent 31. Three misses: a read of an uncached
+  // line, a read of a line Exclusive elsewhere and written back, and an Upgrade whose entry was
+  // written back.
+  task automatic t_wait_parity(output string reason);
+    line_addr_t fresh;
+    line_addr_t owned_line;
+    line_addr_t shared_line;
+    line_addr_t after;
+    trk_id_t entry;
+    int idx;
+    int first;
+    int key;
+    int prior;
+    int next_k;
+    reason = "";
+    fresh = make_md_line(170, 0);
+    owned_line = make_md_line(171, 0);
+    shared_line = make_md_line(172, 0);
+    after = make_md_line(173, 0);
+    tb_top.u_tests.u_ext.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // an uncached line
+    arm_inject(INJECT_WAIT, "waiting request");
+    prior = tb_top.u_tests.u_md.invwb_of(fresh);
+    do_req(2, REQ_READ_SHARED, fresh, idx);
+    tb_top.u_tests.u_md.expect_no_broadcast(fresh, prior, "waiting request, uncached line");
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "waiting request, uncached line");
+    key = rec_key(2, req_log[idx].txn);
+    tb_check(comp_home_txn.exists(key), "waiting request: no COMP_DATA seen");
+    entry = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    settle();
+    expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "waiting request, uncached line");
+    tb_top.u_tests.expect_no_errors("waiting request, uncached line", int'(ERR_DIR_CE));
+    clear_log(ERR_DIR_CE);
+
+    // Exclusive in agent 3 and written back: forwarded to the owner
+    next_k = 1;
+    do_req(3, REQ_READ_UNIQUE, owned_line, idx);
+    wait_idle();
+    md_write_back(owned_line, next_k);
+    arm_inject(INJECT_WAIT, "waiting request");
+    prior = tb_top.u_tests.u_md.invwb_of(owned_line);
+    do_req(4, REQ_READ_SHARED, owned_line, idx);
+    tb_top.u_tests.u_md.expect_no_broadcast(owned_line, prior, "waiting request, owned line");
+    tb_top.u_tests.expect_grant(idx, GS_S, 3, 0, "waiting request, owned line");
+    key = rec_key(4, req_log[idx].txn);
+    tb_check(comp_home_txn.exists(key), "waiting request: no COMP_DATA seen for the forward");
+    entry = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    settle();
+    expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "waiting request, owned line");
+    clear_log(ERR_DIR_CE);
+
+    // shared by 6 and 7 and written back: the Upgrade reads its metadata alone
+    do_req(6, REQ_READ_SHARED, shared_line, idx);
+    do_req(7, REQ_READ_SHARED, shared_line, idx);
+    wait_idle();
+    md_write_back(shared_line, next_k);
+    arm_inject(INJECT_WAIT, "waiting request");
+    prior = tb_top.u_tests.u_md.invwb_of(shared_line);
+    first = req_log.size();
+    push_req(6, REQ_UPGRADE, shared_line, tb_cycle);
+    wait_idle();
+    tb_check(tb_top.u_tests.u_md.meta_reads(shared_line) >= 1,
+             "waiting request: the Upgrade read no metadata");
+    tb_top.u_tests.u_md.expect_no_broadcast(shared_line, prior, "waiting request, Upgrade");
+    idx = tb_top.u_tests.last_rec(6, shared_line, REQ_UPGRADE, first);
+    tb_top.u_tests.expect_rec(idx, GS_E, HOME, 1, "waiting request, Upgrade");
+    key = (idx >= 0) ? rec_key(6, req_log[idx].txn) : -1;
+    tb_check(rsp_home_txn.exists(key), "waiting request: no UPG_ACK seen");
+    entry = rsp_home_txn.exists(key) ? rsp_home_txn[key] : '0;
+    settle();
+    expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "waiting request, Upgrade");
+    clear_log(ERR_DIR_CE);
+
+    // used up
+    do_req(8, REQ_READ_SHARED, after, idx);
+    tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, "miss after the error was used");
+    settle();
+    expect_count(ERR_DIR_CE, 0, "waiting request after the error was used");
+    tb_top.u_tests.expect_no_errors("waiting request");
+    expect_active_zero("waiting request");
   endtask
 
 endmodule

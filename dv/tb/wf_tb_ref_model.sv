@@ -616,6 +616,11 @@ package wf_tb_ref_model;
     // INJECT.IO_BE armed: the beat of the next pulled line that takes the error. The model sees
     // a pulled line only once both beats are in, so the test names the beat that comes first.
     int io_be_beat;
+    // INJECT.WQ_BE armed: lines whose next memory write must carry WUSER on both beats
+    bit wq_be_lines[line_addr_t];
+    // MD: lines whose memory metadata an injected committed-state error left uncorrectable, so
+    // their next directory-cache miss must broadcast
+    bit meta_bad_lines[line_addr_t];
     bit degraded[sf_set_t];
 
     // SF: the corrupted entry of a set until a lookup finds it, then the lines whose entry that
@@ -705,6 +710,8 @@ package wf_tb_ref_model;
       md_unknown_any = 1'b0;
       meta_armed = 1'b0;
       io_be_beat = -1;
+      wq_be_lines.delete();
+      meta_bad_lines.delete();
       degraded.delete();
       ue_line.delete();
       ue_way0.delete();
@@ -1065,6 +1072,10 @@ package wf_tb_ref_model;
       miss = sf_variant ? l.state == DIR_I : !r.hit;
       if (!sf_variant && meta_armed && miss) begin
         meta_armed = 1'b0;
+        void'(expect_ue(t, l, r, set, miss, 1'b1));
+        e = decide_unknown(t.req.opcode, t.req.src);
+      end else if (!sf_variant && miss && meta_bad_lines.exists(t.line)) begin
+        meta_bad_lines.delete(t.line);
         void'(expect_ue(t, l, r, set, miss, 1'b1));
         e = decide_unknown(t.req.opcode, t.req.src);
       end else if (!sf_variant && r.holders_unknown && miss && (l.axi_error || md_unknown_any)) begin
@@ -1914,6 +1925,12 @@ package wf_tb_ref_model;
           void'(l.wq_poison.pop_front());
         end
         l.wuser_expected.push_back(poison === shortest_poison ? poison : 'x);
+      end
+      // the write that takes an injected byte-enable copy error goes out poisoned
+      if (wq_be_lines.exists(line_addr)) begin
+        void'(l.wuser_expected.pop_back());
+        l.wuser_expected.push_back('1);
+        wq_be_lines.delete(line_addr);
       end
       mem_shadow[line_addr] = merge_bytes(shadow, data, strb);
       match_wuser(l);
