@@ -180,7 +180,8 @@ from random values.
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
-       ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``
+       ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``,
+       ``ras_wq_be_parity``, ``ras_commit_parity``
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
@@ -245,6 +246,21 @@ affected, and then before a partial write over memory, whose memory write must c
 beat 0 disabled and WUSER on both beats, with ERR_BUF_PAR naming {slot, 0}, and whose next
 reader gets poison on both beats. The reference model is told which beat takes the error.
 
+``ras_wq_be_parity`` arms INJECT.WQ_BE, checks that a read leaves it armed, and then lets a dirty
+Victim take it. The Victim's write must reach memory with full strobes and WUSER on both beats,
+with ERR_BUF_PAR naming {slot, 0} of the Victim's DATA_PULL and agent 31, and another agent's read
+of the line must get both beats poisoned, while the next Victim of another line is clean. For the
+combine, the B of a partial I/O write is held for 400 cycles (``knob_axi_b_lat``), so that a second
+partial write of the line waits in the write queue. The injection is armed after that write's
+COMP and taken by a third write, which must merge into it: the test fails unless the line sees
+two data writes for the three I/O writes, the second one poisoned and logged with the slot of the
+second write. The reference model is told the line whose next write is poisoned.
+``ras_commit_parity`` arms INJECT.COMMIT before an owner's dirty Victim. In SF nothing may change.
+In MD the write's AWUSER must decode (with the testbench's own SECDED) as state I with two bits
+flipped, ERR_META must name the line and agent 31, and after 16 misses in the line's
+directory-cache set the next read of the line must take the broadcast flow, which the reference
+model then expects.
+
 ``ras_log_classes`` takes each error class on its own through its log: the first error's line and
 agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and
 with every other class enabled, a write-one-to-clear of the other bits and then of its own, and a
@@ -278,6 +294,16 @@ while A's writeback waits for B, and the test releases that B only after the rea
 then checks at the AXI port that the head reads A once more, with ARLEN 0, after that B, that this
 read returns the S state the writeback wrote and ends before the commit, and that the S grant
 carries the data of the first read.
+
+``ras_dmeta_parity`` arms INJECT.DMETA before a read of an uncached line and before a read of a
+line Modified elsewhere whose entry was written back. Each read must take the broadcast flow, the
+second one served with the old owner's dirty data, and log ERR_META with its line and requester.
+The reference model is told as for INJECT.META. ``ras_wait_parity`` arms INJECT.WAIT before a read
+of an uncached line, a read of a line Exclusive elsewhere whose entry was written back, and an
+Upgrade whose entry was written back. Each must be served as the decision table gives it (E from
+memory, S forwarded by the owner, UPG_ACK with one InvAck) without a broadcast, and log
+ERR_DIR_CE with its tracker entry and agent 31. Both tests end with a clean miss, which shows
+that the injection was used up.
 
 The tests of the SF eviction engine have no MD row: ``evict_collide``, ``evict_compare_pipe``,
 ``evict_full_tracker``, ``evict_stale_victim``, ``case_model_eviction_held_read``,
