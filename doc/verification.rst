@@ -252,7 +252,7 @@ with ERR_BUF_PAR naming {slot, 0} of the Victim's DATA_PULL and agent 31, and an
 of the line must get both beats poisoned, while the next Victim of another line is clean. For the
 combine, the B of a partial I/O write is held for 400 cycles (``knob_axi_b_lat``), so that a second
 partial write of the line waits in the write queue. The injection is armed after that write's
-COMP and taken by a third write, which must merge into it: the test fails unless the line sees
+COMP and taken by a third write, which enables byte 0 and must merge into it: the test fails unless the line sees
 two data writes for the three I/O writes, the second one poisoned and logged with the slot of the
 second write. The reference model is told the line whose next write is poisoned.
 ``ras_commit_parity`` arms INJECT.COMMIT before an owner's dirty Victim. In SF nothing may change.

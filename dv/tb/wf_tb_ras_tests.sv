@@ -1627,8 +1627,8 @@ module wf_tb_ras_tests
     settle();
   endtask
 
-  // INJECT.WQ_BE spoils the second byte-enable copy of the next row written into the write
-  // queue. Requests that write nothing leave it armed. A dirty Victim's write then goes out with
+  // INJECT.WQ_BE spoils bit 0 of the second byte-enable copy in the next write-queue row write
+  // that enables byte 0. Requests that write nothing leave it armed. A dirty Victim's write then goes out with
   // full strobes and WUSER on both beats, ERR_BUF_PAR names {slot, 0} and agent 31, and the next
   // reader gets poison. The combine case holds the B of a partial I/O write for 400 cycles, so a
   // second write of the line waits in the queue and a third is merged into it with the error
@@ -1711,8 +1711,15 @@ module wf_tb_ras_tests
     expect_count(ERR_BUF_PAR, 1, "write-queue byte enables after the error was used");
     clear_log(ERR_BUF_PAR);
 
-    // a combine: the second write waits for the first write's B, and the third merges into it
-    for (int k = 0; k < 3; k++) be[k] = line_be_t'(64'h0000_00FF_0000_000F) << (8 * k);
+    // a combine: the second write waits for the first write's B, and the third merges into it.
+    // Only a row write that enables byte 0 can take the error, so the third write enables it. The
+    // line is read first so that in MD the writes can hit the directory cache, because a miss
+    // would wait for a metadata read held behind the first write's B.
+    do_req(9, REQ_READ_SHARED, merge_line, idx);
+    wait_idle();
+    be[0] = line_be_t'(64'h0000_00FF_0000_0F00);
+    be[1] = line_be_t'(64'h0000_FF00_0000_F000);
+    be[2] = line_be_t'(64'h00FF_0000_00F0_0001);
     knob_axi_b_lat = 400;
     tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
                                 tb_top.u_tests.u_ext.random_line(), be[0], '0, idx);
