@@ -250,11 +250,14 @@ reader gets poison on both beats. The reference model is told which beat takes t
 Victim take it. The Victim's write must reach memory with full strobes and WUSER on both beats,
 with ERR_BUF_PAR naming {slot, 0} of the Victim's DATA_PULL and agent 31, and another agent's read
 of the line must get both beats poisoned, while the next Victim of another line is clean. For the
-combine, the B of a partial I/O write is held for 400 cycles (``knob_axi_b_lat``), so that a second
-partial write of the line waits in the write queue. The injection is armed after that write's
-COMP and taken by a third write, which enables byte 0 and must merge into it: the test fails unless the line sees
-two data writes for the three I/O writes, the second one poisoned and logged with the slot of the
-second write. The reference model is told the line whose next write is poisoned.
+combine, the B of the line's first write is held for 1000 cycles (``knob_axi_b_lat``), so that a
+second write of the line waits in the write queue. The injection is armed after that write is
+queued and taken by a third write, which enables byte 0 and must merge into it. The test fails
+unless the line sees two data writes for the three, the second one poisoned and logged with the
+slot of the second write. In SF the three are partial I/O writes. In MD each I/O write of a line
+left in I misses the directory cache and waits for a metadata read, which is held behind the
+earlier write's B, so MD takes the dirty write-backs of three forwards (a ReadShared from another
+agent after each Upgrade and store of the owner), which hit the directory cache. The reference model is told the line whose next write is poisoned.
 ``ras_commit_parity`` arms INJECT.COMMIT before an owner's dirty Victim. In SF nothing may change.
 In MD the write's AWUSER must decode (with the testbench's own SECDED) as state I with two bits
 flipped, ERR_META must name the line and agent 31, and after 16 misses in the line's

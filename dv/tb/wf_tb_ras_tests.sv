@@ -1553,6 +1553,7 @@ module wf_tb_ras_tests
   // Data writes on AXI by line, and the home transaction of each response to an agent
   int data_writes[line_addr_t];
   trk_id_t rsp_home_txn[int];
+  trk_id_t fwd_home_txn[line_addr_t];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1562,12 +1563,25 @@ module wf_tb_ras_tests
         if (!data_writes.exists(l)) data_writes[l] = 0;
         data_writes[l]++;
       end
+      if (tb_top.home_fab_snp_valid && tb_top.home_fab_snp.opcode == SNP_FWD_SHARED)
+        fwd_home_txn[tb_top.home_fab_snp.line_addr] = tb_top.home_fab_snp.home_txn;
       if (tb_top.home_fab_rsp_valid)
         rsp_home_txn[rec_key(
           int'(tb_top.home_fab_rsp.tgt), tb_top.home_fab_rsp.txn
         )] = tb_top.home_fab_rsp.home_txn;
     end
   end
+
+  task automatic wait_first_write(line_addr_t l);
+    int guard;
+    guard = 0;
+    while (data_writes_of(
+        l
+    ) == 0 && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
 
   function automatic int data_writes_of(line_addr_t l);
     return data_writes.exists(l) ? data_writes[l] : 0;
@@ -1630,8 +1644,8 @@ module wf_tb_ras_tests
   // INJECT.WQ_BE spoils bit 0 of the second byte-enable copy in the next write-queue row write
   // that enables byte 0. Requests that write nothing leave it armed. A dirty Victim's write then goes out with
   // full strobes and WUSER on both beats, ERR_BUF_PAR names {slot, 0} and agent 31, and the next
-  // reader gets poison. The combine case holds the B of a partial I/O write for 400 cycles, so a
-  // second write of the line waits in the queue and a third is merged into it with the error
+  // reader gets poison. The combine case holds the B of the line's first write for 1000 cycles,
+  // so a second write of the line waits in the queue and a third is merged into it with the error
   // armed.
   task automatic t_wq_be_parity(output string reason);
     line_addr_t vic_line;
@@ -1643,7 +1657,7 @@ module wf_tb_ras_tests
     trk_id_t clean_slot;
     int idx;
     int key;
-    int guard;
+    int word;
     reason = "";
     if (tb_variant_md != 0) begin
       vic_line   = make_md_line(140, 0);
@@ -1711,36 +1725,49 @@ module wf_tb_ras_tests
     expect_count(ERR_BUF_PAR, 1, "write-queue byte enables after the error was used");
     clear_log(ERR_BUF_PAR);
 
-    // a combine: the second write waits for the first write's B, and the third merges into it.
-    // Only a row write that enables byte 0 can take the error, so the third write enables it. The
-    // line is read first so that in MD the writes can hit the directory cache, because a miss
-    // would wait for a metadata read held behind the first write's B.
-    do_req(9, REQ_READ_SHARED, merge_line, idx);
-    wait_idle();
-    be[0] = line_be_t'(64'h0000_00FF_0000_0F00);
-    be[1] = line_be_t'(64'h0000_FF00_0000_F000);
-    be[2] = line_be_t'(64'h00FF_0000_00F0_0001);
-    knob_axi_b_lat = 400;
-    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
-                                tb_top.u_tests.u_ext.random_line(), be[0], '0, idx);
-    guard = 0;
-    while (data_writes_of(
-        merge_line
-    ) == 0 && guard < 100) begin
-      @(posedge clk);
-      guard++;
+    // A combine: the second write waits for the first write's B, and the third merges into it.
+    // Only a row write that enables byte 0 can take the error, so the third write enables it.
+    // In SF these are partial I/O writes. In MD an I/O write of a line left in I misses the
+    // directory cache and waits for a metadata read, which is held behind the earlier write's B,
+    // so the writes never meet in the queue (seen on this test's first MD runs). The MD combine
+    // is made of the dirty write-backs of two forwards instead, which hit the directory cache.
+    knob_axi_b_lat = 1000;
+    if (tb_variant_md != 0) begin
+      make_modified(1, merge_line, 64'h5157_0000_0000_0003);
+      wait_idle();
+      do_req(2, REQ_READ_SHARED, merge_line, idx);
+      wait_first_write(merge_line);
+      do_req(1, REQ_UPGRADE, merge_line, idx);
+      tb_top.u_tests.u_ext.store_word(1, merge_line, 64'h5157_0000_0000_0004, word);
+      do_req(3, REQ_READ_SHARED, merge_line, idx);
+      tb_check(fwd_home_txn.exists(merge_line),
+               "write-queue byte enables: no forward seen for the queued write-back");
+      slot = fwd_home_txn.exists(merge_line) ? fwd_home_txn[merge_line] : '0;
+      wait_cycles(20);
+      tb_top.u_mon.model.wq_be_lines[merge_line] = 1;
+      arm_inject(INJECT_WQ_BE, "write-queue byte enables, combine");
+      do_req(1, REQ_UPGRADE, merge_line, idx);
+      tb_top.u_tests.u_ext.store_word(1, merge_line, 64'h5157_0000_0000_0005, word);
+      do_req(4, REQ_READ_SHARED, merge_line, idx);
+    end else begin
+      be[0] = line_be_t'(64'h0000_00FF_0000_0F00);
+      be[1] = line_be_t'(64'h0000_FF00_0000_F000);
+      be[2] = line_be_t'(64'h00FF_0000_00F0_0001);
+      tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                  tb_top.u_tests.u_ext.random_line(), be[0], '0, idx);
+      wait_first_write(merge_line);
+      tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                  tb_top.u_tests.u_ext.random_line(), be[1], '0, idx);
+      key = rec_key(IO0, req_log[idx].txn);
+      tb_check(pull_home_txn.exists(key),
+               "write-queue byte enables: no DATA_PULL for the queued write");
+      slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
+      wait_cycles(20);
+      tb_top.u_mon.model.wq_be_lines[merge_line] = 1;
+      arm_inject(INJECT_WQ_BE, "write-queue byte enables, combine");
+      tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
+                                  tb_top.u_tests.u_ext.random_line(), be[2], '0, idx);
     end
-    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
-                                tb_top.u_tests.u_ext.random_line(), be[1], '0, idx);
-    key = rec_key(IO0, req_log[idx].txn);
-    tb_check(pull_home_txn.exists(key),
-             "write-queue byte enables: no DATA_PULL for the queued write");
-    slot = pull_home_txn.exists(key) ? pull_home_txn[key] : '0;
-    wait_cycles(20);
-    tb_top.u_mon.model.wq_be_lines[merge_line] = 1;
-    arm_inject(INJECT_WQ_BE, "write-queue byte enables, combine");
-    tb_top.u_tests.u_ext.io_req(IO0, REQ_IO_WRITE_PARTIAL, merge_line,
-                                tb_top.u_tests.u_ext.random_line(), be[2], '0, idx);
     wait_cycles(20);
     tb_check(data_writes_of(merge_line) == 1, $sformatf(
              "write-queue byte enables: %0d data writes before the first write's B, expected 1",
@@ -1751,7 +1778,7 @@ module wf_tb_ras_tests
     knob_axi_b_lat = 0;
     settle();
     tb_check(data_writes_of(merge_line) == 2, $sformatf(
-             "write-queue byte enables: %0d data writes for three partial writes, expected 2",
+             "write-queue byte enables: %0d data writes for three writes of the line, expected 2",
              data_writes_of(
                  merge_line
              )
@@ -1963,9 +1990,8 @@ module wf_tb_ras_tests
     do_req(4, REQ_READ_SHARED, owned_line, idx);
     tb_top.u_tests.u_md.expect_no_broadcast(owned_line, prior, "waiting request, owned line");
     tb_top.u_tests.expect_grant(idx, GS_S, 3, 0, "waiting request, owned line");
-    key = rec_key(4, req_log[idx].txn);
-    tb_check(comp_home_txn.exists(key), "waiting request: no COMP_DATA seen for the forward");
-    entry = comp_home_txn.exists(key) ? comp_home_txn[key] : '0;
+    tb_check(fwd_home_txn.exists(owned_line), "waiting request: no forward seen");
+    entry = fwd_home_txn.exists(owned_line) ? fwd_home_txn[owned_line] : '0;
     settle();
     expect_log(ERR_DIR_CE, 1, line_addr_t'(entry), HOME, 1, 0, "waiting request, owned line");
     clear_log(ERR_DIR_CE);
