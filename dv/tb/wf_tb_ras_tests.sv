@@ -1729,8 +1729,8 @@ module wf_tb_ras_tests
     // Only a row write that enables byte 0 can take the error, so the third write enables it.
     // In SF these are partial I/O writes. In MD an I/O write of a line left in I misses the
     // directory cache and waits for a metadata read, which is held behind the earlier write's B,
-    // so the writes never meet in the queue (seen on this test's first MD runs). The MD combine
-    // is made of the dirty write-backs of two forwards instead, which hit the directory cache.
+    // so the writes never meet in the queue. The MD combine is made of the dirty write-backs of
+    // forwards instead, which hit the directory cache.
     knob_axi_b_lat = 1000;
     if (tb_variant_md != 0) begin
       make_modified(1, merge_line, 64'h5157_0000_0000_0003);
