@@ -74,11 +74,12 @@ Built and tested in the SF variant:
   write queue's byte enables are kept in two `fakeregfile_64x64`, and a write whose two copies
   differ goes to memory with both W beats poisoned
 - Data buffer of 128 slots in four banks of `fakeregfile_64x64`, byte-masked writes, per-byte
-  parity, poison per beat that is cleared when a slot is allocated, and parity error injection
+  parity, poison per beat that is cleared when a slot is allocated, and parity error injection;
+  memory-side writes pass a one-cycle stage, and inbound DAT takes the banks the stage leaves
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, event counters (`sw/wf_home_regs.h`), and error injection into the
   directory rows, the park table, the data buffer, the I/O byte-enable store, the write queue's
-  byte enables and (MD) the metadata path and the committed state
+  byte enables and (MD) the metadata path, the committed state and the metadata table's rows
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
@@ -205,7 +206,7 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.1% and 0.483 lines per cycle | 50.3% and 0.244 lines per cycle (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.8% and 0.485 lines per cycle | 46.0% and 0.219 lines per cycle (missed) | `target_dat_busy_wb` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -229,27 +230,29 @@ the directory passes come from the DIR_PASS event. Both variants were run with B
 after a write's last W beat (`knob_axi_b_lat`).
 
 Memory read data (R) and pulled Victim data each need a data buffer bank in almost every cycle,
-and with random slots they often want the same one of the four banks. R keeps its bank and the
-inbound DAT sink writes any checked beat whose bank is free, so neither writer loses a cycle to
-the other (the row of refused buffer writes below).
+and with random slots they often want the same one of the four banks. A memory-side write waits
+one cycle in a stage and keeps its bank, and the inbound DAT sink writes any checked beat whose
+bank the stage leaves free, so neither writer loses a cycle to the other (the row of refused
+buffer writes below). Both columns come from
+the test list's seed 1.
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.486 and 0.485 per cycle | 0.232 and 0.234 per cycle |
-| RETRY_ACK, Victim and coherent class | 21 and 24 | 776 and 363 |
-| CREDIT_GRANT, Victim and coherent class | 21 and 24 | 357 and 296 |
-| Tracker shared pool in use | mean 100.1 of 104, max 104 | mean 45.7 of 104, max 101 |
-| Tracker entries held by reads and by Victims | mean 64.7 and 39.3 | mean 31.3 and 17.2 |
-| Directory pipeline passes, and new lookups among them | 0.973 and 0.973 per cycle | 0.695 and 0.488 per cycle |
-| Inbound DAT beats | 0.970 per cycle | 0.485 per cycle |
+| REQ accepted, Victim and coherent class | 0.489 and 0.488 per cycle | 0.210 and 0.218 per cycle |
+| RETRY_ACK, Victim and coherent class | 16 and 19 | 871 and 371 |
+| CREDIT_GRANT, Victim and coherent class | 16 and 19 | 378 and 302 |
+| Tracker shared pool in use | mean 98.0 of 104, max 104 | mean 38.8 of 104, max 103 |
+| Tracker entries held by reads and by Victims | mean 63.1 and 38.8 | mean 28.8 and 12.7 |
+| Directory pipeline passes, and new lookups among them | 0.973 and 0.973 per cycle | 0.654 and 0.446 per cycle |
+| Inbound DAT beats | 0.969 per cycle | 0.435 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict, outbound DAT and W | 12 and 11 cycles | 31 and 32 cycles |
+| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 12 and 13 cycles | 35 and 35 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 7.1 (max 12) and mean 56.7 (max 64) | mean 1.9 (max 7) and mean 27.4 (max 50) |
+| Write queue and pending writes | mean 6.2 (max 12) and mean 56.1 (max 64) | mean 1.7 (max 7) and mean 24.6 (max 49) |
 | Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.2, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 59 cycles | 0 cycles |
-| AR, R beats, AW, W beats and B | 0.486, 0.980, 0.486, 0.965 and 0.480 per cycle | 0.234, 0.493, 0.243, 0.487 and 0.252 per cycle |
+| Tracker write requests waiting for the memory interface | 1 cycle | 0 cycles |
+| AR, R beats, AW, W beats and B | 0.489, 0.987, 0.485, 0.970 and 0.484 per cycle | 0.219, 0.459, 0.219, 0.438 and 0.225 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
@@ -273,65 +276,100 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 `md_writeback_*`, `md_park_all_busy`, `md_early_ended_read` and `random_md_*` tests take their
 place.
 
-Timing before placement comes from `make -f syn/synth.mk synth-one SYNTH_VARIANT=sf|md`, the
-step behind `make synth`, with ABC's speed script. Both variants were synthesized from the tree
-before the configuration package, the parity of the park table and the I/O byte enables, the
-tracker's last shared entry, the MD changes to the own metadata writeback and to the data kept
-across a metadata writeback, and the check bits of the memory interface's write queue and MD
-committed state (one more `fakeregfile_64x64`). None of those changes touches the failing paths
-below. The earlier figures in the right-hand columns of the unit table come from the same target
-on older trees (the MD one with ABC's area script), before the rework of the memory interface's
-tables.
+Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, on
+the tree of this README. The unit netlists of `wf_tracker`, `wf_snoop` and `wf_fab_ingress` were
+made by the same flow step from a tree that differs from this one only in files those units do
+not read, and the other units, the glue and the join were run on this tree.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 623,600 | 68,946 | 47 | -1,126.3 ps | 9,487 | +666.0 ps | -51.6 ps |
-| `wf_home`, MD | 648,459 | 74,388 | 43 | -1,090.4 ps | 9,487 | +684.4 ps | -52.0 ps |
+| `wf_home`, SF | 635,749 | 69,975 | 48 | +362.2 ps | 0 | +1,404.5 ps | -51.9 ps |
+| `wf_home`, MD | 661,751 | 75,530 | 44 | +210.6 ps | 0 | +1,235.5 ps | -51.9 ps |
 
-Neither variant meets 2.5 ns at the slow corner. Every failing endpoint lies on one chain, which
-the inbound DAT sink's bank rule made. The state of the memory interface's R FIFO decides which
-data buffer bank R takes in the cycle. The data buffer turns that into the free-bank flags, the
-sink picks a held beat by those flags, and its pick drives the buffer write, the I/O byte-enable
-register file's write mask and the done reports to the snoop engine, the atomics unit and the
-tracker, all in one cycle. The worst path (-1,126 ps in SF) runs from the R FIFO's read pointer
-into the byte-enable file's write mask. Of its 3,526 ps, 1,835 ps are two nets that the synthesis
-step leaves unbuffered: the sink's selected beat (fanout 36) and the write mask (32 macro pins).
-The failing endpoints by unit in SF are 2,946 in the snoop engine (worst -901 ps), 2,701 in the
-data buffer and its macros (-646 ps), 2,064 in the atomics unit (-433 ps), 1,231 in the ingress
-(-624 ps), 384 in the tracker (-551 ps) and 161 in `wf_io_order`. Registering the sink's pick, or
-deciding R's bank from the FIFO state one cycle ahead, would cut the chain. Hold is repaired
-after clock-tree synthesis.
+Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the
+ingress's request queue into the tracker's staged release pick (+210.6 ps in MD, +362.2 ps in
+SF), and 11 endpoints of MD and none of SF are within 250 ps. Hold is repaired after clock-tree
+synthesis; the -51.9 ps paths end at register-file macro pins with ideal clocks.
 
-The memory interface alone, synthesized from the same tree with
-`make -f syn/synth.mk synth-one SYNTH_TOP=wf_mem_if SYNTH_VARIANT=md`, has +289.4 ps of setup
-slack at WC (on a path from an input to an output, each with the 30% port delay) and no endpoint
-below zero. Its two failing paths of the earlier MD synthesis are gone.
+The previous synthesis missed by 1,126 ps (SF) and 1,090 ps (MD) on 9,487 endpoints, all on one
+chain. The memory interface's R FIFO decided which data buffer bank R took in the cycle, the
+data buffer turned that into the free-bank flags, the inbound DAT sink picked a held beat by
+those flags, and the pick drove the buffer write, the I/O byte-enable register file's write mask
+and the done reports to the snoop engine, atomics unit and tracker, all in one cycle. Two changes
+cut it, and neither costs a beat:
 
-| Unit (instance) | SF cells | SF flops | MD cells | MD flops | Earlier SF cells and flops | Earlier MD cells and flops |
+- The data buffer holds every memory-side write (R data, merges and atomic results) for one
+  cycle in a stage and writes its bank in the next cycle, so the free-bank flags come from flops.
+  A read of the staged beat is refused for that cycle.
+- `wf_io_order` writes a beat's byte enables and their parity a cycle after the beat, so the
+  sink's pick no longer drives the write mask, which fans out to every column of the register
+  file. A read of the slot waits while its write is staged.
+
+With both, `target_dat_busy_wb` still passes in SF with 98.8% and 0.485 lines per cycle, and no
+buffer write is refused.
+
+| Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_tracker` | 218,262 | 18,400 | 218,089 | 18,400 | 180,588 and 18,517 | 217,708 and 18,400 |
-| `u_mem_if` | 140,386 | 15,674 | 159,445 | 18,006 | 208,585 and 21,050 | 241,674 and 24,181 |
-| `u_dir_pipe` | 77,172 | 9,469 | 94,128 | 13,695 | 77,326 and 9,469 | 168,702 and 23,795 |
-| `u_snoop` | 73,803 | 9,444 | 73,448 | 9,444 | 74,693 and 9,360 | 74,710 and 9,444 |
-| `u_ingress` | 40,352 | 6,905 | 40,352 | 6,905 | 30,191 and 5,602 | 31,639 and 5,602 |
-| `u_atomic` | 24,787 | 3,974 | 24,669 | 3,974 | 24,547 and 3,974 | 26,856 and 3,974 |
-| `u_regs` | 16,971 | 1,820 | 16,306 | 1,822 | 15,179 and 1,622 | 14,372 and 1,679 |
-| `u_data_buf` | 11,401 | 308 | 11,422 | 308 | 11,409 and 302 | 14,979 and 312 |
-| `u_evict` (SF) | 9,804 | 1,114 | | | 9,555 and 1,114 | |
-| `u_io_order` | 3,782 | 488 | 3,733 | 488 | 7,219 and 1,280 | 3,970 and 488 |
-| `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,574 and 1,301 |
+| `u_tracker` | 219,887 | 18,400 | 218,613 | 18,400 | 218,262 and 18,400 | 218,089 and 18,400 |
+| `u_mem_if` | 141,845 | 15,691 | 159,208 | 18,111 | 140,386 and 15,674 | 159,445 and 18,006 |
+| `u_dir_pipe` | 77,632 | 9,538 | 96,459 | 13,786 | 77,172 and 9,469 | 94,128 and 13,695 |
+| `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 73,803 and 9,444 | 73,448 and 9,444 |
+| `u_ingress` | 40,676 | 6,905 | 40,676 | 6,905 | 40,352 and 6,905 | 40,352 and 6,905 |
+| `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 24,787 and 3,974 | 24,669 and 3,974 |
+| `u_regs` | 20,709 | 2,153 | 21,286 | 2,158 | 16,971 and 1,820 | 16,306 and 1,822 |
+| `u_data_buf` | 18,069 | 606 | 18,069 | 606 | 11,401 and 308 | 11,422 and 308 |
+| `u_evict` (SF) | 9,478 | 1,114 | | | 9,804 and 1,114 | |
+| `u_io_order` | 5,962 | 799 | 5,962 | 799 | 3,782 and 488 | 3,733 and 488 |
+| `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,844 and 1,301 |
 
-Each variant's `make synth` run took about four hours on this machine beside other work, most of
-it in ABC's mapping of the tracker and the memory interface.
+The flop counts per unit leave out the register-file macros, which the totals count. The
+previous figures come from the single-run flow, which kept the units as modules in one Yosys
+run, on the tree before the configuration package, and from the memory interface that already
+had its reworked tables. `wf_regs` grew with four more error sources and `u_mem_if` with the
+second copy of the write queue's byte enables (one more `fakeregfile_64x64`).
+
+The unit runs of `make synth` overlap, so a variant takes about as long as its largest unit. Here
+the tracker took about 2.4 hours of wall time each (about 70 minutes of it in ABC) on a machine
+loaded about twice over by tests and layout runs, and the join and the timing of each variant
+about 10 minutes. The single-run flow took about four hours per variant.
 
 ### Small configuration
 
 `make test-small` builds both variants at the small configuration (16 tracker entries) and runs
-the 58 tests of `dv/tests/small.list`, and all 58 pass. `make lint-small` and `make elab-small`
-are clean. An earlier run failed `chain_order__2md` on three seeds, because that test could have
-the line's owner send READ_UNIQUE for its own dirty line, which the specification answers from
-memory as a protocol error. The test now leaves the owner out of such a round and fails on any
-logged error.
+the 58 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean. An
+earlier run failed `chain_order__2md` on three seeds, because that test could have the line's
+owner send READ_UNIQUE for its own dirty line, which the specification answers from memory as a
+protocol error. The test now leaves the owner out of such a round and fails on any logged error.
+SMALL_TEST_RESULT
+
+`make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. Both variants
+meet 2.5 ns before placement, each with +357.9 ps at WC on a path from the data buffer's stage
+into its poison flops. At about 240,000 cells the small slice is four times the 60,000 cells that
+route whole here, so it is not laid out whole (see Place and route). The run took 19 minutes
+with three unit runs at a time beside other work.
+
+| Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `wf_home`, SF, small | 246,119 | 32,488 | 48 | +357.9 ps | 0 | +1,255.2 ps | -51.9 ps |
+| `wf_home`, MD, small | 242,195 | 32,616 | 44 | +357.9 ps | 0 | +1,275.8 ps | -51.9 ps |
+
+| Unit (instance) | SF cells | SF flops | MD cells | MD flops |
+| --- | --- | --- | --- | --- |
+| `u_dir_pipe` | 43,602 | 4,866 | 39,753 | 4,940 |
+| `u_ingress` | 38,431 | 6,869 | 38,431 | 6,869 |
+| `u_mem_if` | 32,649 | 4,727 | 33,736 | 5,050 |
+| `u_snoop` | 30,752 | 5,133 | 30,752 | 5,133 |
+| `u_tracker` | 30,472 | 2,577 | 30,546 | 2,577 |
+| `u_atomic` | 24,430 | 3,908 | 24,430 | 3,908 |
+| `u_regs` | 19,654 | 2,153 | 20,762 | 2,158 |
+| `u_data_buf` | 14,797 | 364 | 14,797 | 364 |
+| `u_egress` | 6,779 | 1,277 | 6,779 | 1,277 |
+| `u_evict` (SF) | 2,331 | 270 | | |
+| `u_io_order` | 2,186 | 294 | 2,186 | 294 |
+
+Only the tables that scale with the entries shrink. The SF directory pipeline keeps its
+directory RAMs, their checks and its write queue at the full size, so at 43,602 cells it stays
+above the 40,000 that `make pnr` lays out.
 
 ### Place and route
 
@@ -374,28 +412,29 @@ tables that scale with the entries shrink; the directory RAMs, queues and other 
 keep their full size.
 
 Each routed row below comes from `make pnr PNR_UNITS=<unit>` with `NUM_CORES=2`, one unit per
-run. The cells after synthesis come from the same target, which synthesizes a unit before its
-size check. The slacks are the worst at each corner after extraction.
+run, and its slacks are the worst at each corner after extraction. The cells after synthesis
+come from the unit runs of `make synth` on this tree (the same flow step that `make pnr` runs
+before its size check), and those at the small size from `make synth WF_CONFIG=small`.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 3,796 (one `fakeregfile_128x64`) | whole | 4,715 | 4,878 of 4,878 | 0 | +158.2 ps | +20.8 ps | +559.9 ps | +2.0 ps | pass, before its byte-enable parity |
-| `wf_evict` | 9,477 | | | | | | | | | not run |
-| `wf_data_buf` | 11,673 (20 `fakeregfile_64x64`) | | | | | | | | | not run |
-| `wf_regs` | 12,795 | | | | | | | | | not run |
-| `wf_atomic` | 22,413 | | | | | | | | | not run |
-| `wf_fab_ingress` | 30,629 | | | | | | | | | not run |
-| `wf_tracker` | 180,588 in `make synth`; 30,218 at the small configuration | small | | | | | | | | not run |
-| `wf_snoop`, `wf_dir_pipe`, `wf_mem_if` | 74,693 to 208,585 in `make synth` | small | | | | | | | | not run, not synthesized at the small configuration |
+| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | IO_ORDER_RESULT |
+| `wf_evict` | 9,478 | whole | | | | | | | | EVICT_RESULT |
+| `wf_data_buf` | 18,069 (20 `fakeregfile_64x64`) | whole | | | | | | | | stopped in floorplan |
+| `wf_regs` | 20,709 in SF | whole | | | | | | | | not run |
+| `wf_atomic` | 22,413 | whole | | | | | | | | not run |
+| `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | not run |
+| `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | not run |
+| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | not run |
+| `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | not run |
+| `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | above the limit at the small size |
 
-The layout of `wf_io_order` is of the unit before its byte-enable parity bits and the
-configuration package were added, run with `NUM_CORES=1` beside two full-size syntheses. The five
-units marked not run synthesize under the limit but have not been through layout.
-The small configuration's `wf_tracker` figure comes from one
-`make -f syn/synth.mk synth-one SYNTH_TOP=wf_tracker SYNTH_VARIANT=sf WF_CONFIG=small`, which also
-reports 2,577 flops and +136.8 ps of setup slack at WC before placement. The same synthesis with
-a 32-entry tracker (and the I/O reserves of the full size) gave 58,582 cells, still above the
+An earlier layout of `wf_io_order` (3,796 cells, before its byte-enable parity and the write
+stage of its enables) passed with 0 DRC, +158.2 ps setup and +20.8 ps hold at WC, and +2.0 ps
+hold at BC. The layouts of `wf_data_buf` and `wf_regs` were stopped early to leave the machine to
+the synthesis of the slice, and the units marked not run have not been through layout. A
+32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells, still above the
 limit, so the small configuration has 16 entries.
 
 The history of `wf_fab_egress`, each from `make pnr PNR_UNITS=wf_fab_egress`:
@@ -431,19 +470,19 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.77 lookups and 0.78 evictions commit per cycle against one (`make targets`). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 50.3% of the window and W carries 0.244 lines per cycle, against 95% and 0.475 (SF passes with 98.1% and 0.483). The write path no longer limits it (no tracker write waits for the memory interface, the write queue holds 1.9 entries on average and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives, so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). Meeting the target needs a second way into D0 for those replays or an install that needs no second pass, which this design does not have. The test stays below even that cap (0.695 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried and crosses the port twice, and in the window retries outnumbered grants (1,139 against 653), so the waiting never cleared although the shared pool was under half full on average (45.7 of 104).
+- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.73 lookups and 0.77 evictions commit per cycle against one (`make targets`; 0.77 and 0.78 before the data buffer's staged write). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
+- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 46.0% of the window and W carries 0.219 lines per cycle, against 95% and 0.475 (SF passes with 98.8% and 0.485). The write path no longer limits it (no tracker write waits for the memory interface, the write queue holds 1.7 entries on average and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives, so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). Meeting the target needs a second way into D0 for those replays or an install that needs no second pass, which this design does not have. The test stays below even that cap (0.654 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried and crosses the port twice, and in the window retries outnumbered grants (1,242 against 680), so the waiting never cleared although the shared pool was under half full on average (38.8 of 104). The figures vary by a few points with the seed.
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The park table's parity and its replay through the tracker, and the I/O byte-enable parity with its poisoned write, have run in the `dir_pipe`, `md` and `io_order` unit testbenches and in the top-level tests `ras_park_parity` and `ras_io_be_parity`. The second copy of the memory interface's write-queue byte enables and the SECDED code of the MD committed state, with `INJECT.WQ_BE` and `INJECT.COMMIT`, have run only in the `mem_if` and `regs` unit testbenches, and the parity of the MD metadata table's state and waiting-request rows, with `INJECT.DMETA` and `INJECT.WAIT`, only in the `md` unit testbench.
-- Timing: both variants miss 2.5 ns at the slow corner in `make synth`, SF by 1,126 ps and MD by 1,090 ps, each on 9,487 endpoints, all on one chain from the memory interface's R FIFO through the data buffer's free-bank flags and the inbound DAT sink's pick into the buffer write, the I/O byte-enable file's write mask and the done reports to the snoop engine, atomics unit and tracker (see Measured results). The chain came with the sink's bank rule, which lets R and pulled data share the four banks at full rate, and it has not been cut yet. The memory interface's own failing paths are gone (+289.4 ps alone).
+- In MD the pending-write table keeps the metadata word of each write, SECDED-coded as it goes out on AWUSER, in a `fakeregfile_128x64`. An error there is corrected or found only when memory returns that metadata at the line's next directory-cache miss, because the row is not checked when it is read for AW, and no INJECT bit reaches it.
+- The reference model's self-test does not cover its two hooks for the new check bits (a line whose next memory write must carry WUSER poison, and a line whose next directory-cache miss must take the broadcast flow); only `ras_wq_be_parity` and `ras_commit_parity` use them.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
 - CI time: `.ci/run` on a clean clone of this tree with an empty `HOME` took 1,674 s (27.9 minutes) on the 8-core machine with nothing else running, against the 30 minutes allowed, and passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants end last, four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
-- `make pnr` has taken only `wf_fab_egress` and `wf_io_order` through layout, where both pass, and `wf_io_order` only as it was before its byte-enable parity bits. `wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_fab_ingress` synthesize under 40,000 cells but have not been placed and routed, because with one unit at a time on two threads `wf_fab_egress` alone took two hours on the shared machine.
-- No layout has been run at the small configuration. `pnr-size` takes a unit above 40,000 cells at that size, and of those units only `wf_tracker` has been synthesized at it (30,218 cells), so `wf_snoop`, `wf_dir_pipe` and `wf_mem_if` may still be above the limit there, and `make pnr` stops such a unit after synthesis.
+- `make pnr` has routed only `wf_fab_egress` and an earlier `wf_io_order` to a pass (see Place and route). `wf_io_order` as it is now and `wf_evict` were in detailed routing when this README was written, `wf_data_buf` and `wf_regs` were stopped early, and `wf_atomic` and the units taken at the small size have not been laid out, because one unit takes hours on two threads and the synthesis of the slice had the machine first.
+- `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
 - At the small configuration each I/O agent reserves 2 tracker entries while it may have 8 writes outstanding, so an I/O write can be retried there while later writes of its agent hold entries; freedom from deadlock has not been analysed or tested at that size. At the full size the 8 reserved entries of an I/O agent serve its reads as well as its writes, so they do not guarantee room for every outstanding write either.
