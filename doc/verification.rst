@@ -619,6 +619,10 @@ width from ``nproc``, which follows ``taskset``.
      - 4
      - Mutants built and run at once
 
+The mutant rows start in the order of their units in ``dv/mutants/units.ci``, which lists the
+slowest unit testbenches first (the memory interface, whose rows take four to nine minutes, then
+the MD pipeline and the tracker), so that no long row starts last and ends the run alone.
+
 On two cores there are two slots. The top-level chain takes one of them (both builds with two
 compile jobs between them, then the tests two at a time), and the unit builds, mutants, formal
 proofs, lint and elab share the other. Up to four compilers then share the two cores. That costs
@@ -632,7 +636,8 @@ Where the time goes
 ``make ci-times`` runs the parts of ``make ci`` one after another and reports the wall and CPU
 time of each in ``build/ci-times/table.txt``. The figures below come from
 ``taskset -c 0,1 make ci-times JOBS=2`` on a clean clone with an empty ``HOME``, on two cores that
-nothing else used.
+nothing else used, on an earlier tree with 236 top-level tests. The suite now has 282, and the
+last measured runs of ``.ci/run`` are in the README's known issues.
 
 .. list-table::
    :header-rows: 1
