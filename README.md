@@ -340,7 +340,7 @@ the 58 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` a
 earlier run failed `chain_order__2md` on three seeds, because that test could have the line's
 owner send READ_UNIQUE for its own dirty line, which the specification answers from memory as a
 protocol error. The test now leaves the owner out of such a round and fails on any logged error.
-SMALL_TEST_RESULT
+On this tree all 58 pass.
 
 `make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. Both variants
 meet 2.5 ns before placement, each with +357.9 ps at WC on a path from the data buffer's stage
@@ -419,8 +419,8 @@ before its size check), and those at the small size from `make synth WF_CONFIG=s
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | IO_ORDER_RESULT |
-| `wf_evict` | 9,478 | whole | | | | | | | | EVICT_RESULT |
+| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | in detailed routing |
+| `wf_evict` | 9,478 | whole | | | | | | | | in detailed routing |
 | `wf_data_buf` | 18,069 (20 `fakeregfile_64x64`) | whole | | | | | | | | stopped in floorplan |
 | `wf_regs` | 20,709 in SF | whole | | | | | | | | not run |
 | `wf_atomic` | 22,413 | whole | | | | | | | | not run |
@@ -476,7 +476,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD the pending-write table keeps the metadata word of each write, SECDED-coded as it goes out on AWUSER, in a `fakeregfile_128x64`. An error there is corrected or found only when memory returns that metadata at the line's next directory-cache miss, because the row is not checked when it is read for AW, and no INJECT bit reaches it.
-- The reference model's self-test does not cover its two hooks for the new check bits (a line whose next memory write must carry WUSER poison, and a line whose next directory-cache miss must take the broadcast flow); only `ras_wq_be_parity` and `ras_commit_parity` use them.
+- The reference model's self-test does not cover its two hooks for the new check bits (a line whose next memory write must carry WUSER poison, and a line whose next directory-cache miss must take the broadcast flow); only the write-queue and committed-state injection tests use them.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
