@@ -419,8 +419,8 @@ before its size check), and those at the small size from `make synth WF_CONFIG=s
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | in detailed routing |
-| `wf_evict` | 9,478 | whole | | | | | | | | in detailed routing |
+| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | in detailed routing, not finished |
+| `wf_evict` | 9,478 | whole | | | | | | | | first routing pass at 0 DRC, hold repair and second pass not finished |
 | `wf_data_buf` | 18,069 (20 `fakeregfile_64x64`) | whole | | | | | | | | stopped in floorplan |
 | `wf_regs` | 20,709 in SF | whole | | | | | | | | not run |
 | `wf_atomic` | 22,413 | whole | | | | | | | | not run |
@@ -481,7 +481,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- CI time: `.ci/run` on a clean clone of this tree with an empty `HOME` took 1,674 s (27.9 minutes) on the 8-core machine with nothing else running, against the 30 minutes allowed, and passed with 273 top-level tests, every unit testbench, lines 95.8%, branches 99.0%, 385 of 388 cover bins (the three above), the formal proofs and 31 of 31 mutants killed. The mutants end last, four at a time, and the memory interface's rows take four to nine minutes each. It has not been timed on two cores for this tree (3,022 s on an earlier tree of the same suite, with the MD unit testbench not building, against 90 minutes).
+- CI time: `.ci/run` on a clean clone of this tree with an empty `HOME` passed in 2,622 s (43.7 minutes) on the 8-core machine, with two layout runs at the lowest priority beside it, against the 30 minutes allowed. It ran 279 top-level tests (the three known misses above), every unit testbench, the formal proofs, coverage (lines 95.9%, branches 99.1%, 385 of 388 cover bins) and 31 of 31 mutants killed, with M29 proved equivalent by eqy. The mutants ran from minute 14 to the end, four at a time, and the ten rows of the memory interface took 5 to 13 minutes each, since its unit testbench gained an MD instance and the check-bit cases; the tree before them took 1,674 s. It has not been timed on two cores for this tree (3,022 s on an earlier tree, against 90 minutes).
 - The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
 - `make pnr` has routed only `wf_fab_egress` and an earlier `wf_io_order` to a pass (see Place and route). `wf_io_order` as it is now and `wf_evict` were in detailed routing when this README was written, `wf_data_buf` and `wf_regs` were stopped early, and `wf_atomic` and the units taken at the small size have not been laid out, because one unit takes hours on two threads and the synthesis of the slice had the machine first.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
