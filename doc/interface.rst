@@ -989,7 +989,8 @@ index go to register files, and each is read one cycle before it is needed.
        mask.
    * - MD metadata of each pending write (AWUSER)
      - ``wf_rf_128x64``
-     - As the entry is loaded into the AW register
+     - As the entry is taken for AW. The word is checked in the next cycle and registered into
+       the AW register, so AWVALID rises a cycle later than in SF
    * - MD state committed by each tracker entry
      - ``wf_rf_128x64``
      - As the entry's write is accepted. A commit in the same cycle is not seen, as with flops.
@@ -1123,8 +1124,8 @@ bits. The C header ``sw/wf_home_regs.h`` carries the same offsets and fields.
    * - 0x00C
      - INJECT
      - WO
-     - Error injection into the directory, the park table, the data buffer and the byte-enable
-       store, reads 0
+     - Error injection into the directory, the data buffer, the metadata path and the checked
+       register files, reads 0
    * - 0x010
      - IRQ_STATUS
      - RW1C
@@ -1220,6 +1221,10 @@ Fields (every bit not listed reads 0):
      - 9
      - WAIT. MD only: writing 1 corrupts the next waiting-request row written into the metadata
        table
+   * - INJECT
+     - 10
+     - PWT_META. MD only: writing 1 corrupts two bits of the metadata word of the next write
+       that enters the memory interface's pending-write table. In SF it has no effect
    * - IRQ_STATUS
      - 7:0
      - Bit c is the valid bit of log c. Writing 1 clears that log's valid and overflow bits
@@ -1373,6 +1378,9 @@ reports them as separate sources. The sources are numbered as follows.
    * - 20
      - MD metadata table, waiting requests
      - ERR_DIR_CE of a replay or metadata-only read whose row failed its parity check
+   * - 21
+     - Memory interface, MD pending-write metadata
+     - ERR_DIR_CE of a corrected single-bit error, ERR_META of an uncorrectable one
 
 ERR_COUNT adds every error, so two in one cycle add two. For example, a read error and a write
 error that the memory interface finds in one cycle are logged in ERR_AXI_RD and ERR_AXI_WR with
@@ -1550,6 +1558,25 @@ VictimDirty from the line's owner writes the line with the metadata word of stat
 and 1 inverted on AWUSER, and logs ERR_META with the line and agent 31. The next lookup that reads
 the line's metadata from memory takes the broadcast flow.
 
+A write of 1 to INJECT.PWT_META (MD only) arms one error for the next write that enters the
+memory interface's pending-write table. That is the next data write or metadata writeback that
+the memory interface accepts, whether it takes a new entry or combines into the queued write of
+its line, and it enters the table in the cycle after its acceptance. Its metadata word is
+stored with data bits 0 and 1 inverted, which leaves its parity even and its syndrome nonzero.
+The injection stays armed until a write enters the table, and writing PWT_META again while it
+is armed leaves one error armed. A later write that combines into the same entry before it
+goes to AW stores its own word over the bad one and so removes the error. Otherwise the check
+at AW finds the word uncorrectable, sends it as stored and logs ERR_META on source 21 with the
+line and agent 31. SF keeps no metadata per write, and the bit has no effect there.
+
+For example, on an idle MD slice, INJECT.PWT_META followed by a VictimDirty from the line's
+owner writes the line with the metadata word of state I and bits 0 and 1 inverted on AWUSER
+(0x000003 in place of 0x000000), and logs ERR_META on source 21 with the line and agent 31. The
+next lookup that reads the line's metadata from memory finds the word uncorrectable, takes the
+broadcast flow and logs ERR_META again, this time on source 2 with the line and its requester.
+The metadata writeback of a miss that installs over a dirty directory-cache entry enters the
+table as well and can take the error in the same way.
+
 Errors and poison
 -----------------
 
@@ -1622,6 +1649,11 @@ what its 64-bit row leaves free and on how the row is written.
      - Request of a lookup that waits for its metadata (59 bits), one row per tracker entry
      - Five parity bits in the row
      - 20
+   * - MD pending-write metadata, in the memory interface
+     - Metadata word that a pending write carries on AWUSER (24 bits, check bits included),
+       one row per pending-write table entry
+     - SECDED, the metadata code itself
+     - 21
 
 SECDED over the park table's 59 bits needs eight check bits and the row has five to spare, so
 the row carries five parity bits. Parity bit i covers the request bits whose index leaves
@@ -1709,6 +1741,18 @@ with correct check bits, and ERR_DIR_CE is logged. A double-bit error is left as
 stores the word with its error. When the line's metadata is next read from memory, the lookup
 finds it uncorrectable and takes the broadcast flow below. The write itself is logged as
 ERR_META. Both logs carry the write's line and agent 31.
+
+The word that a write carries on AWUSER then waits in the pending-write table until the write
+goes to AW, and a metadata writeback of the directory cache waits there too. That row is the
+word as it will be sent, already SECDED-coded, so it is checked with the same code when it is
+read for AW. The row is read as its entry is taken for AW, and the word is decoded in the next
+cycle and registered into the AW register, so every MD write reaches AW one cycle later than it
+would without the check. A single-bit error is corrected, the write carries
+the corrected word with correct check bits, and ERR_DIR_CE is logged. A double-bit error is left
+as read. Memory then holds an uncorrectable word, and the line's next metadata read takes the
+broadcast flow, as for the committed state. The write is logged as ERR_META. Both logs are on
+source 21 and carry the write's line and agent 31. Every read for AW is checked, so a metadata
+writeback sent once more after an error response is checked and logged again.
 
 A double-bit directory error makes the holders of a line unknown. The transaction that found it
 drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all
