@@ -12,6 +12,7 @@ rtl/wf_sram_256x256.sv
 rtl/wf_sram_64x256.sv
 rtl/wf_rf_64x64.sv
 rtl/wf_rf_128x64.sv
+rtl/wf_inject_arm.sv
 rtl/wf_ing_crd_ret.sv
 rtl/wf_ing_agent_cnt.sv
 rtl/wf_ing_req.sv

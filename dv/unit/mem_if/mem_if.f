@@ -8,6 +8,7 @@ rtl/wf_secded_dec.sv
 rtl/wf_rr_arb.sv
 rtl/wf_rf_64x64.sv
 rtl/wf_rf_128x64.sv
+rtl/wf_inject_arm.sv
 rtl/wf_buf_bank.sv
 rtl/wf_data_buf.sv
 rtl/wf_mem_pwt.sv
