@@ -1751,8 +1751,11 @@ would without the check. A single-bit error is corrected, the write carries
 the corrected word with correct check bits, and ERR_DIR_CE is logged. A double-bit error is left
 as read. Memory then holds an uncorrectable word, and the line's next metadata read takes the
 broadcast flow, as for the committed state. The write is logged as ERR_META. Both logs are on
-source 21 and carry the write's line and agent 31. Every read for AW is checked, so a metadata
-writeback sent once more after an error response is checked and logged again.
+source 21 and carry the write's line and agent 31. A word that the committed state's check has
+already logged as uncorrectable is marked as such in its row, sent as read and not logged again,
+so a double-bit error in the committed state gives one ERR_META (on source 18). Every read for
+AW is checked, so a metadata writeback sent once more after an error response is checked and
+logged again.
 
 A double-bit directory error makes the holders of a line unknown. The transaction that found it
 drops its speculative read, sends INV_WB to all 16 caching agents and grants nothing until all

@@ -86,7 +86,7 @@ module wf_home
 );
 
   // Error sources, in the order a log prefers them within one class
-  localparam int unsigned NUM_ERR_SRC = 21;
+  localparam int unsigned NUM_ERR_SRC = 22;
 
   // Configuration rules. The data buffer splits a slot into its row and bank bits, the park
   // table and the staged picks take entries in groups of eight, and the register files hold at
@@ -317,6 +317,7 @@ module wf_home
   // Registers and RAS
   cfg_t                  cfg;
   logic                  regs_buf_inject;
+  logic                  regs_mem_pwt_inject;
   logic [ TRK_CNT_W-1:0] trk_ras_active;
   err_evt_t              ing_ras_err;
   err_evt_t              ing_rsp_ras_err;
@@ -334,6 +335,7 @@ module wf_home
   err_evt_t              buf_mem_ras_err;
   err_evt_t              mem_wq_ras_err;
   err_evt_t              mem_commit_ras_err;
+  err_evt_t              mem_pwt_ras_err;
   err_evt_t              dir_meta_ras_err;
   err_evt_t              dir_wait_ras_err;
   perf_vec_t             ing_perf;
@@ -794,8 +796,10 @@ module wf_home
       .axi_home_bresp       (axi_home_bresp),
       .inject_wq_be         (cfg.inject_wq_be),
       .inject_commit        (cfg.inject_commit),
+      .inject_pwt_meta      (regs_mem_pwt_inject),
       .mem_wq_ras_err       (mem_wq_ras_err),
       .mem_commit_ras_err   (mem_commit_ras_err),
+      .mem_pwt_ras_err      (mem_pwt_ras_err),
       .mem_ras_err          (mem_ras_err),
       .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
@@ -957,9 +961,11 @@ module wf_home
       .home_apb_pslverr (home_apb_pslverr),
       .cfg              (cfg),
       .regs_buf_inject  (regs_buf_inject),
+      .regs_mem_pwt_inject(regs_mem_pwt_inject),
       .dir_ing_init_done(dir_ing_init_done),
       .trk_ras_active   (trk_ras_active),
       .ras_err          ({
+        mem_pwt_ras_err,
         dir_wait_ras_err,
         dir_meta_ras_err,
         mem_commit_ras_err,

@@ -103,11 +103,14 @@ module wf_mem_if
     input  logic [    AXI_ID_W-1:0] axi_home_bid,
     input  logic [             1:0] axi_home_bresp,
 
-    // Check bits of the write queue's byte enables and of the MD committed state
+    // Check bits of the write queue's byte enables, of the MD committed state and of the MD
+    // pending-write metadata
     input  logic     inject_wq_be = 1'b0,
     input  logic     inject_commit = 1'b0,
+    input  logic     inject_pwt_meta = 1'b0,
     output err_evt_t mem_wq_ras_err,
     output err_evt_t mem_commit_ras_err,
+    output err_evt_t mem_pwt_ras_err,
 
     output err_evt_t  mem_ras_err,
     output err_evt_t  mem_wr_ras_err,
@@ -221,6 +224,7 @@ module wf_mem_if
   // staged write. A commit and an accepted write of one entry in the same cycle read the older
   // state, as a flop would.
   logic [META_W-1:0] st_wr_meta;
+  logic              st_wr_meta_bad;
 
   if (VARIANT == VAR_MD) begin : g_commit_meta
     md_meta_t                     commit_meta;
@@ -293,6 +297,7 @@ module wf_mem_if
     );
 
     assign st_wr_meta = commit_double ? commit_rd_code : commit_recoded;
+    assign st_wr_meta_bad = commit_double;
 
     // Error log, one per staged write
     always_ff @(posedge clk or negedge rst_n) begin
@@ -327,6 +332,7 @@ module wf_mem_if
   end else begin : g_no_meta
     // SF writes carry no metadata, and AWUSER is zero
     assign st_wr_meta = '0;
+    assign st_wr_meta_bad = 1'b0;
     assign mem_commit_ras_err = '0;
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -375,6 +381,7 @@ module wf_mem_if
       .wr_slot         (wr_req.trk_id),
       .wr_be           (wr_req.be),
       .st_wr_meta      (st_wr_meta),
+      .st_wr_meta_bad  (st_wr_meta_bad),
       .wr_room         (wr_room),
       .md_fire         (md_fire),
       .md_line         (wb_mem_wr.line_addr),
@@ -421,12 +428,14 @@ module wf_mem_if
       .wseq_be_bad     (wseq_be_bad),
       .wseq_done       (wseq_done),
       .inject_be       (inject_wq_be),
+      .inject_meta     (inject_pwt_meta),
       .axi_home_bvalid (axi_home_bvalid),
       .home_axi_bready (home_axi_bready),
       .axi_home_bid    (axi_home_bid),
       .axi_home_bresp  (axi_home_bresp),
       .b_err_valid     (b_err_valid),
-      .b_err_line      (b_err_line)
+      .b_err_line      (b_err_line),
+      .meta_err        (mem_pwt_ras_err)
   );
 
   wf_mem_rd u_rd (

@@ -42,6 +42,7 @@ module wf_mem_if_chk
     input logic [            7:0] home_axi_awlen,
     input logic [            2:0] home_axi_awsize,
     input logic [            1:0] home_axi_awburst,
+    input logic [AXI_AWUSER_W-1:0] home_axi_awuser,
     input logic                   home_axi_wvalid,
     input logic                   axi_home_wready,
     input logic [ AXI_DATA_W-1:0] home_axi_wdata,
@@ -79,7 +80,8 @@ module wf_mem_if_chk
     input logic         pwt_wq_take,
     input wq_vec_t      pwt_wq_busy,
     input err_evt_t     mem_wq_ras_err,
-    input err_evt_t     mem_commit_ras_err
+    input err_evt_t     mem_commit_ras_err,
+    input err_evt_t     mem_pwt_ras_err
 );
 
   localparam int unsigned AXI_IDS = 1 << AXI_ID_W;
@@ -147,7 +149,8 @@ module wf_mem_if_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       home_axi_awvalid && !axi_home_awready |=> home_axi_awvalid &&
       $stable(
-      {home_axi_awid, home_axi_awaddr, home_axi_awlen, home_axi_awsize, home_axi_awburst}
+      {home_axi_awid, home_axi_awaddr, home_axi_awlen, home_axi_awsize, home_axi_awburst,
+       home_axi_awuser}
   ));
 
   a_w_stable :
@@ -390,11 +393,17 @@ module wf_mem_if_chk
   ) && ((mem_commit_ras_err.hit & ~((NUM_ERR_CLS'(1) << ERR_DIR_CE) |
                                     (NUM_ERR_CLS'(1) << ERR_META))) == '0));
 
+  a_pwt_err_class :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      mem_pwt_ras_err.hit
+  ) && ((mem_pwt_ras_err.hit & ~((NUM_ERR_CLS'(1) << ERR_DIR_CE) |
+                                 (NUM_ERR_CLS'(1) << ERR_META))) == '0));
+
   logic unused_chk;
   assign unused_chk = trk_mem_rd_valid ^ trk_mem_rd.spec ^ trk_mem_rd.meta_only ^
       (^trk_mem_rd.line_addr) ^ (^trk_mem_wr) ^ (^home_axi_arsize) ^ (^home_axi_awlen) ^
       (^home_axi_awsize) ^ (^home_axi_awburst) ^ mem_trk_rdata.err ^ (^mem_wq_ras_err) ^
-      (^mem_commit_ras_err);
+      (^mem_commit_ras_err) ^ (^mem_pwt_ras_err);
 
 endmodule
 
@@ -435,6 +444,7 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .home_axi_awlen       (home_axi_awlen),
     .home_axi_awsize      (home_axi_awsize),
     .home_axi_awburst     (home_axi_awburst),
+    .home_axi_awuser      (home_axi_awuser),
     .home_axi_wvalid      (home_axi_wvalid),
     .axi_home_wready      (axi_home_wready),
     .home_axi_wdata       (home_axi_wdata),
@@ -470,5 +480,6 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .pwt_wq_take          (u_pwt.wq_take),
     .pwt_wq_busy          (u_pwt.wq_busy_q),
     .mem_wq_ras_err       (mem_wq_ras_err),
-    .mem_commit_ras_err   (mem_commit_ras_err)
+    .mem_commit_ras_err   (mem_commit_ras_err),
+    .mem_pwt_ras_err      (mem_pwt_ras_err)
 );

@@ -7,7 +7,8 @@
 // into a register in front of the AW register. An MD metadata writeback is a write without a
 // slot: it is sent as one beat, hands its metadata to a queued write of its line, and is sent
 // once more after an error response. The byte enables of the write queue are kept twice, and a
-// write whose two copies differ at its W read is sent poisoned.
+// write whose two copies differ at its W read is sent poisoned. In MD the AWUSER word of each
+// entry is SECDED-checked in a stage between the pick and the AW register.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -19,12 +20,13 @@ module wf_mem_pwt
     input logic run,
 
     // Accepted write and its room. A write enters the table in the cycle after acceptance, when
-    // MD also gives its committed metadata.
+    // MD also gives its committed metadata and whether that word was found uncorrectable.
     input  logic                    wr_fire,
     input  line_addr_t              wr_line,
     input  trk_id_t                 wr_slot,
     input  line_be_t                wr_be,
     input  logic       [META_W-1:0] st_wr_meta,
+    input  logic                    st_wr_meta_bad,
     output logic                    wr_room,
 
     // MD metadata writebacks, never in the same cycle as a tracker write
@@ -90,8 +92,9 @@ module wf_mem_pwt
     output logic     wseq_be_bad,
     input  logic     wseq_done,
 
-    // Error injection into the copy of the byte enables
+    // Error injection into the copy of the byte enables and into the MD metadata rows
     input logic inject_be,
+    input logic inject_meta,
 
     // B channel
     input  logic                axi_home_bvalid,
@@ -100,7 +103,8 @@ module wf_mem_pwt
     input  logic [         1:0] axi_home_bresp,
 
     output logic       b_err_valid,
-    output line_addr_t b_err_line
+    output line_addr_t b_err_line,
+    output err_evt_t   meta_err
 );
 
 
@@ -176,6 +180,9 @@ module wf_mem_pwt
   logic                         aw_load;
   pwt_vec_t                     aw_load_vec;
   pwt_idx_t                     aw_load_idx;
+  logic                         aw_room;
+  logic                         aw_fill;
+  pwt_idx_t                     aw_fill_idx;
   logic                         awvalid_q;
   pwt_idx_t                     aw_idx_q;
   line_addr_t                   aw_line_q;
@@ -215,6 +222,7 @@ module wf_mem_pwt
   logic                         in_fire;
   line_addr_t                   in_line;
   logic        [    META_W-1:0] in_meta;
+  logic                         in_meta_bad;
 
   logic                         hold_in;
   logic                         cancel_in;
@@ -252,8 +260,8 @@ module wf_mem_pwt
   // with the table in its acceptance cycle and applied in the next. The registered match also
   // takes the entry loaded by the write ahead of it. A placeholder placed in the acceptance
   // cycle counts as newer than the write, so the write does not take it over.
-  assign acc_fire = wr_fire || md_in;
-  assign acc_line = md_in ? md_line : wr_line;
+  assign acc_fire  = wr_fire || md_in;
+  assign acc_line  = md_in ? md_line : wr_line;
 
   always_comb begin
     for (int e = 0; e < PWT_ENTRIES; e++) begin
@@ -286,9 +294,10 @@ module wf_mem_pwt
     end
   end
 
-  assign in_fire  = st_wr_q || st_md_q;
-  assign in_line  = st_line_q;
-  assign in_meta  = st_md_q ? st_md_meta_q : st_wr_meta;
+  assign in_fire = st_wr_q || st_md_q;
+  assign in_line = st_line_q;
+  assign in_meta = st_md_q ? st_md_meta_q : st_wr_meta;
+  assign in_meta_bad = st_wr_q && st_wr_meta_bad;
 
   // A queued entry that the staged write may combine with does not go to AW this cycle
   assign st_block = in_fire ? st_match_q : '0;
@@ -340,7 +349,7 @@ module wf_mem_pwt
 
   // A write combining into the picked entry sends it back to wait for its merges
   assign pick_blocked = (pick_vec_q & st_block) != '0;
-  assign aw_load = pick_valid_q && !pick_blocked && (!awvalid_q || axi_home_awready);
+  assign aw_load = pick_valid_q && !pick_blocked && aw_room;
   assign pick_open = !pick_valid_q || aw_load || pick_blocked;
   assign pick_load = pick_open && aw_grant_valid;
   assign aw_load_vec = aw_load ? pick_vec_q : '0;
@@ -743,29 +752,52 @@ module wf_mem_pwt
           dst_wq: wr_queued_wq
       };
 
-  // AW register
+  // AW register. SF loads it straight from the pick. MD reads the entry's metadata row as the
+  // pick leaves, and the word is checked in a stage of its own before it is registered here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awvalid_q <= 1'b0;
-    end else if (aw_load || axi_home_awready) begin
-      awvalid_q <= aw_load;
+    end else if (aw_fill || axi_home_awready) begin
+      awvalid_q <= aw_fill;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_load) begin
-      aw_idx_q       <= aw_load_idx;
-      aw_line_q      <= line_q[aw_load_idx];
-      aw_meta_only_q <= meta_only_q[aw_load_idx];
+    if (aw_fill) begin
+      aw_idx_q       <= aw_fill_idx;
+      aw_line_q      <= line_q[aw_fill_idx];
+      aw_meta_only_q <= meta_only_q[aw_fill_idx];
     end
   end
 
-  // MD metadata per entry in a register file, read as the entry moves to the AW register. SF
-  // sends zero. A write into the table and the read for AW never meet on one entry, because
-  // a write combining into the picked entry holds it back.
   if (HAS_MD) begin : g_meta
-    logic [63:0] meta_rd_data;
+    logic     [      63:0] meta_rd_data;
+    logic     [META_W-1:0] meta_wr_word;
+    logic                  meta_inject_take;
+    logic     [META_W-1:0] meta_rd_code;
+    logic                  meta_known_bad;
+    md_meta_t              meta_fixed;
+    logic     [META_W-1:0] meta_recoded;
+    logic                  meta_single;
+    logic                  meta_double;
+    logic                  check_valid_q;
+    pwt_idx_t              check_idx_q;
+    logic     [META_W-1:0] awuser_q;
+    err_evt_t              meta_err_q;
 
+    // Injection inverts data bits 0 and 1 of the next row written, an uncorrectable pair
+    wf_inject_arm u_meta_inject (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .inject  (inject_meta),
+        .eligible(in_fire),
+        .take    (meta_inject_take)
+    );
+
+    assign meta_wr_word = in_meta ^ META_W'({2{meta_inject_take}});
+
+    // A write into the table never meets the read of its entry, because a write combining into
+    // the picked entry holds it back and an issued entry takes no writes
     wf_rf_128x64 #(
         .ROWS(PWT_ENTRIES)
     ) u_meta_rf (
@@ -775,22 +807,90 @@ module wf_mem_pwt
         .rd_data(meta_rd_data),
         .wr_en  (in_fire),
         .wr_addr(wr_combine ? wr_queued_idx : wr_new_idx),
-        .wr_data(64'(in_meta)),
-        .wr_mask(64'({META_W{1'b1}}))
+        .wr_data(64'({in_meta_bad, meta_wr_word})),
+        .wr_mask(64'({(META_W + 1) {1'b1}}))
     );
 
-    assign home_axi_awuser = meta_rd_data[META_W-1:0];
+    // Check stage. The register file's output holds while the stage waits for the AW register.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_valid_q <= 1'b0;
+      end else if (aw_load || aw_fill) begin
+        check_valid_q <= aw_load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (aw_load) begin
+        check_idx_q <= aw_load_idx;
+      end
+    end
+
+    assign aw_fill = check_valid_q && (!awvalid_q || axi_home_awready);
+    assign aw_room = !check_valid_q || aw_fill;
+    assign aw_fill_idx = check_idx_q;
+
+    // A single-bit error is corrected and coded again. A double-bit error goes to memory as
+    // read, so the line's next metadata read finds it uncorrectable. A word that the committed
+    // state's check already logged as uncorrectable is marked in its row and goes out untouched,
+    // because a third flipped bit would make it look correctable.
+    assign meta_rd_code = meta_rd_data[META_W-1:0];
+    assign meta_known_bad = meta_rd_data[META_W];
+
+    wf_secded_dec #(
+        .DATA_W(META_DATA_W)
+    ) u_meta_dec (
+        .code_in   (meta_rd_code),
+        .data_out  (meta_fixed),
+        .single_err(meta_single),
+        .double_err(meta_double)
+    );
+
+    wf_secded_enc #(
+        .DATA_W(META_DATA_W)
+    ) u_meta_recode (
+        .data_in (meta_fixed),
+        .code_out(meta_recoded)
+    );
+
+    always_ff @(posedge clk) begin
+      if (aw_fill) begin
+        awuser_q <= (meta_double || meta_known_bad) ? meta_rd_code : meta_recoded;
+      end
+    end
+
+    // Error log, one per word sent
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        meta_err_q <= '0;
+      end else begin
+        meta_err_q.hit             <= '0;
+        meta_err_q.hit[ERR_DIR_CE] <= aw_fill && !meta_known_bad && meta_single;
+        meta_err_q.hit[ERR_META]   <= aw_fill && !meta_known_bad && meta_double;
+        if (aw_fill && !meta_known_bad && (meta_single || meta_double)) begin
+          meta_err_q.line_addr <= line_q[check_idx_q];
+          meta_err_q.agent     <= HOME_ID;
+        end
+      end
+    end
+
+    assign home_axi_awuser = awuser_q;
+    assign meta_err = meta_err_q;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_meta;
-    assign unused_meta = ^meta_rd_data[63:META_W];
+    assign unused_meta = ^meta_rd_data[63:META_W+1];
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_no_meta
+    assign aw_fill = aw_load;
+    assign aw_room = !awvalid_q || axi_home_awready;
+    assign aw_fill_idx = aw_load_idx;
     assign home_axi_awuser = '0;
+    assign meta_err = '0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_meta;
-    assign unused_meta = ^in_meta;
+    assign unused_meta = ^in_meta ^ in_meta_bad ^ inject_meta;
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -803,8 +903,8 @@ module wf_mem_pwt
   assign home_axi_awcache = 4'b0011;
   assign home_axi_awprot = 3'b000;
 
-  assign wseq_push = aw_load;
-  assign wseq_push_order = '{meta_only: meta_only_q[aw_load_idx], wq: wq_q[aw_load_idx]};
+  assign wseq_push = aw_fill;
+  assign wseq_push_order = '{meta_only: meta_only_q[aw_fill_idx], wq: wq_q[aw_fill_idx]};
   assign wseq_slot = wq_slot_q[wseq_wq];
 
   assign home_axi_bready = run;

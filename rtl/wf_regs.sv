@@ -23,6 +23,7 @@ module wf_regs
 
     output cfg_t cfg,
     output logic regs_buf_inject,
+    output logic regs_mem_pwt_inject,
     input logic dir_ing_init_done,
     input logic [TRK_CNT_W-1:0] trk_ras_active,
     input err_evt_t [NUM_ERR_SRC-1:0] ras_err,
@@ -72,6 +73,7 @@ module wf_regs
   localparam int unsigned INJECT_COMMIT_BIT = 7;
   localparam int unsigned INJECT_DMETA_BIT = 8;
   localparam int unsigned INJECT_WAIT_BIT = 9;
+  localparam int unsigned INJECT_PWT_META_BIT = 10;
   localparam int unsigned ERR_INFO_VALID_BIT = 31;
   localparam int unsigned ERR_INFO_OVERFLOW_BIT = 30;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -110,6 +112,7 @@ module wf_regs
   logic                                          inject_commit_q;
   logic                                          inject_dmeta_q;
   logic                                          inject_wait_q;
+  logic                                          inject_pwt_meta_q;
   logic       [NUM_ERR_CLS-1:0]                  irq_enable_q;
   logic                                          irq_q;
   logic                                          req_credits;
@@ -268,6 +271,7 @@ module wf_regs
       inject_commit_q <= 1'b0;
       inject_dmeta_q <= 1'b0;
       inject_wait_q <= 1'b0;
+      inject_pwt_meta_q <= 1'b0;
     end else begin
       inject_ce_q <= wr_inject && apb_home_pwdata[INJECT_CE_BIT];
       inject_ue_q <= wr_inject && apb_home_pwdata[INJECT_UE_BIT];
@@ -279,6 +283,7 @@ module wf_regs
       inject_commit_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_COMMIT_BIT];
       inject_dmeta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_DMETA_BIT];
       inject_wait_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_WAIT_BIT];
+      inject_pwt_meta_q <= (VARIANT == VAR_MD) && wr_inject && apb_home_pwdata[INJECT_PWT_META_BIT];
     end
   end
 
@@ -294,6 +299,7 @@ module wf_regs
   assign cfg.inject_wait = inject_wait_q;
   assign cfg.irq_enable = irq_enable_q;
   assign regs_buf_inject = inject_buf_q;
+  assign regs_mem_pwt_inject = inject_pwt_meta_q;
 
   // Error logs
   wf_ras #(

@@ -20,6 +20,7 @@ module wf_regs_chk
 
     input cfg_t                   cfg,
     input logic                   regs_buf_inject,
+    input logic                   regs_mem_pwt_inject,
     input logic                   home_irq,
     input logic [NUM_ERR_CLS-1:0] log_valid,
     input logic [NUM_ERR_CLS-1:0] log_overflow
@@ -40,7 +41,8 @@ module wf_regs_chk
   assert property (@(posedge clk) !rst_n |->
       !home_irq && !home_apb_pslverr && !cfg.inject_ce && !cfg.inject_ue && !cfg.inject_meta
       && !cfg.inject_park && !cfg.inject_io_be && !cfg.inject_wq_be && !cfg.inject_commit
-      && !cfg.inject_dmeta && !cfg.inject_wait && !regs_buf_inject);
+      && !cfg.inject_dmeta && !cfg.inject_wait && !regs_mem_pwt_inject
+      && !regs_buf_inject);
 
   // Requester side of the protocol
   a_penable_needs_psel :
@@ -104,9 +106,13 @@ module wf_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_dmeta |=> !cfg.inject_dmeta);
   a_inject_wait_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.inject_wait |=> !cfg.inject_wait);
+  a_inject_pwt_meta_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_mem_pwt_inject |=> !regs_mem_pwt_inject);
   a_inject_md_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(VARIANT == VAR_SF && (cfg.inject_commit || cfg.inject_dmeta || cfg.inject_wait)));
+      !(VARIANT == VAR_SF && (cfg.inject_commit || cfg.inject_dmeta || cfg.inject_wait
+      || regs_mem_pwt_inject)));
   a_inject_buf_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_buf_inject |=> !regs_buf_inject);
   a_md_enable_variant :
@@ -125,19 +131,20 @@ endmodule
 bind wf_regs wf_regs_chk #(
     .VARIANT(VARIANT)
 ) u_regs_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .apb_home_psel   (apb_home_psel),
-    .apb_home_penable(apb_home_penable),
-    .apb_home_pwrite (apb_home_pwrite),
-    .apb_home_paddr  (apb_home_paddr),
-    .apb_home_pwdata (apb_home_pwdata),
-    .home_apb_prdata (home_apb_prdata),
-    .home_apb_pready (home_apb_pready),
-    .home_apb_pslverr(home_apb_pslverr),
-    .cfg             (cfg),
-    .regs_buf_inject (regs_buf_inject),
-    .home_irq        (home_irq),
-    .log_valid       (log_valid),
-    .log_overflow    (log_overflow)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .apb_home_psel      (apb_home_psel),
+    .apb_home_penable   (apb_home_penable),
+    .apb_home_pwrite    (apb_home_pwrite),
+    .apb_home_paddr     (apb_home_paddr),
+    .apb_home_pwdata    (apb_home_pwdata),
+    .home_apb_prdata    (home_apb_prdata),
+    .home_apb_pready    (home_apb_pready),
+    .home_apb_pslverr   (home_apb_pslverr),
+    .cfg                (cfg),
+    .regs_buf_inject    (regs_buf_inject),
+    .regs_mem_pwt_inject(regs_mem_pwt_inject),
+    .home_irq           (home_irq),
+    .log_valid          (log_valid),
+    .log_overflow       (log_overflow)
 );

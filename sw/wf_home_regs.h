@@ -38,8 +38,9 @@
  * (MD only) in the next metadata word read from memory, PARK in the park table row of the next
  * lookup that parks, IO_BE in the byte-enable store row of the next WR_DATA beat, WQ_BE in the
  * next byte-enable row of the memory write queue, and (MD only) COMMIT in the next committed state
- * the memory interface keeps, DMETA in the next metadata table state row and WAIT in the next
- * waiting-request row. Reads 0. */
+ * the memory interface keeps, DMETA in the next metadata table state row, WAIT in the next
+ * waiting-request row and PWT_META in the metadata word of the next write entering the memory
+ * interface's pending-write table. Reads 0. */
 #define WF_HOME_INJECT                 0x00cu
 #define WF_HOME_INJECT_CE_SHIFT        0u
 #define WF_HOME_INJECT_CE_MASK         0x00000001u
@@ -61,6 +62,8 @@
 #define WF_HOME_INJECT_DMETA_MASK      0x00000100u
 #define WF_HOME_INJECT_WAIT_SHIFT      9u
 #define WF_HOME_INJECT_WAIT_MASK       0x00000200u
+#define WF_HOME_INJECT_PWT_META_SHIFT  10u
+#define WF_HOME_INJECT_PWT_META_MASK   0x00000400u
 
 /* IRQ_STATUS: one bit per error class, the log's valid bit. Write 1 to clear the log. */
 #define WF_HOME_IRQ_STATUS             0x010u

@@ -1,5 +1,5 @@
-// Check bits of the write queue's byte enables (SF instance) and of the MD committed state (a
-// second, MD instance with a plain AXI memory)
+// Check bits of the write queue's byte enables (SF instance), and of the MD committed state and
+// pending-write metadata (a second, MD instance with a plain AXI memory)
 
 // ---------------------------------------------------------------------------------------------
 // Write-queue byte enables
@@ -7,6 +7,7 @@
 
 err_evt_t wq_logs        [$];
 int       sf_commit_logs;
+int       sf_pwt_logs;
 
 always @(posedge clk) begin
   if (mem_wq_ras_err.hit != '0) begin
@@ -14,6 +15,9 @@ always @(posedge clk) begin
   end
   if (mem_commit_ras_err.hit != '0) begin
     sf_commit_logs++;
+  end
+  if (mem_pwt_ras_err.hit != '0) begin
+    sf_pwt_logs++;
   end
 end
 
@@ -210,7 +214,11 @@ logic                           md_wr_ready;
 logic                           md_res_valid = 1'b0;
 dir_result_t                    md_res;
 logic                           md_inject = 1'b0;
+logic                           md_pwt_inject = 1'b0;
+logic                           md_awready = 1'b1;
+bit                             md_aw_random = 1'b0;
 err_evt_t                       md_commit_err;
+err_evt_t                       md_pwt_err;
 err_evt_t                       md_wq_err;
 logic                           md_awvalid;
 logic        [    AXI_ID_W-1:0] md_awid;
@@ -221,12 +229,13 @@ logic                           md_wlast;
 logic                           md_bvalid;
 logic                           md_bready;
 logic        [    AXI_ID_W-1:0] md_bid;
-logic        [    AXI_ID_W-1:0] md_aw_ids           [$];
+logic        [    AXI_ID_W-1:0] md_aw_ids            [$];
 int                             md_w_done;
-line_addr_t                     md_aw_lines         [$];
+line_addr_t                     md_aw_lines          [$];
 logic        [ AXI_WUSER_W-1:0] md_wuser;
-logic        [      META_W-1:0] md_aw_users         [$];
-err_evt_t                       md_logs             [$];
+logic        [      META_W-1:0] md_aw_users          [$];
+err_evt_t                       md_logs              [$];
+err_evt_t                       md_pwt_logs          [$];
 
 wf_mem_if #(
     .VARIANT(VAR_MD)
@@ -295,7 +304,7 @@ wf_mem_if #(
     .axi_home_rlast       (1'b0),
     .axi_home_ruser       ('0),
     .home_axi_awvalid     (md_awvalid),
-    .axi_home_awready     (1'b1),
+    .axi_home_awready     (md_awready),
     .home_axi_awid        (md_awid),
     .home_axi_awaddr      (md_awaddr),
     .home_axi_awlen       (),
@@ -316,8 +325,10 @@ wf_mem_if #(
     .axi_home_bresp       (AXI_RESP_OKAY),
     .inject_wq_be         (1'b0),
     .inject_commit        (md_inject),
+    .inject_pwt_meta      (md_pwt_inject),
     .mem_wq_ras_err       (md_wq_err),
     .mem_commit_ras_err   (md_commit_err),
+    .mem_pwt_ras_err      (md_pwt_err),
     .mem_ras_err          (),
     .mem_wr_ras_err       (),
     .mem_perf             ()
@@ -331,7 +342,7 @@ always @(posedge clk or negedge rst_n) begin
     md_w_done = 0;
     md_aw_ids.delete();
   end else begin
-    if (md_awvalid) begin
+    if (md_awvalid && md_awready) begin
       md_aw_ids.push_back(md_awid);
       md_aw_lines.push_back(md_awaddr[AXI_ADDR_W-1:LINE_OFS_W]);
       md_aw_users.push_back(md_awuser);
@@ -349,6 +360,9 @@ always @(posedge clk or negedge rst_n) begin
     end
     if (md_commit_err.hit != '0) begin
       md_logs.push_back(md_commit_err);
+    end
+    if (md_pwt_err.hit != '0) begin
+      md_pwt_logs.push_back(md_pwt_err);
     end
     check(md_wq_err.hit == '0, "MD instance: no byte-enable log");
   end
@@ -381,13 +395,39 @@ task automatic md_pulse_inject();
   md_inject <= 1'b0;
 endtask
 
-// One write of state and vector through entry t, and the AWUSER and log it must give
+// One log of class want_cls with the line and agent 31, or none when want_cls is negative
+function automatic void md_check_logs(ref err_evt_t logs[$], input line_addr_t line, int want_cls,
+                                      string what);
+  if (want_cls < 0) begin
+    check(logs.size() == 0, $sformatf("%s: no log", what));
+  end else begin
+    check(logs.size() == 1, $sformatf("%s: %0d logs, expected 1", what, logs.size()));
+    if (logs.size() > 0) begin
+      check(
+          logs[0].hit == (NUM_ERR_CLS'(1) << want_cls) && logs[0].line_addr == line &&
+                logs[0].agent == 5'd31,
+          $sformatf(
+          "%s: class %0d with the line and agent 31, got hit %b line %h agent %0d",
+          what,
+          want_cls,
+          logs[0].hit,
+          logs[0].line_addr,
+          logs[0].agent
+          ));
+    end
+  end
+  logs.delete();
+endfunction
+
+// One write of state and vector through entry t, and the AWUSER and logs it must give: want_cls
+// from the committed state's check, want_pwt_cls from the pending-write table's
 task automatic md_expect(trk_id_t t, line_addr_t line, logic [META_W-1:0] want_user, int want_cls,
-                         string what);
+                         string what, int want_pwt_cls = -1);
   int waited;
   md_aw_lines.delete();
   md_aw_users.delete();
   md_logs.delete();
+  md_pwt_logs.delete();
   md_write(t, line);
   waited = 0;
   while (md_aw_users.size() == 0 && waited < 200) begin
@@ -401,24 +441,8 @@ task automatic md_expect(trk_id_t t, line_addr_t line, logic [META_W-1:0] want_u
     check(md_aw_users[0] == want_user, $sformatf(
           "%s: AWUSER %h, expected %h", what, md_aw_users[0], want_user));
   end
-  if (want_cls < 0) begin
-    check(md_logs.size() == 0, $sformatf("%s: no log", what));
-  end else begin
-    check(md_logs.size() == 1, $sformatf("%s: %0d logs, expected 1", what, md_logs.size()));
-    if (md_logs.size() > 0) begin
-      check(
-          md_logs[0].hit == (NUM_ERR_CLS'(1) << want_cls) && md_logs[0].line_addr == line &&
-                md_logs[0].agent == 5'd31,
-          $sformatf(
-          "%s: class %0d with the line and agent 31, got hit %b line %h agent %0d",
-          what,
-          want_cls,
-          md_logs[0].hit,
-          md_logs[0].line_addr,
-          md_logs[0].agent
-          ));
-    end
-  end
+  md_check_logs(md_logs, line, want_cls, $sformatf("%s, committed state", what));
+  md_check_logs(md_pwt_logs, line, want_pwt_cls, $sformatf("%s, pending write", what));
 endtask
 
 task automatic test_md_commit_check();
@@ -465,4 +489,205 @@ task automatic test_md_commit_check();
   u_mem_md.g_commit_meta.u_commit_rf.mem_q[8][21] ^= 1'b1;
   md_expect(8, test_line(1240), code ^ (META_W'(1) << 18) ^ (META_W'(1) << 21), ERR_META,
             "commit double check bits");
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// MD pending-write metadata
+// ---------------------------------------------------------------------------------------------
+
+always @(posedge clk) begin
+  if (md_aw_random) begin
+    md_awready <= ($urandom_range(99) < 40);
+  end
+  check(sf_pwt_logs == 0 && (!awvalid || awuser == '0),
+        "SF instance: no pending-write metadata and no log");
+end
+
+task automatic md_pulse_pwt_inject();
+  @(posedge clk);
+  md_pwt_inject <= 1'b1;
+  @(posedge clk);
+  md_pwt_inject <= 1'b0;
+endtask
+
+task automatic md_wait_aws(int n, string what);
+  int waited;
+  waited = 0;
+  while (md_aw_users.size() < n && waited < 500) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(10);
+  check(md_aw_users.size() == n, $sformatf("%s: %0d AWs, expected %0d", what, md_aw_users.size(), n
+        ));
+endtask
+
+// Pending-write table entry of a queued write, found by its line
+function automatic int md_pwt_row_of(line_addr_t line);
+  for (int e = 0; e < wf_mem_pkg::PWT_ENTRIES; e++) begin
+    if (u_mem_md.u_pwt.state_q[e] == wf_mem_pkg::PWT_QUEUED && u_mem_md.u_pwt.line_q[e] == line)
+    begin
+      return e;
+    end
+  end
+  return -1;
+endfunction
+
+// With AW held, three writes fill the AW register, the check stage and the pick register, so a
+// fourth stays queued with its row unread. The flips are applied to that row, and the four
+// writes then go out in order.
+task automatic md_flip_queued(int first_line, logic [META_W-1:0] flips, int want_pwt_cls,
+                              string what);
+  line_addr_t              lines[4];
+  logic       [META_W-1:0] codes[4];
+  int                      row;
+
+  md_aw_lines.delete();
+  md_aw_users.delete();
+  md_logs.delete();
+  md_pwt_logs.delete();
+  md_awready <= 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    lines[i] = test_line(first_line + i);
+    md_commit(trk_id_t'(20 + i), DIR_S, agent_vec_t'(16'h0101 << i));
+    codes[i] = md_code(DIR_S, agent_vec_t'(16'h0101 << i));
+    md_write(trk_id_t'(20 + i), lines[i]);
+  end
+  wait_cycles(10);
+  check(md_aw_users.size() == 0, $sformatf("%s: AW held", what));
+  row = md_pwt_row_of(lines[3]);
+  check(row >= 0, $sformatf("%s: fourth write still queued", what));
+  if (row >= 0) begin
+    u_mem_md.u_pwt.g_meta.u_meta_rf.mem_q[row][META_W-1:0] ^= flips;
+  end
+  md_awready <= 1'b1;
+  md_wait_aws(4, what);
+  for (int i = 0; i < 4 && i < md_aw_users.size(); i++) begin
+    check(md_aw_lines[i] == lines[i], $sformatf("%s: AW %0d in order", what, i));
+  end
+  for (int i = 0; i < 3 && i < md_aw_users.size(); i++) begin
+    check(md_aw_users[i] == codes[i], $sformatf(
+          "%s: write %0d clean, AWUSER %h, expected %h", what, i, md_aw_users[i], codes[i]));
+  end
+  if (md_aw_users.size() == 4) begin
+    logic [META_W-1:0] want;
+    want = (want_pwt_cls == ERR_META) ? codes[3] ^ flips : codes[3];
+    check(md_aw_users[3] == want, $sformatf("%s: AWUSER %h, expected %h", what, md_aw_users[3], want
+          ));
+  end
+  md_check_logs(md_logs, lines[3], -1, $sformatf("%s, committed state", what));
+  md_check_logs(md_pwt_logs, lines[3], want_pwt_cls, $sformatf("%s, pending write", what));
+endtask
+
+task automatic test_md_pwt_meta_check();
+  int                      single_bits[          4] = '{0, 9, 20, META_W - 1};
+  line_addr_t              line;
+  logic       [META_W-1:0] want       [line_addr_t];
+  int                      sf_before;
+
+  // Injection: the word goes out with data bits 0 and 1 inverted and is logged on AW
+  md_pulse_pwt_inject();
+  md_commit(9, DIR_S, 16'h0300);
+  md_expect(9, test_line(1300), md_code(DIR_S, 16'h0300) ^ META_W'(3), -1, "pwt inject", ERR_META);
+
+  // Used up by that write
+  md_commit(9, DIR_E, 16'h0010);
+  md_expect(9, test_line(1301), md_code(DIR_E, 16'h0010), -1, "pwt after inject");
+
+  // Armed until the next write enters the table, however late, and not taken by a commit
+  md_pulse_pwt_inject();
+  wait_cycles(30);
+  md_commit(10, DIR_I, 16'h0000);
+  wait_cycles(30);
+  md_expect(10, test_line(1302), md_code(DIR_I, 16'h0000) ^ META_W'(3), -1, "pwt inject late",
+            ERR_META);
+
+  // Two pulses while armed leave one error
+  md_pulse_pwt_inject();
+  md_pulse_pwt_inject();
+  md_commit(11, DIR_S, 16'h0006);
+  md_expect(11, test_line(1303), md_code(DIR_S, 16'h0006) ^ META_W'(3), -1, "pwt inject twice",
+            ERR_META);
+  md_expect(11, test_line(1304), md_code(DIR_S, 16'h0006), -1, "pwt inject twice, one error");
+
+  // Single-bit errors in a data bit, a check bit and the parity bit of a stored row are
+  // corrected, and the word goes out correctly coded
+  foreach (single_bits[i]) begin
+    md_flip_queued(1310 + 4 * i, META_W'(1) << single_bits[i], ERR_DIR_CE, $sformatf(
+                   "pwt single bit %0d", single_bits[i]));
+  end
+
+  // Two flipped bits: uncorrectable, sent as stored
+  md_flip_queued(1330, (META_W'(1) << 4) | (META_W'(1) << 13), ERR_META, "pwt double data bits");
+  md_flip_queued(1334, (META_W'(1) << 19) | (META_W'(1) << 23), ERR_META,
+                 "pwt double check and parity bits");
+
+  // A write combining into the injected entry before AW stores its own word over the bad one
+  md_aw_lines.delete();
+  md_aw_users.delete();
+  md_pwt_logs.delete();
+  md_awready <= 1'b0;
+  for (int i = 0; i < 3; i++) begin
+    md_commit(trk_id_t'(30 + i), DIR_S, 16'h0001);
+    md_write(trk_id_t'(30 + i), test_line(1340 + i));
+  end
+  md_pulse_pwt_inject();
+  md_commit(33, DIR_E, 16'h0020);
+  md_write(33, test_line(1343));
+  wait_cycles(4);
+  md_commit(34, DIR_E, 16'h0040);
+  md_write(34, test_line(1343));
+  wait_cycles(10);
+  md_awready <= 1'b1;
+  md_wait_aws(4, "pwt combine");
+  if (md_aw_users.size() == 4) begin
+    check(md_aw_lines[3] == test_line(1343) && md_aw_users[3] == md_code(DIR_E, 16'h0040),
+          $sformatf("pwt combine: AWUSER %h of the newer write", md_aw_users[3]));
+  end
+  check(md_pwt_logs.size() == 0, "pwt combine: the rewritten row logs nothing");
+  md_pwt_logs.delete();
+
+  // No false alarm: random states through writes to distinct lines while AW stalls at random
+  md_aw_lines.delete();
+  md_aw_users.delete();
+  md_pwt_logs.delete();
+  md_aw_random = 1'b1;
+  for (int i = 0; i < 120; i++) begin
+    dir_state_e state;
+    agent_vec_t vec;
+    trk_id_t    t;
+    t          = trk_id_t'(40 + (i % 48));
+    state      = dir_state_e'($urandom_range(2));
+    vec        = agent_vec_t'($urandom);
+    line       = test_line(1400 + i);
+    want[line] = md_code(state, vec);
+    md_commit(t, state, vec);
+    md_write(t, line);
+  end
+  md_aw_random = 1'b0;
+  md_awready <= 1'b1;
+  md_wait_aws(120, "pwt random");
+  foreach (md_aw_users[i]) begin
+    check(want.exists(md_aw_lines[i]) && want[md_aw_lines[i]] == md_aw_users[i], $sformatf(
+          "pwt random: AWUSER %h of line %h", md_aw_users[i], md_aw_lines[i]));
+  end
+  check(md_pwt_logs.size() == 0 && md_logs.size() == 0, "pwt random: no log");
+  md_pwt_logs.delete();
+  md_logs.delete();
+
+  // SF keeps no metadata per write: an injection there changes nothing
+  sf_before = sf_pwt_logs;
+  @(posedge clk);
+  inject_pwt_meta <= 1'b1;
+  @(posedge clk);
+  inject_pwt_meta <= 1'b0;
+  begin
+    trk_id_t w;
+    line = test_line(1600);
+    get_trk(w);
+    issue_write(w, line, '1, 0);
+    wait_idle("pwt SF inject");
+    check_memory("pwt SF inject");
+  end
+  check(sf_pwt_logs == sf_before, "pwt SF inject: no log");
 endtask

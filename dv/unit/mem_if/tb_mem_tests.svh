@@ -809,6 +809,7 @@ initial begin
   test_errors();
   test_wq_be_check();
   test_md_commit_check();
+  test_md_pwt_meta_check();
   test_random(6, 400);
   test_reset_mid();
   test_first_cycle_after_reset();

@@ -55,6 +55,8 @@ module tb_wf_mem_if;
   logic                            inject_wq_be = 1'b0;
   err_evt_t                        mem_wq_ras_err;
   err_evt_t                        mem_commit_ras_err;
+  logic                            inject_pwt_meta = 1'b0;
+  err_evt_t                        mem_pwt_ras_err;
   perf_vec_t                       mem_perf;
   err_evt_t                        buf_ras_err;
 
@@ -199,8 +201,10 @@ module tb_wf_mem_if;
       .axi_home_bresp       (bresp),
       .inject_wq_be         (inject_wq_be),
       .inject_commit        (1'b0),
+      .inject_pwt_meta      (inject_pwt_meta),
       .mem_wq_ras_err       (mem_wq_ras_err),
       .mem_commit_ras_err   (mem_commit_ras_err),
+      .mem_pwt_ras_err      (mem_pwt_ras_err),
       .mem_ras_err          (mem_ras_err),
       .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)

@@ -10,7 +10,7 @@ module tb_wf_regs_env
     output int failed
 );
 
-  localparam int unsigned NUM_ERR_SRC = 17;
+  localparam int unsigned NUM_ERR_SRC = 22;
   localparam int unsigned COUNT_MAX = 16'hFFFF;
   localparam string NAME = (VARIANT == VAR_MD) ? "md" : "sf";
 
@@ -41,6 +41,7 @@ module tb_wf_regs_env
   localparam int HDR_INJECT_COMMIT = 37;
   localparam int HDR_INJECT_DMETA = 38;
   localparam int HDR_INJECT_WAIT = 39;
+  localparam int HDR_INJECT_PWT_META = 44;
   localparam int HDR_IRQ_STATUS = 40;
   localparam int HDR_IRQ_STATUS_MASK = 41;
   localparam int HDR_IRQ_ENABLE = 42;
@@ -89,6 +90,7 @@ module tb_wf_regs_env
   logic                        pslverr;
   cfg_t                        cfg;
   logic                        buf_inject;
+  logic                        pwt_inject;
   logic                        init_done;
   logic      [  TRK_CNT_W-1:0] active;
   err_evt_t  [NUM_ERR_SRC-1:0] ras_err;
@@ -99,24 +101,25 @@ module tb_wf_regs_env
       .VARIANT    (VARIANT),
       .NUM_ERR_SRC(NUM_ERR_SRC)
   ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slice_id         (slice_id),
-      .apb_home_psel    (psel),
-      .apb_home_penable (penable),
-      .apb_home_pwrite  (pwrite),
-      .apb_home_paddr   (paddr),
-      .apb_home_pwdata  (pwdata),
-      .home_apb_prdata  (prdata),
-      .home_apb_pready  (pready),
-      .home_apb_pslverr (pslverr),
-      .cfg              (cfg),
-      .regs_buf_inject  (buf_inject),
-      .dir_ing_init_done(init_done),
-      .trk_ras_active   (active),
-      .ras_err          (ras_err),
-      .perf             (perf),
-      .home_irq         (irq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slice_id           (slice_id),
+      .apb_home_psel      (psel),
+      .apb_home_penable   (penable),
+      .apb_home_pwrite    (pwrite),
+      .apb_home_paddr     (paddr),
+      .apb_home_pwdata    (pwdata),
+      .home_apb_prdata    (prdata),
+      .home_apb_pready    (pready),
+      .home_apb_pslverr   (pslverr),
+      .cfg                (cfg),
+      .regs_buf_inject    (buf_inject),
+      .regs_mem_pwt_inject(pwt_inject),
+      .dir_ing_init_done  (init_done),
+      .trk_ras_active     (active),
+      .ras_err            (ras_err),
+      .perf               (perf),
+      .home_irq           (irq)
   );
 
   initial clk = 1'b0;
@@ -159,24 +162,26 @@ module tb_wf_regs_env
   bit                          m_inject_commit;
   bit                          m_inject_dmeta;
   bit                          m_inject_wait;
+  bit                          m_inject_pwt_meta;
   err_evt_t  [NUM_ERR_SRC-1:0] m_err_seen;
   perf_vec_t                   m_perf_seen;
 
   function automatic void model_reset();
-    m            = '0;
-    m_ready      = 0;
-    m_irq        = 0;
-    m_inject_ce  = 0;
-    m_inject_ue  = 0;
-    m_inject_buf = 0;
-    m_inject_park = 0;
-    m_inject_io_be = 0;
-    m_inject_wq_be = 0;
-    m_inject_commit = 0;
-    m_inject_dmeta = 0;
-    m_inject_wait = 0;
-    m_err_seen   = '0;
-    m_perf_seen  = '0;
+    m                 = '0;
+    m_ready           = 0;
+    m_irq             = 0;
+    m_inject_ce       = 0;
+    m_inject_ue       = 0;
+    m_inject_buf      = 0;
+    m_inject_park     = 0;
+    m_inject_io_be    = 0;
+    m_inject_wq_be    = 0;
+    m_inject_commit   = 0;
+    m_inject_dmeta    = 0;
+    m_inject_wait     = 0;
+    m_inject_pwt_meta = 0;
+    m_err_seen        = '0;
+    m_perf_seen       = '0;
   endfunction
 
   // One clock edge: a write ends its access phase here, then the events seen in the
@@ -202,14 +207,15 @@ module tb_wf_regs_env
     m_inject_commit = 0;
     m_inject_dmeta = 0;
     m_inject_wait = 0;
+    m_inject_pwt_meta = 0;
 
     if (m_ready && psel && penable && pwrite) begin
       if (paddr == reg_at(HDR_CONTROL)) begin
         if (VARIANT == VAR_MD && (pwdata & hdr(HDR_CONTROL_MD_ENABLE)) != 0) m.md_enable = 1;
       end
       if (paddr == reg_at(HDR_INJECT)) begin
-        m_inject_ce  = (pwdata & hdr(HDR_INJECT_CE)) != 0;
-        m_inject_ue  = (pwdata & hdr(HDR_INJECT_UE)) != 0;
+        m_inject_ce = (pwdata & hdr(HDR_INJECT_CE)) != 0;
+        m_inject_ue = (pwdata & hdr(HDR_INJECT_UE)) != 0;
         m_inject_buf = (pwdata & hdr(HDR_INJECT_BUF)) != 0;
         m_inject_park = (pwdata & hdr(HDR_INJECT_PARK)) != 0;
         m_inject_io_be = (pwdata & hdr(HDR_INJECT_IO_BE)) != 0;
@@ -217,6 +223,7 @@ module tb_wf_regs_env
         m_inject_commit = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_COMMIT)) != 0;
         m_inject_dmeta = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_DMETA)) != 0;
         m_inject_wait = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_WAIT)) != 0;
+        m_inject_pwt_meta = VARIANT == VAR_MD && (pwdata & hdr(HDR_INJECT_PWT_META)) != 0;
       end
       if (paddr == reg_at(HDR_IRQ_STATUS))
         log_clear = NUM_ERR_CLS'(pwdata & hdr(HDR_IRQ_STATUS_MASK));
@@ -323,13 +330,14 @@ module tb_wf_regs_env
   int inject_commit_pulses;
   int inject_dmeta_pulses;
   int inject_wait_pulses;
+  int inject_pwt_meta_pulses;
 
   always @(negedge clk) begin
     checked_cycles++;
     if (!rst_n) begin
       if (pready || irq || cfg.inject_ce || cfg.inject_ue || buf_inject || cfg.inject_park
           || cfg.inject_io_be || cfg.inject_wq_be || cfg.inject_commit || cfg.inject_dmeta
-          || cfg.inject_wait) begin
+          || cfg.inject_wait || pwt_inject) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10) $display("FAIL %s: outputs active in reset at %0t", NAME, $time);
       end
@@ -339,7 +347,8 @@ module tb_wf_regs_env
           || cfg.inject_ue !== m_inject_ue || buf_inject !== m_inject_buf
           || cfg.inject_park !== m_inject_park || cfg.inject_io_be !== m_inject_io_be
           || cfg.inject_wq_be !== m_inject_wq_be || cfg.inject_commit !== m_inject_commit
-          || cfg.inject_dmeta !== m_inject_dmeta || cfg.inject_wait !== m_inject_wait) begin
+          || cfg.inject_dmeta !== m_inject_dmeta || cfg.inject_wait !== m_inject_wait
+          || pwt_inject !== m_inject_pwt_meta) begin
         mismatch_cycles++;
         if (mismatch_cycles <= 10)
           $display(
@@ -371,6 +380,7 @@ module tb_wf_regs_env
       if (cfg.inject_commit) inject_commit_pulses++;
       if (cfg.inject_dmeta) inject_dmeta_pulses++;
       if (cfg.inject_wait) inject_wait_pulses++;
+      if (pwt_inject) inject_pwt_meta_pulses++;
     end
   end
 
@@ -543,15 +553,15 @@ module tb_wf_regs_env
           ) == PERF_SNP_INV && tb_hdr(HDR_EVT, 7) == PERF_MEM_READ && tb_hdr(HDR_EVT, 8
           ) == PERF_MEM_WRITE && tb_hdr(HDR_EVT, 9) == PERF_SPEC_DROP && tb_hdr(HDR_EVT, 10
           ) == PERF_DIR_PARK && tb_hdr(HDR_EVT, 11) == PERF_EVICT && tb_hdr(HDR_EVT, 12
-          ) == PERF_DIR_PASS,
-          "header events follow the package");
+          ) == PERF_DIR_PASS, "header events follow the package");
     check(tb_hdr(HDR_SPAN, 0) == (1 << APB_ADDR_W), "header window matches the APB address width");
     check(tb_hdr(HDR_ID_IDENT_VALUE, 0) == 32'h5746, "identification value");
     check(tb_hdr(HDR_INJECT_CE, 0) == 32'h1 && tb_hdr(HDR_INJECT_UE, 0) == 32'h2 && tb_hdr(
           HDR_INJECT_BUF, 0) == 32'h4, "INJECT fields");
     check(tb_hdr(HDR_INJECT_PARK, 0) == 32'h10 && tb_hdr(HDR_INJECT_IO_BE, 0) == 32'h20 && tb_hdr(
           HDR_INJECT_WQ_BE, 0) == 32'h40 && tb_hdr(HDR_INJECT_COMMIT, 0) == 32'h80 && tb_hdr(
-          HDR_INJECT_DMETA, 0) == 32'h100 && tb_hdr(HDR_INJECT_WAIT, 0) == 32'h200,
+          HDR_INJECT_DMETA, 0) == 32'h100 && tb_hdr(HDR_INJECT_WAIT, 0) == 32'h200 && tb_hdr(
+          HDR_INJECT_PWT_META, 0) == 32'h400,
           "INJECT fields of the park table, byte enables and MD state");
   endtask
 
@@ -589,9 +599,11 @@ module tb_wf_regs_env
     check(last_waits == 0, "transfer set up in the first cycle after reset has no wait state");
     check(data[31:16] == 16'h5746, "ID identification value");
     expect_reg(reg_at(HDR_IRQ_ENABLE), '0, "write presented in reset was not taken");
-    check(inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0
+    check(
+        inject_ce_pulses == 0 && inject_ue_pulses == 0 && inject_buf_pulses == 0
           && inject_park_pulses == 0 && inject_io_be_pulses == 0 && inject_wq_be_pulses == 0
-          && inject_commit_pulses == 0 && inject_dmeta_pulses == 0 && inject_wait_pulses == 0,
+          && inject_commit_pulses == 0 && inject_dmeta_pulses == 0 && inject_wait_pulses == 0
+          && inject_pwt_meta_pulses == 0,
         "no injection from reset");
   endtask
 
@@ -669,16 +681,18 @@ module tb_wf_regs_env
     int commit_before;
     int dmeta_before;
     int wait_before;
+    int pwt_before;
     int md;
     md = (VARIANT == VAR_MD) ? 1 : 0;
     wq_be_before = inject_wq_be_pulses;
     commit_before = inject_commit_pulses;
     dmeta_before = inject_dmeta_pulses;
     wait_before = inject_wait_pulses;
+    pwt_before = inject_pwt_meta_pulses;
     park_before = inject_park_pulses;
     io_be_before = inject_io_be_pulses;
-    ce_before  = inject_ce_pulses;
-    ue_before  = inject_ue_pulses;
+    ce_before = inject_ce_pulses;
+    ue_before = inject_ue_pulses;
     buf_before = inject_buf_pulses;
     apb_write(reg_at(HDR_INJECT), hdr(HDR_INJECT_CE));
     idle(3);
@@ -716,14 +730,16 @@ module tb_wf_regs_env
     // park table, bit 4, and byte-enable store, bit 5
     apb_write(reg_at(HDR_INJECT), 32'h10);
     idle(3);
-    check(inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before
+    check(
+        inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before
           && inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4,
-          "one park table injection pulse");
+        "one park table injection pulse");
     apb_write(reg_at(HDR_INJECT), 32'h20);
     idle(3);
-    check(inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before + 1
+    check(
+        inject_park_pulses == park_before + 1 && inject_io_be_pulses == io_be_before + 1
           && inject_buf_pulses == buf_before + 2 && inject_ue_pulses == ue_before + 4,
-          "one byte-enable store injection pulse");
+        "one byte-enable store injection pulse");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero after PARK and IO_BE");
     apb_write(reg_at(HDR_INJECT), 32'hFFFF_FFF8);
     idle(3);
@@ -736,6 +752,8 @@ module tb_wf_regs_env
         inject_wq_be_pulses == wq_be_before + 1 && inject_commit_pulses == commit_before + md
           && inject_dmeta_pulses == dmeta_before + md && inject_wait_pulses == wait_before + md,
         "bits 6 to 9 inject from a write of every upper bit, 7 to 9 in MD only");
+    check(inject_pwt_meta_pulses == pwt_before + md,
+          "bit 10 injects from a write of every upper bit in MD only");
 
     // write queue's byte enables, bit 6, and the MD committed state, metadata table and
     // waiting requests, bits 7 to 9, one at a time
@@ -768,7 +786,18 @@ module tb_wf_regs_env
         "one waiting-request injection pulse in MD, none in SF");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero after bits 6 to 9");
 
-    apb_write(reg_at(HDR_INJECT), 32'hFFFF_FC00);
+    // pending-write metadata, bit 10
+    apb_write(reg_at(HDR_INJECT), 32'h400);
+    idle(3);
+    check(
+        inject_pwt_meta_pulses == pwt_before + 2 * md && inject_wait_pulses == wait_before + 2 * md
+          && inject_dmeta_pulses == dmeta_before + 2 * md
+          && inject_commit_pulses == commit_before + 2 * md
+          && inject_wq_be_pulses == wq_be_before + 2 && inject_buf_pulses == buf_before + 2,
+        "one pending-write metadata injection pulse in MD, none in SF");
+    expect_reg(reg_at(HDR_INJECT), '0, "INJECT reads zero after bit 10");
+
+    apb_write(reg_at(HDR_INJECT), 32'hFFFF_F800);
     idle(3);
     check(
         inject_buf_pulses == buf_before + 2 && inject_ce_pulses == ce_before + 4 &&
@@ -776,8 +805,9 @@ module tb_wf_regs_env
               inject_io_be_pulses == io_be_before + 2 && inject_wq_be_pulses == wq_be_before + 2
               && inject_commit_pulses == commit_before + 2 * md
               && inject_dmeta_pulses == dmeta_before + 2 * md
-              && inject_wait_pulses == wait_before + 2 * md,
-        "bits above 9 inject nothing");
+              && inject_wait_pulses == wait_before + 2 * md
+              && inject_pwt_meta_pulses == pwt_before + 2 * md,
+        "bits above 10 inject nothing");
     expect_reg(reg_at(HDR_INJECT), '0, "INJECT still reads zero");
   endtask
 

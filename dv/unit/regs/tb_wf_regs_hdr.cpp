@@ -31,6 +31,7 @@ extern "C" unsigned tb_hdr(int key, int index) {
     case 37: return WF_HOME_INJECT_COMMIT_MASK;
     case 38: return WF_HOME_INJECT_DMETA_MASK;
     case 39: return WF_HOME_INJECT_WAIT_MASK;
+    case 44: return WF_HOME_INJECT_PWT_META_MASK;
     case 40: return WF_HOME_IRQ_STATUS;
     case 41: return WF_HOME_IRQ_STATUS_MASK;
     case 42: return WF_HOME_IRQ_ENABLE;
