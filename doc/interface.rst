@@ -562,7 +562,7 @@ Retry path (home to agent)
      - RETRY_ACK: the retried request's transaction id. CREDIT_GRANT: zero.
    * - ``cls``
      - 2
-     - Request class.
+     - Retry class (see `Retry and credit grants`_): VICTIM 0, COH 1, IO write 2, IO read 3.
 
 Credits
 -------
@@ -793,7 +793,8 @@ The agents keep these rules, which the home relies on:
 
 * An agent has at most one request in flight per line, counting its own Victim until VIC_ACK.
   It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from there.
-* An I/O agent has at most 8 I/O writes in flight to one slice.
+* An I/O agent has at most ``IO_WRITE_WINDOW`` I/O writes in flight to one slice (8 at the full
+  size), counting a write from the cycle it is sent until its COMP arrives.
 * COMP_ACK is sent for every grant of S, E or M and every UPG_ACK, after both data beats and all
   ``ack_cnt`` InvAcks have arrived. It carries the home transaction id from the grant's
   ``home_txn``.
@@ -803,30 +804,102 @@ The agents keep these rules, which the home relies on:
 Retry and credit grants
 -----------------------
 
-A request reaching the head of its class queue is offered to the tracker. It gets an entry if
-``granted`` is set, or if the entries of its pool have room and no agent of its pool is waiting
-for a grant. The pools are VICTIM (4 reserved entries), COH, IO for agent 16 and IO for agent 17
-(8 reserved entries each). The 104 shared entries serve every pool after its own reserve, and 4
-more are reserved for evictions.
+Every request that the home accepts takes a tracker entry. The 128 entries are split into
+pools: 4 are reserved for Victims, 8 for the writes of each I/O agent, 4 for evictions, and the
+104 others are shared. For admission and retry a request belongs to a retry class, which
+decides the entries it may use. The retry class is the request's REQ class, except that I/O
+reads form a class of their own. They still arrive in the IO queue with IO credits, and only
+retry and grant accounting treats them apart.
 
-A request without an entry is answered with RETRY_ACK (agent, txn, class) on the retry path and
-the home adds one to that agent's retry count for the class. When an entry of the pool frees and
-an agent of the pool is waiting, the home reserves the entry and sends CREDIT_GRANT (agent,
-class) to the next waiting agent in round-robin order, and takes one from its count. An agent
-gets exactly one CREDIT_GRANT for each RETRY_ACK, though not tied to a transaction id: it may
-spend the grant on any of its retried requests of that class. It resends that request with
-``granted`` set, using an ordinary REQ credit of the class, and the home accepts it at the head
-of its queue. A request is never sent with ``granted`` set without an unspent grant, and a
-request sent with ``granted`` set is never retried.
+.. list-table:: Retry classes
+   :header-rows: 1
+   :widths: 14 8 34 44
+
+   * - Retry class
+     - Code
+     - Opcodes
+     - Entries it may use, in this order
+   * - VICTIM
+     - 0
+     - VICTIM_CLEAN, VICTIM_DIRTY
+     - The Victim reserve, then shared entries
+   * - COH
+     - 1
+     - READ_SHARED, READ_UNIQUE, UPGRADE, ATOMIC
+     - Shared entries
+   * - IO write
+     - 2
+     - IO_WRITE, IO_WRITE_PARTIAL
+     - The reserve of the sending I/O agent, then shared entries
+   * - IO read
+     - 3
+     - IO_READ
+     - Shared entries
+
+Retried requests are counted in retry pools: one for VICTIM, one for COH, one for IO read (both
+I/O agents together) and one for the IO writes of each I/O agent. An entry is unclaimed while it
+is neither in use nor held for a CREDIT_GRANT that has not been spent yet.
+
+A request reaching the head of its class queue is offered to the tracker. It gets an entry if
+``granted`` is set, or if the entries it may use hold more unclaimed entries than its retry pool
+has retried requests still owed a grant. A request that gets no entry is answered with
+RETRY_ACK (agent, txn, retry class) on the retry path, and the home adds one to that agent's
+count of grants owed in the retry class. Admission therefore takes only entries beyond those
+owed, so a new request never passes over a retried one of its pool, and retries never take the
+request port from requests that have room.
+
+For example, with 40 shared entries in use, none claimed, and three ReadShared requests owed a
+grant, a new ReadUnique is accepted (104 - 40 = 64 is more than 3). With 101 shared entries in
+use it is retried (3 is not more than 3), and it is owed the fourth grant.
+
+A retry pool can take a grant when it is owed one and at least one entry it may use is
+unclaimed. The home then claims an entry for it, from the pool's own reserve while that has an
+unclaimed entry and from the shared entries otherwise, and sends CREDIT_GRANT (agent, retry
+class) to the next agent of the pool in round-robin order. At most one grant is made per cycle,
+and the retry pools that can take one are served in round-robin order, so a freed shared entry
+goes in turn to every class waiting for shared entries and I/O reads cannot starve. An agent
+gets exactly one CREDIT_GRANT for each RETRY_ACK, of the same retry class, though not tied to a
+transaction id: it may spend the grant on any of its retried requests of that retry class. It
+resends that request with ``granted`` set, using an ordinary REQ credit of the request's class
+(IO for an I/O read), and the home accepts it at the head of its queue. A request is never sent
+with ``granted`` set without an unspent grant of its retry class, and a request sent with
+``granted`` set is never retried, so no request is retried more than once.
+
+An IO read is thus retried with a RETRY_ACK of class 3 and granted with a CREDIT_GRANT of class
+3, and the agent resends it as an IO_READ with ``granted`` set. A grant of class 2 can be spent
+only on an IO write of the same agent and a grant of class 3 only on an IO read, so an entry
+taken from an agent's write reserve never serves a read.
+
+An I/O agent may have up to ``IO_WRITE_WINDOW`` writes in flight to one slice (8 at the full
+size), each from the cycle it is sent until its COMP arrives, and every configuration reserves
+at least that many entries for each I/O agent. The reserve serves only the agent's own writes and
+the grants made for them. A write is retried only when every entry of its agent's reserve is in
+use or claimed and no shared entry is unclaimed. The agent's other writes in flight hold or claim
+fewer entries than the reserve has, so at least one reserved entry then belongs to a write that
+has already sent COMP and is still handing its data to memory. That entry frees without waiting
+for anything else, and the grant made from it can only be spent on a write of the same agent.
+Every write of the window therefore gets an entry, and the agent's oldest write can always be
+accepted, whatever its later writes and its reads hold.
+
+For example, let the shared entries be full of caching agents' reads, an IO read of agent 16 be
+retried, its writes w6 to w12 hold seven reserved entries, and w5 be delayed in the fabric. When
+the eighth reserved entry frees (its write w4 has completed), no grant goes to the IO read,
+because that entry serves writes only, and w5 is accepted into it on arrival. Had w5 arrived
+while w4 still held the entry, it would have been retried, and the grant made when w4's entry
+frees has class 2, which the agent can spend only on w5. The IO read is granted when a shared
+entry frees.
 
 A granted request that the home refuses (another slice's address, or an opcode or source that
-is not allowed) is answered with RSP_ERR and spends its grant, and the entry reserved for it
-returns to its pool at once, where it serves the next waiting agent. A request with ``granted``
-set from an agent that holds no grant of its class is refused the same way and returns nothing.
+is not allowed) is answered with RSP_ERR and spends its grant, and the entry claimed for it
+returns at once, where it can serve the next grant. A request with ``granted`` set from an agent
+that holds no grant of its retry class is refused the same way and returns nothing. An IO write
+with ``granted`` set from an agent that holds only IO read grants is such a request.
 
-When a RETRY_ACK and a CREDIT_GRANT are both ready in one cycle they take turns on the retry
-path, so while an agent waits for a grant and its pool has room, two RETRY_ACKs are never sent
-back to back.
+The admission and grant decisions use the counts at the start of the cycle. A new request taken
+on room and a grant both claim an entry, so they take turns when both are ready in one cycle. A
+RETRY_ACK and a CREDIT_GRANT ready in one cycle take turns on the retry path in the same way, so
+while an agent waits for a grant and its pool has room, two RETRY_ACKs are never sent back to
+back.
 
 While ``fab_home_retry_ready`` is low, a request that needs a RETRY_ACK waits at the head of its
 queue, so the fabric must take retry messages without waiting for anything the home sends.
@@ -1773,7 +1846,7 @@ When requests meet
    * - ``io_seq``
      - Counted per I/O agent and per slice, from 0 after reset, one per IO_WRITE or
        IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.
-       IO_READ does not use it. A write numbered eight or more ahead of the agent's oldest write
+       IO_READ does not use it. A write numbered ``IO_WRITE_WINDOW`` or more ahead of the agent's oldest write
        without COMP, or with the number of a write still in flight, is logged as ERR_PROTO and
        served without order (a partial one as a whole line)
    * - I/O writes to different slices
@@ -1784,8 +1857,8 @@ When requests meet
        tell whether a read was sent before a write that has not arrived. An agent that needs a
        read to see its write waits for that write's COMP
    * - Full tracker pool
-     - RETRY_ACK, then CREDIT_GRANT in round-robin order. Victims, each I/O agent and evictions
-       have entries no other pool can take
+     - RETRY_ACK, then CREDIT_GRANT in round-robin order. Victims, the writes of each I/O agent
+       and evictions have entries no other pool can take
    * - Class queue full
      - Cannot happen: the fabric holds no credit for it
    * - Two errors of one class in one cycle
@@ -1899,6 +1972,11 @@ through layout. It is not a product: the performance figures above hold at the f
      - Entries reserved for evictions
      - 4
      - 2
+   * - ``IO_WRITE_WINDOW``
+     - I/O writes an I/O agent may have in flight to the slice, and with them the places per
+       agent of the I/O write order
+     - 8
+     - 2
    * - ``READ_SLOTS``
      - Reads in flight
      - 64
@@ -1952,8 +2030,7 @@ The derived sizes change the ports and registers as follows.
      - 12:8
 
 The directory geometry, the fabric queues and credits, the snoop queues, the atomics operand
-table (which has room signalling of its own), the holders-unknown table and the I/O write window
-of eight do not change. The register files keep their macros at the small size and use their low
+table (which has room signalling of its own) and the holders-unknown table do not change. The register files keep their macros at the small size and use their low
 rows.
 
 A configuration must keep the rules below. Each is an elaboration-time ``$error`` in ``wf_home``,
@@ -1975,6 +2052,9 @@ which stops slang, Yosys and Verilator (the simulation builds take ``-Werror-USE
      - Victims and each I/O agent have entries that no other pool can take
    * - ``RSV_EVICT`` is at least 2
      - The tracker holds two entries ready for evictions
+   * - ``RSV_IO`` is at least ``IO_WRITE_WINDOW``
+     - An I/O agent's writes in flight must fit in its reserve, or its oldest write can be
+       retried while its later writes hold every entry it may use and wait for it
    * - ``READ_SLOTS`` is from 2 to ``TRK_ENTRIES``
      - Every read belongs to a tracker entry
    * - ``MEM_WQ_ENTRIES`` is from 2 to ``MEM_WR_PENDING`` and at most 64
@@ -1987,7 +2067,3 @@ which stops slang, Yosys and Verilator (the simulation builds take ``-Werror-USE
        entry's data buffer slot
    * - ``MD_WB_ENTRIES`` is above 4
      - Four entries are kept free for the lookups in D0 to D3
-
-At the full size each I/O agent's reserve holds the eight writes it may have in flight. The small
-configuration's reserve of two does not, so there an I/O write can find its pool full and be
-retried.
