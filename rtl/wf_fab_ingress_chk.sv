@@ -30,25 +30,34 @@ module wf_fab_ingress_chk
     input logic                       ing_trk_req_valid,
     input ing_req_t                   ing_trk_req,
     input logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    input logic      [NUM_RPOOLS-1:0] trk_ing_admit,
     input logic      [NUM_RPOOLS-1:0] wait_any,
+    input logic                       ing_trk_retry_valid,
+    input req_pool_e                  ing_trk_retry_rpool,
     input logic                       ing_trk_grant_valid,
     input req_pool_e                  ing_trk_grant_rpool,
     input logic                       ing_trk_cancel_valid,
     input req_pool_e                  ing_trk_cancel_rpool,
 
-    input logic     head_valid,
-    input ing_req_t head_req,
-    input logic     head_fault,
-    input logic     head_retry_go,
+    input logic       head_valid,
+    input ing_req_t   head_req,
+    input logic       head_fault,
+    input logic       head_retry_go,
+    input logic       grant_go,
+    input req_pool_e  grant_rpool,
+    input logic       retry_in_valid,
+    input retry_msg_t retry_in_msg,
 
     input logic [WAIT_CNT_W-1:0] wait_vic_cnt[NUM_CACHE_AGENTS],
     input logic [WAIT_CNT_W-1:0] wait_coh_cnt[NUM_CACHE_AGENTS],
     input logic [WAIT_CNT_W-1:0] wait_io0_cnt[1],
     input logic [WAIT_CNT_W-1:0] wait_io1_cnt[1],
+    input logic [WAIT_CNT_W-1:0] wait_iord_cnt[NUM_IO_AGENTS],
     input logic [WAIT_CNT_W-1:0] grant_vic_cnt[NUM_CACHE_AGENTS],
     input logic [WAIT_CNT_W-1:0] grant_coh_cnt[NUM_CACHE_AGENTS],
     input logic [WAIT_CNT_W-1:0] grant_io0_cnt[1],
     input logic [WAIT_CNT_W-1:0] grant_io1_cnt[1],
+    input logic [WAIT_CNT_W-1:0] grant_iord_cnt[NUM_IO_AGENTS],
 
     input logic     ing_egr_rsp_valid,
     input rsp_msg_t ing_egr_rsp,
@@ -78,6 +87,54 @@ module wf_fab_ingress_chk
     end
     return CLS_COH;
   endfunction
+
+  function automatic req_pool_e rpool_of(req_opcode_e opcode, agent_id_t src);
+    case (class_of(
+        opcode
+    ))
+      CLS_VICTIM: return RPOOL_VICTIM;
+      CLS_COH: return RPOOL_COH;
+      default: begin
+        if (opcode == REQ_IO_READ) begin
+          return RPOOL_IO_READ;
+        end
+        return (src == AGENT_W'(IO_AGENT_BASE)) ? RPOOL_IO0 : RPOOL_IO1;
+      end
+    endcase
+  endfunction
+
+  function automatic int unsigned lane_of(req_pool_e rpool, agent_id_t agent);
+    case (rpool)
+      RPOOL_VICTIM, RPOOL_COH: return int'(agent);
+      RPOOL_IO_READ: return int'(agent) - IO_AGENT_BASE;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Waiting and granted counts of every retry pool and lane, unused lanes zero
+  typedef logic [WAIT_CNT_W-1:0] wait_cnt_t;
+
+  wait_cnt_t wait_cnt [NUM_RPOOLS][NUM_CACHE_AGENTS];
+  wait_cnt_t grant_cnt[NUM_RPOOLS][NUM_CACHE_AGENTS];
+
+  always_comb begin
+    wait_cnt  = '{default: '{default: '0}};
+    grant_cnt = '{default: '{default: '0}};
+    for (int lane = 0; lane < NUM_CACHE_AGENTS; lane++) begin
+      wait_cnt[RPOOL_VICTIM][lane]  = wait_vic_cnt[lane];
+      wait_cnt[RPOOL_COH][lane]     = wait_coh_cnt[lane];
+      grant_cnt[RPOOL_VICTIM][lane] = grant_vic_cnt[lane];
+      grant_cnt[RPOOL_COH][lane]    = grant_coh_cnt[lane];
+    end
+    wait_cnt[RPOOL_IO0][0]  = wait_io0_cnt[0];
+    wait_cnt[RPOOL_IO1][0]  = wait_io1_cnt[0];
+    grant_cnt[RPOOL_IO0][0] = grant_io0_cnt[0];
+    grant_cnt[RPOOL_IO1][0] = grant_io1_cnt[0];
+    for (int lane = 0; lane < NUM_IO_AGENTS; lane++) begin
+      wait_cnt[RPOOL_IO_READ][lane]  = wait_iord_cnt[lane];
+      grant_cnt[RPOOL_IO_READ][lane] = grant_iord_cnt[lane];
+    end
+  end
 
   // Request queues and credits
   a_req_q_no_overflow :
@@ -127,14 +184,68 @@ module wf_fab_ingress_chk
   a_req_source :
   assert property (@(posedge clk) disable iff (!rst_n) ing_trk_req_valid |-> trk_req_source_ok);
 
-  a_admit_needs_room :
+  a_req_rpool :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_trk_req_valid && !ing_trk_req.msg.granted |->
-      trk_ing_room[ing_trk_req.rpool] && !wait_any[ing_trk_req.rpool]);
+      ing_trk_req_valid |-> ing_trk_req.rpool == rpool_of(
+      ing_trk_req.msg.opcode, ing_trk_req.msg.src
+  ));
+
+  // A new request passes retried ones only on entries beyond those owed
+  a_admit_beyond_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_req_valid && !ing_trk_req.msg.granted |-> trk_ing_admit[ing_trk_req.rpool]);
+
+  a_admit_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_ing_admit & ~trk_ing_room) == '0);
+
+  a_retry_without_admit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_retry_go |-> !trk_ing_admit[head_req.rpool]);
+
+  a_retry_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_retry_valid == head_retry_go &&
+      (!ing_trk_retry_valid || ing_trk_retry_rpool == head_req.rpool));
 
   a_grant_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_grant_valid |-> trk_ing_room[ing_trk_grant_rpool] && wait_any[ing_trk_grant_rpool]);
+
+  // Retry-path messages carry the retry class of their request or grant
+  a_retry_ack_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_retry_go |-> retry_in_msg.opcode == RTY_RETRY_ACK &&
+      retry_in_msg.cls == retry_class_of(
+      rpool_of(head_req.msg.opcode, head_req.msg.src)
+  ) && retry_in_msg.tgt == head_req.msg.src);
+
+  a_grant_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_go |-> retry_in_valid && retry_in_msg.opcode == RTY_CREDIT_GRANT &&
+      retry_in_msg.cls == retry_class_of(
+      grant_rpool
+  ) && lane_of(
+      grant_rpool, retry_in_msg.tgt
+  ) < NUM_CACHE_AGENTS && wait_cnt[grant_rpool][lane_of(
+      grant_rpool, retry_in_msg.tgt
+  )] != '0);
+
+  a_grant_agent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_go |-> ((grant_rpool == RPOOL_VICTIM || grant_rpool == RPOOL_COH) ?
+      (retry_in_msg.tgt < AGENT_W'(NUM_CACHE_AGENTS)) :
+      (grant_rpool == RPOOL_IO0) ? (retry_in_msg.tgt == AGENT_W'(IO_AGENT_BASE)) :
+      (grant_rpool == RPOOL_IO1) ? (retry_in_msg.tgt == AGENT_W'(IO_AGENT_BASE + 1)) :
+      (retry_in_msg.tgt inside {AGENT_W'(IO_AGENT_BASE), AGENT_W'(IO_AGENT_BASE + 1)})));
+
+  // A granted request is taken only on a grant of its own agent and retry class
+  a_grant_spent_in_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_req_valid && ing_trk_req.msg.granted |-> grant_cnt[rpool_of(
+      ing_trk_req.msg.opcode, ing_trk_req.msg.src
+  )][lane_of(
+      rpool_of(ing_trk_req.msg.opcode, ing_trk_req.msg.src), ing_trk_req.msg.src
+  )] != '0);
 
   a_one_room_user :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,8 +262,6 @@ module wf_fab_ingress_chk
       head_retry_go |-> !ing_trk_grant_valid && !ing_trk_req_valid);
 
   // Waiting and granted counts never wrap
-  typedef logic [WAIT_CNT_W-1:0] wait_cnt_t;
-
   function automatic logic wrapped(wait_cnt_t now, wait_cnt_t prev);
     return (now == '0 && prev == '1) || (now == '1 && prev == '0);
   endfunction
@@ -161,7 +270,7 @@ module wf_fab_ingress_chk
   wait_cnt_t wait_coh_prev_q [NUM_CACHE_AGENTS];
   wait_cnt_t grant_vic_prev_q[NUM_CACHE_AGENTS];
   wait_cnt_t grant_coh_prev_q[NUM_CACHE_AGENTS];
-  wait_cnt_t io_prev_q       [               4];
+  wait_cnt_t io_prev_q       [               8];
   logic      prev_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +290,10 @@ module wf_fab_ingress_chk
     io_prev_q[1]     <= wait_io1_cnt[0];
     io_prev_q[2]     <= grant_io0_cnt[0];
     io_prev_q[3]     <= grant_io1_cnt[0];
+    io_prev_q[4]     <= wait_iord_cnt[0];
+    io_prev_q[5]     <= wait_iord_cnt[1];
+    io_prev_q[6]     <= grant_iord_cnt[0];
+    io_prev_q[7]     <= grant_iord_cnt[1];
   end
 
   for (genvar lane = 0; lane < NUM_CACHE_AGENTS; lane++) begin : g_lane
@@ -205,6 +318,14 @@ module wf_fab_ingress_chk
       grant_io0_cnt[0], io_prev_q[2]
   ) && !wrapped(
       grant_io1_cnt[0], io_prev_q[3]
+  ) && !wrapped(
+      wait_iord_cnt[0], io_prev_q[4]
+  ) && !wrapped(
+      wait_iord_cnt[1], io_prev_q[5]
+  ) && !wrapped(
+      grant_iord_cnt[0], io_prev_q[6]
+  ) && !wrapped(
+      grant_iord_cnt[1], io_prev_q[7]
   ));
 
   // Error responses to the egress
@@ -258,7 +379,10 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .ing_trk_req_valid   (ing_trk_req_valid),
     .ing_trk_req         (ing_trk_req),
     .trk_ing_room        (trk_ing_room),
+    .trk_ing_admit       (trk_ing_admit),
     .wait_any            (u_req.wait_any),
+    .ing_trk_retry_valid (ing_trk_retry_valid),
+    .ing_trk_retry_rpool (ing_trk_retry_rpool),
     .ing_trk_grant_valid (ing_trk_grant_valid),
     .ing_trk_grant_rpool (ing_trk_grant_rpool),
     .ing_trk_cancel_valid(ing_trk_cancel_valid),
@@ -267,14 +391,20 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .head_req            (u_req.head.req),
     .head_fault          (u_req.head_fault),
     .head_retry_go       (u_req.head_retry_go),
+    .grant_go            (u_req.grant_go),
+    .grant_rpool         (u_req.grant_rpool),
+    .retry_in_valid      (u_req.head_retry_go || u_req.grant_go),
+    .retry_in_msg        (u_req.retry_msg),
     .wait_vic_cnt        (u_req.g_pool[0].u_wait.count_q),
     .wait_coh_cnt        (u_req.g_pool[1].u_wait.count_q),
     .wait_io0_cnt        (u_req.g_pool[2].u_wait.count_q),
     .wait_io1_cnt        (u_req.g_pool[3].u_wait.count_q),
+    .wait_iord_cnt       (u_req.g_pool[4].u_wait.count_q),
     .grant_vic_cnt       (u_req.g_pool[0].u_grant.count_q),
     .grant_coh_cnt       (u_req.g_pool[1].u_grant.count_q),
     .grant_io0_cnt       (u_req.g_pool[2].u_grant.count_q),
     .grant_io1_cnt       (u_req.g_pool[3].u_grant.count_q),
+    .grant_iord_cnt      (u_req.g_pool[4].u_grant.count_q),
     .ing_egr_rsp_valid   (ing_egr_rsp_valid),
     .ing_egr_rsp         (ing_egr_rsp),
     .egr_ing_rsp_ready   (egr_ing_rsp_ready),

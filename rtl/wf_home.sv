@@ -105,6 +105,9 @@ module wf_home
   if (RSV_VICTIM < 1 || RSV_IO < 1) begin : g_bad_own_reserve
     $error("RSV_VICTIM (%0d) and RSV_IO (%0d) must be at least 1", RSV_VICTIM, RSV_IO);
   end
+  if (RSV_IO < IO_MAX_OUTSTANDING) begin : g_bad_io_window
+    $error("RSV_IO (%0d) must hold the I/O write window of %0d", RSV_IO, IO_MAX_OUTSTANDING);
+  end
   if (RSV_EVICT < EVC_HELD) begin : g_bad_evict_reserve
     $error("RSV_EVICT (%0d) must cover the %0d entries held for evictions", RSV_EVICT, EVC_HELD);
   end
@@ -134,6 +137,9 @@ module wf_home
   logic                  ing_trk_req_valid;
   ing_req_t              ing_trk_req;
   logic [NUM_RPOOLS-1:0] trk_ing_room;
+  logic [NUM_RPOOLS-1:0] trk_ing_admit;
+  logic                  ing_trk_retry_valid;
+  req_pool_e             ing_trk_retry_rpool;
   logic                  ing_trk_grant_valid;
   req_pool_e             ing_trk_grant_rpool;
   logic                  ing_trk_cancel_valid;
@@ -373,6 +379,9 @@ module wf_home
       .ing_trk_req_valid   (ing_trk_req_valid),
       .ing_trk_req         (ing_trk_req),
       .trk_ing_room        (trk_ing_room),
+      .trk_ing_admit       (trk_ing_admit),
+      .ing_trk_retry_valid (ing_trk_retry_valid),
+      .ing_trk_retry_rpool (ing_trk_retry_rpool),
       .ing_trk_grant_valid (ing_trk_grant_valid),
       .ing_trk_grant_rpool (ing_trk_grant_rpool),
       .ing_trk_cancel_valid(ing_trk_cancel_valid),
@@ -413,6 +422,9 @@ module wf_home
       .ing_trk_req_valid     (ing_trk_req_valid),
       .ing_trk_req           (ing_trk_req),
       .trk_ing_room          (trk_ing_room),
+      .trk_ing_admit         (trk_ing_admit),
+      .ing_trk_retry_valid   (ing_trk_retry_valid),
+      .ing_trk_retry_rpool   (ing_trk_retry_rpool),
       .ing_trk_grant_valid   (ing_trk_grant_valid),
       .ing_trk_grant_rpool   (ing_trk_grant_rpool),
       .ing_trk_cancel_valid  (ing_trk_cancel_valid),

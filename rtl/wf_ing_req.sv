@@ -1,8 +1,9 @@
 // Request side of the fabric ingress.
 // Requests are captured into one queue per class and one class head a cycle is offered to the
-// tracker. A head that finds no room is answered with RetryAck and counted against its agent;
-// when room returns, CreditGrants go to the waiting agents of that pool in round-robin order.
-// A granted request that is refused gives its reserved entry back through the cancel output.
+// tracker. A new head is admitted while its retry pool has more unclaimed entries than grants
+// owed, and is otherwise answered with RetryAck and counted against its agent. Whenever a pool
+// that owes grants has room, CreditGrants go to its waiting agents in round-robin order. A
+// granted request that is refused gives its claimed entry back through the cancel output.
 module wf_ing_req
   import wf_pkg::*;
 (
@@ -22,6 +23,9 @@ module wf_ing_req
     output logic                       ing_trk_req_valid,
     output ing_req_t                   ing_trk_req,
     input  logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    input  logic      [NUM_RPOOLS-1:0] trk_ing_admit,
+    output logic                       ing_trk_retry_valid,
+    output req_pool_e                  ing_trk_retry_rpool,
     output logic                       ing_trk_grant_valid,
     output req_pool_e                  ing_trk_grant_rpool,
     output logic                       ing_trk_cancel_valid,
@@ -40,7 +44,6 @@ module wf_ing_req
   localparam int unsigned WAIT_CNT_W = AGENT_TXN_W + 1;
   localparam int unsigned Q_CNT_W = $clog2(REQ_Q_DEPTH + 1);
   localparam int unsigned LANE_W = $clog2(NUM_CACHE_AGENTS);
-  localparam int unsigned NUM_CACHE_RPOOLS = 2;
   localparam int unsigned OUT_Q_DEPTH = 2;
 
   typedef struct packed {
@@ -73,14 +76,22 @@ module wf_ing_req
   endfunction
 
   function automatic req_pool_e rpool_index(logic [NUM_RPOOLS-1:0] onehot);
-    logic [1:0] index;
+    logic [$bits(req_pool_e)-1:0] index;
     index = '0;
     for (int unsigned i = 0; i < NUM_RPOOLS; i++) begin
       if (onehot[i]) begin
-        index = index | 2'(i);
+        index = index | $bits(req_pool_e)'(i);
       end
     end
     return req_pool_e'(index);
+  endfunction
+
+  function automatic int unsigned pool_lanes(req_pool_e pool);
+    case (pool)
+      RPOOL_VICTIM, RPOOL_COH: return NUM_CACHE_AGENTS;
+      RPOOL_IO_READ: return NUM_IO_AGENTS;
+      default: return 1;
+    endcase
   endfunction
 
   // Port decode
@@ -101,7 +112,13 @@ module wf_ing_req
     port_entry.req.cls = port_cls;
     case (port_cls)
       CLS_VICTIM: port_entry.req.rpool = RPOOL_VICTIM;
-      CLS_IO: port_entry.req.rpool = fab_home_req.src[0] ? RPOOL_IO1 : RPOOL_IO0;
+      CLS_IO: begin
+        if (fab_home_req.opcode == REQ_IO_READ) begin
+          port_entry.req.rpool = RPOOL_IO_READ;
+        end else begin
+          port_entry.req.rpool = fab_home_req.src[0] ? RPOOL_IO1 : RPOOL_IO0;
+        end
+      end
       default: port_entry.req.rpool = RPOOL_COH;
     endcase
     port_entry.src_ok = (port_cls == CLS_IO) ? port_src_io : port_src_cache;
@@ -196,11 +213,18 @@ module wf_ing_req
   lane_vec_t                  lane_grant    [NUM_RPOOLS];
   logic      [NUM_RPOOLS-1:0] wait_any;
 
-  assign head_rpool = head.req.rpool;
-  assign head_lane  = (head_rpool == RPOOL_IO0 || head_rpool == RPOOL_IO1) ? '0 : head.req.msg.src[LANE_W-1:0];
+  // I/O writes have a pool per agent, I/O reads a lane per agent (agents 16 and 17 differ in bit 0)
+  always_comb begin
+    head_rpool = head.req.rpool;
+    case (head_rpool)
+      RPOOL_IO0, RPOOL_IO1: head_lane = '0;
+      RPOOL_IO_READ: head_lane = lane_t'(head.req.msg.src[0]);
+      default: head_lane = head.req.msg.src[LANE_W-1:0];
+    endcase
+  end
 
   for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_pool
-    localparam int unsigned LANES = (pool < NUM_CACHE_RPOOLS) ? NUM_CACHE_AGENTS : 1;
+    localparam int unsigned LANES = pool_lanes(req_pool_e'(pool));
     localparam int unsigned POOL_LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
 
     logic [LANES-1:0] wait_nz;
@@ -235,16 +259,20 @@ module wf_ing_req
     assign grant_nonzero[pool] = lane_vec_t'(grant_nz);
 
     if (LANES > 1) begin : g_lane_arb
+      logic [LANES-1:0] lane_pick;
+
       wf_rr_arb #(
           .N(LANES)
       ) u_lane_arb (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (wait_nz),
-          .grant      (lane_grant[pool]),
+          .grant      (lane_pick),
           .grant_valid(wait_any[pool]),
           .advance    (grant_go && (grant_rpool == req_pool_e'(pool)))
       );
+
+      assign lane_grant[pool] = lane_vec_t'(lane_pick);
     end else begin : g_single
       assign lane_grant[pool] = lane_vec_t'(wait_nz);
       assign wait_any[pool]   = wait_nz[0];
@@ -285,16 +313,20 @@ module wf_ing_req
         grant_cls   = CLS_IO;
         grant_agent = AGENT_W'(IO_AGENT_BASE);
       end
-      default: begin
+      RPOOL_IO1: begin
         grant_cls   = CLS_IO;
         grant_agent = AGENT_W'(IO_AGENT_BASE + 1);
+      end
+      default: begin
+        grant_cls   = CLS_IO_READ;
+        grant_agent = AGENT_W'(IO_AGENT_BASE) + AGENT_W'(grant_lane);
       end
     endcase
   end
 
   // Admission
-  // A head that goes to the tracker on room and a grant both draw on the room signal, which the
-  // tracker updates only for the next cycle, so at most one of them is allowed per cycle.
+  // A head admitted on its own and a grant both claim an entry, and the tracker updates room and
+  // admit only for the next cycle, so at most one of them is allowed per cycle.
   logic retry_in_ready;
   logic err_in_ready;
   logic head_fault;
@@ -309,7 +341,7 @@ module wf_ing_req
 
   assign head_fault = head.err_slice || head.err_proto ||
       (head.req.msg.granted && !grant_nonzero[head_rpool][head_lane]);
-  assign head_admit = trk_ing_room[head_rpool] && !wait_any[head_rpool];
+  assign head_admit = trk_ing_admit[head_rpool];
   assign head_room = !head_fault && !head.req.msg.granted && head_admit;
   assign head_retry = !head_fault && !head.req.msg.granted && !head_admit;
 
@@ -340,6 +372,8 @@ module wf_ing_req
 
   assign ing_trk_req_valid    = head_send;
   assign ing_trk_req          = head.req;
+  assign ing_trk_retry_valid  = head_retry_go;
+  assign ing_trk_retry_rpool  = head_rpool;
   assign ing_trk_grant_valid  = grant_go;
   assign ing_trk_grant_rpool  = grant_rpool;
   assign ing_trk_cancel_valid = head_cancel;
@@ -358,7 +392,7 @@ module wf_ing_req
       retry_msg.opcode = RTY_RETRY_ACK;
       retry_msg.tgt    = head.req.msg.src;
       retry_msg.txn    = head.req.msg.txn;
-      retry_msg.cls    = head.req.cls;
+      retry_msg.cls    = retry_class_of(head_rpool);
     end
   end
 

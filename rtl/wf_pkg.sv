@@ -27,7 +27,7 @@ package wf_pkg;
   localparam int unsigned IO_AGENT_BASE = NUM_CACHE_AGENTS;
   localparam int unsigned AGENT_TXN_W = 8;
   localparam int unsigned IO_SEQ_W = 8;
-  localparam int unsigned IO_MAX_OUTSTANDING = 8;
+  localparam int unsigned IO_MAX_OUTSTANDING = wf_cfg_pkg::IO_WRITE_WINDOW;
 
   typedef logic [AGENT_W-1:0] agent_id_t;
   localparam agent_id_t HOME_ID = 5'd31;
@@ -56,22 +56,34 @@ package wf_pkg;
   localparam int unsigned RSV_EVICT = wf_cfg_pkg::RSV_EVICT;
   localparam int unsigned POOL_SHARED_SIZE = TRK_ENTRIES - RSV_VICTIM - 2 * RSV_IO - RSV_EVICT;
 
-  // Request classes, each with its own REQ credits and queue
+  // Request classes, each with its own REQ credits and queue. I/O reads share the IO queue but
+  // are retried and granted as a class of their own, so CLS_IO_READ appears on the retry path only.
   typedef enum logic [1:0] {
     CLS_VICTIM = 2'd0,
     CLS_COH = 2'd1,
-    CLS_IO = 2'd2
+    CLS_IO = 2'd2,
+    CLS_IO_READ = 2'd3
   } req_class_e;
   localparam int unsigned NUM_CLS = 3;
 
-  // Request pools as seen by admission: one per class, IO split per agent
-  typedef enum logic [1:0] {
-    RPOOL_VICTIM = 2'd0,
-    RPOOL_COH = 2'd1,
-    RPOOL_IO0 = 2'd2,
-    RPOOL_IO1 = 2'd3
+  // Retry pools: Victims, coherent requests, the writes of each I/O agent, and I/O reads
+  typedef enum logic [2:0] {
+    RPOOL_VICTIM = 3'd0,
+    RPOOL_COH = 3'd1,
+    RPOOL_IO0 = 3'd2,
+    RPOOL_IO1 = 3'd3,
+    RPOOL_IO_READ = 3'd4
   } req_pool_e;
-  localparam int unsigned NUM_RPOOLS = 4;
+  localparam int unsigned NUM_RPOOLS = 5;
+
+  function automatic req_class_e retry_class_of(req_pool_e rpool);
+    case (rpool)
+      RPOOL_VICTIM: return CLS_VICTIM;
+      RPOOL_COH: return CLS_COH;
+      RPOOL_IO_READ: return CLS_IO_READ;
+      default: return CLS_IO;
+    endcase
+  endfunction
 
   // Memory side
   localparam int unsigned READ_SLOTS = wf_cfg_pkg::READ_SLOTS;

@@ -16,6 +16,9 @@ module wf_tracker
     input  logic                       ing_trk_req_valid,
     input  ing_req_t                   ing_trk_req,
     output logic      [NUM_RPOOLS-1:0] trk_ing_room,
+    output logic      [NUM_RPOOLS-1:0] trk_ing_admit,
+    input  logic                       ing_trk_retry_valid,
+    input  req_pool_e                  ing_trk_retry_rpool,
     input  logic                       ing_trk_grant_valid,
     input  req_pool_e                  ing_trk_grant_rpool,
     // Tied off where a testbench has no ingress that cancels grants
@@ -482,6 +485,8 @@ module wf_tracker
       .grant_rpool  (ing_trk_grant_rpool),
       .cancel_valid (ing_trk_cancel_valid),
       .cancel_rpool (ing_trk_cancel_rpool),
+      .retry_valid  (ing_trk_retry_valid),
+      .retry_rpool  (ing_trk_retry_rpool),
       .rel_valid    (rel_valid),
       .rel_pool     (rel_pool),
       .evc_rel_valid(evc_free_valid_q),
@@ -490,6 +495,7 @@ module wf_tracker
       .hold_take    (hold_take),
       .hold_pool    (hold_pool),
       .room         (trk_ing_room),
+      .admit        (trk_ing_admit),
       .used         (pool_used),
       .grant_rsv    (pool_grant_rsv),
       .grant_shr    (pool_grant_shr)

@@ -1,11 +1,13 @@
-// Tracker pool accounting: entries in use per pool, credit grants held per request pool, room.
+// Tracker pool accounting: entries in use per pool, credit grants held per retry pool, the
+// grants still owed to retried requests, room and admission.
 // A request is charged to its own reserved pool while that pool has an unclaimed entry and to the
 // shared pool otherwise. A grant claims an entry the same way when it is given, and the granted
 // request later takes the claim over, or the ingress cancels the claim when it refuses the request.
-// Room is registered and counts claims, not just entries in use. The ingress makes at most one new
-// claim per cycle (an admission on room or a grant), so room holds no entry back. Eviction
-// entries come back on a release port of their own, registered, beside the one request release
-// per cycle.
+// Room (an unclaimed entry the retry pool may use, for grants) and admit (more such entries than
+// grants owed, for new requests) are registered and count claims, not just entries in use. The
+// ingress makes at most one new claim per cycle (an admission or a grant), so neither holds an
+// entry back. Eviction entries come back on a release port of their own, registered, beside the
+// one request release per cycle.
 module wf_trk_pool
   import wf_pkg::*;
 (
@@ -23,6 +25,9 @@ module wf_trk_pool
     input logic      cancel_valid,
     input req_pool_e cancel_rpool,
 
+    input logic      retry_valid,
+    input req_pool_e retry_rpool,
+
     input logic  rel_valid,
     input pool_e rel_pool,
 
@@ -34,6 +39,7 @@ module wf_trk_pool
     output pool_e hold_pool,
 
     output logic [NUM_RPOOLS-1:0] room,
+    output logic [NUM_RPOOLS-1:0] admit,
     output logic [ TRK_CNT_W-1:0] used     [ NUM_POOLS],
     output logic [ TRK_CNT_W-1:0] grant_rsv[NUM_RPOOLS],
     output logic [ TRK_CNT_W-1:0] grant_shr[NUM_RPOOLS]
@@ -43,6 +49,11 @@ module wf_trk_pool
   localparam int STEP_BIAS = 3;
   localparam int unsigned STEPS = 7;
   localparam int unsigned STEP_W = 3;
+  localparam int unsigned OWED_W = AGENT_TXN_W + $clog2(NUM_CACHE_AGENTS) + 1;
+  localparam int unsigned MARGIN_W = OWED_W + 2;
+  localparam int ADMIT_BIAS = 2 * STEP_BIAS;
+  localparam int unsigned ADMIT_STEPS = 13;
+  localparam int unsigned ADMIT_STEP_W = 4;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
   logic [TRK_CNT_W-1:0] used_n[NUM_POOLS];
@@ -52,6 +63,13 @@ module wf_trk_pool
   logic [TRK_CNT_W-1:0] shr_n[NUM_RPOOLS];
   logic [NUM_RPOOLS-1:0] room_q;
   logic [NUM_RPOOLS-1:0] room_n;
+  logic [NUM_RPOOLS-1:0] admit_q;
+  logic [NUM_RPOOLS-1:0] admit_n;
+  logic [OWED_W-1:0] owed_q[NUM_RPOOLS];
+  logic [OWED_W-1:0] owed_n[NUM_RPOOLS];
+  logic signed [MARGIN_W-1:0] margin_q[NUM_RPOOLS];
+  logic [ADMIT_STEPS-1:0] admit_above[NUM_RPOOLS];
+  logic [ADMIT_STEP_W-1:0] admit_step[NUM_RPOOLS];
   logic [SUM_W-1:0] shared_claim_q;
   logic [SUM_W-1:0] own_claim_q[NUM_RPOOLS];
   logic [STEPS-1:0] own_below[NUM_RPOOLS];
@@ -130,6 +148,20 @@ module wf_trk_pool
     end
   end
 
+  // Admission margin: unclaimed entries the retry pool may use, less the grants it owes. A
+  // pool without a reserve of its own counts only shared entries.
+  always_comb begin
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      margin_q[p] = MARGIN_W'(POOL_SHARED_SIZE) - MARGIN_W'(shared_claim_q) - MARGIN_W'(owed_q[p]);
+      if (own_size(req_pool_e'(p)) != '0) begin
+        margin_q[p] = margin_q[p] + MARGIN_W'(own_size(req_pool_e'(p))) - MARGIN_W'(own_claim_q[p]);
+      end
+      for (int k = 0; k < ADMIT_STEPS; k++) begin
+        admit_above[p][k] = (margin_q[p] + MARGIN_W'(ADMIT_BIAS) > MARGIN_W'(k));
+      end
+    end
+  end
+
   assign alloc_own = alloc_valid && (alloc_pool != POOL_SHARED);
   assign alloc_same_rsv = alloc_own && alloc_granted && (alloc_rpool == cancel_rpool);
   assign cancel_rsv = cancel_valid && (rsv_q[cancel_rpool] > TRK_CNT_W'(alloc_same_rsv));
@@ -160,6 +192,19 @@ module wf_trk_pool
     for (int p = 0; p < NUM_RPOOLS; p++) begin
       own_step_n[p] = own_step[p] + STEP_W'(grant_to_rsv && (grant_rpool == req_pool_e'(p)));
       room_n[p] = own_below[p][own_step_n[p]] || shared_below[shared_step];
+    end
+  end
+
+  // Admission for the next cycle. A grant takes one claim and one owed grant of its own pool, so
+  // it leaves that pool's margin as it was.
+  always_comb begin
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      admit_step[p] = ADMIT_STEP_W'(own_step_n[p]) + ADMIT_STEP_W'(shared_step)
+          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
+          - ADMIT_STEP_W'(grant_valid && (grant_rpool == req_pool_e'(p)));
+      admit_n[p] = admit_above[p][admit_step[p]];
+      owed_n[p] = owed_q[p] + OWED_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
+          - OWED_W'(grant_valid && (grant_rpool == req_pool_e'(p)));
     end
   end
 
@@ -209,19 +254,24 @@ module wf_trk_pool
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '{default: '0};
-      rsv_q  <= '{default: '0};
-      shr_q  <= '{default: '0};
-      room_q <= '1;
+      used_q  <= '{default: '0};
+      rsv_q   <= '{default: '0};
+      shr_q   <= '{default: '0};
+      room_q  <= '1;
+      admit_q <= '1;
+      owed_q  <= '{default: '0};
     end else begin
-      used_q <= used_n;
-      rsv_q  <= rsv_n;
-      shr_q  <= shr_n;
-      room_q <= room_n;
+      used_q  <= used_n;
+      rsv_q   <= rsv_n;
+      shr_q   <= shr_n;
+      room_q  <= room_n;
+      admit_q <= admit_n;
+      owed_q  <= owed_n;
     end
   end
 
   assign room      = room_q;
+  assign admit     = admit_q;
   assign used      = used_q;
   assign grant_rsv = rsv_q;
   assign grant_shr = shr_q;

@@ -1,12 +1,14 @@
 // Sizes of the slice that scale with its entries, small configuration for layout
 package wf_cfg_pkg;
 
-  // Tracker and its pools. At this size an I/O agent's reserve holds fewer than the eight writes
-  // it may have in flight, so some of its writes can be retried.
+  // Tracker and its pools
   localparam int unsigned TRK_ENTRIES = 16;
   localparam int unsigned RSV_VICTIM = 2;
   localparam int unsigned RSV_IO = 2;
   localparam int unsigned RSV_EVICT = 2;
+
+  // I/O writes an I/O agent may have in flight, at most RSV_IO
+  localparam int unsigned IO_WRITE_WINDOW = 2;
 
   // Memory side
   localparam int unsigned READ_SLOTS = 8;

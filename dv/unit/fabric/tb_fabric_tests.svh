@@ -219,7 +219,7 @@ task automatic test_retry_grant();
   while (count_retry(
       RTY_CREDIT_GRANT
   ) < 9 && guard < 400) begin
-    room = $urandom_range(0, 1) ? 4'b0010 : 4'b0000;
+    room = $urandom_range(0, 1) ? 5'b00010 : 5'b00000;
     wait_cycles(1);
     guard++;
   end
@@ -264,9 +264,9 @@ task automatic test_retry_grant();
 endtask
 
 //------------------------------------------------------------------------------------------------
-// Sixteen requests wait while new ungranted requests keep arriving with the room signal high.
-// Newcomers must be retried while others wait, grants must keep flowing, and in the end every
-// request is accepted once and every agent got one grant per retry.
+// Sixteen requests wait while new ungranted requests keep arriving with room for grants but no
+// entry beyond those owed. Newcomers must be retried, grants must keep flowing, and in the end
+// every request is accepted once and every agent got one grant per retry.
 task automatic test_retry_grant_join();
   int total;
   int guard;
@@ -295,7 +295,8 @@ task automatic test_retry_grant_join();
 
   auto_grant = 1'b1;
   grant_delay_max = 3;
-  room = 4'b0010;
+  admit = '0;
+  room = 5'b00010;
   for (int i = 0; i < 12; i++) begin
     req_tx_q.push_back(
         mk_req(5'(8 + i % 3), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(400 + i, SLICE), 1'b0));
@@ -333,15 +334,18 @@ task automatic test_retry_grant_join();
 endtask
 
 //------------------------------------------------------------------------------------------------
+// Agent 16's writes and its reads are retry pools of their own. Room for its writes gives a grant
+// of class IO write only, and its read waits for room in the IO read pool.
 task automatic test_io_victim_pools();
-  int i16;
+  int i16w;
+  int i16r;
   int i17;
   int ivic;
 
   begin_test("io_victim_pools");
   set_out_defaults();
   reset_dut(1'b1, 1'b1);
-  room = 4'b1011;  // no room for agent 16
+  room = 5'b01011;
   wait_req_credits();
   auto_grant = 1'b1;
   grant_delay_max = 2;
@@ -349,33 +353,53 @@ task automatic test_io_victim_pools();
   req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h01, line_addr_of(500, SLICE), 1'b0));
   req_tx_q.push_back(mk_req(5'd17, REQ_IO_WRITE, 8'h02, line_addr_of(501, SLICE), 1'b0));
   req_tx_q.push_back(mk_req(5'd3, REQ_VICTIM_CLEAN, 8'h03, line_addr_of(502, SLICE), 1'b0));
-  wait_retry_count(1);
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_WRITE, 8'h05, line_addr_of(505, SLICE), 1'b0));
+  wait_retry_count(2);
   wait_cycles(10);
-  check(count_retry(RTY_RETRY_ACK
-        ) == 1 && retry_log[0].msg.tgt == 5'd16 && retry_log[0].msg.cls == CLS_IO,
-        "agent 16 not retried");
+  check(count_retry(RTY_RETRY_ACK) == 2, "agent 16 read and write not both retried");
+  check(retry_log[0].msg.tgt == 5'd16 && retry_log[0].msg.txn == 8'h01 &&
+        retry_log[0].msg.cls == CLS_IO_READ, "the read's RetryAck");
+  check(retry_log[1].msg.tgt == 5'd16 && retry_log[1].msg.txn == 8'h05 &&
+        retry_log[1].msg.cls == CLS_IO, "the write's RetryAck");
   i17  = find_trk_req(5'd17, 8'h02);
   ivic = find_trk_req(5'd3, 8'h03);
   check(i17 >= 0 && trk_req_log[i17].req.rpool == RPOOL_IO1 && trk_req_log[i17].req.cls == CLS_IO,
         "agent 17 write");
   check(ivic >= 0 && trk_req_log[ivic].req.rpool == RPOOL_VICTIM, "victim");
 
-  // A second read from 16 while it waits is retried even with room
-  room = 4'b1111;
-  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h04, line_addr_of(503, SLICE), 1'b0));
-  wait_trk_count(4);
+  // Room for agent 16's writes only: the write is granted, the read keeps waiting
+  room = 5'b01111;
+  wait_trk_count(3);
   wait_cycles(20);
-  i16 = find_trk_req(5'd16, 8'h01);
-  check(i16 >= 0 && trk_req_log[i16].req.msg.granted && trk_req_log[i16].req.rpool == RPOOL_IO0,
+  i16w = find_trk_req(5'd16, 8'h05);
+  check(i16w >= 0 && trk_req_log[i16w].req.msg.granted && trk_req_log[i16w].req.rpool == RPOOL_IO0,
+        "agent 16 granted write");
+  check(find_trk_req(5'd16, 8'h01) < 0, "agent 16 read accepted without room for reads");
+  check(count_retry(RTY_CREDIT_GRANT) == 1, "grants before room for reads");
+
+  // A second read from 16 is retried while reads have no room
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h04, line_addr_of(503, SLICE), 1'b0));
+  wait_retry_count(4);
+  check(was_retried(5'd16, 8'h04), "second read admitted past the waiting one");
+
+  // Room for reads: both reads are granted in class IO read and accepted
+  room = 5'b11111;
+  wait_trk_count(5);
+  wait_cycles(20);
+  i16r = find_trk_req(5'd16, 8'h01);
+  check(i16r >= 0 && trk_req_log[i16r].req.msg.granted &&
+        trk_req_log[i16r].req.rpool == RPOOL_IO_READ && trk_req_log[i16r].req.cls == CLS_IO,
         "agent 16 granted read");
-  check(count_retry(RTY_CREDIT_GRANT) >= 1, "no grant to agent 16");
+  check(find_trk_req(5'd16, 8'h04) >= 0, "second read from 16 lost");
   foreach (retry_log[i]) begin
     if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) begin
-      check(retry_log[i].msg.tgt == 5'd16 && retry_log[i].msg.cls == CLS_IO, "grant target");
+      check(retry_log[i].msg.tgt == 5'd16, "grant target");
     end
   end
-  foreach (grant_log[i]) check(grant_log[i].rpool == RPOOL_IO0, "grant pool");
-  check(find_trk_req(5'd16, 8'h04) >= 0, "second read from 16 lost");
+  check(grant_log.size() == 3 && grant_log[0].rpool == RPOOL_IO0 &&
+        grant_log[1].rpool == RPOOL_IO_READ && grant_log[2].rpool == RPOOL_IO_READ,
+        "grant pools");
+  check(grants_of[16][CLS_IO] == 1 && grants_of[16][CLS_IO_READ] == 2, "grants per class");
   check(count_retry(RTY_RETRY_ACK) == count_retry(RTY_CREDIT_GRANT), "retries and grants differ");
   end_test();
 endtask
@@ -640,8 +664,10 @@ task automatic test_retry_turns();
   wait_retry_count(16);
   first = retry_log.size();
 
-  // Room comes back while a stream of newcomers arrives, one per cycle
-  room  = 4'b0010;
+  // Room for grants comes back while a stream of newcomers arrives, one per cycle, and no entry
+  // is free beyond those owed
+  admit = '0;
+  room  = 5'b00010;
   for (int i = 0; i < 40; i++) begin
     req_tx_q.push_back(
         mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
@@ -665,7 +691,7 @@ task automatic test_retry_turns();
     end
   end
 
-  // A newcomer is admitted only when nobody waits, otherwise it is retried
+  // A newcomer is admitted only beyond the grants owed, otherwise it is retried
   check(acks_in_stream + trk_req_log.size() == 40, $sformatf(
         "%0d newcomers retried and %0d admitted of 40", acks_in_stream, trk_req_log.size()));
   check(acks_in_stream >= 30, $sformatf("only %0d newcomers met waiting agents", acks_in_stream));
@@ -673,6 +699,202 @@ task automatic test_retry_turns();
         "%0d RetryAcks followed another while grants were owed", back_to_back));
   check(grants_in_stream >= acks_in_stream - 1, $sformatf(
         "%0d grants between %0d RetryAcks", grants_in_stream, acks_in_stream));
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Fill the shared entries with ReadShared requests, one at a time so that none is retried, with
+// the tracker's pool driving room and admit
+task automatic fill_shared(int first_line);
+  int filled;
+
+  filled = 0;
+  while (pool_room[RPOOL_COH] && filled < 200) begin
+    req_tx_q.push_back(mk_req(
+                       5'(filled % 16),
+                       REQ_READ_SHARED,
+                       8'(filled),
+                       line_addr_of(
+                           first_line + filled, SLICE
+                       ),
+                       1'b0
+                       ));
+    filled++;
+    wait_trk_count(filled);
+    wait_cycles(2);
+  end
+  wait_cycles(4);
+  check(retry_log.size() == 0, "retried while filling");
+  check(filled == POOL_SHARED_SIZE && pool_used[POOL_SHARED] == TRK_CNT_W'(POOL_SHARED_SIZE),
+        $sformatf("%0d requests filled the shared entries", filled));
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Four retried requests wait for grants while the retry path is held, so no grant can go out, and
+// ten shared entries free. Newcomers of the same pool are admitted beside the waiting requests
+// until the unclaimed entries no longer exceed the grants owed, and the next one waits for the
+// retry path. Once it opens, grants flow, entries free one every eight cycles, and every request
+// is accepted exactly once. The pool model checks room and admit every cycle.
+task automatic test_admit_beside_retried();
+  int total;
+  int guard;
+  int released;
+  int admitted_first;
+
+  begin_test("admit_beside_retried");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  use_pool = 1'b1;
+  wait_req_credits();
+  fill_shared(2000);
+  clear_logs();
+
+  for (int a = 0; a < 4; a++) begin
+    req_tx_q.push_back(mk_req(
+                       5'(a), REQ_READ_UNIQUE, 8'h80 + 8'(a), line_addr_of(2200 + a, SLICE), 1'b0));
+  end
+  wait_retry_count(4);
+  check(count_retry(RTY_CREDIT_GRANT) == 0, "grant without room");
+  auto_grant = 1'b1;
+  grant_delay_max = 6;
+
+  retry_block = 1'b1;
+  for (int i = 0; i < 10; i++) pool_release(POOL_SHARED);
+  for (int i = 0; i < 24; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'hA0 + 8'(i), line_addr_of(2300 + i, SLICE), 1'b0));
+  end
+  wait_cycles(30);
+  admitted_first = trk_req_log.size();
+  check(admitted_first == 6, $sformatf(
+        "%0d newcomers admitted with 10 entries free and 4 grants owed", admitted_first));
+  foreach (trk_req_log[i]) begin
+    check(!trk_req_log[i].req.msg.granted && trk_req_log[i].req.msg.txn == 8'hA0 + 8'(i),
+          $sformatf("admission %0d out of order", i));
+  end
+  check(admit_beside_owed == 6, $sformatf("%0d admitted beside owed grants", admit_beside_owed));
+
+  retry_block = 1'b0;
+  total = 4 + 24;
+  released = 0;
+  guard = 0;
+  while (trk_req_log.size() < total && guard < 4000) begin
+    if (guard % 8 == 0) begin
+      pool_release(POOL_SHARED);
+      released++;
+    end else begin
+      wait_cycles(1);
+    end
+    guard++;
+  end
+  wait_cycles(20);
+
+  check(trk_req_log.size() == total, $sformatf("%0d of %0d accepted", trk_req_log.size(), total));
+  for (int a = 0; a < 4; a++) begin
+    check(find_trk_req(5'(a), 8'h80 + 8'(a)) >= 0, $sformatf("retried request %0d lost", a));
+  end
+  for (int i = 0; i < 24; i++) begin
+    check(find_trk_req(5'(8 + i % 8), 8'hA0 + 8'(i)) >= 0, $sformatf("newcomer %0d lost", i));
+  end
+  foreach (trk_req_log[i]) begin
+    check(trk_req_log[i].req.msg.granted == was_retried(
+          trk_req_log[i].req.msg.src, trk_req_log[i].req.msg.txn), $sformatf(
+          "request %0d granted flag against its retry", i));
+  end
+  for (int a = 0; a < 32; a++) begin
+    for (int c = 0; c < NUM_RCLS; c++) begin
+      check(grants_of[a][c] == retries_of[a][c], $sformatf(
+            "agent %0d class %0d: %0d retries, %0d grants", a, c, retries_of[a][c], grants_of[a][c]
+            ));
+    end
+  end
+  foreach (m_owed[p]) check(m_owed[p] == 0, $sformatf("pool %0d still owes %0d", p, m_owed[p]));
+  use_pool = 1'b0;
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Shared entries are full of caching agents' reads. Agent 16 holds its whole write reserve, its
+// read and a read of agent 17 are retried in class IO read, and a write entry frees. The freed
+// entry serves agent 16's next write only and gives no grant to the reads, which are granted in
+// turn from freed shared entries. A granted write from an agent that holds only a read grant is
+// refused and keeps that grant.
+task automatic test_io_read_class();
+  int index;
+  int grants;
+
+  begin_test("io_read_class");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  use_pool = 1'b1;
+  wait_req_credits();
+  fill_shared(2400);
+  clear_logs();
+
+  for (int w = 0; w < RSV_IO; w++) begin
+    req_tx_q.push_back(mk_req(5'd16, REQ_IO_WRITE, 8'h10 + 8'(w), line_addr_of(2600 + w, SLICE),
+                              1'b0));
+  end
+  wait_trk_count(RSV_IO);
+  wait_cycles(4);
+  foreach (trk_req_log[i]) check(trk_req_log[i].req.rpool == RPOOL_IO0, "write pool");
+  check(pool_used[POOL_IO0] == TRK_CNT_W'(RSV_IO) && !pool_room[RPOOL_IO0], "write reserve full");
+
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h30, line_addr_of(2700, SLICE), 1'b0));
+  req_tx_q.push_back(mk_req(5'd17, REQ_IO_READ, 8'h31, line_addr_of(2701, SLICE), 1'b0));
+  wait_retry_count(2);
+  check(retry_log[0].msg.cls == CLS_IO_READ && retry_log[0].msg.tgt == 5'd16 &&
+        retry_log[1].msg.cls == CLS_IO_READ && retry_log[1].msg.tgt == 5'd17,
+        "reads retried in class IO read");
+
+  // A write entry frees: no grant, and the next write is accepted into it
+  pool_release(POOL_IO0);
+  wait_cycles(20);
+  check(count_retry(RTY_CREDIT_GRANT) == 0, "a freed write entry granted a read");
+  check(pool_room[RPOOL_IO0] && !pool_room[RPOOL_IO_READ], "room after the write entry freed");
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_WRITE, 8'h18, line_addr_of(2608, SLICE), 1'b0));
+  wait_trk_count(RSV_IO + 1);
+  index = find_trk_req(5'd16, 8'h18);
+  check(index >= 0 && !trk_req_log[index].req.msg.granted && !was_retried(5'd16, 8'h18),
+        "write not accepted at once");
+  check(pool_used[POOL_IO0] == TRK_CNT_W'(RSV_IO), "write charged outside its reserve");
+
+  // A shared entry frees: the read of agent 16 is granted
+  pool_release(POOL_SHARED);
+  wait_retry_count(3);
+  wait_cycles(4);
+  check(retry_log[2].msg.opcode == RTY_CREDIT_GRANT && retry_log[2].msg.cls == CLS_IO_READ &&
+        retry_log[2].msg.tgt == 5'd16, "grant of the read");
+
+  // Agent 16 tries to spend it on a write, which is refused, then on the read
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_WRITE, 8'h19, line_addr_of(2609, SLICE), 1'b1));
+  wait_cycles(10);
+  check(find_trk_req(5'd16, 8'h19) < 0, "write accepted on a read grant");
+  check(out_rsp_log.size() == 1 && out_rsp_log[0].msg.opcode == RSP_ERR &&
+        out_rsp_log[0].msg.tgt == 5'd16 && out_rsp_log[0].msg.txn == 8'h19, "write refused");
+  check(cancel_log.size() == 0, "the refused write cancelled the read's claim");
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h30, line_addr_of(2700, SLICE), 1'b1));
+  wait_trk_count(RSV_IO + 2);
+  index = find_trk_req(5'd16, 8'h30);
+  check(index >= 0 && trk_req_log[index].req.rpool == RPOOL_IO_READ, "granted read");
+
+  // Agent 17's read follows on the next shared entry
+  auto_grant = 1'b1;
+  pool_release(POOL_SHARED);
+  wait_trk_count(RSV_IO + 3);
+  wait_cycles(10);
+  index = find_trk_req(5'd17, 8'h31);
+  check(index >= 0 && trk_req_log[index].req.msg.granted, "agent 17 read");
+  grants = 0;
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) begin
+      grants++;
+      check(retry_log[i].msg.cls == CLS_IO_READ, "grant class");
+    end
+  end
+  check(grants == 2, $sformatf("%0d grants for two reads", grants));
+  check(retries_of[16][CLS_IO] == 0 && retries_of[17][CLS_IO] == 0, "a write was retried");
+  use_pool = 1'b0;
   end_test();
 endtask
 

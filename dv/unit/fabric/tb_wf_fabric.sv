@@ -9,6 +9,7 @@ module tb_wf_fabric;
   localparam int unsigned CH_RSP = 1;
   localparam int unsigned CH_DAT = 2;
   localparam int unsigned TIMEOUT = 200000;
+  localparam int unsigned NUM_RCLS = 4;
 
   // Clock, reset and cycle count
   logic clk;
@@ -40,6 +41,9 @@ module tb_wf_fabric;
   logic                          ing_trk_req_valid;
   ing_req_t                      ing_trk_req;
   logic         [NUM_RPOOLS-1:0] trk_ing_room;
+  logic         [NUM_RPOOLS-1:0] trk_ing_admit;
+  logic                          ing_trk_retry_valid;
+  req_pool_e                     ing_trk_retry_rpool;
   logic                          ing_trk_grant_valid;
   req_pool_e                     ing_trk_grant_rpool;
   logic                          ing_trk_cancel_valid;
@@ -132,6 +136,9 @@ module tb_wf_fabric;
       .ing_trk_req_valid   (ing_trk_req_valid),
       .ing_trk_req         (ing_trk_req),
       .trk_ing_room        (trk_ing_room),
+      .trk_ing_admit       (trk_ing_admit),
+      .ing_trk_retry_valid (ing_trk_retry_valid),
+      .ing_trk_retry_rpool (ing_trk_retry_rpool),
       .ing_trk_grant_valid (ing_trk_grant_valid),
       .ing_trk_grant_rpool (ing_trk_grant_rpool),
       .ing_trk_cancel_valid(ing_trk_cancel_valid),
@@ -280,7 +287,10 @@ module tb_wf_fabric;
     ))
       CLS_VICTIM: return RPOOL_VICTIM;
       CLS_COH: return RPOOL_COH;
-      default: return (src == 5'd16) ? RPOOL_IO0 : RPOOL_IO1;
+      default: begin
+        if (opcode == REQ_IO_READ) return RPOOL_IO_READ;
+        return (src == 5'd16) ? RPOOL_IO0 : RPOOL_IO1;
+      end
     endcase
   endfunction
 
@@ -495,6 +505,7 @@ module tb_wf_fabric;
   rsp_msg_t rsp_tx_q           [$];
   dat_msg_t dat_tx_q           [$];
   bit       retry_ready_random;
+  bit       retry_block;
 
   always @(negedge clk) begin
     fab_home_req_valid = 1'b0;
@@ -517,7 +528,7 @@ module tb_wf_fabric;
         dat_crd--;
       end
     end
-    fab_home_retry_ready = retry_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    fab_home_retry_ready = !retry_block && (retry_ready_random ? 1'($urandom_range(0, 1)) : 1'b1);
   end
 
   // A resend that the home must refuse: every other one for another slice, the rest, where the
@@ -545,10 +556,10 @@ module tb_wf_fabric;
   bit          spoil_grants;
   int unsigned grant_delay_max;
   req_msg_t    req_by_key      [bit  [12:0]];
-  req_msg_t    retried_q       [32]          [NUM_CLS] [$];
+  req_msg_t    retried_q       [32]          [NUM_RCLS] [$];
   regrant_t    regrant_q       [ $];
-  int unsigned retries_of      [32]          [NUM_CLS];
-  int unsigned grants_of       [32]          [NUM_CLS];
+  int unsigned retries_of      [32]          [NUM_RCLS];
+  int unsigned grants_of       [32]          [NUM_RCLS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -592,9 +603,10 @@ module tb_wf_fabric;
     end
   end
 
-  // Tracker model. The room signal comes from the test, or from the tracker's own pool accounting
+  // Tracker model. Room and admit come from the test, or from the tracker's own pool accounting
   // with entries released by the test.
   logic [NUM_RPOOLS-1:0] room;
+  logic [NUM_RPOOLS-1:0] admit;
   bit trk_ok_tab[TRK_ENTRIES][32];
   bit [BEATS-1:0] trk_beats_tab[TRK_ENTRIES];
   rsp_msg_t trk_rsp_q[$];
@@ -602,6 +614,7 @@ module tb_wf_fabric;
 
   bit use_pool;
   logic [NUM_RPOOLS-1:0] pool_room;
+  logic [NUM_RPOOLS-1:0] pool_admit;
   pool_e pool_alloc_pool;
   logic pool_rel_valid;
   pool_e pool_rel_pool;
@@ -621,21 +634,120 @@ module tb_wf_fabric;
       .grant_rpool  (ing_trk_grant_rpool),
       .cancel_valid (ing_trk_cancel_valid),
       .cancel_rpool (ing_trk_cancel_rpool),
+      .retry_valid  (ing_trk_retry_valid),
+      .retry_rpool  (ing_trk_retry_rpool),
       .rel_valid    (pool_rel_valid),
       .rel_pool     (pool_rel_pool),
       .hold_want    (1'b0),
       .hold_take    (),
       .hold_pool    (),
       .room         (pool_room),
+      .admit        (pool_admit),
       .used         (pool_used),
       .grant_rsv    (pool_grant_rsv),
       .grant_shr    (pool_grant_shr)
   );
 
-  assign trk_ing_room = use_pool ? pool_room : room;
+  assign trk_ing_room  = use_pool ? pool_room : room;
+  assign trk_ing_admit = use_pool ? pool_admit : room & admit;
 
   always @(posedge clk) begin
     if (rst_n && ing_trk_req_valid) pool_entries.push_back(pool_alloc_pool);
+  end
+
+  // Pool model, from the admission rules: entries in use per pool, claims of unspent grants and
+  // grants owed per retry pool. While the pool drives the ingress its room, admit and charges
+  // must match, and admissions beside owed grants are counted.
+  int m_used[NUM_POOLS];
+  int m_rsv[NUM_RPOOLS];
+  int m_shr[NUM_RPOOLS];
+  int m_owed[NUM_RPOOLS];
+  int unsigned admit_beside_owed;
+
+  function automatic pool_e m_own_pool(req_pool_e rpool);
+    case (rpool)
+      RPOOL_VICTIM: return POOL_VICTIM;
+      RPOOL_IO0: return POOL_IO0;
+      RPOOL_IO1: return POOL_IO1;
+      default: return POOL_SHARED;
+    endcase
+  endfunction
+
+  function automatic int m_own_free(req_pool_e rpool);
+    case (rpool)
+      RPOOL_VICTIM: return RSV_VICTIM - m_used[POOL_VICTIM] - m_rsv[rpool];
+      RPOOL_IO0: return RSV_IO - m_used[POOL_IO0] - m_rsv[rpool];
+      RPOOL_IO1: return RSV_IO - m_used[POOL_IO1] - m_rsv[rpool];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int m_shared_free();
+    int n;
+    n = POOL_SHARED_SIZE - m_used[POOL_SHARED];
+    foreach (m_shr[p]) n -= m_shr[p];
+    return n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (m_used[i]) m_used[i] = 0;
+      foreach (m_rsv[p]) begin
+        m_rsv[p]  = 0;
+        m_shr[p]  = 0;
+        m_owed[p] = 0;
+      end
+      admit_beside_owed = 0;
+    end else begin
+      req_pool_e rp;
+      pool_e charge;
+
+      if (use_pool) begin
+        for (int p = 0; p < NUM_RPOOLS; p++) begin
+          rp = req_pool_e'(p);
+          check(pool_room[p] == (m_own_free(rp) > 0 || m_shared_free() > 0), $sformatf(
+                "pool %0d room %0d, model %0d own and %0d shared free", p, pool_room[p],
+                m_own_free(rp), m_shared_free()));
+          check(pool_admit[p] == (m_own_free(rp) + m_shared_free() > m_owed[p]), $sformatf(
+                "pool %0d admit %0d, model %0d free and %0d owed", p, pool_admit[p],
+                m_own_free(rp) + m_shared_free(), m_owed[p]));
+        end
+      end
+
+      // Charge from the counts at the start of the cycle, then release, allocation, cancel, grant
+      charge = POOL_SHARED;
+      if (ing_trk_req_valid) begin
+        rp = ing_trk_req.rpool;
+        if (ing_trk_req.msg.granted) charge = (m_rsv[rp] > 0) ? m_own_pool(rp) : POOL_SHARED;
+        else charge = (m_own_free(rp) > 0) ? m_own_pool(rp) : POOL_SHARED;
+        if (use_pool) begin
+          check(pool_alloc_pool == charge, $sformatf(
+                "request of pool %0d charged to %0d, model %0d", rp, pool_alloc_pool, charge));
+          if (!ing_trk_req.msg.granted && m_owed[rp] > 0) admit_beside_owed++;
+        end
+      end
+      if (pool_rel_valid) m_used[pool_rel_pool]--;
+      if (ing_trk_req_valid) begin
+        rp = ing_trk_req.rpool;
+        m_used[charge]++;
+        if (ing_trk_req.msg.granted) begin
+          if (charge == POOL_SHARED) m_shr[rp]--;
+          else m_rsv[rp]--;
+        end
+      end
+      if (ing_trk_cancel_valid) begin
+        rp = ing_trk_cancel_rpool;
+        if (m_rsv[rp] > 0) m_rsv[rp]--;
+        else m_shr[rp]--;
+      end
+      if (ing_trk_grant_valid) begin
+        rp = ing_trk_grant_rpool;
+        m_owed[rp]--;
+        if (m_own_free(rp) > 0) m_rsv[rp]++;
+        else m_shr[rp]++;
+      end
+      if (ing_trk_retry_valid) m_owed[ing_trk_retry_rpool]++;
+    end
   end
 
   // Release one allocated entry of a pool
@@ -762,6 +874,7 @@ module tb_wf_fabric;
     dir_res_valid = 1'b0;
     dir_res = '0;
     room = '0;
+    admit = '1;
     use_pool = 1'b0;
     pool_rel_valid = 1'b0;
     pool_rel_pool = POOL_SHARED;
@@ -775,6 +888,7 @@ module tb_wf_fabric;
     foreach (trk_beats_tab[i]) trk_beats_tab[i] = '0;
     buf_block_bank = -1;
     retry_ready_random = 1'b0;
+    retry_block = 1'b0;
     buf_random = 1'b0;
     for (int c = 0; c < NUM_CLS; c++) begin
       req_crd_total[c] = 0;
@@ -845,6 +959,7 @@ module tb_wf_fabric;
     evc_snp_valid = 1'b0;
     evc_snp = '0;
     room = '0;
+    admit = '1;
     use_pool = 1'b0;
     pool_rel_valid = 1'b0;
     trk_egr_rsp_valid = 1'b0;
@@ -867,6 +982,8 @@ module tb_wf_fabric;
     test_request_errors_same_cycle();
     test_grant_cancel();
     test_retry_turns();
+    test_admit_beside_retried();
+    test_io_read_class();
     test_inbound_rsp();
     test_inbound_dat();
     test_inbound_dat_bank();

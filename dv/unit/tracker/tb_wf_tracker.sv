@@ -94,6 +94,9 @@ module tb_wf_tracker;
   logic ing_trk_req_valid;
   ing_req_t ing_trk_req;
   logic [NUM_RPOOLS-1:0] trk_ing_room;
+  logic [NUM_RPOOLS-1:0] trk_ing_admit;
+  logic ing_trk_retry_valid;
+  req_pool_e ing_trk_retry_rpool;
   logic ing_trk_grant_valid;
   req_pool_e ing_trk_grant_rpool;
   logic ing_trk_rsp_valid;
@@ -154,6 +157,9 @@ module tb_wf_tracker;
       .ing_trk_req_valid     (ing_trk_req_valid),
       .ing_trk_req           (ing_trk_req),
       .trk_ing_room          (trk_ing_room),
+      .trk_ing_admit         (trk_ing_admit),
+      .ing_trk_retry_valid   (ing_trk_retry_valid),
+      .ing_trk_retry_rpool   (ing_trk_retry_rpool),
       .ing_trk_grant_valid   (ing_trk_grant_valid),
       .ing_trk_grant_rpool   (ing_trk_grant_rpool),
       .ing_trk_rsp_valid     (ing_trk_rsp_valid),
@@ -322,6 +328,7 @@ module tb_wf_tracker;
   int held_exp;
   bit room_exp_valid;
   logic [NUM_RPOOLS-1:0] room_exp;
+  logic [NUM_RPOOLS-1:0] admit_exp;
   int sent_count;
   int seq_line;
   int progress_cyc;
@@ -332,6 +339,7 @@ module tb_wf_tracker;
   req_c wait_q[NUM_RPOOLS][$];
   ev_c granted_q[$];
   int grant_rr;
+  bit admit_turn;
 
   // Other model queues
   ev_c dir_pipe_q[$];
@@ -368,6 +376,7 @@ module tb_wf_tracker;
   int n_pulls;
   int n_bad_acks;
   int n_grants;
+  int n_admit_beside;
   int n_hu;
   int n_bypass;
   int n_upgrades;
@@ -492,6 +501,18 @@ module tb_wf_tracker;
       room[p] = model_own_room(p) || (shared_claim() < int'(POOL_SHARED_SIZE));
     end
     return room;
+  endfunction
+
+  // Admission: unclaimed entries the pool may use against the retried requests owed a grant
+  function automatic logic [NUM_RPOOLS-1:0] model_admit();
+    logic [NUM_RPOOLS-1:0] admit;
+    int free;
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      free = int'(POOL_SHARED_SIZE) - shared_claim();
+      if (model_own_size(p) != 0) free += model_own_size(p) - m_used[model_own_pool(p)] - m_gr[p];
+      admit[p] = free > wait_q[p].size();
+    end
+    return admit;
   endfunction
 
   // Directory decision table, one row of the protocol specification per branch. Holders
@@ -715,6 +736,8 @@ module tb_wf_tracker;
     ing_trk_req = '0;
     ing_trk_grant_valid = 1'b0;
     ing_trk_grant_rpool = RPOOL_VICTIM;
+    ing_trk_retry_valid = 1'b0;
+    ing_trk_retry_rpool = RPOOL_VICTIM;
     ing_trk_rsp_valid = 1'b0;
     ing_trk_rsp = '0;
     ing_datchk_id = '0;
@@ -801,7 +824,7 @@ module tb_wf_tracker;
         r.rpool = RPOOL_COH;
       end else begin
         r.op = REQ_IO_READ;
-        r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
+        r.rpool = RPOOL_IO_READ;
       end
       enqueue(r, agent, line);
       seq_line++;
@@ -809,16 +832,20 @@ module tb_wf_tracker;
     end
   endtask
 
-  // Ingress model: admission by room, retry into a per-pool wait queue, credit grants
+  // Ingress model: admission by the admit flags, retry into a per-pool wait queue, credit grants
   task automatic drive_ingress();
     req_c r;
     ev_c  e;
     ing_trk_req_valid   = 1'b0;
     ing_trk_grant_valid = 1'b0;
+    ing_trk_retry_valid = 1'b0;
 
-    // Grant to a waiting request of the next pool with room
+    // Grant to a waiting request of the next pool with room. A new request that may be admitted
+    // takes every other turn, as in the ingress.
+    admit_turn = !admit_turn;
     for (int k = 0; k < NUM_RPOOLS; k++) begin
       int p = (grant_rr + k) % NUM_RPOOLS;
+      if (admit_turn && new_q.size() != 0 && trk_ing_admit[new_q[0].rpool]) break;
       if (wait_q[p].size() != 0 && trk_ing_room[p]) begin
         ing_trk_grant_valid = 1'b1;
         ing_trk_grant_rpool = req_pool_e'(p);
@@ -839,9 +866,11 @@ module tb_wf_tracker;
       r = e.r;
     end else if (new_q.size() != 0 && !ing_trk_grant_valid) begin
       r = new_q[0];
-      if (wait_q[r.rpool].size() != 0 || !trk_ing_room[r.rpool]) begin
+      if (!trk_ing_admit[r.rpool]) begin
         void'(new_q.pop_front());
         wait_q[r.rpool].push_back(r);
+        ing_trk_retry_valid = 1'b1;
+        ing_trk_retry_rpool = r.rpool;
         r = null;
       end else begin
         void'(new_q.pop_front());
@@ -857,6 +886,7 @@ module tb_wf_tracker;
       ing_trk_req.msg.granted = r.granted;
       ing_trk_req.cls = (r.rpool == RPOOL_VICTIM) ? CLS_VICTIM
           : (r.rpool == RPOOL_COH) ? CLS_COH : CLS_IO;
+      if (!r.granted && wait_q[r.rpool].size() != 0) n_admit_beside++;
       ing_trk_req.rpool = r.rpool;
       r.acc_cyc = cyc;
       reqs.push_back(r);
@@ -1638,6 +1668,7 @@ module tb_wf_tracker;
     // Room against the pool model
     if (room_exp_valid) begin
       check(trk_ing_room == room_exp, $sformatf("room %b, model %b", trk_ing_room, room_exp));
+      check(trk_ing_admit == admit_exp, $sformatf("admit %b, model %b", trk_ing_admit, admit_exp));
     end
 
     // Protocol errors
@@ -1794,6 +1825,7 @@ module tb_wf_tracker;
     held_exp = m_held;
     held_exp_valid = 1'b1;
     room_exp = model_room();
+    admit_exp = model_admit();
     room_exp_valid = 1'b1;
 
     check_liveness();
@@ -1919,7 +1951,7 @@ module tb_wf_tracker;
       step();
       if (sent_count >= k_req_total && new_q.size() == 0 && granted_q.size() == 0
           && wait_q[0].size() == 0 && wait_q[1].size() == 0 && wait_q[2].size() == 0
-          && wait_q[3].size() == 0 && trk_ras_active == '0 && reqs.size() == sent_count) begin
+          && wait_q[3].size() == 0 && wait_q[4].size() == 0 && trk_ras_active == '0 && reqs.size() == sent_count) begin
         break;
       end
     end
@@ -1960,6 +1992,7 @@ module tb_wf_tracker;
     n_pulls = 0;
     n_bad_acks = 0;
     n_grants = 0;
+    n_admit_beside = 0;
     n_hu = 0;
     n_bypass = 0;
     n_upgrades = 0;
@@ -1975,9 +2008,9 @@ module tb_wf_tracker;
       tests_passed++;
       $display("PASS %s", test_name);
       $display(
-          "  requests %0d, chained %0d, heads behind answered entries %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d, holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
+          "  requests %0d, chained %0d, heads behind answered entries %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d (admissions beside them %0d), holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
           reqs.size(), n_chained, n_answered_head, n_bypass, n_killed, n_killed_spec, n_drops,
-          n_plain_reads, n_writes, n_pulls, n_bad_acks, n_grants, n_hu, n_upgrades, n_upg_fail,
+          n_plain_reads, n_writes, n_pulls, n_bad_acks, n_grants, n_admit_beside, n_hu, n_upgrades, n_upg_fail,
           n_evc, n_evc_streak);
     end else begin
       tests_failed++;
@@ -2161,9 +2194,11 @@ module tb_wf_tracker;
     apply_reset(3);
     repeat (600) step();
     peak = int'(trk_ras_active);
-    check(peak == int'(POOL_SHARED_SIZE) + RSV_VICTIM + 2 * RSV_IO, $sformatf(
+    // I/O reads take shared entries only, so the I/O write reserves stay free
+    check(peak == int'(POOL_SHARED_SIZE) + RSV_VICTIM, $sformatf(
           "%0d entries in use when full", peak));
-    check(trk_ing_room == '0, "room with every pool full");
+    check(trk_ing_room == NUM_RPOOLS'((1 << RPOOL_IO0) | (1 << RPOOL_IO1)),
+          $sformatf("room %b with every pool but the I/O writes full", trk_ing_room));
     check(wait_q[RPOOL_COH].size() != 0 && wait_q[RPOOL_VICTIM].size() != 0,
           "retried requests waiting");
     k_hold = 1'b0;
@@ -2553,7 +2588,8 @@ module tb_wf_tracker;
     k_evc_life_max = 400;
     apply_reset(3);
     repeat (600) step();
-    check(trk_ing_room == '0, "room with every pool full");
+    check(trk_ing_room == NUM_RPOOLS'((1 << RPOOL_IO0) | (1 << RPOOL_IO1)),
+          $sformatf("room %b with every pool but the I/O writes full", trk_ing_room));
     check(n_evc > int'(RSV_EVICT), "evictions beyond the reserve");
     k_hold = 1'b0;
     wait_idle(100000);
