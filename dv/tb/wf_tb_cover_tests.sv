@@ -297,14 +297,6 @@ module wf_tb_cover_tests
   endtask
 
   // Dispatch
-  initial begin
-    string reason;
-    wait (tb_test_started);
-    if (owns(tb_test_name)) begin
-      tb_test_owners++;
-      run(tb_test_name, reason);
-      tb_test_end(reason);
-    end
-  end
+  `WF_TB_DISPATCH(owns(tb_test_name))
 
 endmodule

@@ -1143,15 +1143,7 @@ module wf_tb_ras_tests
   endtask
 
   // Dispatch
-  initial begin
-    string reason;
-    wait (tb_test_started);
-    if (owned) begin
-      tb_test_owners++;
-      run(tb_test_name, reason);
-      tb_test_end(reason);
-    end
-  end
+  `WF_TB_DISPATCH(owned)
 
   // Grants spent on refused and malformed requests
 

@@ -1724,14 +1724,6 @@ module wf_tb_tests_ext
   endtask
 
   // Dispatch
-  initial begin
-    string reason;
-    wait (tb_test_started);
-    if (owned) begin
-      tb_test_owners++;
-      run(tb_test_name, reason);
-      tb_test_end(reason);
-    end
-  end
+  `WF_TB_DISPATCH(owned)
 
 endmodule
