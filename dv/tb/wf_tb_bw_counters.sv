@@ -118,6 +118,17 @@ module wf_tb_bw_counters
     clear();
   end
 
+  // Outbound DAT credits the home holds, seen at the port, so that the count also works with a
+  // unit replaced by its netlist
+  int home_dat_credits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) home_dat_credits <= 0;
+    else
+      home_dat_credits <= home_dat_credits + int'(tb_top.fab_home_dat_crd) -
+          int'(tb_top.home_fab_dat_valid);
+  end
+
   function automatic void note_max(inout int max_seen, input int value);
     if (value > max_seen) max_seen = value;
   endfunction
@@ -148,7 +159,7 @@ module wf_tb_bw_counters
       if (tb_top.fab_home_dat_valid) dat_in_beats++;
       if (tb_top.u_fabric.dat_crd == 0) dat_in_credit_empty++;
       if (tb_top.home_fab_dat_valid) dat_out_beats++;
-      if (tb_top.u_dut.u_egress.dat_crd_count == '0 && tb_top.u_dut.trk_egr_dat_valid)
+      if (home_dat_credits == 0 && tb_top.u_dut.trk_egr_dat_valid)
         dat_out_credit_stall++;
       if (tb_top.home_fab_rsp_valid) rsp_out_msgs++;
 
