@@ -52,7 +52,7 @@ module wf_trk_pool
   localparam int unsigned OWED_W = AGENT_TXN_W + $clog2(NUM_CACHE_AGENTS) + 1;
   localparam int unsigned MARGIN_W = OWED_W + 2;
   localparam int ADMIT_BIAS = 2 * STEP_BIAS;
-  localparam int unsigned ADMIT_STEPS = 13;
+  localparam int unsigned ADMIT_STEPS = 12;
   localparam int unsigned ADMIT_STEP_W = 4;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
@@ -75,8 +75,9 @@ module wf_trk_pool
   logic [STEPS-1:0] own_below[NUM_RPOOLS];
   logic [STEPS-1:0] shared_below;
   logic [STEP_W-1:0] own_step[NUM_RPOOLS];
-  logic [STEP_W-1:0] own_step_n[NUM_RPOOLS];
   logic [STEP_W-1:0] shared_step;
+  logic [NUM_RPOOLS-1:0] grant_to_own;
+  logic [NUM_RPOOLS-1:0] grant_to_other;
   logic alloc_own;
   logic alloc_same_rsv;
   logic cancel_rsv;
@@ -103,18 +104,6 @@ module wf_trk_pool
       default: return '0;
     endcase
   endfunction
-
-  // Charge of this cycle's allocation, from the claims at the start of the cycle
-  always_comb begin
-    alloc_pool = POOL_SHARED;
-    if (alloc_granted) begin
-      if (rsv_q[alloc_rpool] != '0) begin
-        alloc_pool = own_pool(alloc_rpool);
-      end
-    end else if (used_q[own_pool(alloc_rpool)] + rsv_q[alloc_rpool] < own_size(alloc_rpool)) begin
-      alloc_pool = own_pool(alloc_rpool);
-    end
-  end
 
   // Eviction hold. It leaves room for an allocation and a grant in this cycle whether or not
   // they come, and ignores this cycle's release, so the check needs only registered counts and
@@ -162,6 +151,19 @@ module wf_trk_pool
     end
   end
 
+  // Charge of this cycle's allocation, from the claims at the start of the cycle. The compares
+  // come from registers, so the request's pool only selects among them.
+  always_comb begin
+    alloc_pool = POOL_SHARED;
+    if (alloc_granted) begin
+      if (rsv_q[alloc_rpool] != '0) begin
+        alloc_pool = own_pool(alloc_rpool);
+      end
+    end else if (own_below[alloc_rpool][STEP_BIAS]) begin
+      alloc_pool = own_pool(alloc_rpool);
+    end
+  end
+
   assign alloc_own = alloc_valid && (alloc_pool != POOL_SHARED);
   assign alloc_same_rsv = alloc_own && alloc_granted && (alloc_rpool == cancel_rpool);
   assign cancel_rsv = cancel_valid && (rsv_q[cancel_rpool] > TRK_CNT_W'(alloc_same_rsv));
@@ -184,25 +186,29 @@ module wf_trk_pool
   // The eviction release is registered, so it joins the early terms
   assign evc_rel_shared = evc_rel_valid && (evc_rel_pool == POOL_SHARED);
 
+  // Shared steps leave the grant out, and the grant's claim picks between neighbouring compares
+  // at the end, since it is the latest term
   always_comb begin
     shared_step = STEP_W'(STEP_BIAS) - STEP_W'(evc_rel_shared)
         + STEP_W'(alloc_valid && !alloc_granted && !alloc_own)
         - STEP_W'(rel_valid && (rel_pool == POOL_SHARED)) - STEP_W'(cancel_shr)
-        + STEP_W'(grant_to_shr) + STEP_W'(hold_take && (hold_pool == POOL_SHARED));
+        + STEP_W'(hold_take && (hold_pool == POOL_SHARED));
     for (int p = 0; p < NUM_RPOOLS; p++) begin
-      own_step_n[p] = own_step[p] + STEP_W'(grant_to_rsv && (grant_rpool == req_pool_e'(p)));
-      room_n[p] = own_below[p][own_step_n[p]] || shared_below[shared_step];
+      grant_to_own[p] = grant_to_rsv && (grant_rpool == req_pool_e'(p));
+      room_n[p] = (grant_to_own[p] ? own_below[p][own_step[p]+1] : own_below[p][own_step[p]]) ||
+          (grant_to_shr ? shared_below[shared_step+1] : shared_below[shared_step]);
     end
   end
 
   // Admission for the next cycle. A grant takes one claim and one owed grant of its own pool, so
-  // it leaves that pool's margin as it was.
+  // it leaves that pool's margin as it was, and takes one more shared entry from every other pool
+  // when it claims a shared one.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
-      admit_step[p] = ADMIT_STEP_W'(own_step_n[p]) + ADMIT_STEP_W'(shared_step)
-          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
-          - ADMIT_STEP_W'(grant_valid && (grant_rpool == req_pool_e'(p)));
-      admit_n[p] = admit_above[p][admit_step[p]];
+      grant_to_other[p] = grant_to_shr && (grant_rpool != req_pool_e'(p));
+      admit_step[p] = ADMIT_STEP_W'(own_step[p]) + ADMIT_STEP_W'(shared_step)
+          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)));
+      admit_n[p] = grant_to_other[p] ? admit_above[p][admit_step[p]+1] : admit_above[p][admit_step[p]];
       owed_n[p] = owed_q[p] + OWED_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
           - OWED_W'(grant_valid && (grant_rpool == req_pool_e'(p)));
     end
