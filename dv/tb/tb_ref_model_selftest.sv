@@ -879,11 +879,12 @@ module tb_ref_model_selftest;
 
   // MD: with INJECT.META armed, a miss that decides from memory metadata finds its holders
   // unknown; a read granted from memory without the broadcast is refused
-  function automatic void md_meta_injected(bit broadcast_sent);
+  function automatic void md_meta_injected(bit broadcast_sent, bit bad_line = 0);
     wf_ref_read rd;
     wf_ref_read rd2;
     start(1'b0);
-    model.meta_armed = 1'b1;
+    if (bad_line) model.meta_bad_lines[LINE_A] = 1'b1;
+    else model.meta_armed = 1'b1;
     at(0);
     req(1, REQ_READ_SHARED, LINE_A, 5);
     at(3);
@@ -957,6 +958,17 @@ module tb_ref_model_selftest;
       at(80);
       rsp_in(2, RSP_COMP_ACK, 11);
     end
+  endfunction
+
+  // INJECT.WQ_BE hit the line's write-queue entry, so its next memory write carries WUSER on
+  // both beats
+  function automatic void wq_be_poisoned_write(logic [1:0] wuser);
+    build_shared(1, 0);
+    model.wq_be_lines[LINE_A] = 1'b1;
+    at(70);
+    mem_write(LINE_A, DATA_DIRTY, wuser);
+    at(90);
+    model.on_axi_b(LINE_A);
   endfunction
 
   initial begin
@@ -1094,6 +1106,18 @@ module tb_ref_model_selftest;
 
     upgrade_from_owner();
     expect_errors("Upgrade from the recorded owner", 0);
+
+    wq_be_poisoned_write(2'b11);
+    expect_errors("write-queue enable error, written with both beats poisoned", 0);
+    wq_be_poisoned_write(2'b00);
+    expect_errors("write-queue enable error, written clean", 1,
+                  "WUSER poison 00 on its beats, expected 11");
+
+    md_meta_injected(1, 1);
+    expect_errors("MD: metadata left bad in memory, broadcast then memory", 0);
+    md_meta_injected(0, 1);
+    expect_errors("MD: metadata left bad in memory, granted from the metadata", 4,
+                  "holders_unknown");
 
     if (scenario_failures == 0)
       $display("RESULT ref_model_selftest PASS (%0d scenarios)", scenarios);
