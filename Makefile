@@ -137,8 +137,8 @@ formal-%:
 # Planted faults run against their tests, and the equivalence proofs of those that no test can kill
 mutants: mutants-run mutants-eqy
 
-mutants-run: $(UNIT_TESTS:%=build-unit-%)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
+mutants-run:
+	+BUILD=$(BUILD) dv/mutants/run.sh
 
 mutants-eqy:
 	BUILD=$(BUILD) dv/mutants/eqy.sh
