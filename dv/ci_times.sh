@@ -35,10 +35,24 @@ top_rows() {
   rows+=("  $count $variant tests||$seconds")
 }
 
+# The mutants' testbench builds, summed over their copies, and the runs as the rest of the part
+mutant_rows() {
+  local logs builds total
+  logs=$(ls "$build"/mutants/*/build.log 2> /dev/null)
+  builds=$(cat $logs /dev/null | sed -n 's/^\(verilate\|compile\): [0-9.]* s wall, \([0-9.]*\) s user, \([0-9.]*\) s system/\2 \3/p' |
+    awk '{s += $1 + $2} END {print s + 0}')
+  total=$(awk -F'|' '$1 == "mutants-run" {print $3}' <(printf '%s\n' "${rows[@]}"))
+  rows+=("  $(wc -w <<< "$logs") mutant builds||$builds")
+  rows+=("  mutant and clean runs||$(awk -v t="${total:-0}" -v b="$builds" 'BEGIN {print t - b}')")
+}
+
 make_part() {
   part "$1" make --no-print-directory BUILD="$build" JOBS="$jobs" TOP_JOBS="$jobs" "$@"
 }
 
+make_part mutants-run
+mutant_rows
+make_part mutants-eqy
 make_part lint
 make_part elab
 make_part ref-model-selftest
@@ -47,8 +61,6 @@ make_part top-tests
 top_rows sf
 top_rows md
 make_part coverage
-make_part mutants-run
-make_part mutants-eqy
 make_part formal
 
 {
