@@ -33,7 +33,10 @@ rm -rf "$generated"
 # of C++ in one function. gcc takes about four times as long over such a function at -Os as at -O0,
 # and the tests spend their time in the design, not in these functions, so we build the coroutine
 # files without optimization and without the precompiled header, which carries the optimized flags.
+# OPT_FAST, when set, replaces -Os for the other files, for a build that is compiled once for a short
+# run.
 : > "$obj/unoptimized.mk"
+[[ -n "${OPT_FAST:-}" ]] && echo "OPT_FAST := $OPT_FAST" >> "$obj/unoptimized.mk"
 for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
   name=$(basename "$file" .cpp)
   printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST :=\n' "$name" "$name" >> "$obj/unoptimized.mk"

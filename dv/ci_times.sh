@@ -50,18 +50,17 @@ make_part() {
   part "$1" make --no-print-directory BUILD="$build" JOBS="$jobs" TOP_JOBS="$jobs" "$@"
 }
 
-make_part mutants-run
-mutant_rows
-make_part mutants-eqy
-make_part lint
-make_part elab
-make_part ref-model-selftest
-make_part unit-tests
-make_part top-tests
-top_rows sf
-top_rows md
-make_part coverage
-make_part formal
+# PARTS picks some of them, for example to time two parts side by side in two build folders
+for name in ${PARTS:-mutants-run mutants-eqy lint elab ref-model-selftest unit-tests top-tests coverage formal}; do
+  make_part "$name"
+  case $name in
+    mutants-run) mutant_rows ;;
+    top-tests)
+      top_rows sf
+      top_rows md
+      ;;
+  esac
+done
 
 {
   printf '%-24s %10s %10s\n' part "wall s" "CPU s"

@@ -58,11 +58,13 @@ new_copy() {
   cp -r "$tree/rtl" "$tree/dv" "$tree/sw" "$tree/syn" "$tree/Makefile" "$tree/README.md" "$1"/
 }
 
-# A unit testbench built from a copy, without coverage, which a kill does not need
+# A unit testbench built from a copy, without coverage, which a kill does not need. A mutant run is
+# short, so we compile at -O1 and in larger files, which takes about half the time of the unit
+# build and runs as fast.
 build_unit() {
   local copy=$1 unit=$2
-  (cd "$copy" && JOBS=0 timeout 1800 dv/build_tb.sh "$copy/obj" dv/coverage/tb.vlt -f "dv/unit/$unit/$unit.f" \
-    --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
+  (cd "$copy" && JOBS=0 OPT_FAST=-O1 timeout 1800 dv/build_tb.sh "$copy/obj" --output-split 20000 \
+    dv/coverage/tb.vlt -f "dv/unit/$unit/$unit.f" --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
 }
 
 # The unit's own pass line, as make run-unit asks for it
