@@ -25,12 +25,11 @@ all: lint elab test
 
 # The checks of make ci, side by side. Coverage merges what the tests leave behind, so it waits for
 # them. The two top-level builds head the longest chain (build, tests, coverage), so they share one
-# compile job per core, and the MD build takes over those of SF once SF is built. The mutants build
-# one testbench per unit and take their compile jobs and runs from this make's slots, so they fill
-# the cores that the other checks leave idle. Make hands out its slots in the order of the goals and
-# prerequisites, so the mutants and the top-level tests start first. With -k a failing check does
-# not stop the others, and the run still fails.
-CI_CHECKS ?= mutants test formal lint elab coverage
+# compile job per core, and the MD build takes over those of SF once SF is built. Make hands out its
+# slots in the order of the goals and prerequisites, so the top-level tests come first. The mutants
+# build one testbench per unit and take their compile jobs and runs from the slots that the other
+# checks leave free. With -k a failing check does not stop the others, and the run still fails.
+CI_CHECKS ?= test mutants formal lint elab coverage
 
 ci:
 	$(MAKE) -k -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=$(CI_SLOTS) $(CI_CHECKS)
