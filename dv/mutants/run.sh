@@ -26,10 +26,13 @@ locate() {
 
 # The row's line written so that the copy takes the new text only in a run given +mutant_<id>, and
 # the old text otherwise. Prints nothing for a line of another form, which then gets a copy of its own.
+# The switch is a package bit set once from the plusarg, because a $test$plusargs in the expression
+# would scan the arguments at every evaluation and made the memory interface's runs five times
+# slower.
 switched() {
   OLD=$1 NEW=$2 ID=$3 perl -e '
     my ($old, $new, $id) = @ENV{qw(OLD NEW ID)};
-    my $on = "\$test\$plusargs(\"mutant_$id\")";
+    my $on = "wf_mutant_pkg::${id}_on";
     my $lhs = qr/[A-Za-z_][\w.]*(?:\[[^\]]*\])*(?:\.\w+(?:\[[^\]]*\])*)*/;
     if ($old =~ /^assign\s+($lhs)\s*=\s*(.*);$/) {
       my ($target, $was) = ($1, $2);
@@ -63,8 +66,9 @@ new_copy() {
 # build and runs as fast.
 build_unit() {
   local copy=$1 unit=$2
+  shift 2
   (cd "$copy" && JOBS=0 OPT_FAST=-O1 timeout 1800 dv/build_tb.sh "$copy/obj" --output-split 20000 \
-    dv/coverage/tb.vlt -f "dv/unit/$unit/$unit.f" --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
+    dv/coverage/tb.vlt "$@" -f "dv/unit/$unit/$unit.f" --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
 }
 
 # The unit's own pass line, as make run-unit asks for it
@@ -86,11 +90,12 @@ declare -A first_failure=(
 
 # Runs a unit testbench in a copy. A run that prints one of those lines is stopped there, because its
 # test can no longer pass, and a mutant that stalls the unit would otherwise wait for the watchdog.
+# The log is written line by line so that the line is seen when it is printed.
 run_unit() {
   local copy=$1 unit=$2 log=$3 pid status
   shift 3
   rm -f "$log.stopped"
-  (cd "$copy" && exec timeout 1800 obj/tb "$@") > "$log" 2>&1 &
+  (cd "$copy" && exec timeout 1800 stdbuf -oL obj/tb "$@") > "$log" 2>&1 &
   pid=$!
   if [[ -n "${first_failure[$unit]:-}" ]]; then
     (tail -n +1 --pid="$pid" -F "$log" 2> /dev/null | grep -qm1 -E "${first_failure[$unit]}" &&
@@ -120,10 +125,13 @@ if [[ "${1:-}" == --build ]]; then
   unit=$2
   copy=$build/$unit
   new_copy "$copy"
+  echo "package wf_mutant_pkg;" > "$copy/wf_mutant_pkg.sv"
   while IFS=$'\t' read -r id file line old new test text; do
     put_line "$copy" "$file" "$line" "$text"
+    echo "  bit ${id}_on = \$test\$plusargs(\"mutant_$id\");" >> "$copy/wf_mutant_pkg.sv"
   done < <(awk -F'\t' -v unit="$unit" '$6 == unit && $7 != ""' "$build/rows.tsv")
-  build_unit "$copy" "$unit" && touch "$copy/built"
+  echo "endpackage" >> "$copy/wf_mutant_pkg.sv"
+  build_unit "$copy" "$unit" wf_mutant_pkg.sv && touch "$copy/built"
   exit 0
 fi
 
@@ -202,7 +210,9 @@ grep '^M' "$table" | while IFS=$'\t' read -r id file line class old new test; do
   [[ -n "$rank" ]] && printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$old" "$new" "$test"
 done | sort -t$'\t' -k1,1n -s | cut -f2- > "$build/drawn.tsv"
 
+# A line that two rows share is switched for the first of them only
 : > "$build/rows.tsv"
+declare -A taken
 while IFS=$'\t' read -r id file line old new test; do
   line=$(locate "$file" "$line" "$old")
   if [[ -z "$line" ]]; then
@@ -210,7 +220,10 @@ while IFS=$'\t' read -r id file line old new test; do
     continue
   fi
   text=""
-  [[ "$test" != top:* ]] && text=$(switched "$old" "$new" "$id")
+  if [[ "$test" != top:* && -z "${taken[$test:$file:$line]:-}" ]]; then
+    text=$(switched "$old" "$new" "$id")
+    [[ -n "$text" ]] && taken[$test:$file:$line]=$id
+  fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" "$text" >> "$build/rows.tsv"
 done < "$build/drawn.tsv"
 
