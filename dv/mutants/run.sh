@@ -243,7 +243,7 @@ done < "$build/drawn.tsv"
     fi
     printf '\t+@"%s" --row %s\n' "$self" "$id"
   done < "$build/rows.tsv"
-  echo ".PHONY: all $(cut -f1 "$build/rows.tsv" | paste -sd' ')"
+  echo ".PHONY: all $(cut -f1 "$build/rows.tsv" | paste -sd' ') $(awk -F'\t' '$7 != "" {print "build-" $6, "base-" $6}' "$build/rows.tsv" | sort -u | paste -sd' ')"
 } > "$build/rows.mk"
 export BUILD="$build_root"
 if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
