@@ -23,13 +23,12 @@ CI_SLOTS  ?= $(shell nproc)
 
 all: lint elab test
 
-# The checks of make ci, side by side. The mutants start once the clean unit testbenches are built,
-# because each mutant recompiles only what its change touches in a copy of them. Coverage merges what
-# the tests leave behind, so it waits for them. The two top-level builds head the longest chain
-# (build, tests, coverage), so they share one compile job per core, and the MD build takes over
-# those of SF once SF is built. Make hands out its slots in the order of the goals and
-# prerequisites, so the top-level tests come first and the unit builds that the mutants wait for
-# next. With -k a failing check does not stop the others, and the run still fails.
+# The checks of make ci, side by side. Coverage merges what the tests leave behind, so it waits for
+# them. The two top-level builds head the longest chain (build, tests, coverage), so they share one
+# compile job per core, and the MD build takes over those of SF once SF is built. Make hands out its
+# slots in the order of the goals and prerequisites, so the top-level tests come first. The mutants
+# build one testbench per unit and take their compile jobs and runs from the slots that the other
+# checks leave free. With -k a failing check does not stop the others, and the run still fails.
 CI_CHECKS ?= test mutants formal lint elab coverage
 
 ci:
@@ -137,8 +136,8 @@ formal-%:
 # Planted faults run against their tests, and the equivalence proofs of those that no test can kill
 mutants: mutants-run mutants-eqy
 
-mutants-run: $(UNIT_TESTS:%=build-unit-%)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
+mutants-run:
+	+BUILD=$(BUILD) dv/mutants/run.sh
 
 mutants-eqy:
 	BUILD=$(BUILD) dv/mutants/eqy.sh

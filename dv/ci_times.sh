@@ -35,21 +35,32 @@ top_rows() {
   rows+=("  $count $variant tests||$seconds")
 }
 
+# The mutants' testbench builds, summed over their copies, and the runs as the rest of the part
+mutant_rows() {
+  local logs builds total
+  logs=$(ls "$build"/mutants/*/build.log 2> /dev/null)
+  builds=$(cat $logs /dev/null | sed -n 's/^\(verilate\|compile\): [0-9.]* s wall, \([0-9.]*\) s user, \([0-9.]*\) s system/\2 \3/p' |
+    awk '{s += $1 + $2} END {print s + 0}')
+  total=$(awk -F'|' '$1 == "mutants-run" {print $3}' <(printf '%s\n' "${rows[@]}"))
+  rows+=("  $(wc -w <<< "$logs") mutant builds||$builds")
+  rows+=("  mutant and clean runs||$(awk -v t="${total:-0}" -v b="$builds" 'BEGIN {print t - b}')")
+}
+
 make_part() {
   part "$1" make --no-print-directory BUILD="$build" JOBS="$jobs" TOP_JOBS="$jobs" "$@"
 }
 
-make_part lint
-make_part elab
-make_part ref-model-selftest
-make_part unit-tests
-make_part top-tests
-top_rows sf
-top_rows md
-make_part coverage
-make_part mutants-run
-make_part mutants-eqy
-make_part formal
+# PARTS picks some of them, for example to time two parts side by side in two build folders
+for name in ${PARTS:-mutants-run mutants-eqy lint elab ref-model-selftest unit-tests top-tests coverage formal}; do
+  make_part "$name"
+  case $name in
+    mutants-run) mutant_rows ;;
+    top-tests)
+      top_rows sf
+      top_rows md
+      ;;
+  esac
+done
 
 {
   printf '%-24s %10s %10s\n' part "wall s" "CPU s"
