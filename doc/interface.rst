@@ -1007,7 +1007,8 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
      - AXI traffic
    * - Read-type head allocated with no earlier request to the line
      - One line read (ARLEN 1), as in SF. On a directory-cache miss its RUSER metadata decides
-       the request, and no other read is issued for the decision
+       the request, or confirms its provisional install, and no other read is issued for the
+       decision
    * - Read-type head (READ_SHARED, READ_UNIQUE, IO_READ or ATOMIC) with no read in flight
        when its first pass misses the directory cache, because it was woken from its chain, or
        its speculative read was cancelled, or was dropped and has ended
@@ -1051,6 +1052,47 @@ broadcasts. Each of these is logged as ERR_META, and the overflow once more when
 A data write answered with an error is logged as ERR_AXI_WR and not sent again. When its
 transaction left the line in I, that write was the only record of the new state, so memory may
 keep the line's older state.
+
+Commit points
+-------------
+
+A transaction commits once, and the testbench checks it against the reference model at that
+point. The commit is reported on signals inside ``wf_home`` between the directory pipeline and
+the tracker, which the snoop engine and the memory interface also read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dir_res_valid``
+     - 1
+     - A D3 result is present
+   * - ``dir_res``
+     - ``dir_result_t``
+     - The lookup's request, directory location, previous state and decision
+   * - ``dir_res_prov``
+     - 1
+     - Qualifies ``dir_res_valid``. The result is a provisional install (MD only, zero in SF)
+   * - ``dir_confirm_valid``
+     - 1
+     - A provisional result is confirmed by its metadata (MD only)
+   * - ``dir_confirm_id``
+     - 7
+     - The tracker entry whose provisional result commits
+
+A result with ``dir_res_prov`` low commits at its D3. A result with ``dir_res_prov`` high does
+not commit yet. It is held against its tracker entry, and the transaction commits either at a
+confirmation naming that entry, with the fields of the held result, or at the entry's next
+result, which has ``dir_res_prov`` low and replaces the held one. Exactly one of the two
+follows every provisional result. A provisional result always decides from state I, sends no
+snoop and no message, and its COMP_DATA leaves only after the commit. A confirmation never
+falls in the same cycle as a result for the same entry, and in every other combination the
+commits of one cycle belong to different lines. A confirmation comes at least three cycles
+after the metadata word reaches the pipeline (``mem_dir_meta_valid``) and at least two cycles
+after the provisional D3.
 
 Timing
 ------
@@ -1412,7 +1454,7 @@ Event counters (``perf_event_e``). Each counts cycles in which any unit reports 
      - A lookup commits on a directory hit
    * - 4
      - DIR_MISS
-     - A lookup commits on a miss
+     - A lookup commits on a miss, or installs provisionally (its replay is not counted again)
    * - 5
      - SNP_FWD
      - A forward is sent

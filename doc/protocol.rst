@@ -479,20 +479,22 @@ D2 takes the line's previous state from the first of these that holds it:
 2. the writeback queue, while the line's entry waits for its B there;
 3. the metadata of the head's own memory read.
 
-A lookup that finds none of them yet is a miss that waits. It emits no D3
-result, writes nothing and keeps its read. When that read's metadata is in,
-the lookup re-enters D0 ahead of parked replays and new heads, decides with
-the metadata and installs its entry at that pass's D3. Waiting is not a
-park: the lookup holds no place in the park table, and a streaming miss
-costs exactly one AXI read per line. The tracker sees a single commit,
-because the first pass never reaches it.
+A lookup that finds none of them yet has no state to decide with. A
+read-type head whose own line read is still in flight then installs
+provisionally (see `Provisional install`_), and any other such lookup
+waits. A waiting lookup emits no D3 result, writes nothing and keeps its
+read. When that read's metadata is in, the lookup re-enters D0 ahead of
+parked replays and new heads, decides with the metadata and installs its
+entry at that pass's D3. Waiting is not a park: the lookup holds no place
+in the park table, and a streaming miss costs exactly one AXI read per
+line. The tracker sees a single commit, because the first pass never
+reaches it.
 
-For example, a READ_UNIQUE from agent 4 to line A, which memory holds as
-S{2, 3}, allocates as head and sends its speculative read. Its first pass
-misses in the cache and waits. About 100 cycles later the read returns the
-line with S{2, 3} on RUSER. The replay decides INV to 2 and 3 and COMP_DATA
-with two acks, installs A as E(4) dirty, and the data already in the slot
-is used.
+For example, an UPGRADE from agent 4 to line A, which memory holds as
+S{2, 3, 4}, misses in the cache and waits, and the pipeline sends a
+metadata-only read. About 100 cycles later the word returns S{2, 3, 4}.
+The replay decides INV to 2 and 3 and UPG_ACK with two acks, and installs
+A as E(4) dirty.
 
 A read-type head with no read in flight when its first pass waits has the
 tracker issue its line read, at that pass's D3. That covers a head woken
@@ -541,6 +543,123 @@ line then made the head give up that claim and request its own read, and
 the claimed read brought the metadata first while D0 was stalled and
 replays held the read port. The request is withdrawn at the commit, so the
 entry is free for its next use.
+
+Provisional install
+~~~~~~~~~~~~~~~~~~~
+
+Most reads of a fresh line find I in memory. Instead of passing D0 a
+second time when the metadata arrives, such a read installs at its first
+pass the entry it would leave behind if memory held the line in I, and the
+metadata then only has to confirm it. A stream of fresh-line reads costs
+one directory pass per line, so reads and Victims together fit the one
+lookup per cycle that D0 takes.
+
+A first pass installs provisionally when all of these hold at its D2:
+
+* the request is READ_SHARED, READ_UNIQUE or IO_READ;
+* it misses the directory cache and the writeback queue, and its tracker
+  entry has no metadata yet;
+* its holders are known, which means the set is not degraded, the line is
+  not in the holders-unknown table and the table has not overflowed;
+* the memory interface has accepted the entry's speculative line read and
+  that read has not returned;
+* the entry has no provisional install already;
+* a READ_SHARED or READ_UNIQUE can take a way without parking (a free way,
+  or a way that no transaction holds busy, with no older lookup of the set
+  parked).
+
+Any other lookup without state waits as described above. A head woken
+from its chain has no read in flight at its first pass, so it waits for
+the read that the tracker issues then. A lookup that finds all 8 ways of
+its set busy waits without installing, and its replay parks if the ways
+are still busy by then.
+
+The provisional pass decides as if the previous state were I. A
+READ_SHARED or READ_UNIQUE from R is granted E from memory with no
+acknowledgements and installs E(R), dirty. It takes its way as any miss
+does: a dirty victim entry goes to the writeback queue, a clean one is
+dropped, the pseudo-LRU tree is touched, and the way is busy from this D3
+until the transaction's completion is reported. An IO_READ is answered
+COMP_DATA in I and installs nothing. The D3 result goes to the tracker,
+the snoop engine and the memory interface as usual, but marked
+provisional. It sends no snoop. The tracker holds the entry's COMP_DATA,
+and with it the completion, until the decision is confirmed or replaced,
+because the data and its metadata come back in the same R beats and the
+data must not leave before the metadata is checked.
+
+The entry's metadata confirms the provisional decision when all of these
+hold:
+
+* it was returned by the entry's line read, not by a metadata-only read;
+* it is usable, which means RRESP was OKAY and no writeback of the line
+  made it stale;
+* it decodes with no error, not even a corrected one;
+* it says I with an empty vector;
+* no writeback of the line was created after the read was issued.
+
+The word may arrive at any time after the lookup entered D0, also while
+the first pass is still in D1 to D3. The confirmation is the
+transaction's commit point. The pipeline reports it with the tracker
+entry, at most one per cycle, no earlier than three cycles after the word
+reaches the pipeline and two cycles after the provisional D3. The tracker
+then releases the held data. The confirmation writes nothing and takes no
+D0 cycle, because the entry is already right.
+
+Any other outcome replays. That covers metadata of S or E, an
+uncorrectable or corrected word, an RRESP error, a stale word, a writeback
+of the line created meanwhile, and a read that ended without usable
+metadata, after which the pipeline sends a metadata-only read as for any
+waiting head. The replay enters D0 like a waiting lookup's replay, and at
+D2 it treats its own provisional way as a miss. The previous state comes
+from the writeback queue or the metadata, never from the provisional
+entry, and a degraded set, bad metadata or the holders-unknown table lead
+to the broadcast flow as for any miss. The decision is written into the
+provisional way, which stays busy, so the replay evicts nothing. Its
+result is not provisional, so it is the commit point, and the tracker
+replaces everything the provisional result set. The replay's result
+carries hit clear, like any decision taken from memory's state. A lookup
+that the tracker issues again, because its waiting-request row failed its
+check, also treats the provisional way as a miss, and never installs
+provisionally again.
+
+Nothing else sees the provisional entry. Its way is busy, so no other
+lookup evicts it, and the only lookup of its line is the chain head's
+own, because the line's later requests wait in the chain behind a
+transaction that has not completed.
+
+A provisional D3 counts as DIR_MISS and its replay is not counted again,
+so each transaction counts once. Like any row written at D3, the row
+written by a provisional pass takes an armed directory-row injection.
+
+For example, agent 4 sends READ_UNIQUE for line A, which no cache holds
+and memory holds as I.
+
+1. The request allocates as head and its speculative read goes to AXI.
+2. The first pass misses in the cache and the writeback queue, and finds
+   the read in flight. At D3 it installs A as E(4) dirty into way 2 of its
+   set, whose clean entry is dropped, and sends a provisional result
+   (COMP_DATA E, ack 0, from memory).
+3. About 100 cycles later the read returns the line with I on RUSER. The
+   data goes into the entry's slot and is held.
+4. Three cycles after the word, the confirmation names the tracker entry.
+   The transaction has committed, COMP_DATA E leaves, and agent 4 answers
+   COMP_ACK. The line took one directory pass.
+
+Had memory held A as S{2, 3}, the replay would have decided INV to 2 and 3
+and COMP_DATA with two acks, written E(4) dirty into way 2 again, and used
+the data already in the slot.
+
+A stale state in the cache must never be read back as the line's state.
+Agent 1 holds A in M, and memory's metadata says E(1) because A's entry
+was written back when its way was taken. Agent 2 sends READ_SHARED for A.
+
+1. The first pass misses and installs E(2) provisionally.
+2. The metadata arrives as E(1), so the lookup replays.
+3. The replay hits E(2), but that way is its own provisional entry, so
+   it takes E(1) from the metadata. It sends FWD_SHARED to agent
+   1, drops its speculative read, and writes S{1, 2} into the way.
+4. Agent 1 sends FWD_DATA (S) to agent 2 and SNP_RESP_DATA to the home,
+   and the transaction completes as in SF.
 
 Installing and writing back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

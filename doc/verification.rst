@@ -90,7 +90,13 @@ request accepted, a snoop sent, an answer received, an AXI read issued). Its sec
 the events with transactions: a request, or an eviction, that the model tracks from acceptance
 to its last message.
 
-A transaction commits at D3, the commit point of the directory pipeline. The monitor reads the
+A transaction commits at D3, the commit point of the directory pipeline, except for an MD
+provisional install, which commits when its metadata confirms it (*Wainfleet-HN interface*,
+section "Commit points"). The monitor's first layer holds a provisional D3 result against its
+tracker entry and emits it as the commit at the confirmation, or discards it when the entry's
+next D3 result arrives, which is then the commit. The reference model sees one commit per
+transaction either way and decides it from the line's state at that moment, which for a
+confirmed install is I. The monitor reads the
 commit from the RTL's D3 result (the line, the requester and the directory row written), looks
 up the row of the decision table (*Coherence protocol*, section "Decision table") that the model
 expects for the line's state at that moment, and fails the test when any field differs. From
