@@ -1,12 +1,13 @@
 // MD metadata table: the directory state that memory returns for each tracker entry's read.
 // A directory-cache miss that has no state yet waits here, keeping its read, and replays into
-// D0 once the metadata of that read is in. A head with no read of its own first asks the
-// tracker to issue its line read, and gets a metadata-only read from here when the tracker
-// declines. Metadata is kept only until its entry commits, so nothing carries over from one use
-// of a tracker entry to the next. Metadata and waiting requests are kept in two register files,
-// read one cycle ahead of their use, with five interleaved parity bits per row. A state row that
-// fails its check counts as uncorrectable metadata, and a waiting request whose row fails is handed
-// back to the tracker to be issued again.
+// D0 once the metadata of that read is in. A provisional install waits here too, and a clean I
+// word from its line read confirms it instead of a replay. A head with no read of its own first
+// asks the tracker to issue its line read, and gets a metadata-only read from here when the
+// tracker declines. Metadata is kept only until its entry commits, so nothing carries over from
+// one use of a tracker entry to the next. Metadata and waiting requests are kept in two register
+// files, read one cycle ahead of their use, with five interleaved parity bits per row. A state
+// row that fails its check counts as uncorrectable metadata, and a waiting request whose row
+// fails is handed back to the tracker to be issued again.
 module wf_dcache_meta
   import wf_pkg::*;
 (
@@ -45,9 +46,15 @@ module wf_dcache_meta
     output logic     look_ce,
     output logic     look_bad,
     output logic     look_row_err,
+    output logic     look_rd_open,
+    output logic     look_own_prov,
 
     input logic        wait_valid,
+    input logic        wait_prov,
     input dir_lookup_t wait_lookup,
+
+    output logic    confirm_valid,
+    output trk_id_t confirm_id,
 
     // Line read of a waiting head, issued by the tracker when it takes the request
     output logic    dir_trk_rd_valid,
@@ -124,6 +131,8 @@ module wf_dcache_meta
   trk_vec_t                   asked_q;
   trk_vec_t                   kill_q;
   trk_vec_t                   ask;
+  trk_vec_t                   prov_q;
+  trk_vec_t                   clean_q;
 
   // Register files
   logic                       meta_wr_en;
@@ -160,6 +169,14 @@ module wf_dcache_meta
   logic                       arrive_ue;
   logic                       inject_armed_q;
   logic          [META_W-1:0] inject_flip;
+  logic                       arrive_clean;
+
+  trk_vec_t                   confirm_ready;
+  trk_vec_t                   confirm_grant;
+  logic                       confirm_grant_valid;
+  trk_id_t                    confirm_grant_id;
+  logic                       confirm_valid_q;
+  trk_id_t                    confirm_id_q;
 
   trk_vec_t                   ready;
   trk_vec_t                   replay_grant;
@@ -242,9 +259,17 @@ module wf_dcache_meta
       .double_err(arrive_ue)
   );
 
+  // A word that can confirm a provisional install: from the entry's line read, with no read
+  // error and no bit corrected, saying I. A corrected word replays, so that the replay's commit
+  // logs the correction, and so does a word whose state row takes an injected error.
+  assign arrive_clean = !arrive_meta_q.meta_only && !arrive_meta_q.err && !arrive_ue && !arrive_ce
+      && (arrive_state.state == DIR_I) && (arrive_state.vec == '0) && !state_inject_take;
+
   // Entries
   for (genvar entry = 0; entry < TRK_ENTRIES; entry++) begin : g_entry
     logic here_commit;
+    logic here_confirm;
+    logic here_end;
     logic here_cmpl;
     logic here_spec;
     logic here_done;
@@ -264,6 +289,8 @@ module wf_dcache_meta
     logic asked_n;
 
     assign here_commit = commit_valid && (commit_id == TRK_ID_W'(entry));
+    assign here_confirm = confirm_grant_valid && confirm_grant[entry];
+    assign here_end = here_commit || here_confirm;
     assign here_cmpl = cmpl_valid && (cmpl_id == TRK_ID_W'(entry));
     assign here_spec = trk_rd_fire && (trk_rd_id == TRK_ID_W'(entry));
     assign here_done = done_q && (done_id_q == TRK_ID_W'(entry));
@@ -288,7 +315,7 @@ module wf_dcache_meta
     // out behind the writeback, and the first usable metadata decides.
     assign ask[entry] = here_wait && no_read && !asked_q[entry];
     assign asked_n = ((asked_q[entry] && !here_spec) || (ask[entry] && trk_dir_rd_taken))
-        && !kill[entry] && !here_commit;
+        && !kill[entry] && !here_end;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -301,6 +328,8 @@ module wf_dcache_meta
         committed_q[entry] <= 1'b0;
         cmpl_seen_q[entry] <= 1'b0;
         asked_q[entry]     <= 1'b0;
+        prov_q[entry]      <= 1'b0;
+        clean_q[entry]     <= 1'b0;
       end else begin
         rd_open_q[entry] <= rd_open_n;
         asked_q[entry] <= asked_n;
@@ -311,19 +340,35 @@ module wf_dcache_meta
         // that never goes out would keep the entry from its next use. A read whose request row
         // failed is not issued, and its lookup leaves to be issued again by the tracker.
         own_open_q[entry] <= own_open_n;
-        if (here_commit || here_issue || here_drop) begin
+        if (here_end || here_issue || here_drop) begin
           need_read_q[entry] <= 1'b0;
         end else if ((here_wait || wait_q[entry]) && no_read && !asked_n) begin
           need_read_q[entry] <= 1'b1;
         end
 
-        if (here_commit) begin
+        if (here_end) begin
           have_q[entry] <= 1'b0;
         end else begin
           have_q[entry] <= have_n;
         end
 
-        if (here_commit || here_drop) begin
+        // The provisional way stays until the entry commits, also across a drop and reissue. A
+        // writeback of the line made before the word arrives leaves the word stale, and one made
+        // with or after it takes the confirmation away. A later word replaces an earlier one, as
+        // in the register file.
+        if (here_end) begin
+          prov_q[entry] <= 1'b0;
+        end else if (here_wait && wait_prov) begin
+          prov_q[entry] <= 1'b1;
+        end
+
+        if (here_end || kill[entry] || kill_q[entry]) begin
+          clean_q[entry] <= 1'b0;
+        end else if (here_use) begin
+          clean_q[entry] <= arrive_clean;
+        end
+
+        if (here_end || here_drop) begin
           wait_q[entry]     <= 1'b0;
           replayed_q[entry] <= 1'b0;
         end else if (here_wait) begin
@@ -334,7 +379,7 @@ module wf_dcache_meta
         end
 
         // The entry's reads of this use must all end before the next use begins
-        if (here_commit) begin
+        if (here_end) begin
           committed_q[entry] <= 1'b1;
           cmpl_seen_q[entry] <= 1'b0;
         end else if (committed_q[entry] && (cmpl_seen_q[entry] || here_cmpl) && !rd_open_n
@@ -347,8 +392,45 @@ module wf_dcache_meta
       end
     end
 
-    assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry];
+    assign confirm_ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry]
+        && prov_q[entry] && clean_q[entry];
+    assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry]
+        && !(prov_q[entry] && clean_q[entry]);
   end
+
+  // Lookup flags in D1 for the provisional install
+  assign look_rd_open  = rd_open_q[look_id];
+  assign look_own_prov = prov_q[look_id];
+
+  // Confirmations, one per cycle, each the commit of its entry
+  wf_trk_pick #(
+      .N(TRK_ENTRIES)
+  ) u_confirm_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (confirm_ready),
+      .advance    (confirm_grant_valid),
+      .grant      (confirm_grant),
+      .grant_valid(confirm_grant_valid),
+      .grant_id   (confirm_grant_id)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_valid_q <= 1'b0;
+    end else begin
+      confirm_valid_q <= confirm_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (confirm_grant_valid) begin
+      confirm_id_q <= confirm_grant_id;
+    end
+  end
+
+  assign confirm_valid = confirm_valid_q;
+  assign confirm_id = confirm_id_q;
 
   // At most one lookup waits per cycle, so the ask names the waiting entry
   assign dir_trk_rd_valid = (ask != '0);

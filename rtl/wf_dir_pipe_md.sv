@@ -1,8 +1,10 @@
 // MD directory pipeline: the SF four-stage structure over a 512 x 8 directory cache whose
-// misses take their state from memory metadata. A miss with no state yet emits no result and
-// waits, keeping its read, until that read's metadata is in, then replays and installs its
-// entry. A dirty victim goes to the writeback queue, whose entries also supply state to
-// lookups until their B. Write queue bypass, busy ways and parking work as in SF.
+// misses take their state from memory metadata. A fresh read with its line read in flight
+// installs at its first pass what state I would give and sends a provisional result, which the
+// metadata then confirms or replaces by a replay. Any other miss with no state yet emits no
+// result and waits, keeping its read, until that read's metadata is in, then replays and
+// installs its entry. A dirty victim goes to the writeback queue, whose entries also supply
+// state to lookups until their B. Write queue bypass, busy ways and parking work as in SF.
 module wf_dir_pipe_md
   import wf_pkg::*;
 (
@@ -22,6 +24,9 @@ module wf_dir_pipe_md
 
     output logic        dir_res_valid,
     output dir_result_t dir_res,
+    output logic        dir_res_prov,
+    output logic        dir_confirm_valid,
+    output trk_id_t     dir_confirm_id,
     output logic        dir_ing_init_done,
 
     input logic      mem_dir_meta_valid,
@@ -137,6 +142,9 @@ module wf_dir_pipe_md
   logic                            mem_meta_ce_d1;
   logic                            mem_meta_bad_d1;
   logic                            mem_meta_row_err_d1;
+  logic                            rd_open_d1;
+  logic                            own_prov_d1;
+  logic                            prov_kind_d1;
 
   // D2
   logic                            valid_d2;
@@ -161,6 +169,8 @@ module wf_dir_pipe_md
   logic                            mem_meta_ce_d2;
   logic                            mem_meta_bad_d2;
   logic                            mem_meta_row_err_d2;
+  logic                            prov_ok_d2;
+  logic                            own_prov_d2;
 
   md_tag_t                         tag_d2;
   md_entry_t   [      MD_WAYS-1:0] row_entry_d2;
@@ -171,6 +181,7 @@ module wf_dir_pipe_md
   logic                            ce_d2;
   logic                            ue_d2;
   logic                            hit_d2;
+  logic                            state_hit_d2;
   md_way_t                         hit_way_d2;
   md_entry_t                       hit_entry_d2;
   logic                            wb_push_same_d2;
@@ -188,6 +199,7 @@ module wf_dir_pipe_md
   logic                            degraded_d2;
   logic                            holders_unknown_d2;
   logic                            wait_d2;
+  logic                            prov_d2;
   logic                            take_way_d2;
   logic                            proto_err_d2;
   logic                            parked_ahead_d2;
@@ -220,6 +232,8 @@ module wf_dir_pipe_md
   sf_rowmeta_t                     meta_d3;
   logic                            park_d3;
   logic                            wait_d3;
+  logic                            prov_d3;
+  logic                            own_prov_d3;
   logic                            write_d3;
   logic                            took_way_d3;
   logic                            busy_way_d3;
@@ -240,6 +254,7 @@ module wf_dir_pipe_md
   md_wb_idx_t                      take_idx_d3;
   dir_lookup_t                     lookup_d3;
   logic                            commit_d3;
+  logic                            meta_commit_d3;
 
   // Busy table, park table and writeback queue
   logic                            cmpl_hit;
@@ -416,6 +431,12 @@ module wf_dir_pipe_md
   assign wb_idx_d1 = wb_push_same_d1 ? wb_mem_wr_idx : wb_table_idx_d1;
   assign wb_meta_d1 = wb_push_same_d1 ? evict_meta_d3 : wb_table_meta_d1;
 
+  // Candidates for a provisional install: a fresh read by a caching agent, or an I/O read
+  assign prov_kind_d1 = (((lookup_d1.opcode == REQ_READ_SHARED)
+      || (lookup_d1.opcode == REQ_READ_UNIQUE))
+      && (lookup_d1.req_agent < AGENT_W'(NUM_CACHE_AGENTS)))
+      || (lookup_d1.opcode == REQ_IO_READ);
+
   // A metadata replay whose request row failed its check ends here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,10 +465,19 @@ module wf_dir_pipe_md
       wb_table_meta_d2    <= wb_meta_d1;
       unknown_d2          <= unknown_d1;
       have_meta_d2        <= have_meta_d1;
-      mem_meta_d2         <= mem_meta_d1;
+      prov_ok_d2          <= prov_kind_d1 && rd_open_d1 && !own_prov_d1;
+      own_prov_d2         <= own_prov_d1;
       mem_meta_ce_d2      <= mem_meta_ce_d1;
       mem_meta_bad_d2     <= mem_meta_bad_d1;
       mem_meta_row_err_d2 <= mem_meta_row_err_d1;
+    end
+  end
+
+  // With no metadata yet the state from memory reads as I, which is what a provisional install
+  // decides with. The mux sits ahead of the D2 flop to keep it out of the D2 select.
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      mem_meta_d2 <= have_meta_d1 ? mem_meta_d1 : '{state: DIR_I, vec: '0};
     end
   end
 
@@ -492,7 +522,9 @@ module wf_dir_pipe_md
 
   // The lookup just ahead may be evicting this very line now
   assign wb_push_same_d2 = valid_d3 && evict_d3 && (evict_line_d3 == lookup_d2.line_addr);
-  assign wb_hit_d2 = !hit_d2 && (wb_table_hit_d2 || wb_push_same_d2);
+  // A lookup never takes its state from its own provisional entry
+  assign state_hit_d2 = hit_d2 && !own_prov_d2;
+  assign wb_hit_d2 = !state_hit_d2 && (wb_table_hit_d2 || wb_push_same_d2);
   assign wb_idx_d2 = wb_push_same_d2 ? wb_mem_wr_idx : wb_table_idx_d2;
   assign wb_meta_d2 = wb_push_same_d2 ? evict_meta_d3 : wb_table_meta_d2;
 
@@ -500,15 +532,15 @@ module wf_dir_pipe_md
   // line hits a good way of a degraded set is served as usual, and every miss of the set,
   // including one that finds its line in the writeback queue, broadcasts.
   assign degraded_d2 = ue_d2 || row_meta_d2.degraded;
-  assign from_memory_d2 = !hit_d2 && !wb_hit_d2;
-  assign holders_unknown_d2 = (degraded_d2 && !hit_d2) || (from_memory_d2 && (unknown_d2
+  assign from_memory_d2 = !state_hit_d2 && !wb_hit_d2;
+  assign holders_unknown_d2 = (degraded_d2 && !state_hit_d2) || (from_memory_d2 && (unknown_d2
       || (have_meta_d2 && mem_meta_bad_d2)));
   assign wait_d2 = from_memory_d2 && !holders_unknown_d2 && !have_meta_d2;
   assign meta_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_bad_d2 && !mem_meta_row_err_d2;
   assign meta_row_err_d2 = from_memory_d2 && have_meta_d2 && mem_meta_row_err_d2;
 
   always_comb begin
-    if (hit_d2) begin
+    if (state_hit_d2) begin
       prev_d2 = '{state: hit_entry_d2.state, vec: hit_entry_d2.vec};
     end else if (wb_hit_d2) begin
       prev_d2 = wb_meta_d2;
@@ -565,11 +597,13 @@ module wf_dir_pipe_md
   );
 
   // A miss that installs parks when every way is busy, or behind older parked lookups of the
-  // set. A lookup still waiting for its metadata neither parks nor installs.
+  // set. A lookup still waiting for its metadata never parks. It installs provisionally when it
+  // can, and otherwise waits without writing.
   assign parked_ahead_d2 = !replay_d2 && (parked_d2 || (ahead_same_set_d2 && park_d3));
   assign no_room_d2 = !victim_valid_d2;
   assign park_d2 = take_way_d2 && !hit_d2 && !wait_d2 && (no_room_d2 || parked_ahead_d2);
-  assign took_way_d2 = take_way_d2 && !wait_d2 && !park_d2;
+  assign prov_d2 = wait_d2 && prov_ok_d2 && !(take_way_d2 && (no_room_d2 || parked_ahead_d2));
+  assign took_way_d2 = take_way_d2 && (!wait_d2 || prov_d2) && !park_d2;
   assign way_d2 = hit_d2 ? hit_way_d2 : victim_way_d2;
 
   // Victim: a valid way that the state being replaced left dirty goes to the writeback queue
@@ -596,7 +630,8 @@ module wf_dir_pipe_md
 
   // An entry is dirty when its state may differ from memory
   assign changed_d2 = (res_d2.next_state != prev_d2.state) || (res_d2.next_vec != prev_d2.vec);
-  assign dirty_d2 = changed_d2 || wb_hit_d2 || holders_unknown_d2 || (hit_d2 && hit_entry_d2.dirty);
+  assign dirty_d2 = changed_d2 || wb_hit_d2 || holders_unknown_d2
+      || (state_hit_d2 && hit_entry_d2.dirty);
 
   // New row. A corrected or degraded row is written even by a waiting lookup.
   assign install_entry_d2 = '{
@@ -636,7 +671,7 @@ module wf_dir_pipe_md
   assign res_d2.req_agent = lookup_d2.req_agent;
   assign res_d2.req_txn = lookup_d2.req_txn;
   assign res_d2.line_addr = lookup_d2.line_addr;
-  assign res_d2.hit = hit_d2;
+  assign res_d2.hit = state_hit_d2;
   assign res_d2.set = sf_set_t'(set_d2);
   assign res_d2.way = sf_way_t'(way_d2);
   assign res_d2.prev_state = prev_d2.state;
@@ -657,7 +692,9 @@ module wf_dir_pipe_md
       way_d3 <= way_d2;
       lookup_d3 <= lookup_d2;
       park_d3 <= park_d2;
-      wait_d3 <= wait_d2;
+      wait_d3 <= wait_d2 && !prov_d2;
+      prov_d3 <= prov_d2;
+      own_prov_d3 <= own_prov_d2;
       write_d3 <= write_d2;
       took_way_d3 <= took_way_d2;
       frees_way_d3 <= frees_way_d2;
@@ -693,6 +730,7 @@ module wf_dir_pipe_md
 
   assign wq_push = valid_d3 && write_d3;
   assign commit_d3 = valid_d3 && !park_d3 && !wait_d3;
+  assign meta_commit_d3 = commit_d3 && !prov_d3;
 
   // Wake-ups: a completion in the set, or a D3 write that frees a way of it
   assign wake_valid[0] = cmpl_hit;
@@ -740,7 +778,7 @@ module wf_dir_pipe_md
       .inject_ue        (cfg.inject_meta),
       .inject_state     (cfg.inject_dmeta),
       .inject_wait      (cfg.inject_wait),
-      .commit_valid     (commit_d3),
+      .commit_valid     (meta_commit_d3),
       .commit_id        (res_d3.trk_id),
       .cmpl_valid       (trk_dir_cmpl_valid),
       .cmpl_id          (trk_dir_cmpl_id),
@@ -753,8 +791,13 @@ module wf_dir_pipe_md
       .look_ce          (mem_meta_ce_d1),
       .look_bad         (mem_meta_bad_d1),
       .look_row_err     (mem_meta_row_err_d1),
-      .wait_valid       (valid_d3 && wait_d3),
+      .look_rd_open     (rd_open_d1),
+      .look_own_prov    (own_prov_d1),
+      .wait_valid       (valid_d3 && (wait_d3 || prov_d3)),
+      .wait_prov        (prov_d3),
       .wait_lookup      (lookup_d3),
+      .confirm_valid    (dir_confirm_valid),
+      .confirm_id       (dir_confirm_id),
       .dir_trk_rd_valid (dir_trk_rd_valid),
       .dir_trk_rd_id    (dir_trk_rd_id),
       .trk_dir_rd_taken (trk_dir_rd_taken),
@@ -809,6 +852,7 @@ module wf_dir_pipe_md
   // Result, errors and events
   assign dir_res_valid = commit_d3;
   assign dir_res = res_d3;
+  assign dir_res_prov = prov_d3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -856,7 +900,7 @@ module wf_dir_pipe_md
   always_comb begin
     dir_perf                = '0;
     dir_perf[PERF_DIR_HIT]  = commit_d3 && res_d3.hit;
-    dir_perf[PERF_DIR_MISS] = commit_d3 && !res_d3.hit;
+    dir_perf[PERF_DIR_MISS] = commit_d3 && !res_d3.hit && !own_prov_d3;
     dir_perf[PERF_DIR_PARK] = valid_d3 && park_d3;
     dir_perf[PERF_EVICT]    = valid_d3 && victim_wb_d3;
     dir_perf[PERF_DIR_PASS] = valid_d0;

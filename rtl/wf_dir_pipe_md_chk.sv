@@ -17,6 +17,9 @@ module wf_dir_pipe_md_chk
     input logic        dir_trk_req_ready,
     input logic        dir_res_valid,
     input dir_result_t dir_res,
+    input logic        dir_res_prov,
+    input logic        dir_confirm_valid,
+    input trk_id_t     dir_confirm_id,
     input logic        dir_ing_init_done,
 
     input logic        meta_replay_take,
@@ -31,6 +34,7 @@ module wf_dir_pipe_md_chk
     input logic        meta_replay_held,
     input logic        valid_d3,
     input logic        wait_d3,
+    input logic        prov_d3,
     input logic        park_d3,
     input logic        evict_d3,
     input logic        took_way_d3,
@@ -50,18 +54,29 @@ module wf_dir_pipe_md_chk
     input logic [MD_WB_ENTRIES-1:0] wb_match
 );
 
-  // Lookups taken from the tracker and not yet committed
+  // Lookups taken from the tracker and not yet committed, and provisional results not yet
+  // confirmed or replaced
   logic [TRK_ENTRIES-1:0] open_q;
+  logic [TRK_ENTRIES-1:0] prov_open_q;
   logic                   req_take;
 
   assign req_take = trk_dir_req_valid && dir_trk_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= '0;
+      open_q      <= '0;
+      prov_open_q <= '0;
     end else begin
-      if (dir_res_valid) begin
-        open_q[dir_res.trk_id] <= 1'b0;
+      if (dir_res_valid && !dir_res_prov) begin
+        open_q[dir_res.trk_id]      <= 1'b0;
+        prov_open_q[dir_res.trk_id] <= 1'b0;
+      end
+      if (dir_res_valid && dir_res_prov) begin
+        prov_open_q[dir_res.trk_id] <= 1'b1;
+      end
+      if (dir_confirm_valid) begin
+        open_q[dir_confirm_id]      <= 1'b0;
+        prov_open_q[dir_confirm_id] <= 1'b0;
       end
       if (dir_trk_reissue_valid) begin
         open_q[dir_trk_reissue_id] <= 1'b0;
@@ -83,6 +98,24 @@ module wf_dir_pipe_md_chk
 
   a_result_open :
   assert property (@(posedge clk) disable iff (!rst_n) dir_res_valid |-> open_q[dir_res.trk_id]);
+
+  // A provisional result decides from I with known holders, snoops nobody, and is followed by
+  // exactly one confirmation or one result of its entry
+  a_prov_from_i :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_res_valid && dir_res_prov |-> dir_res.prev_state == DIR_I && dir_res.prev_vec == '0
+      && !dir_res.hit && !dir_res.holders_unknown && !dir_res.fwd && dir_res.inv_vec == '0
+      && dir_res.invwb_vec == '0 && dir_res.mem_data && dir_res.data_rsp
+      && (dir_res.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ}));
+
+  a_prov_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_res_valid && dir_res_prov |-> !prov_open_q[dir_res.trk_id]);
+
+  a_confirm_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_confirm_valid |-> prov_open_q[dir_confirm_id] && open_q[dir_confirm_id]
+      && !(dir_res_valid && (dir_res.trk_id == dir_confirm_id)));
 
   // No lookup before the sweep has cleared the array
   a_init_first :
@@ -120,13 +153,16 @@ module wf_dir_pipe_md_chk
   // A waiting lookup neither parks, installs nor evicts
   a_wait_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_d3 && wait_d3 |-> !park_d3 && !took_way_d3 && !evict_d3);
+      valid_d3 && wait_d3 |-> !park_d3 && !took_way_d3 && !evict_d3 && !prov_d3);
+
+  a_prov_no_park :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_d3 && prov_d3 |-> !park_d3);
 
   // The tracker is asked for a read only by a lookup that starts to wait in D3, and a read the
   // tracker took is never repeated as a metadata-only read
   a_early_read_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dir_trk_rd_valid |-> valid_d3 && wait_d3 && (dir_trk_rd_id == res_d3.trk_id));
+      dir_trk_rd_valid |-> valid_d3 && (wait_d3 || prov_d3) && (dir_trk_rd_id == res_d3.trk_id));
 
   a_early_taken_asked :
   assert property (@(posedge clk) disable iff (!rst_n) trk_dir_rd_taken |-> dir_trk_rd_valid);
@@ -160,6 +196,9 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .dir_trk_req_ready (dir_trk_req_ready),
     .dir_res_valid     (dir_res_valid),
     .dir_res           (dir_res),
+    .dir_res_prov      (dir_res_prov),
+    .dir_confirm_valid (dir_confirm_valid),
+    .dir_confirm_id    (dir_confirm_id),
     .dir_ing_init_done (dir_ing_init_done),
     .meta_replay_take  (meta_replay_take),
     .meta_replay_lookup(meta_replay_lookup),
@@ -173,6 +212,7 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .meta_replay_held  (u_meta.replay_valid_q),
     .valid_d3          (valid_d3),
     .wait_d3           (wait_d3),
+    .prov_d3           (prov_d3),
     .park_d3           (park_d3),
     .evict_d3          (evict_d3),
     .took_way_d3       (took_way_d3),

@@ -171,6 +171,9 @@ module wf_home
   trk_id_t               dir_trk_reissue_id;
   logic                  dir_res_valid;
   dir_result_t           dir_res;
+  logic                  dir_res_prov;
+  logic                  dir_confirm_valid;
+  trk_id_t               dir_confirm_id;
   logic                  trk_dir_cmpl_valid;
   trk_id_t               trk_dir_cmpl_id;
   logic                  dir_ing_init_done;
@@ -435,6 +438,9 @@ module wf_home
       .dir_trk_reissue_id    (dir_trk_reissue_id),
       .dir_res_valid         (dir_res_valid),
       .dir_res               (dir_res),
+      .dir_res_prov          (dir_res_prov),
+      .dir_confirm_valid     (dir_confirm_valid),
+      .dir_confirm_id        (dir_confirm_id),
       .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
       .trk_dir_cmpl_id       (trk_dir_cmpl_id),
       .dir_trk_rd_valid      (dir_trk_rd_valid),
@@ -575,6 +581,9 @@ module wf_home
     assign dir_mem_rd        = '0;
     assign dir_trk_rd_valid  = 1'b0;
     assign dir_trk_rd_id     = '0;
+    assign dir_res_prov      = 1'b0;
+    assign dir_confirm_valid = 1'b0;
+    assign dir_confirm_id    = '0;
     assign wb_mem_wr_valid   = 1'b0;
     assign wb_mem_wr         = '0;
     assign wb_mem_wr_idx     = '0;
@@ -605,6 +614,9 @@ module wf_home
         .dir_trk_reissue_id   (dir_trk_reissue_id),
         .dir_res_valid        (dir_res_valid),
         .dir_res              (dir_res),
+        .dir_res_prov         (dir_res_prov),
+        .dir_confirm_valid    (dir_confirm_valid),
+        .dir_confirm_id       (dir_confirm_id),
         .dir_ing_init_done    (dir_ing_init_done),
         .mem_dir_meta_valid   (mem_dir_meta_valid),
         .mem_dir_meta         (mem_dir_meta),

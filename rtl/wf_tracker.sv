@@ -46,6 +46,10 @@ module wf_tracker
     input  trk_id_t     dir_trk_reissue_id = '0,
     input  logic        dir_res_valid,
     input  dir_result_t dir_res,
+    // MD only: a provisional result, and the confirmation that commits it
+    input  logic        dir_res_prov = 1'b0,
+    input  logic        dir_confirm_valid = 1'b0,
+    input  trk_id_t     dir_confirm_id = '0,
     output logic        trk_dir_cmpl_valid,
     output trk_id_t     trk_dir_cmpl_id,
     input  logic        dir_trk_rd_valid,
@@ -285,6 +289,7 @@ module wf_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   trk_vec_t ent_head;
   trk_vec_t ent_committed;
+  trk_vec_t ent_prov;
   trk_vec_t ent_completed;
   trk_vec_t ent_kill_hit;
   trk_vec_t ent_rd_busy;
@@ -586,6 +591,8 @@ module wf_tracker
         .evc_free      (evc_free_vec[i]),
         .res           (res_vec[i]),
         .res_data      (dir_res),
+        .res_prov      (dir_res_prov),
+        .confirm       (dir_confirm_valid && (dir_confirm_id == TRK_ID_W'(i))),
         .cmpl_take     (cmpl_take[i]),
         .rel_take      (rel_take[i]),
         .lk_take       (lk_take[i]),
@@ -618,6 +625,7 @@ module wf_tracker
         .head          (ent_head[i]),
         .tail          (ent_tail[i]),
         .committed     (ent_committed[i]),
+        .prov          (ent_prov[i]),
         .completed     (ent_completed[i]),
         .succ_valid    (ent_succ_valid[i]),
         .succ          (ent_succ[i]),

@@ -20,6 +20,8 @@ module wf_tracker_chk
     input logic                              dir_trk_req_ready,
     input logic                              dir_res_valid,
     input dir_result_t                       dir_res,
+    input logic                              dir_confirm_valid,
+    input trk_id_t                           dir_confirm_id,
     input logic                              trk_dir_cmpl_valid,
     input trk_id_t                           trk_dir_cmpl_id,
     input logic                              snp_trk_done_valid,
@@ -64,6 +66,7 @@ module wf_tracker_chk
     input trk_vec_t                    ent_valid,
     input trk_vec_t                    ent_head,
     input trk_vec_t                    ent_committed,
+    input trk_vec_t                    ent_prov,
     input trk_vec_t                    ent_completed,
     input trk_vec_t                    ent_succ_valid,
     input trk_vec_t                    ent_rd_busy,
@@ -295,8 +298,8 @@ module wf_tracker_chk
         end
       end
       // An eviction never takes a line whose transaction has passed commit
-      if (evc_trk_kill_valid && ent_valid[j] && ent_committed[j] && !ent_completed[j]
-          && ent_line[j] == evc_trk_kill_line) begin
+      if (evc_trk_kill_valid && ent_valid[j] && ent_committed[j] && !ent_prov[j]
+          && !ent_completed[j] && ent_line[j] == evc_trk_kill_line) begin
         kill_committed = 1'b1;
       end
       // A waiting entry hangs off a live predecessor that points back at it
@@ -393,7 +396,16 @@ module wf_tracker_chk
   a_res_for_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_res_valid |-> ent_valid[dir_res.trk_id] && ent_head[dir_res.trk_id]
-      && !ent_committed[dir_res.trk_id]);
+      && (!ent_committed[dir_res.trk_id] || ent_prov[dir_res.trk_id]));
+  a_confirm_prov :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_confirm_valid |-> ent_valid[dir_confirm_id] && ent_prov[dir_confirm_id]
+      && !(dir_res_valid && (dir_res.trk_id == dir_confirm_id)));
+  a_prov_holds_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_egr_dat_valid |-> !ent_prov[trk_egr_dat.slot]);
+  a_prov_not_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmpl_take & ent_prov) == '0);
   a_cmpl_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cmpl_take & ~(ent_valid & ent_committed & ~ent_completed)) == '0);
@@ -445,7 +457,7 @@ module wf_tracker_chk
   a_lookup_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_dir_req_valid |-> ent_valid[trk_dir_req.trk_id] && ent_head[trk_dir_req.trk_id]
-      && !ent_committed[trk_dir_req.trk_id]);
+      && (!ent_committed[trk_dir_req.trk_id] || ent_prov[trk_dir_req.trk_id]));
 
   // Entries held for evictions
   a_held_count :
@@ -577,6 +589,8 @@ bind wf_tracker wf_tracker_chk u_chk (
     .dir_trk_req_ready     (dir_trk_req_ready),
     .dir_res_valid         (dir_res_valid),
     .dir_res               (dir_res),
+    .dir_confirm_valid     (dir_confirm_valid),
+    .dir_confirm_id        (dir_confirm_id),
     .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
     .trk_dir_cmpl_id       (trk_dir_cmpl_id),
     .snp_trk_done_valid    (snp_trk_done_valid),
@@ -619,6 +633,7 @@ bind wf_tracker wf_tracker_chk u_chk (
     .ent_valid             (ent_valid),
     .ent_head              (ent_head),
     .ent_committed         (ent_committed),
+    .ent_prov              (ent_prov),
     .ent_completed         (ent_completed),
     .ent_succ_valid        (ent_succ_valid),
     .ent_rd_busy           (ent_rd_busy),

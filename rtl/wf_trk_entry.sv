@@ -52,6 +52,9 @@ module wf_trk_entry
     /* verilator lint_off UNUSEDSIGNAL */
     input dir_result_t res_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    // MD: a provisional result holds the data until the confirmation or the next result
+    input logic        res_prov,
+    input logic        confirm,
     input logic        cmpl_take,
     input logic        rel_take,
 
@@ -90,6 +93,7 @@ module wf_trk_entry
     output logic                     head,
     output logic                     tail,
     output logic                     committed,
+    output logic                     prov,
     output logic                     completed,
     output logic                     succ_valid,
     output trk_id_t                  succ,
@@ -166,6 +170,7 @@ module wf_trk_entry
     logic             atm_wait;
     logic             atm_err;
     logic             dat_after_wr;
+    logic             prov;
   } entry_flags_t;
 
   entry_flags_t flags_q;
@@ -196,7 +201,8 @@ module wf_trk_entry
       (line_q == search_line);
   assign defer_match = flags_q.valid && !flags_q.completed && !answered && !flags_q.unlinked &&
       (line_q == defer_line);
-  assign kill_hit = kill_valid && flags_q.valid && !flags_q.committed && (line_q == kill_line);
+  assign kill_hit = kill_valid && flags_q.valid && (!flags_q.committed || flags_q.prov)
+      && (line_q == kill_line);
 
   // The pull goes out at commit. The final response waits for the pulled data, the snoop
   // answers and a held write, and a final DATA_PULL would only repeat the pull.
@@ -262,6 +268,10 @@ module wf_trk_entry
       flags_n.atm_pend     = atomic_res;
       flags_n.atm_wait     = atomic_res;
       flags_n.dat_after_wr = atomic_res;
+      flags_n.prov         = res_prov;
+    end
+    if (confirm) begin
+      flags_n.prov = 1'b0;
     end
 
     // Atomic operation; a malformed one answers RSP_ERR instead of COMP_DATA
@@ -499,6 +509,7 @@ module wf_trk_entry
   assign head = flags_q.head;
   assign tail = flags_q.tail;
   assign committed = flags_q.committed;
+  assign prov = flags_q.prov;
   assign completed = flags_q.completed;
   assign succ_valid = flags_q.succ_valid;
   assign succ = succ_q;
@@ -529,12 +540,13 @@ module wf_trk_entry
   // once its result is in the slot, and answers once that write is held.
   assign cand_wr = flags_q.wr_want && !flags_q.pull_wait && !flags_q.snp_wait
       && !flags_q.atm_wait && (!flags_q.io_ordered || io_turn);
-  assign cand_dat = flags_q.dat_pend && (!flags_q.mem_need || flags_q.dat_in)
+  assign cand_dat = flags_q.dat_pend && !flags_q.prov && (!flags_q.mem_need || flags_q.dat_in)
       && !flags_q.pull_wait && !flags_q.snp_wait && !flags_q.atm_wait
       && !(flags_q.dat_after_wr && (flags_q.wr_want || flags_q.wr_held));
-  assign cand_rsp = (flags_q.pull_rsp_pend && !(flags_q.pull_late && flags_q.snp_wait)
-      && !(flags_q.atm_wait && !atm_room)) || (flags_q.rsp_pend && !flags_q.pull_rsp_pend
-      && !flags_q.pull_wait && !flags_q.snp_wait && !flags_q.wr_want && !flags_q.wr_held);
+  assign cand_rsp = !flags_q.prov && ((flags_q.pull_rsp_pend
+      && !(flags_q.pull_late && flags_q.snp_wait) && !(flags_q.atm_wait && !atm_room))
+      || (flags_q.rsp_pend && !flags_q.pull_rsp_pend && !flags_q.pull_wait && !flags_q.snp_wait
+      && !flags_q.wr_want && !flags_q.wr_held));
   assign cand_atm = flags_q.atm_pend && !flags_q.pull_wait && !flags_q.snp_wait
       && !(flags_q.mem_need && !flags_q.dat_in);
 
@@ -542,7 +554,7 @@ module wf_trk_entry
   assign answered = flags_q.committed && !flags_q.completed && !flags_q.dat_wait
       && !flags_q.ack_wait && !flags_q.snp_wait && !flags_q.rsp_wait && !flags_q.pull_wait
       && !flags_q.wr_want && !flags_q.wr_held && !(flags_q.mem_need && !flags_q.dat_in)
-      && !flags_q.atm_wait;
+      && !flags_q.atm_wait && !flags_q.prov;
   assign cand_cmpl = answered;
   // Eviction entries are released on their own port and never by the pick
   assign cand_rel = flags_q.valid && flags_q.completed && !flags_q.rd_busy && !flags_q.wr_free

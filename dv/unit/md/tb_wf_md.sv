@@ -19,6 +19,9 @@ module tb_wf_md;
   logic                            dir_stall;
   logic                            dir_res_valid;
   dir_result_t                     dir_res;
+  logic                            dir_res_prov;
+  logic                            dir_confirm_valid;
+  trk_id_t                         dir_confirm_id;
   logic                            dir_ing_init_done;
   logic                            mem_dir_meta_valid;
   mem_meta_t                       mem_dir_meta;
@@ -110,6 +113,9 @@ module tb_wf_md;
       .dir_trk_reissue_id   (dir_trk_reissue_id),
       .dir_res_valid        (dir_res_valid),
       .dir_res              (dir_res),
+      .dir_res_prov         (dir_res_prov),
+      .dir_confirm_valid    (dir_confirm_valid),
+      .dir_confirm_id       (dir_confirm_id),
       .dir_ing_init_done    (dir_ing_init_done),
       .mem_dir_meta_valid   (mem_dir_meta_valid),
       .mem_dir_meta         (mem_dir_meta),
@@ -445,6 +451,16 @@ module tb_wf_md;
     me = agent_vec_t'(1) << agent;
     e  = '{next_state: DIR_E, next_vec: me, fwd: 0, fwd_tgt: '0, inv_vec: '0, unknown: unknown};
     if (unknown) return e;
+    // I/O reads leave the state alone and forward once to an owner
+    if (op == REQ_IO_READ) begin
+      e.next_state = prev.state;
+      e.next_vec   = prev.vec;
+      if (prev.state == DIR_E) begin
+        e.fwd = 1;
+        for (int a = 0; a < NUM_CACHE_AGENTS; a++) if (prev.vec[a]) e.fwd_tgt = agent_id_t'(a);
+      end
+      return e;
+    end
     case (prev.state)
       DIR_S: begin
         if (op == REQ_READ_SHARED) begin
@@ -504,6 +520,20 @@ module tb_wf_md;
   bit              early_hold = 0;
   mem_rd_req_t     early_held            [          $];
   trk_vec_t        kill_extra = '0;
+  bit              prov_held             [TRK_ENTRIES];
+  dir_result_t     prov_res              [TRK_ENTRIES];
+  longint unsigned prov_cycle            [TRK_ENTRIES];
+  bit              was_prov              [TRK_ENTRIES];
+  bit              confirmed             [TRK_ENTRIES];
+  longint unsigned word_cycle            [TRK_ENTRIES];
+  bit              word_clean            [TRK_ENTRIES];
+  longint unsigned first_d0_cycle        [TRK_ENTRIES];
+  bit              seen_d0               [TRK_ENTRIES];
+  int unsigned     prov_count = 0;
+  int unsigned     confirm_count = 0;
+  int unsigned     replaced_count = 0;
+  int unsigned     pass_count = 0;
+  int unsigned     miss_count = 0;
   int unsigned     early_count = 0;
   bit              early_taken = 0;
   trk_id_t         early_id;
@@ -530,6 +560,51 @@ module tb_wf_md;
       && (!has_read[dir_trk_rd_id] || !rd_accepted[dir_trk_rd_id])
       && (lk_of[dir_trk_rd_id].opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ,
           REQ_ATOMIC});
+
+  // A commit as the tracker takes it: a result that is not provisional, or the held
+  // provisional result at its confirmation
+  function automatic void take_result(dir_result_t r);
+    ref_t    prev;
+    expect_t e;
+    bit      unknown;
+    prev = ref_of(r.line_addr);
+    unknown = expect_unknown.exists(r.line_addr) && expect_unknown[r.line_addr];
+    e = ref_decide(r.opcode, r.req_agent, prev, unknown);
+    check(r.holders_unknown == e.unknown, $sformatf(
+          "line %h holders unknown %0d", r.line_addr, e.unknown));
+    if (!unknown) begin
+      check(r.prev_state == prev.state && r.prev_vec == prev.vec, $sformatf(
+            "line %h previous state %0d/%h, expected %0d/%h",
+            r.line_addr,
+            r.prev_state,
+            r.prev_vec,
+            prev.state,
+            prev.vec
+            ));
+      check(r.fwd == e.fwd && (!e.fwd || r.fwd_tgt == e.fwd_tgt), $sformatf(
+            "line %h forward", r.line_addr));
+      check(r.inv_vec == e.inv_vec, $sformatf("line %h invalidations", r.line_addr
+            ));
+    end
+    check(r.next_state == e.next_state && r.next_vec == e.next_vec, $sformatf(
+          "line %h next state %0d/%h, expected %0d/%h",
+          r.line_addr,
+          r.next_state,
+          r.next_vec,
+          e.next_state,
+          e.next_vec
+          ));
+    ref_dir[r.line_addr] = '{state: e.next_state, vec: e.next_vec};
+    expect_unknown[r.line_addr] = 0;
+    results[r.trk_id] = r;
+    res_cycle[r.trk_id] = cycle;
+    have_res[r.trk_id] = 1;
+    res_count++;
+    cmpl_q.push_back(r.trk_id);
+    if ((!r.mem_data || r.holders_unknown) && rd_open[r.trk_id]) begin
+      drop_q.push_back(r.trk_id);
+    end
+  endfunction
 
   // A writeback kills the entries of its line that have not committed
   always_comb begin
@@ -562,49 +637,55 @@ module tb_wf_md;
       end
       if (mem_trk_rd_done_valid) rd_open[mem_trk_rd_done_id] = 0;
 
-      // Results against the reference
-      if (dir_res_valid) begin
-        ref_t    prev;
-        expect_t e;
-        bit      unknown;
-        prev = ref_of(dir_res.line_addr);
-        unknown = expect_unknown.exists(dir_res.line_addr) && expect_unknown[dir_res.line_addr];
-        e = ref_decide(dir_res.opcode, dir_res.req_agent, prev, unknown);
-        check(dir_res.holders_unknown == e.unknown, $sformatf(
-              "line %h holders unknown %0d", dir_res.line_addr, e.unknown));
-        if (!unknown) begin
-          check(dir_res.prev_state == prev.state && dir_res.prev_vec == prev.vec, $sformatf(
-                "line %h previous state %0d/%h, expected %0d/%h",
-                dir_res.line_addr,
-                dir_res.prev_state,
-                dir_res.prev_vec,
-                prev.state,
-                prev.vec
-                ));
-          check(dir_res.fwd == e.fwd && (!e.fwd || dir_res.fwd_tgt == e.fwd_tgt), $sformatf(
-                "line %h forward", dir_res.line_addr));
-          check(dir_res.inv_vec == e.inv_vec, $sformatf("line %h invalidations", dir_res.line_addr
-                ));
-        end
-        check(dir_res.next_state == e.next_state && dir_res.next_vec == e.next_vec, $sformatf(
-              "line %h next state %0d/%h, expected %0d/%h",
-              dir_res.line_addr,
-              dir_res.next_state,
-              dir_res.next_vec,
-              e.next_state,
-              e.next_vec
-              ));
-        ref_dir[dir_res.line_addr] = '{state: e.next_state, vec: e.next_vec};
-        expect_unknown[dir_res.line_addr] = 0;
-        results[dir_res.trk_id] = dir_res;
-        res_cycle[dir_res.trk_id] = cycle;
-        have_res[dir_res.trk_id] = 1;
-        res_count++;
-        cmpl_q.push_back(dir_res.trk_id);
-        if ((!dir_res.mem_data || dir_res.holders_unknown) && rd_open[dir_res.trk_id]) begin
-          drop_q.push_back(dir_res.trk_id);
-        end
+      // Provisional results are held and commit at their confirmation, or are replaced by the
+      // entry's next result
+      if (dir_confirm_valid) begin
+        check(prov_held[dir_confirm_id], $sformatf("confirmation of entry %0d with a provisional result",
+                                                   dir_confirm_id));
+        check(cycle >= word_cycle[dir_confirm_id] + 3 && word_clean[dir_confirm_id]
+              && cycle >= prov_cycle[dir_confirm_id] + 2, $sformatf(
+              "entry %0d confirmed by a clean I word three cycles before", dir_confirm_id));
+        if (prov_held[dir_confirm_id]) take_result(prov_res[dir_confirm_id]);
+        prov_held[dir_confirm_id] = 0;
+        confirmed[dir_confirm_id] = 1;
+        confirm_count++;
       end
+      if (dir_res_valid && dir_res_prov) begin
+        check(!prov_held[dir_res.trk_id] && !was_prov[dir_res.trk_id], $sformatf(
+              "one provisional result for entry %0d", dir_res.trk_id));
+        check(dir_res.prev_state == DIR_I && dir_res.prev_vec == '0 && !dir_res.hit
+              && !dir_res.holders_unknown && dir_res.mem_data && dir_res.data_rsp && !dir_res.fwd
+              && dir_res.inv_vec == '0, $sformatf(
+              "provisional result for line %h decides from I", dir_res.line_addr));
+        check((dir_res.opcode == REQ_IO_READ) ? dir_res.next_state == DIR_I :
+              (dir_res.next_state == DIR_E && dir_res.next_vec == agent_vec_t'(1) << dir_res.req_agent),
+              $sformatf("provisional result for line %h installs what I gives", dir_res.line_addr));
+        prov_held[dir_res.trk_id] = 1;
+        prov_res[dir_res.trk_id] = dir_res;
+        prov_cycle[dir_res.trk_id] = cycle;
+        was_prov[dir_res.trk_id] = 1;
+        prov_count++;
+      end else if (dir_res_valid) begin
+        if (prov_held[dir_res.trk_id]) begin
+          check(dir_res.way == prov_res[dir_res.trk_id].way
+                || prov_res[dir_res.trk_id].opcode == REQ_IO_READ, $sformatf(
+                "replay of line %h writes the provisional way", dir_res.line_addr));
+          replaced_count++;
+        end
+        prov_held[dir_res.trk_id] = 0;
+        take_result(dir_res);
+      end
+      if (mem_dir_meta_valid && !mem_dir_meta.stale) begin
+        word_cycle[mem_dir_meta.trk_id] = cycle;
+        word_clean[mem_dir_meta.trk_id] = !mem_dir_meta.err && !mem_dir_meta.meta_only
+            && (mem_dir_meta.meta == meta_code(DIR_I, '0));
+      end
+      if (u_pipe.valid_d0 && !seen_d0[u_pipe.lookup_d0.trk_id]) begin
+        seen_d0[u_pipe.lookup_d0.trk_id] = 1;
+        first_d0_cycle[u_pipe.lookup_d0.trk_id] = cycle;
+      end
+      if (dir_perf[PERF_DIR_PASS]) pass_count++;
+      if (dir_perf[PERF_DIR_MISS]) miss_count++;
 
       // Metadata written back must be the line's state at eviction
       // A data write carries the state its transaction committed
@@ -713,6 +794,15 @@ module tb_wf_md;
     return -1;
   endfunction
 
+  function automatic void clear_prov(trk_id_t id);
+    prov_held[id] = 0;
+    was_prov[id] = 0;
+    confirmed[id] = 0;
+    seen_d0[id] = 0;
+    word_clean[id] = 0;
+    word_cycle[id] = 0;
+  endfunction
+
   task automatic issue(input req_opcode_e op, input int unsigned agent, input line_addr_t line,
                        input bit spec, output trk_id_t id);
     int found;
@@ -732,6 +822,7 @@ module tb_wf_md;
     cmpl_sent[id] = 0;
     has_read[id] = spec;
     rd_accepted[id] = 0;
+    clear_prov(id);
     lk_of[id] = '{trk_id: id, opcode: op, req_agent: agent_id_t'(agent), req_txn: '0,
                   line_addr: line};
     lk_q.push_back('{
@@ -762,6 +853,7 @@ module tb_wf_md;
     cmpl_sent[id] = 0;
     has_read[id] = 1;
     rd_accepted[id] = 0;
+    clear_prov(id);
     lk_of[id] = '{trk_id: id, opcode: op, req_agent: agent_id_t'(agent), req_txn: '0,
                   line_addr: line};
     rd_q.push_back('{trk_id: id, line_addr: line, spec: 1'b1, meta_only: 1'b0});
@@ -832,7 +924,13 @@ module tb_wf_md;
       cmpl_sent[i] = 0;
       has_read[i]  = 0;
       rd_accepted[i] = 0;
+      clear_prov(trk_id_t'(i));
     end
+    prov_count = 0;
+    confirm_count = 0;
+    replaced_count = 0;
+    pass_count = 0;
+    miss_count = 0;
     take_early = 1;
     early_hold = 0;
     cmpl_hold = 0;
@@ -1651,6 +1749,9 @@ module tb_wf_md;
       @(negedge clk);
       waited++;
     end
+    // Memory holds the waiting line shared, so it replays rather than confirm an install
+    mem_meta[line_in_set(7, 200)] = meta_code(DIR_S, 16'h0030);
+    ref_dir[line_in_set(7, 200)] = '{state: DIR_S, vec: 16'h0030};
     cfg.inject_wait = 1'b1;
     @(negedge clk);
     cfg.inject_wait = 1'b0;
@@ -1693,6 +1794,377 @@ module tb_wf_md;
           ));
   endtask
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Provisional installs
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic wait_prov(input trk_id_t id, input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!was_prov[id] && !have_res[id] && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // A fresh read installs at its first pass and commits when its I word arrives, without a
+  // second pass. An I/O read does the same and installs nothing.
+  task automatic test_prov_confirm();
+    trk_id_t     id;
+    line_addr_t  line;
+    line_addr_t  io_line;
+    dir_result_t res;
+    bit          ok;
+    int unsigned passes;
+    int unsigned misses;
+    reset_all();
+    read_latency = 60;
+    line = line_in_set(40, 0);
+    passes = pass_count;
+    misses = miss_count;
+    issue(REQ_READ_SHARED, 3, line, 1'b1, id);
+    wait_prov(id, 100);
+    check(was_prov[id] && !have_res[id], "a fresh read installs provisionally and has not committed");
+    check(u_pipe.u_busy.valid_q[id], "the provisional way is busy from its D3");
+    wait_result(id, 500, ok);
+    check(ok && confirmed[id] && replaced_count == 0, "the I word confirms the install");
+    check(word_cycle[id] > prov_cycle[id], "the word arrived after the provisional D3");
+    check(pass_count - passes == 1, $sformatf("a confirmed read takes one directory pass, saw %0d",
+                                              pass_count - passes));
+    check(miss_count - misses == 1, "a confirmed read counts one miss");
+    check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
+          "a confirmed read reads its line once");
+    lookup(REQ_READ_UNIQUE, 5, line, 1'b1, res);
+    check(res.hit && res.fwd && res.fwd_tgt == 3, "the confirmed entry hits as E(3)");
+    quiesce();
+
+    io_line = line_in_set(41, 0);
+    issue(REQ_IO_READ, 16, io_line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && confirmed[id] && results[id].next_state == DIR_I,
+          "an I/O read of a fresh line is confirmed and leaves I");
+    lookup(REQ_READ_SHARED, 6, io_line, 1'b1, res);
+    check(!res.hit, "a confirmed I/O read installs nothing");
+    quiesce();
+    check(confirm_count == 3 && replaced_count == 0, $sformatf(
+          "three confirmations and no replay, saw %0d and %0d", confirm_count, replaced_count));
+  endtask
+
+  // Any other word replays, takes its state from memory and never from the provisional entry,
+  // and writes its decision into the provisional way
+  task automatic test_prov_replay();
+    trk_id_t     id;
+    line_addr_t  line;
+    dir_result_t res;
+    bit          ok;
+    reset_all();
+    read_latency = 40;
+
+    // Agent 1 holds A in M and memory says E(1). Agent 2's read installs E(2) provisionally,
+    // and the replay must forward to agent 1.
+    line = line_in_set(42, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0002);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0002};
+    issue(REQ_READ_SHARED, 2, line, 1'b1, id);
+    wait_prov(id, 100);
+    check(was_prov[id] && prov_res[id].next_state == DIR_E && prov_res[id].next_vec == 16'h0004,
+          "agent 2 installs E(2) provisionally");
+    wait_result(id, 500, ok);
+    check(ok && !confirmed[id] && replaced_count == 1, "an E word replays");
+    check(ok && !results[id].hit && results[id].prev_state == DIR_E
+          && results[id].prev_vec == 16'h0002 && results[id].fwd && results[id].fwd_tgt == 1,
+          "the replay takes E(1) from memory and forwards to agent 1");
+    check(ok && results[id].way == prov_res[id].way, "the replay writes the provisional way");
+    lookup(REQ_READ_SHARED, 3, line, 1'b1, res);
+    check(res.hit && res.prev_state == DIR_S && res.prev_vec == 16'h0006,
+          "the provisional way holds the replay's S{1, 2}");
+    quiesce();
+
+    // Memory holds S{2, 3}: the replay invalidates both
+    line = line_in_set(43, 0);
+    mem_meta[line] = meta_code(DIR_S, 16'h000c);
+    ref_dir[line] = '{state: DIR_S, vec: 16'h000c};
+    issue(REQ_READ_UNIQUE, 4, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].inv_vec == 16'h000c
+          && results[id].way == prov_res[id].way, "an S word replays into the provisional way");
+    quiesce();
+
+    // An I/O read of a line owned elsewhere forwards once at its replay
+    line = line_in_set(44, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0020);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+    issue(REQ_IO_READ, 17, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].fwd && results[id].fwd_tgt == 5,
+          "an I/O read replays and forwards once to the owner");
+    quiesce();
+  endtask
+
+  // A word that lands while the first pass is still in D1 to D3 counts for the confirmation
+  task automatic test_prov_early_word();
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    bit          all_ok;
+    int unsigned in_window;
+    int unsigned decided_early;
+    longint      offset;
+    reset_all();
+    read_latency = 30;
+    all_ok = 1;
+    in_window = 0;
+    decided_early = 0;
+    for (int unsigned delay = 22; delay <= 36; delay++) begin
+      line = line_in_set(45, delay);
+      issue_read_first(REQ_READ_SHARED, 2, line, id);
+      repeat (delay) @(negedge clk);
+      release_lookup(id);
+      wait_result(id, 500, ok);
+      all_ok &= ok;
+      offset = longint'(word_cycle[id]) - longint'(first_d0_cycle[id]);
+      if (was_prov[id] && confirmed[id] && offset >= 0 && offset <= 3) in_window++;
+      if (!was_prov[id] && offset < 0) decided_early++;
+      quiesce();
+    end
+    check(all_ok, "every lookup commits whenever its word lands");
+    check(in_window >= 3, $sformatf(
+          "words landing in D0 to D3 of the first pass confirm it, %0d rounds", in_window));
+    check(decided_early > 0, "a word in before the first pass decides it at once");
+    check(replaced_count == 0, "no round replays");
+  endtask
+
+  // All eight ways busy: no provisional install, the lookup waits and its replay parks
+  task automatic test_prov_all_busy();
+    trk_id_t     busy[MD_WAYS];
+    trk_id_t     id;
+    bit          ok;
+    int unsigned parks;
+    int unsigned waited;
+    reset_all();
+    read_latency = 20;
+    cmpl_hold = 1;
+    for (int n = 0; n < MD_WAYS; n++) begin
+      issue(REQ_READ_SHARED, n, line_in_set(46, n), 1'b1, busy[n]);
+      wait_result(busy[n], 500, ok);
+    end
+    parks = park_count;
+    issue(REQ_READ_SHARED, 9, line_in_set(46, 20), 1'b1, id);
+    waited = 0;
+    while (park_count == parks && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!was_prov[id] && !have_res[id] && park_count == parks + 1,
+          "with every way busy the miss installs nothing and its replay parks");
+    cmpl_hold = 0;
+    wait_result(id, 500, ok);
+    check(ok && !was_prov[id] && results[id].next_state == DIR_E, "the parked miss installs later");
+    quiesce();
+  endtask
+
+  // A degraded set installs nothing provisionally, and a replay in a set degraded meanwhile
+  // broadcasts although it hits its own way
+  task automatic test_prov_degraded();
+    trk_id_t     first;
+    trk_id_t     second;
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    reset_all();
+    read_latency = 120;
+
+    // The first install is provisional and its word will say E(3)
+    line = line_in_set(47, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0008);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0008};
+    issue(REQ_READ_SHARED, 5, line, 1'b1, first);
+    wait_prov(first, 100);
+    check(was_prov[first], "the first line installs provisionally");
+
+    // The second install's row drains with a double-bit error in its way
+    cfg.inject_ue = 1'b1;
+    @(negedge clk);
+    cfg.inject_ue = 1'b0;
+    issue(REQ_READ_SHARED, 6, line_in_set(47, 1), 1'b1, second);
+    wait_prov(second, 100);
+    repeat (10) @(negedge clk);
+
+    // A third miss reads the bad row, so its holders are unknown and it is not provisional
+    read_latency = 20;
+    expect_unknown[line_in_set(47, 2)] = 1;
+    issue(REQ_READ_SHARED, 7, line_in_set(47, 2), 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && !was_prov[id] && results[id].holders_unknown,
+          "a miss in a degraded set broadcasts and installs nothing provisionally");
+
+    // The first line's replay hits its own way in the degraded set and still broadcasts
+    expect_unknown[line] = 1;
+    wait_result(first, 500, ok);
+    check(ok && !confirmed[first] && results[first].holders_unknown && !results[first].hit,
+          "the replay of a provisional way in a degraded set broadcasts");
+    wait_result(second, 500, ok);
+    check(ok, "the install whose way was lost still commits");
+    quiesce();
+  endtask
+
+  // A writeback of the line in the cycle its word returns makes the word count as older, so
+  // the install replays. A dropped read brings no word, and a metadata-only read decides.
+  task automatic test_prov_stale_and_drop();
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    int unsigned waited;
+    reset_all();
+    read_latency = 40;
+    line = line_in_set(48, 0);
+    issue(REQ_READ_SHARED, 4, line, 1'b1, id);
+    wait_prov(id, 100);
+    waited = 0;
+    while (!(mem_dir_meta_valid && mem_dir_meta.trk_id == id) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    kill_extra[id] = 1'b1;
+    @(negedge clk);
+    kill_extra[id] = 1'b0;
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && replaced_count == 1,
+          "a writeback as the word returns replays the install");
+    check(ok && results[id].prev_state == DIR_I && results[id].way == prov_res[id].way,
+          "the replay decides from the word and writes the provisional way");
+    quiesce();
+
+    line = line_in_set(49, 0);
+    mem_meta[line] = meta_code(DIR_S, 16'h0003);
+    ref_dir[line] = '{state: DIR_S, vec: 16'h0003};
+    issue(REQ_READ_SHARED, 4, line, 1'b1, id);
+    wait_prov(id, 100);
+    drop_q.push_back(id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].prev_state == DIR_S,
+          "a dropped read replays on a metadata-only read");
+    quiesce();
+    check(count_of(ar_meta_count, line) == 1, "the dropped read is followed by one metadata-only read");
+  endtask
+
+  // An RRESP error or an uncorrectable word replays into the broadcast flow
+  task automatic test_prov_bad_word();
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    reset_all();
+    read_latency = 30;
+    line = line_in_set(50, 0);
+    rresp_err_left[line] = 1;
+    expect_unknown[line] = 1;
+    issue(REQ_READ_UNIQUE, 2, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].holders_unknown,
+          "a read error replays and broadcasts");
+    quiesce();
+
+    line = line_in_set(51, 0);
+    cfg.inject_meta = 1'b1;
+    @(negedge clk);
+    cfg.inject_meta = 1'b0;
+    expect_unknown[line] = 1;
+    issue(REQ_READ_SHARED, 2, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].holders_unknown,
+          "an uncorrectable word replays and broadcasts");
+    check(meta_err_count == 2, $sformatf("both words log ERR_META, saw %0d", meta_err_count));
+    quiesce();
+
+    // A corrected word replays too, so that its correction is logged
+    line = line_in_set(52, 0);
+    mem_meta[line] = meta_code(DIR_I, '0) ^ 24'h000004;
+    issue(REQ_READ_SHARED, 2, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && results[id].prev_state == DIR_I
+          && ce_count == 1, "a corrected I word replays and logs the correction");
+    quiesce();
+  endtask
+
+  // The victim of a provisional install is written back at the first D3, and the provisional way
+  // is never taken by another miss while it waits
+  task automatic test_prov_victim_and_busy();
+    trk_id_t     id;
+    trk_id_t     others[MD_WAYS-1];
+    line_addr_t  line;
+    bit          ok;
+    bit          all_ok;
+    int unsigned writes;
+    int unsigned clash;
+    int unsigned installs;
+    dir_result_t res;
+    reset_all();
+    fill_set(53, 0);
+    read_latency = 100;
+    writes = wb_writes_total();
+    line = line_in_set(53, 100);
+    issue(REQ_READ_SHARED, 12, line, 1'b1, id);
+    wait_prov(id, 100);
+    repeat (10) @(negedge clk);
+    check(was_prov[id] && !have_res[id] && wb_writes_total() == writes + 1,
+          "the dirty victim is written back before the install is confirmed");
+
+    // Seven more misses of the set install while it waits, each in a way of its own
+    for (int n = 0; n < MD_WAYS - 1; n++) begin
+      issue(REQ_READ_SHARED, n, line_in_set(53, 200 + n), 1'b1, others[n]);
+      wait_prov(others[n], 100);
+    end
+    check(!have_res[id], "the first install still waits");
+    clash = 0;
+    installs = 0;
+    for (int n = 0; n < MD_WAYS - 1; n++) begin
+      if (was_prov[others[n]]) installs++;
+      if (was_prov[others[n]] && prov_res[others[n]].way == prov_res[id].way) clash++;
+    end
+    check(installs == MD_WAYS - 1 && clash == 0, $sformatf(
+          "%0d provisional installs beside the waiting one, %0d on its way", installs, clash));
+    all_ok = 1;
+    wait_result(id, 500, ok);
+    all_ok &= ok && confirmed[id];
+    for (int n = 0; n < MD_WAYS - 1; n++) begin
+      wait_result(others[n], 500, ok);
+      all_ok &= ok;
+    end
+    check(all_ok, "all eight installs are confirmed");
+    lookup(REQ_READ_SHARED, 13, line, 1'b1, res);
+    check(res.hit && res.prev_state == DIR_E && res.prev_vec == 16'h1000,
+          "the first entry survived the other misses");
+    quiesce();
+  endtask
+
+  // A provisional lookup whose replay row fails is issued again by the tracker, and the reissued
+  // lookup treats the provisional way as a miss
+  task automatic test_prov_reissue();
+    trk_id_t     id;
+    line_addr_t  line;
+    bit          ok;
+    reset_all();
+    read_latency = 40;
+    line = line_in_set(54, 0);
+    mem_meta[line] = meta_code(DIR_E, 16'h0008);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0008};
+    cfg.inject_wait = 1'b1;
+    @(negedge clk);
+    cfg.inject_wait = 1'b0;
+    repeat (3) @(negedge clk);
+    issue(REQ_READ_UNIQUE, 4, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && reissue_count == 1 && wait_err_count == 1,
+          "the failed replay row sends the provisional lookup back to the tracker");
+    check(ok && !results[id].hit && results[id].fwd && results[id].fwd_tgt == 3
+          && results[id].way == prov_res[id].way,
+          "the reissued lookup takes E(3) from memory into the provisional way");
+    quiesce();
+    check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
+          "the line is read once");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -1717,6 +2189,15 @@ module tb_wf_md;
     test_wait_replay_error(1'b0);
     test_wait_read_error();
     test_reissue_same_cycle();
+    test_prov_confirm();
+    test_prov_replay();
+    test_prov_early_word();
+    test_prov_all_busy();
+    test_prov_degraded();
+    test_prov_stale_and_drop();
+    test_prov_bad_word();
+    test_prov_victim_and_busy();
+    test_prov_reissue();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end
