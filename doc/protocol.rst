@@ -591,11 +591,16 @@ The entry's metadata confirms the provisional decision when all of these
 hold:
 
 * it was returned by the entry's line read, not by a metadata-only read;
-* it is usable, which means RRESP was OKAY and no writeback of the line
-  made it stale;
+* it is usable, which means RRESP was OKAY and the memory interface did
+  not mark it stale;
 * it decodes with no error, not even a corrected one;
 * it says I with an empty vector;
-* no writeback of the line was created after the read was issued.
+* no writeback of the line was created in the cycle memory returned the
+  word or later.
+
+A writeback created earlier, while the read was in flight, either made
+the word stale or held the read until the write's B, in which case the
+word already reflects it.
 
 The word may arrive at any time after the lookup entered D0, also while
 the first pass is still in D1 to D3. The confirmation is the
