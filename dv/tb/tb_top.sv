@@ -141,6 +141,9 @@ module tb_top
   ) u_mon (
       .dir_res_valid(u_dut.dir_res_valid),
       .dir_res      (u_dut.dir_res),
+      .dir_res_prov (u_dut.dir_res_prov),
+      .dir_confirm_valid(u_dut.dir_confirm_valid),
+      .dir_confirm_id(u_dut.dir_confirm_id),
       .*
   );
 

@@ -98,9 +98,12 @@ module wf_tb_monitor
     input logic                  home_apb_pslverr,
     input logic                  home_irq,
 
-    // Commit tap at D3
+    // Commit taps: the D3 result, and in MD the confirmation of a provisional one
     input logic        dir_res_valid,
     input dir_result_t dir_res,
+    input logic        dir_res_prov,
+    input logic        dir_confirm_valid,
+    input trk_id_t     dir_confirm_id,
 
     input logic final_check
 );
@@ -219,6 +222,10 @@ module wf_tb_monitor
   longint rsp_first_credit;
   longint dat_first_credit;
 
+  // Provisional D3 results, held until their confirmation or the entry's next result
+  dir_result_t prov_res[TRK_ENTRIES];
+  bit prov_held[TRK_ENTRIES];
+
   // Held handshakes, for stability
   bit ar_held;
   bit aw_held;
@@ -268,6 +275,7 @@ module wf_tb_monitor
     aw_held = 0;
     w_held = 0;
     retry_held = 0;
+    foreach (prov_held[i]) prov_held[i] = 0;
   endfunction
 
   function automatic void mon_error(string msg);
@@ -355,7 +363,28 @@ module wf_tb_monitor
       ev.retry = home_fab_retry;
       events.push_back(ev);
     end
-    if (dir_res_valid) begin
+    // A provisional result commits at its confirmation, and a later result of its entry
+    // replaces it and commits itself
+    if (dir_confirm_valid) begin
+      mon_check(prov_held[dir_confirm_id], $sformatf(
+                "confirmation of tracker entry %0d, which holds no provisional result",
+                dir_confirm_id));
+      mon_check(!(dir_res_valid && dir_res.trk_id == dir_confirm_id), $sformatf(
+                "confirmation and result of tracker entry %0d in one cycle", dir_confirm_id));
+      if (prov_held[dir_confirm_id]) begin
+        ev.kind = EV_COMMIT;
+        ev.res  = prov_res[dir_confirm_id];
+        events.push_back(ev);
+        prov_held[dir_confirm_id] = 0;
+      end
+    end
+    if (dir_res_valid && dir_res_prov) begin
+      mon_check(!IS_SF && !prov_held[dir_res.trk_id], $sformatf(
+                "second provisional result of tracker entry %0d", dir_res.trk_id));
+      prov_res[dir_res.trk_id]  = dir_res;
+      prov_held[dir_res.trk_id] = 1;
+    end else if (dir_res_valid) begin
+      prov_held[dir_res.trk_id] = 0;
       ev.kind = EV_COMMIT;
       ev.res  = dir_res;
       events.push_back(ev);
@@ -803,6 +832,9 @@ module wf_tb_monitor
     final_done = 1'b1;
     model.final_check();
     prune_victim_exemptions();
+    foreach (prov_held[i])
+      mon_check(!prov_held[i], $sformatf(
+                "provisional result of tracker entry %0d never confirmed or replaced", i));
 
     // every line the directory or an agent knows about
     foreach (model.lines[l]) seen[l] = 1'b1;

@@ -50,6 +50,8 @@ module tb_wf_tracker;
     int res_cyc = -1;
     dir_result_t res;
     bit hu = 0;
+    int prov_cyc = -1;
+    dir_result_t prov_res;
     int dat_cyc = -1;
     int sent_cyc = -1;
     int ack_cyc = -1;
@@ -84,6 +86,8 @@ module tb_wf_tracker;
     bit good;
     bit dirty;
     dir_lookup_t lk;
+    dir_result_t res;
+    bit confirm;
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -108,6 +112,9 @@ module tb_wf_tracker;
   logic dir_trk_req_ready;
   logic dir_res_valid;
   dir_result_t dir_res;
+  logic dir_res_prov;
+  logic dir_confirm_valid;
+  trk_id_t dir_confirm_id;
   logic trk_dir_cmpl_valid;
   trk_id_t trk_dir_cmpl_id;
   logic snp_trk_done_valid;
@@ -168,6 +175,9 @@ module tb_wf_tracker;
       .dir_trk_req_ready     (dir_trk_req_ready),
       .dir_res_valid         (dir_res_valid),
       .dir_res               (dir_res),
+      .dir_res_prov          (dir_res_prov),
+      .dir_confirm_valid     (dir_confirm_valid),
+      .dir_confirm_id        (dir_confirm_id),
       .trk_dir_cmpl_valid    (trk_dir_cmpl_valid),
       .trk_dir_cmpl_id       (trk_dir_cmpl_id),
       .dir_trk_rd_valid      (1'b0),
@@ -295,6 +305,8 @@ module tb_wf_tracker;
   int k_kill_plan_pct;
   int k_bad_ack_pct;
   int k_ack_delay;
+  int k_prov_pct;
+  int k_prov_confirm_pct;
   bit k_seq_lines;
   bit k_hold;
   bit k_check_spec_timing;
@@ -335,6 +347,7 @@ module tb_wf_tracker;
 
   // Other model queues
   ev_c dir_pipe_q[$];
+  ev_c prov_q[$];
   ev_c snp_q[$];
   ev_c ack_q[$];
   ev_c beat_q[$];
@@ -369,6 +382,8 @@ module tb_wf_tracker;
   int n_bad_acks;
   int n_grants;
   int n_hu;
+  int n_prov;
+  int n_confirm;
   int n_bypass;
   int n_upgrades;
   int n_upg_fail;
@@ -677,6 +692,7 @@ module tb_wf_tracker;
     new_q.delete();
     granted_q.delete();
     dir_pipe_q.delete();
+    prov_q.delete();
     snp_q.delete();
     ack_q.delete();
     beat_q.delete();
@@ -724,6 +740,9 @@ module tb_wf_tracker;
     dir_trk_req_ready = 1'b0;
     dir_res_valid = 1'b0;
     dir_res = '0;
+    dir_res_prov = 1'b0;
+    dir_confirm_valid = 1'b0;
+    dir_confirm_id = '0;
     snp_trk_done_valid = 1'b0;
     snp_trk_done = '0;
     mem_trk_rd_ready = 1'b0;
@@ -922,8 +941,11 @@ module tb_wf_tracker;
   // Directory pipeline model: result three cycles after the lookup is taken
   task automatic drive_dir();
     ev_c e;
+    ev_c f;
     dir_trk_req_ready = chance(k_dir_ready_pct);
     dir_res_valid = 1'b0;
+    dir_res_prov = 1'b0;
+    dir_confirm_valid = 1'b0;
     e = pop_due(dir_pipe_q, cyc);
     if (e != null) begin
       bit hu = (int'(e.lk.req_agent) < NUM_CACHE_AGENTS) && (e.lk.opcode != REQ_IO_READ)
@@ -932,6 +954,39 @@ module tb_wf_tracker;
       ));
       dir_res_valid = 1'b1;
       dir_res = decide(e.lk, hu);
+      // MD: a read that finds I may be sent as a provisional install, then confirmed or
+      // replaced by the same decision. Only a lookup whose speculative read is out and has not
+      // returned installs provisionally.
+      if (!hu && dir_res.prev_state == DIR_I && dir_res.mem_data
+          && (e.lk.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_IO_READ})
+          && cur_read[e.lk.trk_id] != null && cur_read[e.lk.trk_id].spec
+          && cur_read[e.lk.trk_id].acc_cyc >= 0 && cur_read[e.lk.trk_id].data_cyc < 0
+          && chance(
+              k_prov_pct
+          )) begin
+        dir_res_prov = 1'b1;
+        f = new;
+        f.due = cyc + urand(3, 30);
+        f.res = dir_res;
+        f.confirm = chance(k_prov_confirm_pct);
+        prov_q.push_back(f);
+      end
+    end
+
+    // A replacement needs the result port, so it waits for a cycle without a result
+    f = null;
+    foreach (prov_q[i]) begin
+      if (f == null && prov_q[i].due <= cyc && (prov_q[i].confirm || !dir_res_valid)) begin
+        f = prov_q[i];
+        prov_q.delete(i);
+      end
+    end
+    if (f != null && f.confirm) begin
+      dir_confirm_valid = 1'b1;
+      dir_confirm_id = f.res.trk_id;
+    end else if (f != null) begin
+      dir_res_valid = 1'b1;
+      dir_res = f.res;
     end
   endtask
 
@@ -1146,29 +1201,57 @@ module tb_wf_tracker;
     end
   endtask
 
-  task automatic on_result();
+  // A provisional result commits at its confirmation or at the entry's next result, and until
+  // then the entry sends nothing
+  task automatic on_prov();
     req_c r = occupant[dir_res.trk_id];
+    if (r == null) begin
+      fail("provisional result for free entry");
+      return;
+    end
+    check(r.prov_cyc < 0 && r.res_cyc < 0, $sformatf(
+          "second provisional result for request %0d", r.idx));
+    r.prov_cyc = cyc;
+    r.prov_res = dir_res;
+    n_prov++;
+  endtask
+
+  task automatic on_confirm();
+    req_c r = occupant[dir_confirm_id];
+    if (r == null) begin
+      fail("confirmation for free entry");
+      return;
+    end
+    check(r.prov_cyc >= 0 && r.res_cyc < 0, $sformatf(
+          "confirmation of request %0d without a provisional result", r.idx));
+    n_confirm++;
+    on_result(r.prov_res);
+  endtask
+
+  task automatic on_result(dir_result_t res);
+    req_c r = occupant[res.trk_id];
     ev_c  e;
     if (r == null) begin
       fail("result for free entry");
       return;
     end
+    check(r.res_cyc < 0, $sformatf("second commit of request %0d", r.idx));
     r.res_cyc = cyc;
-    r.res = dir_res;
-    r.hu = dir_res.holders_unknown;
+    r.res = res;
+    r.hu = res.holders_unknown;
     n_hu += int'(r.hu);
-    if (!dir_res.mem_data || dir_res.holders_unknown) begin
+    if (!res.mem_data || res.holders_unknown) begin
       mark_unwanted(r, cyc);
     end
-    if (dir_res.fwd || dir_res.invwb_vec != '0 || dir_res.holders_unknown) begin
+    if (res.fwd || res.invwb_vec != '0 || res.holders_unknown) begin
       e = new;
       e.r = r;
       e.due = cyc + urand(2, 12);
-      e.dirty = (dir_res.holders_unknown || (dir_res.fwd && dir_res.fwd_opcode == SNP_FWD_SHARED))
+      e.dirty = (res.holders_unknown || (res.fwd && res.fwd_opcode == SNP_FWD_SHARED))
           && ((k_dirty_force >= 0) ? bit'(k_dirty_force) : chance(50));
       snp_q.push_back(e);
     end
-    if (dir_res.compack && dir_res.fwd) begin
+    if (res.compack && res.fwd) begin
       schedule_ack(r, 3, 3 + k_ack_delay);
     end
   endtask
@@ -1690,8 +1773,13 @@ module tb_wf_tracker;
     if (trk_dir_req_valid && dir_trk_req_ready) begin
       on_lookup();
     end
-    if (dir_res_valid) begin
-      on_result();
+    if (dir_confirm_valid) begin
+      on_confirm();
+    end
+    if (dir_res_valid && dir_res_prov) begin
+      on_prov();
+    end else if (dir_res_valid) begin
+      on_result(dir_res);
     end
 
     // Memory
@@ -1848,6 +1936,8 @@ module tb_wf_tracker;
     k_kill_plan_pct = 0;
     k_bad_ack_pct = 0;
     k_ack_delay = 8;
+    k_prov_pct = 0;
+    k_prov_confirm_pct = 50;
     k_seq_lines = 1'b0;
     k_hold = 1'b0;
     k_check_spec_timing = 1'b0;
@@ -1961,6 +2051,8 @@ module tb_wf_tracker;
     n_bad_acks = 0;
     n_grants = 0;
     n_hu = 0;
+    n_prov = 0;
+    n_confirm = 0;
     n_bypass = 0;
     n_upgrades = 0;
     n_upg_fail = 0;
@@ -2212,6 +2304,25 @@ module tb_wf_tracker;
     knobs_backpressure();
     apply_reset(3);
     wait_idle(200000);
+    end_test();
+  endtask
+
+  // MD provisional results: data, responses and completion wait for the confirmation or the
+  // replacing result, and the replacing result sets the entry up afresh. Kills stay off, because
+  // this tracker is the SF build, where a kill also takes the speculative data.
+  task automatic t_provisional();
+    start_test("provisional");
+    k_lines = 400;
+    k_mem_lat_min = 10;
+    k_req_total = 1500;
+    k_req_pct = 70;
+    knobs_backpressure();
+    k_kill_pct = 0;
+    k_prov_pct = 100;
+    apply_reset(3);
+    wait_idle(200000);
+    check(n_prov > 50 && n_confirm > 20 && n_prov - n_confirm > 20, $sformatf(
+          "%0d provisional results, %0d confirmed", n_prov, n_confirm));
     end_test();
   endtask
 
@@ -2632,6 +2743,7 @@ module tb_wf_tracker;
     t_eviction_entries();
     t_eviction_pools();
     t_random_all();
+    t_provisional();
     $display("tracker: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
       $fatal(1, "tracker unit test failed");
