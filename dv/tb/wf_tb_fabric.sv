@@ -47,6 +47,13 @@ module wf_tb_fabric
   flit_t to_agent[$];
   longint path_last[int];
 
+  // Holds set by a test. COMP_ACKs to the home wait while comp_ack_hold is set, except for the
+  // next comp_ack_pass of them, and an I/O write waits while its agent's req_hold_seq names its
+  // io_seq.
+  bit comp_ack_hold;
+  int comp_ack_pass;
+  int req_hold_seq[NUM_AGENTS];
+
   int req_crd[NUM_CLS];
   int rsp_crd;
   int dat_crd;
@@ -217,11 +224,20 @@ module wf_tb_fabric
         cycle < rst_release + knob_fab_hold_start + knob_fab_hold_len;
   endfunction
 
+  function automatic bit held_by_test(flit_t f);
+    if (f.msg.ch == CH_RSP && f.msg.rsp.opcode == RSP_COMP_ACK)
+      return comp_ack_hold && comp_ack_pass == 0;
+    if (f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
+      return req_hold_seq[f.src] == int'(f.msg.req.io_seq);
+    return 0;
+  endfunction
+
   // Pick one flit ready for the home on a channel, honouring its credits
   function automatic int pick_to_home(int ch);
     int cands[$];
     for (int i = 0; i < to_home[ch].size(); i++) begin
       if (to_home[ch][i].ready > tb_cycle + 1) continue;
+      if (held_by_test(to_home[ch][i])) continue;
       if (ch == 0) begin
         if (req_crd[class_of(to_home[ch][i].msg.req.opcode)] == 0) continue;
       end else if (ch == 1) begin
@@ -235,6 +251,12 @@ module wf_tb_fabric
     if (cands.size() == 0) return -1;
     if (knob_fab_idle_pct > 0 && $urandom_range(99) < knob_fab_idle_pct) return -1;
     return cands[$urandom_range(cands.size()-1)];
+  endfunction
+
+  function automatic void clear_holds();
+    comp_ack_hold = 0;
+    comp_ack_pass = 0;
+    foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
   endfunction
 
   task automatic reset_model();
@@ -254,6 +276,7 @@ module wf_tb_fabric
     dat_beat0.delete();
     out_started = 0;
     rst_release = tb_cycle + 1;
+    clear_holds();
     for (int c = 0; c < 3; c++) out_max_held[c] = 0;
     for (int c = 0; c < 3; c++) out_max_inflight[c] = 0;
     fab_home_req_valid <= 1'b0;
@@ -288,6 +311,7 @@ module wf_tb_fabric
     snp_sent_count = 0;
     dat_out_valid_cycles = 0;
     req_crd_first_cycle = -1;
+    clear_holds();
     for (int c = 0; c < 3; c++) out_max_held[c] = 0;
     for (int c = 0; c < 3; c++) out_max_inflight[c] = 0;
   end
@@ -452,6 +476,7 @@ module wf_tb_fabric
         end
         idx = pick_to_home(1);
         if (idx >= 0) begin
+          if (comp_ack_hold && to_home[1][idx].msg.rsp.opcode == RSP_COMP_ACK) comp_ack_pass--;
           fab_home_rsp_valid <= 1'b1;
           fab_home_rsp <= to_home[1][idx].msg.rsp;
           rsp_crd--;

@@ -9,6 +9,8 @@ module wf_tb_io_agent
 );
 
   localparam int NUM_SLICES = 1 << SLICE_W;
+  localparam int WRITE_WINDOW = int'(wf_cfg_pkg::IO_WRITE_WINDOW);
+  localparam int NUM_RETRY_CLS = 4;
 
   typedef struct {
     bit          valid;
@@ -47,12 +49,18 @@ module wf_tb_io_agent
   // this, and it is how a granted request for another slice reaches the home.
   int redirect_grants = 0;
 
-  // CREDIT_GRANTs that overtook their RETRY_ACK in the fabric, per class
-  int early_grants[NUM_CLS];
+  // CREDIT_GRANTs that overtook their RETRY_ACK in the fabric, per retry class
+  int early_grants[NUM_RETRY_CLS];
+
+  // A test can keep the data of the write numbered hold_pull_seq until it clears the number
+  int hold_pull_seq = -1;
+  rsp_msg_t held_pulls[$];
 
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
     foreach (early_grants[c]) early_grants[c] = 0;
+    hold_pull_seq = -1;
+    held_pulls.delete();
     free_txn.delete();
     for (int t = 0; t < 256; t++) free_txn.push_back(t);
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -71,6 +79,11 @@ module wf_tb_io_agent
 
   function automatic bit is_write(req_opcode_e opcode);
     return opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL};
+  endfunction
+
+  // I/O reads are retried and granted as a class of their own
+  function automatic req_class_e retry_class(req_opcode_e opcode);
+    return (opcode == REQ_IO_READ) ? CLS_IO_READ : class_of(opcode);
   endfunction
 
   function automatic void send_req(int t, bit granted);
@@ -95,7 +108,7 @@ module wf_tb_io_agent
     tb_rec_t rec;
     pending_t blank;
     slice = int'(slice_of(line_addr));
-    if (free_txn.size() == 0 || (is_write(opcode) && writes_out[slice] >= IO_MAX_OUTSTANDING))
+    if (free_txn.size() == 0 || (is_write(opcode) && writes_out[slice] >= WRITE_WINDOW))
       return 0;
     t = free_txn.pop_front();
     pend[t] = blank;
@@ -196,6 +209,10 @@ module wf_tb_io_agent
           tb_error($sformatf("io agent %0d: DataPull for txn %0d with no write waiting", agent_id, t));
           return;
         end
+        if (int'(pend[t].seq) == hold_pull_seq) begin
+          held_pulls.push_back(r);
+          return;
+        end
         pend[t].pulled = 1;
         m.rec = pend[t].rec;
         m.agent = agent_id;
@@ -265,7 +282,7 @@ module wf_tb_io_agent
       end
       tb_check(!pend[m.txn].sent_granted, $sformatf("io agent %0d: granted request retried", agent_id
                ));
-      tb_check(m.cls == class_of(pend[m.txn].opcode), $sformatf(
+      tb_check(m.cls == retry_class(pend[m.txn].opcode), $sformatf(
                "io agent %0d: RetryAck class %0d for txn %0d", agent_id, m.cls, m.txn));
       pend[m.txn].waiting_grant = 1;
       pend[m.txn].retry_cycle   = tb_cycle;
@@ -278,7 +295,7 @@ module wf_tb_io_agent
       tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", agent_id));
       oldest = -1;
       for (int i = 0; i < 256; i++)
-      if (pend[i].valid && pend[i].waiting_grant && class_of(pend[i].opcode) == m.cls &&
+      if (pend[i].valid && pend[i].waiting_grant && retry_class(pend[i].opcode) == m.cls &&
             (oldest < 0 || pend[i].retry_cycle < pend[oldest].retry_cycle))
         oldest = i;
       // the fabric keeps no order, so the grant may come before its RETRY_ACK
@@ -357,6 +374,8 @@ module wf_tb_io_agent
           default:  tb_error($sformatf("io agent %0d: unexpected %s", agent_id, m.ch.name()));
         endcase
       end
+      if (hold_pull_seq < 0)
+        while (held_pulls.size() > 0) take_rsp(held_pulls.pop_front());
       // a command's value field carries the poison of each write beat
       if (agent_cmd_q[agent_id].size() > 0 && agent_cmd_q[agent_id][0].cycle <= tb_cycle) begin
         tb_cmd_t c;

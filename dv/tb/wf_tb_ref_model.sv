@@ -119,6 +119,19 @@ package wf_tb_ref_model;
     endcase
   endfunction
 
+  // Retry classes: the REQ class, except that I/O reads are retried and granted apart
+  localparam int NUM_RETRY_CLS = 4;
+
+  function automatic int retry_class_of(req_opcode_e opcode);
+    return int'((opcode == REQ_IO_READ) ? CLS_IO_READ : class_of(opcode));
+  endfunction
+
+  function automatic string retry_class_name(int cls);
+    req_class_e retry_cls;
+    retry_cls = req_class_e'(cls);
+    return retry_cls.name();
+  endfunction
+
   // Caching agents send VICTIM and COH opcodes, I/O agents IO opcodes
   function automatic bit opcode_allowed(req_opcode_e opcode, agent_id_t src);
     if (int'(src) < NUM_CACHE_AGENTS) return class_of(opcode) != CLS_IO;
@@ -640,8 +653,8 @@ package wf_tb_ref_model;
     wf_ref_line lines[line_addr_t];
     wf_ref_txn by_key[int];
     wf_ref_txn by_trk[TRK_ENTRIES];
-    int retry_wait[NUM_AGENTS][NUM_CLS];
-    int grants_avail[NUM_AGENTS][NUM_CLS];
+    int retry_wait[NUM_AGENTS][NUM_RETRY_CLS];
+    int grants_avail[NUM_AGENTS][NUM_RETRY_CLS];
     io_seq_t next_comp_seq[NUM_IO_AGENTS];
 
     // memory contents as the AXI slave holds them
@@ -722,7 +735,7 @@ package wf_tb_ref_model;
       err_proto_count = 0;
       for (int i = 0; i < TRK_ENTRIES; i++) by_trk[i] = null;
       for (int a = 0; a < NUM_AGENTS; a++) begin
-        for (int c = 0; c < NUM_CLS; c++) begin
+        for (int c = 0; c < NUM_RETRY_CLS; c++) begin
           retry_wait[a][c]   = 0;
           grants_avail[a][c] = 0;
         end
@@ -794,6 +807,7 @@ package wf_tb_ref_model;
       wf_ref_txn t;
       wf_ref_line l;
       int key;
+      int rcls;
       // An agent may reuse a txn id once it has its final response, while the home still waits
       // for the CompAck or a snoop answer, which name the home txn
       key = key_of(msg.src, msg.txn);
@@ -814,6 +828,7 @@ package wf_tb_ref_model;
       t.req = msg;
       t.line = line_of_addr(msg.addr);
       t.cls = class_of(msg.opcode);
+      rcls = retry_class_of(msg.opcode);
       t.arrive_cycle = now;
       by_key[key] = t;
 
@@ -824,14 +839,15 @@ package wf_tb_ref_model;
         t.err_due = 1'b1;
         if (slice_of(t.line) != slice_id) err_slice_count++;
         if (!opcode_allowed(msg.opcode, msg.src)) err_proto_count++;
-        if (msg.granted && grants_avail[msg.src][t.cls] > 0) grants_avail[msg.src][t.cls]--;
+        if (msg.granted && grants_avail[msg.src][rcls] > 0) grants_avail[msg.src][rcls]--;
         return;
       end
 
       if (msg.granted) begin
-        check(grants_avail[msg.src][t.cls] > 0, $sformatf(
-              "%s is marked granted without a CREDIT_GRANT", t.name()));
-        if (grants_avail[msg.src][t.cls] > 0) grants_avail[msg.src][t.cls]--;
+        check(grants_avail[msg.src][rcls] > 0, $sformatf(
+              "%s is marked granted without a CREDIT_GRANT of retry class %s", t.name(),
+              retry_class_name(rcls)));
+        if (grants_avail[msg.src][rcls] > 0) grants_avail[msg.src][rcls]--;
       end
       l = line_of(t.line);
       l.chain.push_back(t);
@@ -874,7 +890,8 @@ package wf_tb_ref_model;
         check(msg.txn == '0, $sformatf("CREDIT_GRANT to agent %0d carries txn %0d", msg.tgt, msg.txn
               ));
         check(retry_wait[msg.tgt][msg.cls] > 0, $sformatf(
-              "CREDIT_GRANT to agent %0d class %s, which waits for none", msg.tgt, msg.cls.name()));
+              "CREDIT_GRANT to agent %0d class %s, which waits for none", msg.tgt,
+              retry_class_name(int'(msg.cls))));
         if (retry_wait[msg.tgt][msg.cls] > 0) begin
           retry_wait[msg.tgt][msg.cls]--;
           grants_avail[msg.tgt][msg.cls]++;
@@ -891,8 +908,8 @@ package wf_tb_ref_model;
       t = by_key[key];
       check(!t.req.granted, $sformatf("%s was retried although it used a granted credit", t.name()
             ));
-      check(msg.cls == t.cls, $sformatf("RETRY_ACK for %s names class %s", t.name(), msg.cls.name()
-            ));
+      check(int'(msg.cls) == retry_class_of(t.req.opcode), $sformatf(
+            "RETRY_ACK for %s names class %s", t.name(), retry_class_name(int'(msg.cls))));
       t.status = TS_RETRIED;
       by_key.delete(key);
       l = line_of(t.line);
@@ -903,7 +920,7 @@ package wf_tb_ref_model;
         end
       end
       outstanding--;
-      retry_wait[msg.tgt][t.cls]++;
+      retry_wait[msg.tgt][retry_class_of(t.req.opcode)]++;
       if (l.idle()) idle_lines.push_back(t.line);
     endfunction
 
@@ -2007,13 +2024,13 @@ package wf_tb_ref_model;
                          lines[l].wuser_seen.size()));
       end
       for (int a = 0; a < NUM_AGENTS; a++) begin
-        for (int c = 0; c < NUM_CLS; c++) begin
+        for (int c = 0; c < NUM_RETRY_CLS; c++) begin
           checks++;
           if (retry_wait[a][c] != 0)
             fail($sformatf(
                  "agent %0d class %s was retried %0d times without a CREDIT_GRANT",
                  a,
-                 req_class_e'(c),
+                 retry_class_name(c),
                  retry_wait[a][c]
                  ));
         end
