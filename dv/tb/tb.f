@@ -17,4 +17,5 @@ dv/tb/wf_tb_stream_tests.sv
 dv/tb/wf_tb_md_tests.sv
 dv/tb/wf_tb_cover_tests.sv
 dv/tb/wf_tb_tests.sv
+dv/tb/wf_tb_admit_tests.sv
 dv/tb/tb_top.sv

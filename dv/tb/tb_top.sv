@@ -149,6 +149,11 @@ module tb_top
       .rst_n(rst_n)
   );
 
+  wf_tb_admit_tests u_admit (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   wf_tb_bw_counters u_bw_counters (
       .clk  (clk),
       .rst_n(rst_n)
@@ -310,7 +315,7 @@ module tb_top
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     read_knobs();
     void'($urandom(knob_seed));
-    if (!u_tests.configure(test_name)) begin
+    if (!u_tests.configure(test_name) && !u_admit.configure(test_name)) begin
       tb_finish($sformatf("unknown test %s", test_name));
     end
     // plusargs override the test's own settings

@@ -1,0 +1,591 @@
+// Top-level tests of admission beside retried requests, the I/O write reserve and the MD
+// pending-write metadata check
+module wf_tb_admit_tests
+  import wf_pkg::*;
+  import wf_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int IO_AGENT = IO_AGENT_BASE;
+  localparam int WAITING = 3;
+  localparam int ROOM_BEYOND_OWED = 2;
+  localparam int ADMIT_WAIT = 400;
+  localparam int HELD_WRITE = 5;
+  localparam int SLOW_READ_LATENCY = 3000;
+  localparam int ISSUE_WAIT = 3000;
+  localparam int FILLER = 15;
+
+  `include "wf_tb_helpers.svh"
+
+  // Retry-path messages in the order the fabric takes them
+  typedef struct {
+    longint     cycle;
+    retry_msg_t msg;
+  } retry_seen_t;
+
+  retry_seen_t retry_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) retry_seen.delete();
+    else if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready)
+      retry_seen.push_back('{cycle: tb_cycle, msg: tb_top.home_fab_retry});
+  end
+
+  function automatic int grants_to(int agent, longint cutoff = -1);
+    int n;
+    n = 0;
+    foreach (retry_seen[i])
+    if (retry_seen[i].msg.opcode == RTY_CREDIT_GRANT && int'(retry_seen[i].msg.tgt) == agent &&
+        (cutoff < 0 || retry_seen[i].cycle < cutoff))
+      n++;
+    return n;
+  endfunction
+
+  // Class named on the retry path: an I/O agent's reads wait as a class of their own
+  function automatic req_class_e retry_class(req_opcode_e opcode);
+    if (opcode == REQ_IO_READ) return CLS_IO_READ;
+    return class_of(opcode);
+  endfunction
+
+  function automatic void expect_retry_classes(int rec, string what);
+    foreach (retry_seen[i]) begin
+      if (int'(retry_seen[i].msg.tgt) != req_log[rec].agent) continue;
+      if (retry_seen[i].msg.opcode == RTY_RETRY_ACK && retry_seen[i].msg.txn != req_log[rec].txn)
+        continue;
+      if (retry_seen[i].msg.opcode == RTY_CREDIT_GRANT &&
+          req_log[rec].opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
+        continue;
+      tb_check(retry_seen[i].msg.cls == retry_class(req_log[rec].opcode), $sformatf(
+               "%s: %s to agent %0d names class %0d for its %s, expected %0d",
+               what,
+               retry_seen[i].msg.opcode.name(),
+               req_log[rec].agent,
+               retry_seen[i].msg.cls,
+               req_log[rec].opcode.name(),
+               retry_class(
+                   req_log[rec].opcode
+               )
+               ));
+    end
+  endfunction
+
+  // Records
+  function automatic int find_rec(int agent, line_addr_t line_addr, int first);
+    for (int i = first; i < req_log.size(); i++)
+    if (req_log[i].agent == agent && req_log[i].line_addr == line_addr) return i;
+    return -1;
+  endfunction
+
+  // The record of a request once its agent has issued it, or -1 after ISSUE_WAIT cycles
+  task automatic wait_rec(int agent, line_addr_t line_addr, int first, output int rec);
+    rec = find_rec(agent, line_addr, first);
+    for (int c = 0; c < ISSUE_WAIT && rec < 0; c++) begin
+      @(posedge clk);
+      rec = find_rec(agent, line_addr, first);
+    end
+    tb_check(rec >= 0, $sformatf("agent %0d did not issue its request for line %h", agent, line_addr
+             ));
+  endtask
+
+  function automatic int done_since(int first);
+    int n;
+    n = 0;
+    for (int i = first; i < req_log.size(); i++) if (req_log[i].done) n++;
+    return n;
+  endfunction
+
+  // Wait until target requests from first on are done, false after budget cycles
+  task automatic wait_done(int first, int target, int budget, output bit ok);
+    int waited;
+    waited = 0;
+    while (done_since(
+        first
+    ) < target && waited < budget) begin
+      @(posedge clk);
+      waited++;
+    end
+    ok = done_since(first) >= target;
+  endtask
+
+  // Shared pool
+  // The caching agents' reads of fresh lines take every shared entry and keep it, because the
+  // fabric holds their COMP_ACKs until the test lets them go
+  task automatic fill_shared(int set_base, output bit ok);
+    int first;
+    tb_top.u_fabric.comp_ack_hold = 1;
+    tb_top.u_fabric.comp_ack_pass = 0;
+    first = req_log.size();
+    for (int i = 0; i < int'(POOL_SHARED_SIZE); i++)
+      push_req(i % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(set_base + i, 6), tb_cycle);
+    wait_done(first, int'(POOL_SHARED_SIZE), 5000, ok);
+    tb_check(ok, $sformatf(
+             "shared entries: %0d of %0d reads granted", done_since(first), POOL_SHARED_SIZE));
+    wait_cycles(20);
+  endtask
+
+  task automatic release_shared();
+    tb_top.u_fabric.comp_ack_hold = 0;
+    tb_top.u_fabric.comp_ack_pass = 0;
+  endtask
+
+  // Admission beside waiting requests. With the shared entries full, WAITING reads are retried
+  // and owed a grant. The retry path is then stalled and WAITING + ROOM_BEYOND_OWED entries are
+  // freed. A grant made now waits on the path, but it claims one entry and settles one owed
+  // request, so exactly ROOM_BEYOND_OWED new reads must be admitted, and the next one must wait
+  // for a RETRY_ACK.
+  task automatic t_admit_beside(output string reason);
+    int first;
+    int waiting_recs[WAITING];
+    int rec;
+    bit ok;
+    line_addr_t new_line;
+    reason = "";
+
+    fill_shared(300, ok);
+    if (!ok) begin
+      reason = "the shared entries did not fill";
+      release_shared();
+      return;
+    end
+
+    // retried reads, one per agent, each owed a grant
+    first = req_log.size();
+    for (int w = 0; w < WAITING; w++) push_req(w, REQ_READ_SHARED, make_line(700 + w, 6), tb_cycle);
+    for (int w = 0; w < WAITING; w++) begin
+      int waited;
+      wait_rec(w, make_line(700 + w, 6), first, waiting_recs[w]);
+      if (waiting_recs[w] < 0) begin
+        reason = "a waiting read was not issued";
+        release_shared();
+        return;
+      end
+      waited = 0;
+      while (req_log[waiting_recs[w]].retries == 0 && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      tb_check(req_log[waiting_recs[w]].retries == 1 && !req_log[waiting_recs[w]].done, $sformatf(
+               "admit_beside: waiting read of agent %0d has %0d retries and done %0d with the shared entries full",
+               w,
+               req_log[waiting_recs[w]].retries,
+               req_log[waiting_recs[w]].done
+               ));
+    end
+    wait_cycles(20);
+
+    // stall the retry path, then free room for what is owed and ROOM_BEYOND_OWED more
+    knob_fab_retry_ready_pct = 0;
+    wait_cycles(4);
+    tb_top.u_fabric.comp_ack_pass = WAITING + ROOM_BEYOND_OWED;
+    while (tb_top.u_fabric.comp_ack_pass > 0) @(posedge clk);
+    wait_cycles(100);
+    tb_check(grants_to(0) + grants_to(1) + grants_to(2) == 0,
+             "admit_beside: a CREDIT_GRANT went out on the stalled retry path");
+
+    // new reads from agents that wait for nothing: the first ROOM_BEYOND_OWED are admitted
+    for (int n = 0; n <= ROOM_BEYOND_OWED; n++) begin
+      int agent;
+      agent = 8 + n;
+      new_line = make_line(720 + n, 6);
+      first = req_log.size();
+      push_req(agent, REQ_READ_SHARED, new_line, tb_cycle);
+      wait_rec(agent, new_line, first, rec);
+      if (rec < 0) begin
+        reason = "a new read was not issued";
+        release_shared();
+        return;
+      end
+      for (int c = 0; c < ADMIT_WAIT && !req_log[rec].done; c++) @(posedge clk);
+      if (n < ROOM_BEYOND_OWED) begin
+        tb_check(req_log[rec].done && req_log[rec].retries == 0, $sformatf(
+                 "admit_beside: read %0d of agent %0d not admitted within %0d cycles with %0d free entries and %0d owed",
+                 n,
+                 agent,
+                 ADMIT_WAIT,
+                 WAITING + ROOM_BEYOND_OWED - n,
+                 WAITING
+                 ));
+        if (!req_log[rec].done && reason == "")
+          reason = $sformatf(
+              "read %0d not admitted with %0d free entries and %0d owed",
+              n,
+              WAITING + ROOM_BEYOND_OWED - n,
+              WAITING
+          );
+      end else begin
+        // the room now covers only what is owed: this read waits at its queue head for the
+        // retry path and then gets a RETRY_ACK
+        tb_check(!req_log[rec].done, $sformatf(
+                 "admit_beside: read of agent %0d admitted with %0d free entries and %0d owed",
+                 agent,
+                 WAITING,
+                 WAITING
+                 ));
+        if (req_log[rec].done && reason == "")
+          reason = $sformatf("read admitted with %0d free entries and %0d owed", WAITING, WAITING);
+        knob_fab_retry_ready_pct = 100;
+        for (int c = 0; c < ADMIT_WAIT && req_log[rec].retries == 0; c++) @(posedge clk);
+        tb_check(req_log[rec].retries == 1, $sformatf(
+                 "admit_beside: read of agent %0d got %0d RETRY_ACKs once the retry path ran",
+                 agent,
+                 req_log[rec].retries
+                 ));
+      end
+    end
+    knob_fab_retry_ready_pct = 100;
+
+    // every retried read is granted once and served
+    release_shared();
+    wait_idle();
+    for (int w = 0; w < WAITING; w++)
+      tb_check(
+          req_log[waiting_recs[w]].done && req_log[waiting_recs[w]].retries == 1 &&
+                   req_log[waiting_recs[w]].sends == 2,
+          $sformatf(
+          "admit_beside: waiting read of agent %0d sent %0d times after %0d retries",
+          w,
+          req_log[waiting_recs[w]].sends,
+          req_log[waiting_recs[w]].retries
+          ));
+    for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      tb_check(grants_to(a) == retries_of(a), $sformatf(
+               "admit_beside: agent %0d got %0d CREDIT_GRANTs for %0d RETRY_ACKs",
+               a,
+               grants_to(
+                   a
+               ),
+               retries_of(
+                   a
+               )
+               ));
+  endtask
+
+  function automatic int retries_of(int agent);
+    int n;
+    n = 0;
+    foreach (retry_seen[i])
+    if (retry_seen[i].msg.opcode == RTY_RETRY_ACK && int'(retry_seen[i].msg.tgt) == agent) n++;
+    return n;
+  endfunction
+
+  // The I/O write reserve against retried reads of the same agent. The shared entries are held
+  // by the caching agents' reads. I/O agent 16 opens its whole window of writes with write
+  // HELD_WRITE held in the fabric and the data of the write before it held in the agent, so the
+  // writes after the held one wait for it in the agent's reserve. Two reads of the agent are
+  // then retried, the second of a line whose memory answers late. When the write before the
+  // held one completes, its reserved entry must serve the writes only: the last write of the
+  // window and then the held write are accepted on arrival, every write finishes while the
+  // shared entries are still held, and the reads are granted only once shared entries free.
+  task automatic t_io_write_reserve(output string reason);
+    int window;
+    int writes;
+    int first;
+    int write_first;
+    int write_recs[$];
+    int read_recs[2];
+    line_addr_t read_lines[2];
+    bit ok;
+    reason = "";
+    window = int'(wf_cfg_pkg::IO_WRITE_WINDOW);
+    writes = HELD_WRITE + window;
+
+    fill_shared(1000, ok);
+    if (!ok) begin
+      reason = "the shared entries did not fill";
+      release_shared();
+      return;
+    end
+
+    // w0 up to the last write the window allows while the held write and the one before it are
+    // open. The agent takes its commands in order, so the last write of the window is pushed
+    // after the reads.
+    tb_top.u_fabric.req_hold_seq[IO_AGENT] = HELD_WRITE;
+    tb_top.g_io[0].u_agent.hold_pull_seq = HELD_WRITE - 1;
+    write_first = req_log.size();
+    for (int w = 0; w < writes - 1; w++)
+      push_req(IO_AGENT, REQ_IO_WRITE, make_line(1200 + w, 6), tb_cycle);
+    for (int w = 0; w < writes - 1; w++) begin
+      int rec;
+      wait_rec(IO_AGENT, make_line(1200 + w, 6), write_first, rec);
+      if (rec < 0) begin
+        reason = $sformatf("I/O write %0d was not issued", w);
+        release_io_holds();
+        release_shared();
+        return;
+      end
+      write_recs.push_back(rec);
+    end
+    wait_cycles(200);
+    for (int w = 0; w < writes - 1; w++)
+      tb_check(
+          req_log[write_recs[w]].done == (w < HELD_WRITE - 1) &&
+                   req_log[write_recs[w]].retries == 0 &&
+                   req_log[write_recs[w]].sends == ((w == HELD_WRITE) ? 0 : 1),
+          $sformatf(
+          "io_write_reserve: write %0d sent %0d times, retried %0d, done %0d before the reads",
+          w,
+          req_log[write_recs[w]].sends,
+          req_log[write_recs[w]].retries,
+          req_log[write_recs[w]].done
+          ));
+
+    // the agent's reads are retried, the second reads a line whose memory answers late
+    first = req_log.size();
+    for (int r = 0; r < 2; r++) begin
+      read_lines[r] = make_line(1300 + r, 6);
+      if (r == 1) tb_top.u_mem.read_latency_next[read_lines[r]] = SLOW_READ_LATENCY;
+      push_req(IO_AGENT, REQ_IO_READ, read_lines[r], tb_cycle);
+      wait_rec(IO_AGENT, read_lines[r], first, read_recs[r]);
+      if (read_recs[r] < 0) begin
+        reason = "an I/O read was not issued";
+        release_io_holds();
+        release_shared();
+        return;
+      end
+      for (
+          int c = 0;
+          c < ADMIT_WAIT && req_log[read_recs[r]].retries == 0 && !req_log[read_recs[r]].done;
+          c++
+      )
+      @(posedge clk);
+      wait_cycles(100);
+    end
+    for (int r = 0; r < 2; r++)
+      tb_check(req_log[read_recs[r]].retries == 1 && !req_log[read_recs[r]].done, $sformatf(
+               "io_write_reserve: I/O read %0d retried %0d times and done %0d with the shared entries full",
+               r,
+               req_log[read_recs[r]].retries,
+               req_log[read_recs[r]].done
+               ));
+
+    // the write before the held one completes and the last write of the window follows
+    tb_top.g_io[0].u_agent.hold_pull_seq = -1;
+    push_req(IO_AGENT, REQ_IO_WRITE, make_line(1200 + writes - 1, 6), tb_cycle);
+    begin
+      int rec;
+      wait_rec(IO_AGENT, make_line(1200 + writes - 1, 6), write_first, rec);
+      if (rec < 0) begin
+        reason = "the last write of the window was not issued";
+        release_io_holds();
+        release_shared();
+        return;
+      end
+      write_recs.push_back(rec);
+    end
+    wait_cycles(200);
+    tb_check(req_log[write_recs[HELD_WRITE-1]].done, $sformatf(
+             "io_write_reserve: write %0d not done once its data was sent", HELD_WRITE - 1));
+    tb_check(req_log[write_recs[writes-1]].sends == 1 && req_log[write_recs[writes-1]].retries == 0,
+             $sformatf(
+             "io_write_reserve: last write of the window sent %0d times after %0d retries",
+             req_log[write_recs[writes-1]].sends,
+             req_log[write_recs[writes-1]].retries
+             ));
+
+    // the held write arrives and every write finishes with the shared entries still held
+    tb_top.u_fabric.req_hold_seq[IO_AGENT] = -1;
+    for (int c = 0; c < 3000 && done_since(write_recs[0]) < writes; c++) @(posedge clk);
+    tb_check(
+        req_log[write_recs[HELD_WRITE]].sends == 1 && req_log[write_recs[HELD_WRITE]].retries == 0,
+        $sformatf(
+        "io_write_reserve: held write sent %0d times after %0d retries",
+        req_log[write_recs[HELD_WRITE]].sends,
+        req_log[write_recs[HELD_WRITE]].retries
+        ));
+    for (int w = 0; w < writes; w++)
+      tb_check(req_log[write_recs[w]].done, $sformatf(
+               "io_write_reserve: write %0d not done while the shared entries are held", w));
+    if (req_log[write_recs[HELD_WRITE]].retries != 0)
+      reason = $sformatf("held write retried %0d times", req_log[write_recs[HELD_WRITE]].retries);
+    else if (!req_log[write_recs[writes-1]].done)
+      reason = "the writes did not finish while the shared entries were held";
+
+    // agent 16 is granted only once shared entries free
+    tb_check(grants_to(IO_AGENT) == 0, $sformatf(
+             "io_write_reserve: %0d CREDIT_GRANTs to agent %0d while the shared entries were full",
+             grants_to(
+                 IO_AGENT
+             ),
+             IO_AGENT
+             ));
+    release_shared();
+    wait_idle();
+    for (int r = 0; r < 2; r++) begin
+      tb_check(
+          req_log[read_recs[r]].done && req_log[read_recs[r]].retries == 1 &&
+                   req_log[read_recs[r]].sends == 2,
+          $sformatf(
+          "io_write_reserve: I/O read %0d sent %0d times after %0d retries, done %0d",
+          r,
+          req_log[read_recs[r]].sends,
+          req_log[read_recs[r]].retries,
+          req_log[read_recs[r]].done
+          ));
+      expect_retry_classes(read_recs[r], "io_write_reserve");
+    end
+    tb_check(grants_to(IO_AGENT) == 2, $sformatf(
+             "io_write_reserve: agent %0d got %0d CREDIT_GRANTs for its two retried reads",
+             IO_AGENT,
+             grants_to(
+                 IO_AGENT
+             )
+             ));
+  endtask
+
+  function automatic void release_io_holds();
+    tb_top.u_fabric.req_hold_seq[IO_AGENT] = -1;
+    tb_top.g_io[0].u_agent.hold_pull_seq   = -1;
+  endfunction
+
+  // MD pending-write metadata
+  localparam logic [31:0] INJECT_PWT_META = 32'h400;
+  localparam logic [META_W-1:0] PWT_META_FLIP = 24'h00_0003;
+  localparam int IRQ_WAIT = 4;
+
+  // INJECT.PWT_META spoils two bits of the metadata word of the next write to enter the
+  // pending-write table. In MD the owner's dirty Victim then carries state I with bits 0 and 1
+  // inverted on AWUSER, ERR_META names the line and agent 31 and raises the interrupt, and the
+  // line's next directory-cache miss broadcasts. SF keeps no such word and nothing changes.
+  task automatic t_ras_pwt_meta(output string reason);
+    line_addr_t l;
+    line_addr_t clean_line;
+    logic [META_W-1:0] word;
+    logic [31:0] status;
+    trk_id_t slot;
+    int idx;
+    int prior;
+    int next_k;
+    reason = "";
+    reg_write(REG_IRQ_ENABLE, 32'h1 << int'(ERR_META));
+    if (tb_variant_md == 0) begin
+      l = make_line(1540, 7);
+      tb_top.u_tests.u_ext.u_ras.make_modified(1, l, 64'h5057_0000_0000_0001);
+      wait_idle();
+      tb_top.u_tests.u_ext.u_ras.arm_inject(INJECT_PWT_META, "pending-write metadata in SF");
+      tb_top.u_tests.u_ext.u_ras.victim_dirty(1, l, slot);
+      tb_top.u_tests.u_ext.u_ras.settle();
+      tb_top.u_tests.u_ext.u_ras.expect_mem_poison(l, 2'b00, "pending-write metadata in SF");
+      do_req(2, REQ_READ_SHARED, l, idx);
+      expect_grant(idx, GS_E, int'(HOME_ID), 0, "pending-write metadata in SF");
+      tb_top.u_tests.u_ext.u_ras.settle();
+      tb_top.u_tests.expect_no_errors("pending-write metadata in SF");
+      tb_check(!tb_top.home_irq, "pending-write metadata in SF: interrupt raised");
+      tb_top.u_tests.u_ext.u_ras.expect_active_zero("pending-write metadata in SF");
+      return;
+    end
+
+    // the owner's dirty Victim is the next write to enter the table
+    l = make_md_line(180, 0);
+    clean_line = make_md_line(181, 0);
+    tb_top.u_tests.u_ext.u_ras.make_modified(1, l, 64'h5057_0000_0000_0001);
+    wait_idle();
+    tb_top.u_tests.u_ext.u_ras.arm_inject(INJECT_PWT_META, "pending-write metadata");
+    tb_top.u_tests.u_md.awuser_bad_lines[l] = 1;
+    tb_top.u_tests.u_ext.u_ras.victim_dirty(1, l, slot);
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_check(tb_top.u_tests.u_md.awuser_bad_seen.exists(l), $sformatf(
+             "pending-write metadata: no data write of line %h", l));
+    word = tb_top.u_tests.u_md.awuser_bad_seen.exists(l) ? tb_top.u_tests.u_md.awuser_bad_seen[l] :
+        '0;
+    tb_check(word == (tb_top.u_tests.u_md.meta_encode(DIR_I, '0
+             ) ^ PWT_META_FLIP) && tb_top.u_tests.u_md.meta_uncorrectable(word), $sformatf(
+             "pending-write metadata: AWUSER %h of the Victim's write, expected %h",
+             word,
+             tb_top.u_tests.u_md.meta_encode(
+                 DIR_I, '0
+             ) ^ PWT_META_FLIP
+             ));
+    tb_check(mem_read(l) == golden_read(l), $sformatf(
+             "pending-write metadata: line %h holds %h in memory, expected %h",
+             l,
+             mem_read(
+                 l
+             ),
+             golden_read(
+                 l
+             )
+             ));
+    tb_top.u_tests.u_ext.u_ras.expect_mem_poison(l, 2'b00, "pending-write metadata");
+    expect_log(ERR_META, 1, l, int'(HOME_ID), 1, 0, "pending-write metadata");
+    tb_top.u_tests.expect_no_errors("pending-write metadata", int'(ERR_META));
+    expect_reg(REG_IRQ_STATUS, 32'h1 << int'(ERR_META), 32'hFF,
+               "pending-write metadata IRQ_STATUS");
+    tb_check(tb_top.home_irq, "pending-write metadata: interrupt not raised for ERR_META");
+    if (!tb_top.u_tests.u_md.awuser_bad_seen.exists(
+            l
+        ) || word != (tb_top.u_tests.u_md.meta_encode(
+            DIR_I, '0
+        ) ^ PWT_META_FLIP))
+      reason = $sformatf("AWUSER %h of the Victim's write after INJECT.PWT_META", word);
+
+    // clearing the log drops the interrupt
+    reg_write(REG_IRQ_STATUS, 32'h1 << int'(ERR_META));
+    wait_cycles(IRQ_WAIT);
+    tb_check(!tb_top.home_irq, "pending-write metadata: interrupt still raised after the clear");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // misses that fill the set push the line out of the directory cache, and its next miss
+    // finds the bad word in memory
+    next_k = 1;
+    for (int k = 0; k < 2 * MD_WAYS; k++) begin
+      do_req(FILLER, REQ_READ_SHARED, make_md_line(180, next_k), idx);
+      next_k++;
+    end
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_top.u_mon.model.meta_bad_lines[l] = 1;
+    prior = tb_top.u_tests.u_md.invwb_of(l);
+    do_req(2, REQ_READ_SHARED, l, idx);
+    tb_top.u_tests.u_md.expect_broadcast(l, prior, "miss on the line written with bad metadata");
+    expect_grant(idx, GS_E, int'(HOME_ID), 0, "miss on the line written with bad metadata");
+    tb_top.u_tests.u_ext.u_ras.expect_comp_poison(idx, 2'b00,
+                                                  "miss on the line written with bad metadata");
+    tb_top.u_tests.u_ext.u_ras.settle();
+    expect_log(ERR_META, 1, l, 2, 2, 0, "miss on the line written with bad metadata");
+
+    // used up: the next Victim's write carries a good word, which the MD monitor checks
+    tb_top.u_tests.u_ext.u_ras.make_modified(3, clean_line, 64'h5057_0000_0000_0002);
+    wait_idle();
+    tb_top.u_tests.u_ext.u_ras.victim_dirty(3, clean_line, slot);
+    tb_top.u_tests.u_ext.u_ras.settle();
+    expect_count(ERR_META, 2, "pending-write metadata after the error was used");
+    expect_count(ERR_DIR_CE, 0, "pending-write metadata after the error was used");
+    tb_top.u_tests.u_ext.u_ras.expect_active_zero("pending-write metadata");
+  endtask
+
+  function automatic bit owns(string name);
+    return name inside {"admit_beside", "io_write_reserve", "ras_pwt_meta"};
+  endfunction
+
+  function automatic bit configure(string full_name);
+    string name;
+    name = tb_top.u_tests.base_name(full_name);
+    if (!owns(name)) return 0;
+    knob_fab_delay_max = 4;
+    knob_watchdog = 20000;
+    return 1;
+  endfunction
+
+  task automatic run(string name, output string reason);
+    reason = "";
+    case (name)
+      "admit_beside": t_admit_beside(reason);
+      "io_write_reserve": t_io_write_reserve(reason);
+      "ras_pwt_meta": t_ras_pwt_meta(reason);
+      default: reason = $sformatf("unknown test %s", name);
+    endcase
+  endtask
+
+  // Dispatch
+  initial begin
+    string reason;
+    wait (tb_test_started);
+    if (owns(tb_test_name)) begin
+      tb_test_owners++;
+      run(tb_test_name, reason);
+      tb_test_end(reason);
+    end
+  end
+
+endmodule
