@@ -472,81 +472,251 @@ module wf_tb_race_tests
              "%0d misses committed ahead of an older parked miss of their set", out_of_order));
   endtask
 
-  // One request accepted and looked up per cycle while every lookup creates an eviction
-  localparam int RATE_SETS = 100;
-  localparam int RATE_WINDOW = 64;
+  // Streams in which every miss evicts a way of a full set. Each miss brings two inbound
+  // messages of its own (the eviction's answer and the grant's COMP_ACK), so the stream runs at
+  // about half a request per cycle and the channel that fills first must stay busy.
+  typedef enum int {
+    EVICT_CLEAN,
+    EVICT_DIRTY,
+    EVICT_MIXED
+  } evict_flavour_e;
 
-  task automatic t_target_evict_rate(output string reason);
+  localparam int RATE_SETS = 120;
+  localparam int RATE_SET_BASE = 1000;
+  localparam int RATE_MISS_TAG = 20;
+  localparam int RATE_HIT_SET_BASE = 1300;
+  localparam int RATE_WARM = 24;
+  localparam int RATE_WINDOW = 128;
+  localparam real RATE_BUSY_MIN = 0.95;
+
+  task automatic t_target_evict_rate(evict_flavour_e flavour, string name, output string reason);
+    line_addr_t lines[$];
+    bit is_hit[$];
+    int owner[$];
+    int first;
+    int idx;
+    int calib;
+    int idle_delay;
+    int evictions_before;
+    int misses;
+    int hits;
     logic [31:0] parks;
     logic [31:0] parks_after;
-    int first;
-    int evictions_before;
+    longint t0;
     longint first_commit;
-    int accepted;
+    longint retry_cycle;
+    int in_order;
+    bit in_order_broken;
     int looked_up;
+    longint evict_open_sum;
+    int evict_open_peak;
     int evicted;
     int ev_start;
-    real accept_rate;
+    int rsp_busy;
+    int dat_busy;
+    int busy;
+    int hits_on_time;
+    int hits_judged;
+    int hits_not_served;
+    int worst_delay;
+    int delay;
     real lookup_rate;
     real evict_rate;
+    real busy_rate;
+    real rsp_rate;
+    real dat_rate;
+    string channel;
     reason = "";
-    for (int s = 0; s < RATE_SETS; s++)
-      for (int w = 0; w < SF_WAYS; w++)
-        push_req((s * SF_WAYS + w) % NUM_CACHE_AGENTS, REQ_READ_UNIQUE, make_line(1000 + s, 1 + w),
-                 tb_cycle);
+    channel = (flavour == EVICT_DIRTY) ? "DAT" : "RSP";
+
+    // The stream: misses only, or a miss and a hit in turn. A hit asks for a line that another
+    // agent owns in a set of its own, so it takes no way and is forwarded.
+    misses = (flavour == EVICT_MIXED) ? RATE_SETS / 2 : RATE_SETS;
+    for (int i = 0; i < RATE_SETS; i++) begin
+      if (flavour == EVICT_MIXED && i % 2 == 1) begin
+        lines.push_back(make_line(RATE_HIT_SET_BASE + i / 2, 1));
+        is_hit.push_back(1);
+        owner.push_back((i + 5) % NUM_CACHE_AGENTS);
+      end else begin
+        lines.push_back(make_line(RATE_SET_BASE + i, RATE_MISS_TAG));
+        is_hit.push_back(0);
+        owner.push_back(-1);
+      end
+    end
+    hits = RATE_SETS - misses;
+
+    // Full sets, every way owned clean or dirty
+    for (int s = 0; s < RATE_SETS; s++) begin
+      if (is_hit[s]) continue;
+      for (int w = 0; w < SF_WAYS; w++) begin
+        idx = (s * SF_WAYS + w) % NUM_CACHE_AGENTS;
+        push_req(idx, REQ_READ_UNIQUE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
+        if (flavour == EVICT_DIRTY)
+          push_cmd(idx, CMD_STORE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
+      end
+    end
+    foreach (lines[i]) if (is_hit[i]) push_req(owner[i], REQ_READ_UNIQUE, lines[i], tb_cycle);
     wait_idle();
     tb_top.wait_axi_quiet();
+    if (flavour == EVICT_DIRTY)
+      for (int s = 0; s < RATE_SETS; s += 37)
+        expect_state((s * SF_WAYS) % NUM_CACHE_AGENTS, make_line(RATE_SET_BASE + s, 1), GS_M,
+                     $sformatf("%s: full set", name));
+
+    // Lookup delay of a lone forwarded hit on the idle slice
+    idle_delay = -1;
+    if (flavour == EVICT_MIXED) begin
+      do_req(3, REQ_READ_UNIQUE, make_line(RATE_HIT_SET_BASE + hits, 1), idx);
+      first = req_log.size();
+      do_req(4, REQ_READ_SHARED, make_line(RATE_HIT_SET_BASE + hits, 1), idx);
+      calib = last_rec(4, make_line(RATE_HIT_SET_BASE + hits, 1), REQ_READ_SHARED, first);
+      if (calib < 0 || req_log[calib].commit_cycle < 0) begin
+        reason = "no lookup seen for the hit on the idle slice";
+        tb_error($sformatf("%s: %s", name, reason));
+        return;
+      end
+      idle_delay = int'(req_log[calib].commit_cycle - req_log[calib].send_cycle);
+      wait_idle();
+      tb_top.wait_axi_quiet();
+    end
+
+    // One request per cycle, each from the next agent
     first = req_log.size();
     evictions_before = evictions();
     read_event_count(PERF_DIR_PARK, parks);
-    for (int s = 0; s < RATE_SETS; s++)
-      push_req(s % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_line(1000 + s, 20), tb_cycle);
+    t0 = tb_cycle + 2;
+    foreach (lines[i]) push_req(i % NUM_CACHE_AGENTS, REQ_READ_SHARED, lines[i], t0 + i);
 
     // the window opens a few lookups into the stream
     first_commit = -1;
+    retry_cycle = -1;
     while (first_commit < 0) begin
       @(posedge clk);
       if (tb_top.u_dut.dir_res_valid) first_commit = tb_cycle;
     end
-    wait_cycles(8);
-    accepted = 0;
+    repeat (RATE_WARM) begin
+      @(posedge clk);
+      if (tb_top.home_fab_retry_valid && tb_top.home_fab_retry.opcode == RTY_RETRY_ACK &&
+          retry_cycle < 0)
+        retry_cycle = tb_cycle;
+    end
     looked_up = 0;
+    rsp_busy = 0;
+    dat_busy = 0;
+    evict_open_sum = 0;
+    evict_open_peak = 0;
     ev_start = evictions();
     for (int c = 0; c < RATE_WINDOW; c++) begin
       @(posedge clk);
-      if (tb_top.fab_home_req_valid) accepted++;
-      if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
-          tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
-        accepted--;
       if (tb_top.u_dut.dir_res_valid) looked_up++;
+      if (tb_top.fab_home_rsp_valid) rsp_busy++;
+      if (tb_top.fab_home_dat_valid) dat_busy++;
+      evict_open_sum += tb_top.u_mon.model.evictions_open;
+      if (tb_top.u_mon.model.evictions_open > evict_open_peak)
+        evict_open_peak = tb_top.u_mon.model.evictions_open;
+      if (tb_top.home_fab_retry_valid && tb_top.home_fab_retry.opcode == RTY_RETRY_ACK &&
+          retry_cycle < 0)
+        retry_cycle = tb_cycle;
     end
     evicted = evictions() - ev_start;
-    accept_rate = real'(accepted) / real'(RATE_WINDOW);
+    while (!tb_idle()) begin
+      @(posedge clk);
+      if (tb_top.home_fab_retry_valid && tb_top.home_fab_retry.opcode == RTY_RETRY_ACK &&
+          retry_cycle < 0)
+        retry_cycle = tb_cycle;
+    end
+    read_event_count(PERF_DIR_PARK, parks_after);
     lookup_rate = real'(looked_up) / real'(RATE_WINDOW);
     evict_rate = real'(evicted) / real'(RATE_WINDOW);
-    wait_idle();
-    read_event_count(PERF_DIR_PARK, parks_after);
+    rsp_rate = real'(rsp_busy) / real'(RATE_WINDOW);
+    dat_rate = real'(dat_busy) / real'(RATE_WINDOW);
+    busy = (flavour == EVICT_DIRTY) ? dat_busy : rsp_busy;
+    busy_rate = real'(busy) / real'(RATE_WINDOW);
+
+    // Accepted one per cycle while the tracker had room: every request that reached the port
+    // before the first retry did so in the cycle after the one before it, and only once
+    in_order = 0;
+    in_order_broken = 0;
+    for (int i = 0; i < lines.size(); i++) begin
+      idx = last_rec(i % NUM_CACHE_AGENTS, lines[i], REQ_READ_SHARED, first);
+      if (idx < 0) begin
+        in_order_broken = 1;
+        break;
+      end
+      if (i == 0) t0 = req_log[idx].first_send_cycle;
+      if (retry_cycle >= 0 && req_log[idx].first_send_cycle >= retry_cycle) break;
+      if (req_log[idx].sends != 1 || req_log[idx].first_send_cycle != t0 + i) begin
+        in_order_broken = 1;
+        break;
+      end
+      in_order++;
+    end
+
+    // Hits accepted while the tracker had room, each looked up as soon as a lone hit on the
+    // idle slice
+    hits_on_time = 0;
+    hits_judged = 0;
+    hits_not_served = 0;
+    worst_delay = idle_delay;
+    foreach (lines[i]) begin
+      if (!is_hit[i]) continue;
+      idx = last_rec(i % NUM_CACHE_AGENTS, lines[i], REQ_READ_SHARED, first);
+      if (idx < 0 || !req_log[idx].done || req_log[idx].grant != GS_S ||
+          req_log[idx].data_src != owner[i]) begin
+        hits_not_served++;
+        continue;
+      end
+      if (retry_cycle >= 0 && req_log[idx].first_send_cycle >= retry_cycle) continue;
+      hits_judged++;
+      delay = (req_log[idx].commit_cycle < 0) ? 1 << 20 :
+          int'(req_log[idx].commit_cycle - req_log[idx].send_cycle);
+      if (delay == idle_delay) hits_on_time++;
+      if (delay > worst_delay) worst_delay = delay;
+    end
+
     $display(
-        "MEASURE target_evict_rate %0.2f requests accepted, %0.2f lookups and %0.2f evictions per cycle over %0d cycles (target 1), %0d parks in the stream of %0d",
-        accept_rate, lookup_rate, evict_rate, RATE_WINDOW, parks_after - parks, RATE_SETS);
-    tb_check(evictions() - evictions_before == RATE_SETS, $sformatf(
-             "target_evict_rate: %0d evictions for %0d misses in full sets",
-             evictions() - evictions_before,
-             RATE_SETS
-             ));
-    tb_check(accept_rate >= 1.0 && lookup_rate >= 1.0 && evict_rate >= 1.0, $sformatf(
-             "target_evict_rate missed: %0.2f accepted, %0.2f looked up, %0.2f evicted per cycle",
-             accept_rate,
-             lookup_rate,
-             evict_rate
-             ));
-    if (accept_rate < 1.0 || lookup_rate < 1.0 || evict_rate < 1.0)
-      reason = $sformatf(
-          "target missed: %0.2f accepted, %0.2f lookups, %0.2f evictions per cycle, target 1",
-          accept_rate,
-          lookup_rate,
-          evict_rate
-      );
+        "MEASURE %s %0.2f lookups and %0.2f evictions per cycle over %0d cycles, %s busy %0.1f%% (target %0.0f%%), RSP %0.1f%% and DAT %0.1f%%, %0.1f evictions in flight on average (peak %0d)",
+        name, lookup_rate, evict_rate, RATE_WINDOW, channel, 100.0 * busy_rate,
+        100.0 * RATE_BUSY_MIN, 100.0 * rsp_rate, 100.0 * dat_rate,
+        real'(evict_open_sum) / real'(RATE_WINDOW), evict_open_peak);
+    $display(
+        "MEASURE %s %0d of %0d requests accepted one per cycle%s, %0d misses, %0d parks",
+        name, in_order, lines.size(),
+        (retry_cycle < 0) ? " with no retry" : $sformatf(" before the first retry in cycle %0d",
+                                                         retry_cycle - t0),
+        misses, parks_after - parks);
+    if (flavour == EVICT_MIXED)
+      $display(
+          "MEASURE %s %0d of %0d hits accepted before any retry looked up %0d cycles after REQ as on an idle slice (target all, worst %0d cycles)",
+          name, hits_on_time, hits_judged, idle_delay, worst_delay);
+
+    // The scene must be what it claims
+    tb_check(evictions() - evictions_before == misses, $sformatf(
+             "%s: %0d evictions for %0d misses in full sets", name,
+             evictions() - evictions_before, misses));
+    tb_check(!in_order_broken, $sformatf(
+             "%s: only %0d requests accepted one per cycle while the tracker had room", name,
+             in_order));
+    tb_check(hits_judged * 4 >= hits * 3, $sformatf(
+             "%s: only %0d of %0d hits reached the port before the first retry", name,
+             hits_judged, hits));
+    tb_check(hits_not_served == 0, $sformatf(
+             "%s: %0d requests chosen as hits were not forwarded by their owner", name,
+             hits_not_served));
+
+    // The target
+    tb_check(busy_rate >= RATE_BUSY_MIN, $sformatf(
+             "%s missed: %s busy %0.1f%% of %0d cycles", name, channel, 100.0 * busy_rate,
+             RATE_WINDOW));
+    tb_check(hits_on_time == hits_judged, $sformatf(
+             "%s missed: %0d of %0d hits looked up without delay", name, hits_on_time,
+             hits_judged));
+    if (busy_rate < RATE_BUSY_MIN)
+      reason = $sformatf("target missed: %s busy %0.1f%%, target %0.0f%%", channel,
+                         100.0 * busy_rate, 100.0 * RATE_BUSY_MIN);
+    else if (hits_on_time != hits_judged)
+      reason = $sformatf("target missed: %0d of %0d hits looked up without delay", hits_on_time,
+                         hits_judged);
   endtask
 
   // A read of an uncached line issues its AXI read within 3 cycles even when it is captured
@@ -660,6 +830,7 @@ module wf_tb_race_tests
     return name inside {"upgrade_ack_before_fwd", "victim_fwd_shared", "victim_fwd_unique",
                         "upgrade_loses", "evict_collide", "evict_compare_pipe",
                         "evict_full_tracker", "park_no_starve", "target_evict_rate",
+                        "target_evict_rate_dirty", "target_evict_rate_mixed",
                         "target_ar_latency_evict", "evict_stale_victim"};
   endfunction
 
@@ -672,7 +843,7 @@ module wf_tb_race_tests
         knob_fab_reorder   = 0;
       end
       "target_ar_latency_evict": knobs_fixed_latency(10);
-      "target_evict_rate": begin
+      "target_evict_rate", "target_evict_rate_dirty", "target_evict_rate_mixed": begin
         knobs_fixed_latency(10);
         knob_fab_snp_depth = 32;
         knob_fab_rsp_depth = 32;
@@ -697,7 +868,9 @@ module wf_tb_race_tests
       "evict_stale_victim": t_evict_stale_victim(reason);
       "evict_full_tracker": t_evict_full_tracker(reason);
       "park_no_starve": t_park_no_starve(reason);
-      "target_evict_rate": t_target_evict_rate(reason);
+      "target_evict_rate": t_target_evict_rate(EVICT_CLEAN, name, reason);
+      "target_evict_rate_dirty": t_target_evict_rate(EVICT_DIRTY, name, reason);
+      "target_evict_rate_mixed": t_target_evict_rate(EVICT_MIXED, name, reason);
       "target_ar_latency_evict": t_target_ar_latency_evict(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
