@@ -28,12 +28,17 @@ pipe_ways      := wf_dir_pipe SET_COUNT=1 WAY_COUNT=2 LINE_COUNT=3 SET0_LINES=3
 pipe_sets_copy := $(pipe_sets) D1_COPIES_QUEUED_ROW=true DRAIN_VISIBLE_CYCLES=0
 pipe_ways_copy := $(pipe_ways) D1_COPIES_QUEUED_ROW=true DRAIN_VISIBLE_CYCLES=0
 
-RUNS := protocol_line protocol_evict protocol_io protocol_cover pipe_sets pipe_ways pipe_sets_copy \
-        pipe_ways_copy
+RUNS := protocol_line protocol_evict protocol_io protocol_cover protocol_upgrade pipe_sets pipe_ways \
+        pipe_sets_copy pipe_ways_copy
 
 # Each fault run undoes one fix and must end with the error named after it
 protocol_small := wf_protocol LINE_COUNT=1 IO_AGENTS=0 ATOMICS=false \
                   INJECT_DIRECTORY_ERROR=false MAX_REQUESTS=3
+
+# chains of three caching requests on one line with the directory error, for the UpgAck to an
+# Upgrade from the recorded owner (two lines with evictions check it in protocol_evict)
+protocol_upgrade := wf_protocol LINE_COUNT=1 IO_AGENTS=0 ATOMICS=false \
+                    INJECT_DIRECTORY_ERROR=true MAX_REQUESTS=3
 
 fault_fwd_shared_wait  := $(protocol_small) FWD_SHARED_WAITS_OWNER=false
 fault_hold_reads       := $(protocol_evict) HOLD_READS_BEHIND_EVICTION=false
@@ -45,6 +50,8 @@ fault_copy_without_d3  := $(pipe_sets_copy) D1_COPY_TAKES_D3=false
 fault_busy_forward     := $(pipe_ways) D3_FORWARD_TO_BUSY=false
 fault_evict_forward    := $(pipe_ways) D3_FORWARD_TO_EVICT_COMPARE=false
 fault_wake_in_flight   := $(pipe_sets) WAKE_IN_FLIGHT=false
+# not a fix undone but a non-conforming owner, which shows that the UpgAck check can fire
+fault_owner_upgrade    := $(protocol_small) OWNER_SENDS_UPGRADE=true
 
 expect_fault_fwd_shared_wait  := read returns stale data
 expect_fault_hold_reads       := read returns stale data
@@ -56,10 +63,11 @@ expect_fault_copy_without_d3  := D2 merged a row older than the directory
 expect_fault_busy_forward     := back-invalidation of a line in its own transaction
 expect_fault_evict_forward    := lookup misses an eviction in flight
 expect_fault_wake_in_flight   := a parked lookup has something left to wake it
+expect_fault_owner_upgrade    := no UpgAck answers an Upgrade from the recorded owner
 
 FAULTS := fault_fwd_shared_wait fault_hold_reads fault_mark_speculative fault_victim_clean \
           fault_io_link_order fault_drain_visible fault_copy_without_d3 fault_busy_forward \
-          fault_evict_forward fault_wake_in_flight
+          fault_evict_forward fault_wake_in_flight fault_owner_upgrade
 
 .PHONY: model faults clean
 .SECONDARY:

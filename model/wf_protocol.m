@@ -32,6 +32,10 @@ const
   VICTIM_CLEAN_AFTER_PULL: true;
   LINK_IO_IN_SEQUENCE: true;
 
+  -- A non-conforming owner may send Upgrade from E, so that the check on
+  -- the home's answer to it can be seen to fire
+  OWNER_SENDS_UPGRADE: false;
+
   -- Keep the directory state each transaction found, for the coverage
   -- invariants on messages. It adds states, so only the runs that check
   -- them keep it.
@@ -132,6 +136,7 @@ type
     hold_reply: boolean;
     broadcast: boolean;
     comp_ack_owed: boolean;
+    upgrade_from_owner: boolean;
     found: dir_state_t;
   end;
 
@@ -362,6 +367,7 @@ begin
   t.hold_reply := false;
   t.broadcast := false;
   t.comp_ack_owed := false;
+  t.upgrade_from_owner := false;
   undefine t.found;
 end;
 
@@ -620,10 +626,13 @@ begin
         t.comp_ack_owed := true;
         set_dir_entry(l, DIR_E);
         dir.vec[r] := true;
+      elsif st = DIR_E & owner = r then
+        -- protocol error, acknowledged with no InvAcks and the entry kept
+        t.reply := REPLY_UPG_ACK;
+        t.acks := 0;
+        t.comp_ack_owed := true;
+        t.upgrade_from_owner := true;
       else
-        if st = DIR_E then
-          if owner = r then error "Upgrade from the recorded owner"; endif;
-        endif;
         t.reply := REPLY_UPG_FAIL;
       endif;
 
@@ -920,7 +929,8 @@ ruleset a: agent_t; l: line_t do
   endrule;
 
   rule "agent sends Upgrade"
-    agents[a][l].state = CACHE_S & may_request(a, l, false)
+    (agents[a][l].state = CACHE_S | (OWNER_SENDS_UPGRADE & agents[a][l].state = CACHE_E)) &
+    may_request(a, l, false)
   ==>
   begin
     agents[a][l].acks := 0;
@@ -1384,6 +1394,11 @@ invariant "an UpgAck comes only from a commit that found S"
   TRACK_FOUND_STATE ->
   forall a: agent_t do forall l: line_t do
     home_rsp[a][l].op = UPG_ACK -> (home[l].tr.active & home[l].tr.found = DIR_S)
+  endforall endforall;
+
+invariant "no UpgAck answers an Upgrade from the recorded owner"
+  forall a: agent_t do forall l: line_t do
+    !(home_rsp[a][l].op = UPG_ACK & home[l].tr.active & home[l].tr.upgrade_from_owner)
   endforall endforall;
 
 invariant "a transaction that found S gets no dirty snoop response"
