@@ -502,6 +502,8 @@ module wf_tb_race_tests
     int hits;
     logic [31:0] parks;
     logic [31:0] parks_after;
+    logic [31:0] passes;
+    logic [31:0] passes_after;
     longint t0;
     longint first_commit;
     longint retry_cycle;
@@ -517,6 +519,7 @@ module wf_tb_race_tests
     int busy;
     int hits_on_time;
     int hits_judged;
+    string late_hits;
     int hits_not_served;
     int worst_delay;
     int delay;
@@ -584,6 +587,7 @@ module wf_tb_race_tests
     first = req_log.size();
     evictions_before = evictions();
     read_event_count(PERF_DIR_PARK, parks);
+    read_event_count(PERF_DIR_PASS, passes);
     t0 = tb_cycle + 2;
     foreach (lines[i]) push_req(i % NUM_CACHE_AGENTS, REQ_READ_SHARED, lines[i], t0 + i);
 
@@ -626,6 +630,7 @@ module wf_tb_race_tests
         retry_cycle = tb_cycle;
     end
     read_event_count(PERF_DIR_PARK, parks_after);
+    read_event_count(PERF_DIR_PASS, passes_after);
     lookup_rate = real'(looked_up) / real'(RATE_WINDOW);
     evict_rate = real'(evicted) / real'(RATE_WINDOW);
     rsp_rate = real'(rsp_busy) / real'(RATE_WINDOW);
@@ -633,8 +638,8 @@ module wf_tb_race_tests
     busy = (flavour == EVICT_DIRTY) ? dat_busy : rsp_busy;
     busy_rate = real'(busy) / real'(RATE_WINDOW);
 
-    // Accepted one per cycle while the tracker had room: every request that reached the port
-    // before the first retry did so in the cycle after the one before it, and only once
+    // Accepted one per cycle while the tracker had room: every request up to the first one
+    // retried reached the port in the cycle after the one before it
     in_order = 0;
     in_order_broken = 0;
     for (int i = 0; i < lines.size(); i++) begin
@@ -644,11 +649,11 @@ module wf_tb_race_tests
         break;
       end
       if (i == 0) t0 = req_log[idx].first_send_cycle;
-      if (retry_cycle >= 0 && req_log[idx].first_send_cycle >= retry_cycle) break;
-      if (req_log[idx].sends != 1 || req_log[idx].first_send_cycle != t0 + i) begin
+      if (req_log[idx].first_send_cycle != t0 + i) begin
         in_order_broken = 1;
         break;
       end
+      if (req_log[idx].sends != 1) break;
       in_order++;
     end
 
@@ -671,6 +676,7 @@ module wf_tb_race_tests
       delay = (req_log[idx].commit_cycle < 0) ? 1 << 20 :
           int'(req_log[idx].commit_cycle - req_log[idx].send_cycle);
       if (delay == idle_delay) hits_on_time++;
+      else late_hits = {late_hits, $sformatf(" %0d:%0d", i, delay)};
       if (delay > worst_delay) worst_delay = delay;
     end
 
@@ -680,15 +686,18 @@ module wf_tb_race_tests
         100.0 * RATE_BUSY_MIN, 100.0 * rsp_rate, 100.0 * dat_rate,
         real'(evict_open_sum) / real'(RATE_WINDOW), evict_open_peak);
     $display(
-        "MEASURE %s %0d of %0d requests accepted one per cycle%s, %0d misses, %0d parks",
+        "MEASURE %s %0d of %0d requests accepted one per cycle%s, %0d misses, %0d parks, %0d pipeline passes",
         name, in_order, lines.size(),
         (retry_cycle < 0) ? " with no retry" : $sformatf(" before the first retry in cycle %0d",
                                                          retry_cycle - t0),
-        misses, parks_after - parks);
+        misses, parks_after - parks, passes_after - passes);
     if (flavour == EVICT_MIXED)
       $display(
           "MEASURE %s %0d of %0d hits accepted before any retry looked up %0d cycles after REQ as on an idle slice (target all, worst %0d cycles)",
           name, hits_on_time, hits_judged, idle_delay, worst_delay);
+    if (late_hits != "")
+      $display("%s: late hits as position in the stream and cycles from REQ to lookup:%s", name,
+               late_hits);
 
     // The scene must be what it claims
     tb_check(evictions() - evictions_before == misses, $sformatf(
