@@ -472,9 +472,10 @@ module wf_tb_race_tests
              "%0d misses committed ahead of an older parked miss of their set", out_of_order));
   endtask
 
-  // Streams in which every miss evicts a way of a full set. Each miss brings two inbound
-  // messages of its own (the eviction's answer and the grant's COMP_ACK), so the stream runs at
-  // about half a request per cycle and the channel that fills first must stay busy.
+  // Streams in which every miss evicts a way of a full set. Each miss brings inbound traffic of
+  // its own: a clean holder answers the eviction on RSP beside the grant's COMP_ACK, and a dirty
+  // holder sends two DAT beats. The stream therefore runs at about half a request per cycle, and
+  // the channel that fills first must stay busy.
   typedef enum int {
     EVICT_CLEAN,
     EVICT_DIRTY,
@@ -495,6 +496,7 @@ module wf_tb_race_tests
     int owner[$];
     int first;
     int idx;
+    int agent;
     int calib;
     int idle_delay;
     int evictions_before;
@@ -552,10 +554,10 @@ module wf_tb_race_tests
     for (int s = 0; s < RATE_SETS; s++) begin
       if (is_hit[s]) continue;
       for (int w = 0; w < SF_WAYS; w++) begin
-        idx = (s * SF_WAYS + w) % NUM_CACHE_AGENTS;
-        push_req(idx, REQ_READ_UNIQUE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
+        agent = (s * SF_WAYS + w) % NUM_CACHE_AGENTS;
+        push_req(agent, REQ_READ_UNIQUE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
         if (flavour == EVICT_DIRTY)
-          push_cmd(idx, CMD_STORE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
+          push_cmd(agent, CMD_STORE, make_line(RATE_SET_BASE + s, 1 + w), tb_cycle);
       end
     end
     foreach (lines[i]) if (is_hit[i]) push_req(owner[i], REQ_READ_UNIQUE, lines[i], tb_cycle);
