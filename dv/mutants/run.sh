@@ -26,9 +26,8 @@ locate() {
 
 # The row's line written so that the copy takes the new text only in a run given +mutant_<id>, and
 # the old text otherwise. Prints nothing for a line of another form, which then gets a copy of its own.
-# The switch is a package bit set once from the plusarg, because a $test$plusargs in the expression
-# would scan the arguments at every evaluation and made the memory interface's runs five times
-# slower.
+# The switch is a package bit set once from the plusarg, so that the expression does not scan the
+# arguments each time it is evaluated.
 switched() {
   OLD=$1 NEW=$2 ID=$3 perl -e '
     my ($old, $new, $id) = @ENV{qw(OLD NEW ID)};
