@@ -591,7 +591,7 @@ one is missing. Verilator 5, slang, Yosys, SymbiYosys and eqy must be newer than
 distribution's, so a missing one fails the run, as does a missing ``FLOW_HOME``. ``make ci`` runs
 lint, elab, test, coverage, formal and mutants side by side (``CI_CHECKS`` holds the list), and
 goes on with the others when one check fails. Coverage waits for the tests, whose data it merges.
-The mutants wait only for the clean unit builds.
+The mutants need nothing from the other checks and fill the slots that they leave free.
 
 CI must finish within 90 minutes on two cores and within 30 on eight, and ``make ci`` takes its
 width from ``nproc``, which follows ``taskset``.
@@ -605,7 +605,7 @@ width from ``nproc``, which follows ``taskset``.
      - Meaning
    * - ``CI_SLOTS``
      - ``nproc``
-     - Recipes run at once
+     - Recipes run at once. The mutants' builds and runs take their jobs from these slots too
    * - ``JOBS``
      - 2
      - Compile jobs of each recipe
@@ -616,92 +616,146 @@ width from ``nproc``, which follows ``taskset``.
      - ``nproc``
      - Top-level tests run at once per variant
    * - ``MUTANT_JOBS``
-     - 4
-     - Mutants built and run at once
+     - not used
+     - Mutant compile jobs and runs at once when ``make mutants`` runs alone (``nproc`` by
+       default)
 
-The mutant rows start in the order of their units in ``dv/mutants/units.ci``, which lists the
-slowest unit testbenches first (the memory interface, whose rows take four to nine minutes, then
-the MD pipeline and the tracker), so that no long row starts last and ends the run alone.
+Mutant runs
+~~~~~~~~~~~
+
+A mutant built on its own costs as much as a whole unit build. Its line changes the members of
+the root class that Verilator writes into one header, every generated file includes that header,
+and so every file is compiled again even when only one or two of them differ. For the memory
+interface that is about 220 s of CPU per row, and the ten rows of that unit alone took most of
+the mutants' time.
+
+``dv/mutants/run.sh`` therefore builds one copy per unit, in which every row of the unit is
+written so that it takes its new text only in a run that names it with ``+mutant_<id>``, and the
+old text otherwise. The switch of each row is a bit of a package that the script writes into the
+copy, set once from the plusarg, so that the expression does not scan the arguments each time it
+is evaluated. For example, M03 becomes
+
+.. code-block:: systemverilog
+
+   // package wf_mutant_pkg
+   bit M03_on = $test$plusargs("mutant_M03");
+
+   // wf_mem_if.sv
+   assign merge_wr_ready = wf_mutant_pkg::M03_on ? (buf_mem_wr_ready || wr_sel_merge) : (buf_mem_wr_ready && wr_sel_merge);
+
+The script knows four forms of line: a continuous assignment, a procedural assignment (written
+as ``begin if (...) <new> else <old> end``), the condition of an ``if`` or ``else if``, and an
+operand that ends a statement. Every row of the table has one of them. A row of another form gets
+a copy of its own as before, and so does a row whose test is a top-level test, seeded from the
+clean top-level build. The unit's test must pass on the copy with no mutant named, or none of
+that unit's kills counts, so a wrong rewrite cannot pass for a kill.
+
+The copies are built without coverage, which a kill does not need, at ``-O1`` and with files
+split at 20,000 statements. For the memory interface this takes 122 s of CPU against 218 s for
+its unit build, and a clean run of the copy took 25 s against 35 s for the instrumented unit
+build.
+
+A run is stopped at its first failed check in the unit testbenches whose failure count is never
+cleared (all but ``fabric``, ``tracker`` and ``regs``), because the test can no longer pass after
+it. Without that, a mutant that stalls the unit waits for the testbench's watchdog, at four times
+the length of a clean run in the memory interface and 50 ms in the MD pipeline's testbench. The
+run's output is line-buffered (``stdbuf -oL``), so the line is seen as soon as it is printed. The
+kill is still the check's, and a build error or the wall-clock limit of 30 minutes is no kill.
+
+Each unit's rows start as soon as its copy is built. Under ``make ci`` the copies' compile jobs
+and the runs take their slots from ``make ci`` itself, so the mutants fill the cores that the
+other checks leave idle and widen to every core once the top-level tests end.
 
 On two cores there are two slots. The top-level chain takes one of them (both builds with two
-compile jobs between them, then the tests two at a time), and the unit builds, mutants, formal
+compile jobs between them, then the tests two at a time), and the mutants, unit builds, formal
 proofs, lint and elab share the other. Up to four compilers then share the two cores. That costs
 little, because the work is bound by the processor, and the largest compile (the 13.8 MB
-coroutine described below) needs 1.6 GB. On eight cores the top-level builds share eight jobs, as
-before.
+coroutine described below) needs 1.6 GB.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
 ``make ci-times`` runs the parts of ``make ci`` one after another and reports the wall and CPU
-time of each in ``build/ci-times/table.txt``. The figures below come from
-``taskset -c 0,1 make ci-times JOBS=2`` on a clean clone with an empty ``HOME``, on two cores that
-nothing else used, on an earlier tree with 236 top-level tests. The suite now has 282, and the
-last measured runs of ``.ci/run`` are in the README's known issues.
+time of each in ``build/ci-times/table.txt``. ``PARTS`` picks some of them, so that parts can be
+timed side by side in separate build folders. We reason from the CPU time, because the machine
+is shared and its wall times say little. Two cores give CI 180 CPU-minutes (10,800 s) within its
+90 minutes, and eight cores give it 240 within 30.
+
+The figures marked "this tree" come from ``make ci-times`` with ``PARTS`` on a clean clone with an
+empty ``HOME``, on the shared machine. The others come from ``taskset -c 0,1 make ci-times JOBS=2``
+on an earlier tree with 236 top-level tests (the suite now has 279), on two cores that nothing
+else used, and have not been measured again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 52 20 28
 
    * - Part (target)
-     - Wall time on two cores
      - CPU time
+     - Measured on
    * - Lint (``lint``)
-     - 95 s
-     - 90 s
+     - 74 s
+     - this tree
    * - Elaboration (``elab``)
-     - 96 s
-     - 94 s
+     - 62 s
+     - this tree
+   * - Formal proofs (``formal``)
+     - 122 s
+     - this tree
+   * - Mutants (``mutants-run``), 31 rows
+     - 898 s
+     - this tree
+   * - of which the seven copies' builds
+     - 573 s
+     - this tree
+   * - of which the seven clean runs and the 31 mutant runs
+     - 326 s
+     - this tree
+   * - Mutant equivalence proof of M29 (``mutants-eqy``)
+     - 81 s
+     - this tree
    * - Reference model self-test, build and run (``ref-model-selftest``)
-     - 64 s
      - 120 s
+     - earlier tree
    * - The ten unit testbenches, build and run (``unit-tests``)
-     - 1,073 s
      - 1,946 s
+     - earlier tree
+   * - of which the memory interface's
+     - 253 s (218 s build, 35 s run)
+     - this tree
    * - Top-level builds and tests (``top-tests``)
-     - 1,429 s
      - 2,791 s
-   * - of which verilating SF and MD, side by side
-     - 67 s
-     - 66 s and 64 s
-   * - of which compiling SF and MD, side by side
-     - 938 s
+     - earlier tree
+   * - of which verilating SF and MD
+     - 89 s and 85 s
+     - this tree (66 s and 64 s on the earlier tree)
+   * - of which compiling SF and MD
      - 875 s and 895 s
-   * - of which the 236 tests (125 SF, 111 MD)
-     - 424 s after the MD build
+     - earlier tree
+   * - of which the tests (236 on the earlier tree)
      - about 890 s
+     - earlier tree
    * - Coverage (``coverage``)
      - 16 s
-     - 16 s
-   * - Mutants (``mutants-run``), 31 rows
-     - not run to the end
-     - not measured
-   * - Mutant equivalence proofs (``mutants-eqy``)
-     - not run
-     - not measured
-   * - Formal proofs (``formal``)
-     - not run on two cores
-     - 47 s (on six loaded cores)
+     - earlier tree
 
-The mutants, their equivalence proofs and the formal proofs were not timed on the two cores, so
-they are estimated. A mutant copies its unit's objects, recompiles one or two files, relinks and
-runs the unit's test. Seven of them (the rows of atomic, io_order, md and tracker) took 327 s of CPU on
-six loaded cores, about 47 s each, so the 31 rows need
-about 1,460 s. The three eqy proofs each elaborate the SF slice twice, as ``elab`` does once for
-94 s, so we allow 450 s for them. The whole of ``make ci`` is then about 5,100 s of CPU measured
-and 2,000 s estimated, 7,100 s in all.
+Before the switched copies, every row rebuilt its unit's testbench in full, with coverage and at
+``-Os``, and ran the instrumented build. Scaled from the copies' builds by the memory
+interface's ratio (218 s against 122 s), the 31 rebuilds alone came to about 5,700 s of CPU. That
+is why the mutants ran from minute 14 to the end of the last timed run on eight cores.
 
-On two cores ``make ci`` keeps both busy until the last check, so its wall time is about half the
-CPU time, 59 minutes, plus the part of the top-level chain that runs alone at the end. The chain
-by itself took 24 minutes with both cores, so even if it started last it would end within 90
-minutes, and with the other checks beside it we expect about 65 to 70 minutes. On eight cores
-the checks run eight at a time, and the longest chain (verilating MD, compiling it with eight
-jobs, where the largest file takes 56 s, and its 111 tests eight at a time) takes under 10
-minutes, so we expect about 15 to 20 minutes on an idle machine.
+For this tree we expect about 6,900 s of CPU in all (115 CPU-minutes), taking the unit
+testbenches at about 2,200 s and the top-level part at about 3,300 s, scaled up from the earlier
+tree by the verilation times and the number of tests. On two quiet cores ``make ci`` keeps both
+busy until the top-level chain ends, so it should take about 60 to 70 minutes, within the 90
+allowed. On eight quiet cores the CPU time alone needs 15 minutes, the top-level chain by itself
+(verilating, compiling with eight jobs, where the largest file takes 56 s, and the tests) takes
+about 10, and the mutants widen to the free cores once the top-level tests end, so we expect
+about 18 to 22 minutes, within the 30 allowed.
 
-Every top-level test runs at its full length in CI. The tests take about 890 s, an eighth of the
-CPU time, so shortening them would gain little, and ``make test`` and ``make ci`` run the same
-list.
+Every top-level test runs at its full length in CI. The tests take about a seventh of the CPU
+time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
+run the same list.
 
 Most of the time goes into compiling testbenches. The top-level build of SF took 1,487 s of CPU
 (284 s of it verilating) before the changes below and 999 s (70 s) after, and 15.3 against 9.8
@@ -715,8 +769,8 @@ one clocked function of the MD slice (the park table and the memory read path, 1
 2,225 line counters) took 93 s of CPU at ``-Os``, where the largest such function after the split
 takes 32 s. The two variants are built by one make, so they share ``TOP_JOBS`` through its
 jobserver and MD takes over the jobs of SF once SF is built, and the tests of each variant start
-as soon as its own build is done. One build per variant serves the tests, coverage and the
-mutants' seed objects, so nothing runs twice.
+as soon as its own build is done. One build per variant serves the tests and coverage, and seeds
+the copy of a top-level mutant row.
 
 Two parts of the testbench did not shrink that way, and are now written so that they do:
 
