@@ -682,7 +682,9 @@ is shared and its wall times say little. Two cores give CI 180 CPU-minutes (10,8
 90 minutes, and eight cores give it 240 within 30.
 
 The figures marked "this tree" come from ``make ci-times`` with ``PARTS`` on a clean clone with an
-empty ``HOME``, on the shared machine. The others come from ``taskset -c 0,1 make ci-times JOBS=2``
+empty ``HOME``, on the shared machine. CPU time grows with the load there: the same verilation
+of SF took 89 s with about 48 processes ready to run and 63 s with 27, so these figures err on
+the high side. The others come from ``taskset -c 0,1 make ci-times JOBS=2``
 on an earlier tree with 236 top-level tests (the suite now has 279), on two cores that nothing
 else used, and have not been measured again.
 
@@ -727,7 +729,7 @@ else used, and have not been measured again.
      - 2,791 s
      - earlier tree
    * - of which verilating SF and MD
-     - 89 s and 85 s
+     - 63 s and 64 s
      - this tree (66 s and 64 s on the earlier tree)
    * - of which compiling SF and MD
      - 875 s and 895 s
@@ -744,14 +746,14 @@ Before the switched copies, every row rebuilt its unit's testbench in full, with
 interface's ratio (218 s against 122 s), the 31 rebuilds alone came to about 5,700 s of CPU. That
 is why the mutants ran from minute 14 to the end of the last timed run on eight cores.
 
-For this tree we expect about 6,900 s of CPU in all (115 CPU-minutes), taking the unit
-testbenches at about 2,200 s and the top-level part at about 3,300 s, scaled up from the earlier
-tree by the verilation times and the number of tests. On two quiet cores ``make ci`` keeps both
-busy until the top-level chain ends, so it should take about 60 to 70 minutes, within the 90
-allowed. On eight quiet cores the CPU time alone needs 15 minutes, the top-level chain by itself
-(verilating, compiling with eight jobs, where the largest file takes 56 s, and the tests) takes
-about 10, and the mutants widen to the free cores once the top-level tests end, so we expect
-about 18 to 22 minutes, within the 30 allowed.
+For this tree we expect about 6,500 s of CPU in all (110 CPU-minutes), taking the unit
+testbenches at about 2,200 s (the memory interface's testbench has grown) and the top-level part
+at about 2,950 s (the earlier figure with the tests scaled by their number). On two quiet cores
+``make ci`` keeps both busy until the top-level chain ends, so it should take about 55 to 65
+minutes, within the 90 allowed. On eight quiet cores the CPU time alone needs 14 minutes, the
+top-level chain by itself (verilating, compiling with eight jobs, where the largest file takes
+56 s, and the tests) takes about 10, and the mutants widen to the free cores once the top-level
+tests end, so we expect about 18 to 22 minutes, within the 30 allowed.
 
 Every top-level test runs at its full length in CI. The tests take about a seventh of the CPU
 time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
