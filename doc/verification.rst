@@ -681,12 +681,12 @@ timed side by side in separate build folders. We reason from the CPU time, becau
 is shared and its wall times say little. Two cores give CI 180 CPU-minutes (10,800 s) within its
 90 minutes, and eight cores give it 240 within 30.
 
-The figures marked "this tree" come from ``make ci-times`` with ``PARTS`` on a clean clone with an
-empty ``HOME``, on the shared machine. CPU time grows with the load there: the same verilation
-of SF took 89 s with about 48 processes ready to run and 63 s with 27, so these figures err on
-the high side. The others come from ``taskset -c 0,1 make ci-times JOBS=2``
-on an earlier tree with 236 top-level tests (the suite now has 279), on two cores that nothing
-else used, and have not been measured again.
+The figures marked "this tree" come from ``make ci-times`` with ``PARTS`` (the verilation from
+the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, on the shared
+machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
+average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
+from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests (the
+suite now has 279), on two cores that nothing else used, and have not been measured again.
 
 .. list-table::
    :header-rows: 1
