@@ -137,7 +137,7 @@ formal-%:
 mutants: mutants-run mutants-eqy
 
 mutants-run:
-	+BUILD=$(BUILD) dv/mutants/run.sh
+	BUILD=$(BUILD) dv/mutants/run.sh
 
 mutants-eqy:
 	BUILD=$(BUILD) dv/mutants/eqy.sh

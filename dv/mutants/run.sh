@@ -130,7 +130,7 @@ if [[ "${1:-}" == --build ]]; then
     echo "  bit ${id}_on = \$test\$plusargs(\"mutant_$id\");" >> "$copy/wf_mutant_pkg.sv"
   done < <(awk -F'\t' -v unit="$unit" '$6 == unit && $7 != ""' "$build/rows.tsv")
   echo "endpackage" >> "$copy/wf_mutant_pkg.sv"
-  build_unit "$copy" "$unit" wf_mutant_pkg.sv && touch "$copy/built"
+  build_unit "$copy" "$unit" wf_mutant_pkg.sv && [[ -x "$copy/obj/tb" ]] && touch "$copy/built"
   exit 0
 fi
 
@@ -182,7 +182,7 @@ if [[ "${1:-}" == --row ]]; then
     else
       verdict "$id" "$where" "$test" "$status" $((status != 0)) > "$result"
     fi
-  elif ! build_unit "$copy" "$unit"; then
+  elif ! build_unit "$copy" "$unit" || [[ ! -x "$copy/obj/tb" ]]; then
     echo "NOBUILD  $id $where" > "$result"
   else
     run_unit "$copy" "$unit" "$copy/run.log"
@@ -227,7 +227,8 @@ while IFS=$'\t' read -r id file line old new test; do
 done < "$build/drawn.tsv"
 
 # Every unit's copy is built once and its rows run as soon as it is built. Under make ci this make
-# takes its jobs, and the compile jobs of the builds, from make ci's own pool.
+# takes its jobs, and the compile jobs of the builds, from make ci's own pool, which make 4.4 hands
+# to every recipe as a named pipe.
 {
   echo "all: $(cut -f1 "$build/rows.tsv" | paste -sd' ') $(awk -F'\t' '$7 != "" {print "base-" $6}' "$build/rows.tsv" | sort -u | paste -sd' ')"
   awk -F'\t' '$7 != "" {print $6}' "$build/rows.tsv" | sort -u | while read -r unit; do
@@ -245,7 +246,7 @@ done < "$build/drawn.tsv"
   echo ".PHONY: all $(cut -f1 "$build/rows.tsv" | paste -sd' ') $(awk -F'\t' '$7 != "" {print "build-" $6, "base-" $6}' "$build/rows.tsv" | sort -u | paste -sd' ')"
 } > "$build/rows.mk"
 export BUILD="$build_root"
-if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+if [[ "${MAKEFLAGS:-}" == *jobserver-auth=fifo:* ]]; then
   make -s -f "$build/rows.mk" all
 else
   make -s -j "${MUTANT_JOBS:-$(nproc)}" -f "$build/rows.mk" all
