@@ -617,8 +617,8 @@ width from ``nproc``, which follows ``taskset``.
      - Top-level tests run at once per variant
    * - ``MUTANT_JOBS``
      - not used
-     - Mutant compile jobs and runs at once when ``make mutants`` runs alone (``nproc`` by
-       default)
+     - Mutant compile jobs and runs at once when ``make mutants`` runs alone, or under a make
+       older than 4.4, whose job pool a plain recipe cannot reach (``nproc`` by default)
 
 Mutant runs
 ~~~~~~~~~~~
