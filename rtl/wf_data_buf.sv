@@ -97,7 +97,10 @@ module wf_data_buf
   logic       [SLOT_BEATS-1:0] poison_en;
   logic       [SLOT_BEATS-1:0] poison_d;
 
-  logic                        inject_armed_q;
+  logic                        inject_q;
+  logic                        inject_ing_ok;
+  logic                        inject_mem_ok;
+  logic                        inject_take;
   logic                        inject_ing;
   logic                        inject_mem;
   logic       [     BANKS-1:0] bank_wr_flip;
@@ -209,17 +212,30 @@ module wf_data_buf
 
   // Parity injection, taken by the next write with an enabled byte, inbound DAT first. The
   // write stores every enabled byte with bad parity, so a read of that beat is poisoned and
-  // logged. A memory-side write carries its flip through the stage.
-  assign inject_ing = inject_armed_q && ing_wr_fire && (ing_buf_wr.be != '0);
-  assign inject_mem = inject_armed_q && mem_wr_fire && (mem_buf_wr.be != '0) && !inject_ing;
-
+  // logged. A memory-side write carries its flip through the stage. The pulse is registered
+  // first, so a write in the cycle of the pulse does not take it, and a pulse that meets a take
+  // arms one more error.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_armed_q <= 1'b0;
-    end else if (regs_buf_inject || inject_ing || inject_mem) begin
-      inject_armed_q <= regs_buf_inject;
+      inject_q <= 1'b0;
+    end else begin
+      inject_q <= regs_buf_inject;
     end
   end
+
+  assign inject_ing_ok = ing_wr_fire && (ing_buf_wr.be != '0);
+  assign inject_mem_ok = mem_wr_fire && (mem_buf_wr.be != '0);
+
+  wf_inject_arm u_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_q),
+      .eligible(inject_ing_ok || inject_mem_ok),
+      .take    (inject_take)
+  );
+
+  assign inject_ing = inject_take && inject_ing_ok;
+  assign inject_mem = inject_take && !inject_ing_ok;
 
   // Bank ports
   always_comb begin

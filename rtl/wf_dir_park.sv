@@ -87,7 +87,6 @@ module wf_dir_park
   trk_id_t                         replay_id_q;
   park_payload_t                   replay_payload_q;
   logic                            replay_bad_q;
-  logic                            inject_armed_q;
 
   logic          [TRK_ENTRIES-1:0] occupied;
   logic          [TRK_ENTRIES-1:0] tail_hit;
@@ -275,15 +274,13 @@ module wf_dir_park
   assign park_write = park_valid && !park_replay;
 
   // Injection flips line address bit 0 of the next row written, under the true parity
-  assign inject_take = park_write && (inject_armed_q || inject_park);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_armed_q <= 1'b0;
-    end else begin
-      inject_armed_q <= (inject_armed_q || inject_park) && !park_write;
-    end
-  end
+  wf_inject_arm u_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_park),
+      .eligible(park_write),
+      .take    (inject_take)
+  );
 
   assign rf_wr_data = {parity_of(park_payload), park_payload} ^ RF_W'(inject_take);
 

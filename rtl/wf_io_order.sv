@@ -104,7 +104,6 @@ module wf_io_order
   logic       [        BEATS-1:0] be_half_bad;
   logic                           be_check;
   logic                           be_bad;
-  logic                           be_inject_armed_q;
   logic                           be_inject_take;
   logic                           be_want;
   logic                           be_rd_block;
@@ -217,18 +216,16 @@ module wf_io_order
   // pull always arrive, a beat with no enabled byte included, so each beat writes its half of the
   // slot's row and the row needs no clearing.
   assign beat_fire = ing_buf_wr_valid && buf_ing_wr_ready;
-  assign be_wr_en = beat_fire && (ing_buf_wr_opcode == DAT_WR_DATA);
+  assign be_wr_en  = beat_fire && (ing_buf_wr_opcode == DAT_WR_DATA);
 
   // Injection inverts byte 0's enable of the next beat written, under the true parity
-  assign be_inject_take = be_wr_en && (be_inject_armed_q || inject_be);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_inject_armed_q <= 1'b0;
-    end else begin
-      be_inject_armed_q <= (be_inject_armed_q || inject_be) && !be_wr_en;
-    end
-  end
+  wf_inject_arm u_be_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_be),
+      .eligible(be_wr_en),
+      .take    (be_inject_take)
+  );
 
   // Write stage. The beat the ingress picks arrives late in the cycle and the write mask fans out
   // to every column of the register file, so a beat's enables and parity are written a cycle

@@ -230,7 +230,6 @@ module wf_mem_if
     md_meta_t                     commit_meta;
     logic       [     META_W-1:0] commit_code;
     logic       [     META_W-1:0] commit_wr_code;
-    logic                         commit_inject_armed_q;
     logic                         commit_inject_take;
     logic       [           63:0] commit_rd_data;
     logic       [     META_W-1:0] commit_rd_code;
@@ -252,16 +251,15 @@ module wf_mem_if
     );
 
     // Injection inverts data bits 0 and 1 of the next row written, an uncorrectable pair
-    assign commit_inject_take = dir_res_valid && (commit_inject_armed_q || inject_commit);
-    assign commit_wr_code = commit_code ^ META_W'({2{commit_inject_take}});
+    wf_inject_arm u_commit_inject (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .inject  (inject_commit),
+        .eligible(dir_res_valid),
+        .take    (commit_inject_take)
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        commit_inject_armed_q <= 1'b0;
-      end else begin
-        commit_inject_armed_q <= (commit_inject_armed_q || inject_commit) && !dir_res_valid;
-      end
-    end
+    assign commit_wr_code = commit_code ^ META_W'({2{commit_inject_take}});
 
     wf_rf_128x64 #(
         .ROWS(TRK_ENTRIES)

@@ -644,7 +644,7 @@ module wf_mem_pwt
   wq_idx_t        be_wr_addr;
   logic    [63:0] be_wr_data;
   logic    [63:0] be_wr_mask;
-  logic           be_inject_armed_q;
+  logic           be_inject_eligible;
   logic           be_inject_take;
 
   assign be_wr_en = wq_take || merge_push;
@@ -654,16 +654,15 @@ module wf_mem_pwt
 
   // Injection inverts bit 0 of the copy. A merge that leaves byte 0 alone cannot change the bit,
   // so it leaves the injection armed.
-  assign be_inject_take = (be_inject_armed_q || inject_be)
-      && (wq_take || (merge_push && st_be_q[0]));
+  assign be_inject_eligible = wq_take || (merge_push && st_be_q[0]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_inject_armed_q <= 1'b0;
-    end else begin
-      be_inject_armed_q <= (be_inject_armed_q || inject_be) && !be_inject_take;
-    end
-  end
+  wf_inject_arm u_be_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_be),
+      .eligible(be_inject_eligible),
+      .take    (be_inject_take)
+  );
 
   wf_rf_64x64 #(
       .ROWS(MEM_WQ_ENTRIES)

@@ -18,6 +18,7 @@ rtl/wf_dir_plru.sv
 rtl/wf_dir_wq.sv
 rtl/wf_dir_busy.sv
 rtl/wf_rf_128x64.sv
+rtl/wf_inject_arm.sv
 rtl/wf_dir_park.sv
 rtl/wf_dir_pipe.sv
 rtl/wf_evict.sv
