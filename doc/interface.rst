@@ -1656,9 +1656,10 @@ what its 64-bit row leaves free and on how the row is written.
      - 21
 
 SECDED over the park table's 59 bits needs eight check bits and the row has five to spare, so
-the row carries five parity bits. Parity bit i covers the request bits whose index leaves
-remainder i when divided by five, so an upset that flips a run of up to five adjacent bits of
-the row, parity bits included, is detected. The byte-enable store's row is full, so its two
+the row carries five parity bits, in bits 63:59. They follow the same rule as in the metadata
+table's rows below: column c of the row, parity bits included, belongs to parity group c modulo
+five, and each group has even parity. An upset that flips a run of up to five adjacent bits of
+the row, parity bits included, is therefore detected. The byte-enable store's row is full, so its two
 parity bits per slot (one over each beat's 32 enables) are kept in flops beside it. A beat's
 enables and their parity are written a cycle after the beat, because the write mask reaches
 every column of the register file, and a read of the slot for its memory write waits while that

@@ -59,18 +59,10 @@ module wf_dir_park
   } park_payload_t;
 
   localparam int unsigned PAYLOAD_W = $bits(park_payload_t);
-  localparam int unsigned CHECK_W = RF_W - PAYLOAD_W;
 
-  // Parity bit i covers the payload bits whose index is i modulo CHECK_W, so an upset of up to
-  // CHECK_W adjacent bits is seen
-  function automatic logic [CHECK_W-1:0] parity_of(park_payload_t payload);
-    logic [CHECK_W-1:0] parity;
-    parity = '0;
-    for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
-      parity[bit_index%CHECK_W] = parity[bit_index%CHECK_W] ^ payload[bit_index];
-    end
-    return parity;
-  endfunction
+  if (PAYLOAD_W + RF_CHECK_W > RF_W) begin : g_bad_row
+    $error("park table row of %0d bits has no room for its check bits", PAYLOAD_W);
+  end
 
   park_state_e   [TRK_ENTRIES-1:0] state_q;
   logic          [TRK_ENTRIES-1:0] woken_q;
@@ -282,7 +274,7 @@ module wf_dir_park
       .take    (inject_take)
   );
 
-  assign rf_wr_data = {parity_of(park_payload), park_payload} ^ RF_W'(inject_take);
+  assign rf_wr_data = rf_with_check(RF_W'(park_payload), PAYLOAD_W) ^ RF_W'(inject_take);
 
   wf_rf_128x64 #(
       .ROWS(TRK_ENTRIES)
@@ -299,7 +291,7 @@ module wf_dir_park
 
   // Row check on its way into the replay register
   assign rf_payload = rf_rd_data[PAYLOAD_W-1:0];
-  assign rf_bad = (parity_of(rf_payload) != rf_rd_data[RF_W-1:PAYLOAD_W]);
+  assign rf_bad = (rf_group_parity(rf_rd_data) != '0);
 
   // Lookup in D1: any lookup of this set parked or replaying
   always_comb begin

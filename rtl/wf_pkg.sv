@@ -583,6 +583,36 @@ package wf_pkg;
   localparam int unsigned NUM_PERF = 13;
   typedef logic [NUM_PERF-1:0] perf_vec_t;
 
+  // Checked register file rows. Column c of a row, check bits included, belongs to group c
+  // modulo RF_CHECK_W, and each group has even parity. With the check bits in adjacent columns,
+  // any RF_CHECK_W adjacent columns hold one bit of every group, so an upset of up to RF_CHECK_W
+  // adjacent bits is seen.
+  localparam int unsigned RF_ROW_W = 64;
+  localparam int unsigned RF_CHECK_W = 5;
+
+  function automatic logic [RF_CHECK_W-1:0] rf_group_parity(logic [RF_ROW_W-1:0] row);
+    logic [RF_CHECK_W-1:0] parity;
+    parity = '0;
+    for (int unsigned column = 0; column < RF_ROW_W; column++) begin
+      parity[column%RF_CHECK_W] = parity[column%RF_CHECK_W] ^ row[column];
+    end
+    return parity;
+  endfunction
+
+  // The data with its group parities in the RF_CHECK_W columns from check_at, which must be zero
+  // in the data
+  function automatic logic [RF_ROW_W-1:0] rf_with_check(logic [RF_ROW_W-1:0] data,
+                                                        int unsigned check_at);
+    logic [RF_CHECK_W-1:0] parity;
+    logic [  RF_ROW_W-1:0] row;
+    parity = rf_group_parity(data);
+    row = data;
+    for (int unsigned column = check_at; column < check_at + RF_CHECK_W; column++) begin
+      row[column] = parity[column%RF_CHECK_W];
+    end
+    return row;
+  endfunction
+
   // Configuration from the registers
   typedef struct packed {
     logic md_enable;

@@ -1432,12 +1432,28 @@ module tb_wf_dir_pipe;
     held_limit = EVC_HELD;
   endtask
 
+  // Flips a run of adjacent columns of a stored park table row. The row must pass the package's
+  // group check before and fail it after.
+  task automatic flip_park_row(input int entry, input int first, input int width);
+    logic [RF_ROW_W-1:0] row;
+    row = u_dut.u_park.u_rf.mem_q[entry];
+    check(rf_group_parity(row) == '0, $sformatf("park row %0d stored with even groups", entry));
+    for (int column = first; column < first + width; column++) begin
+      row[column] = !row[column];
+    end
+    check(rf_group_parity(row) != '0, $sformatf(
+          "%0d flipped bits from column %0d fail the group check", width, first));
+    u_dut.u_park.u_rf.mem_q[entry] = row;
+  endtask
+
   // A way freed by an uncorrectable error goes to the oldest parked lookup, then the next wakes
   // Park table parity, expected from the interface specification: a replay whose row fails its
   // check is dropped, logged as ERR_DIR_CE with its tracker entry in the line field and agent
   // 31, and the tracker's copy of the request is looked up again as a new head. Here it parks
   // behind the next lookup of the set, and both are served once evictions may start.
-  task automatic test_park_error(input bit injected);
+  // Without injection, a run of adjacent columns of the first lookup's row is flipped.
+  task automatic test_park_error(input bit injected, input int flip_first = 3,
+                                 input int flip_width = 2);
     sf_set_t    set;
     line_addr_t lines[$];
     int         ids  [SF_WAYS];
@@ -1445,7 +1461,11 @@ module tb_wf_dir_pipe;
     int         second;
     int         errs;
     int         reissues;
-    $display("test_park_error %s", injected ? "injected" : "two adjacent bits");
+    if (injected) begin
+      $display("test_park_error injected");
+    end else begin
+      $display("test_park_error, %0d adjacent bits from %0d", flip_width, flip_first);
+    end
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
@@ -1469,8 +1489,7 @@ module tb_wf_dir_pipe;
     tick(10);
     check(park_count == 2, "both misses parked");
     if (!injected) begin
-      u_dut.u_park.u_rf.mem_q[first][3] = !u_dut.u_park.u_rf.mem_q[first][3];
-      u_dut.u_park.u_rf.mem_q[first][4] = !u_dut.u_park.u_rf.mem_q[first][4];
+      flip_park_row(first, flip_first, flip_width);
     end
     check(park_err_count == errs && reissue_count == reissues, "no error before the replay");
 
@@ -2129,6 +2148,7 @@ module tb_wf_dir_pipe;
     test_park_release();
     test_park_error(1'b1);
     test_park_error(1'b0);
+    test_park_error(1'b0, RF_ROW_W - RF_CHECK_W - 2, RF_CHECK_W);
     do_reset(1'b1);
     test_random(4000, 6);
     test_random(4000, 2);
