@@ -70,8 +70,8 @@ module wf_dcache_meta
     output err_evt_t ras_err
 );
 
-  localparam int unsigned RF_W = 64;
-  localparam int unsigned CHECK_W = 5;
+  localparam int unsigned RF_W = RF_ROW_W;
+  localparam int unsigned CHECK_W = RF_CHECK_W;
 
   typedef struct packed {
     logic     bad;
@@ -89,29 +89,6 @@ module wf_dcache_meta
   localparam int unsigned STORED_W = $bits(stored_meta_t);
   localparam int unsigned PAYLOAD_W = $bits(wait_payload_t);
   localparam int unsigned STATE_ROW_W = STORED_W + CHECK_W;
-
-  // Column c of a row belongs to check group c modulo CHECK_W, and each group has even parity.
-  // The check bits sit just above the data, so any CHECK_W adjacent columns, check bits included,
-  // hold one bit of every group and an upset of up to CHECK_W adjacent bits is seen.
-  function automatic logic [CHECK_W-1:0] group_parity(logic [RF_W-1:0] row);
-    logic [CHECK_W-1:0] parity;
-    parity = '0;
-    for (int unsigned column = 0; column < RF_W; column++) begin
-      parity[column%CHECK_W] = parity[column%CHECK_W] ^ row[column];
-    end
-    return parity;
-  endfunction
-
-  function automatic logic [RF_W-1:0] with_check(logic [RF_W-1:0] data, int unsigned check_at);
-    logic [CHECK_W-1:0] parity;
-    logic [   RF_W-1:0] row;
-    parity = group_parity(data);
-    row = data;
-    for (int unsigned column = check_at; column < check_at + CHECK_W; column++) begin
-      row[column] = parity[column%CHECK_W];
-    end
-    return row;
-  endfunction
 
   trk_vec_t                   rd_open_q;
   trk_vec_t                   own_open_q;
@@ -131,7 +108,6 @@ module wf_dcache_meta
   logic          [  RF_W-1:0] meta_wr_row;
   logic          [  RF_W-1:0] meta_wr_flip;
   logic          [  RF_W-1:0] meta_rd_row;
-  logic                       state_armed_q;
   logic                       state_inject_take;
   logic          [  RF_W-1:0] meta_rd_data;
   stored_meta_t               meta_rd;
@@ -141,7 +117,6 @@ module wf_dcache_meta
   wait_payload_t              payload_wr;
   logic          [  RF_W-1:0] payload_wr_row;
   logic          [  RF_W-1:0] payload_wr_flip;
-  logic                       wait_armed_q;
   logic                       wait_inject_take;
   logic                       payload_rd_en;
   trk_id_t                    payload_rd_id;
@@ -360,18 +335,16 @@ module wf_dcache_meta
   assign meta_wr = '{bad: arrive_meta_q.err || arrive_ue, ce: arrive_ce, state: arrive_state};
 
   // Injection inverts the first check bit of the next state row written
-  assign state_inject_take = meta_wr_en && (state_armed_q || inject_state);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_armed_q <= 1'b0;
-    end else begin
-      state_armed_q <= (state_armed_q || inject_state) && !meta_wr_en;
-    end
-  end
+  wf_inject_arm u_state_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_state),
+      .eligible(meta_wr_en),
+      .take    (state_inject_take)
+  );
 
   assign meta_wr_flip = state_inject_take ? RF_W'(1) << STORED_W : '0;
-  assign meta_wr_row  = with_check(RF_W'(meta_wr), STORED_W) ^ meta_wr_flip;
+  assign meta_wr_row  = rf_with_check(RF_W'(meta_wr), STORED_W) ^ meta_wr_flip;
 
   wf_rf_128x64 #(
       .ROWS(TRK_ENTRIES)
@@ -405,7 +378,7 @@ module wf_dcache_meta
   assign meta_rd = meta_rd_data[STORED_W-1:0];
   assign look_stored = meta_bypass_q ? meta_bypass_data_q : meta_rd;
   assign meta_rd_row = RF_W'(meta_rd_data[STATE_ROW_W-1:0]);
-  assign look_row_err = !meta_bypass_q && (group_parity(meta_rd_row) != '0);
+  assign look_row_err = !meta_bypass_q && (rf_group_parity(meta_rd_row) != '0);
   assign look_valid = have_q[look_id];
   assign look_meta = look_stored.state;
   assign look_bad = look_stored.bad || look_row_err;
@@ -423,18 +396,16 @@ module wf_dcache_meta
       };
 
   // Injection inverts the first check bit of the next waiting-request row written
-  assign wait_inject_take = wait_valid && (wait_armed_q || inject_wait);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_armed_q <= 1'b0;
-    end else begin
-      wait_armed_q <= (wait_armed_q || inject_wait) && !wait_valid;
-    end
-  end
+  wf_inject_arm u_wait_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .inject  (inject_wait),
+      .eligible(wait_valid),
+      .take    (wait_inject_take)
+  );
 
   assign payload_wr_flip = wait_inject_take ? RF_W'(1) << PAYLOAD_W : '0;
-  assign payload_wr_row  = with_check(RF_W'(payload_wr), PAYLOAD_W) ^ payload_wr_flip;
+  assign payload_wr_row  = rf_with_check(RF_W'(payload_wr), PAYLOAD_W) ^ payload_wr_flip;
 
   wf_rf_128x64 #(
       .ROWS(TRK_ENTRIES)
@@ -450,7 +421,7 @@ module wf_dcache_meta
   );
 
   assign payload_rd = payload_rd_data[PAYLOAD_W-1:0];
-  assign payload_bad = (group_parity(payload_rd_data) != '0);
+  assign payload_bad = (rf_group_parity(payload_rd_data) != '0);
   assign payload_rd_en = replay_load || read_load;
   assign payload_rd_id = replay_load ? replay_grant_id : read_grant_id;
 

@@ -1385,6 +1385,19 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // A checked register file row with a run of adjacent columns inverted. The row must pass the
+  // package's group check before and fail it after.
+  function automatic logic [RF_ROW_W-1:0] flipped_row(logic [RF_ROW_W-1:0] row, int first,
+                                                      int width);
+    check(rf_group_parity(row) == '0, "row stored with even groups");
+    for (int column = first; column < first + width; column++) begin
+      row[column] = !row[column];
+    end
+    check(rf_group_parity(row) != '0, $sformatf(
+          "%0d flipped bits from column %0d fail the group check", width, first));
+    return row;
+  endfunction
+
   // Park table parity, expected from the interface specification: a miss parked in a set of busy
   // ways whose row fails its check at the replay is dropped, logged as ERR_DIR_CE with its
   // tracker entry in the line field and agent 31, and looked up again from the tracker's copy
@@ -1422,8 +1435,7 @@ module tb_wf_md;
     repeat (5) @(negedge clk);
     check(park_count > parks && !have_res[id], "a miss in a set of busy ways parks");
     if (!injected) begin
-      u_pipe.u_park.u_rf.mem_q[id][3] = !u_pipe.u_park.u_rf.mem_q[id][3];
-      u_pipe.u_park.u_rf.mem_q[id][4] = !u_pipe.u_park.u_rf.mem_q[id][4];
+      u_pipe.u_park.u_rf.mem_q[id] = flipped_row(u_pipe.u_park.u_rf.mem_q[id], 3, 2);
     end
     check(park_err_count == errs && reissue_count == reissues, "no error before the replay");
     cmpl_hold = 0;
@@ -1463,9 +1475,7 @@ module tb_wf_md;
       issue_read_first(REQ_READ_SHARED, 5, line, id);
       repeat (read_latency + 40) @(negedge clk);
       check(u_pipe.u_meta.have_q[id], "the read's metadata is in before the lookup");
-      for (int column = 18; column < 23; column++) begin
-        u_pipe.u_meta.u_meta_rf.mem_q[id][column] = !u_pipe.u_meta.u_meta_rf.mem_q[id][column];
-      end
+      u_pipe.u_meta.u_meta_rf.mem_q[id] = flipped_row(u_pipe.u_meta.u_meta_rf.mem_q[id], 18, 5);
       release_lookup(id);
     end
     wait_result(id, 2000, ok);
@@ -1553,8 +1563,8 @@ module tb_wf_md;
     end
     check(u_pipe.u_meta.wait_q[id] && !u_pipe.u_meta.have_q[id], "the miss waits for its metadata");
     if (!injected) begin
-      u_pipe.u_meta.u_payload_rf.mem_q[id][41] = !u_pipe.u_meta.u_payload_rf.mem_q[id][41];
-      u_pipe.u_meta.u_payload_rf.mem_q[id][42] = !u_pipe.u_meta.u_payload_rf.mem_q[id][42];
+      u_pipe.u_meta.u_payload_rf.mem_q[id] =
+          flipped_row(u_pipe.u_meta.u_payload_rf.mem_q[id], 41, 2);
     end
     check(wait_err_count == 0 && reissue_count == 0, "no error while the lookup waits");
     wait_result(id, 2000, ok);
