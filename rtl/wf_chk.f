@@ -16,3 +16,4 @@ rtl/wf_credit_cnt_chk.sv
 rtl/wf_dir_decide_chk.sv
 rtl/wf_dir_wq_chk.sv
 rtl/wf_trk_pool_chk.sv
+rtl/wf_dir_park_chk.sv

@@ -26,4 +26,5 @@ rtl/wf_evict_chk.sv
 rtl/wf_rr_arb_chk.sv
 rtl/wf_dir_decide_chk.sv
 rtl/wf_dir_wq_chk.sv
+rtl/wf_dir_park_chk.sv
 dv/unit/dir_pipe/tb_wf_dir_pipe.sv

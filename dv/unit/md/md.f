@@ -38,4 +38,5 @@ rtl/wf_fifo_chk.sv
 rtl/wf_rr_arb_chk.sv
 rtl/wf_dir_decide_chk.sv
 rtl/wf_dir_wq_chk.sv
+rtl/wf_dir_park_chk.sv
 dv/unit/md/tb_wf_md.sv
