@@ -12,9 +12,10 @@ including an error, a time-out or an undecided induction.
 Each property is written twice. The harness states it as a one-expression assertion, which is
 what the proof tools accept. The module's bound checker states it as concurrent SVA, which
 Verilator checks in every unit and top-level test that builds the module. The checkers are
-``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk`` and
-``wf_dir_wq_chk``, bound to every instance of their module, and the answer-counting block of
-``wf_snoop_chk``.
+``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk``,
+``wf_dir_wq_chk`` and ``wf_dir_park_chk``, bound to every instance of their module, the
+answer-counting block of ``wf_snoop_chk``, and ``wf_trk_pool_chk``, which only the top-level
+testbench builds, because the unit benches drive the pool's inputs outside the ingress rules.
 
 Proofs
 ------
@@ -82,6 +83,22 @@ run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were pr
        queued or pushed in that cycle, and returns the newest of those rows.
      - smtbmc yices, k-induction depth 2
      - 21 s
+   * - ``wf_trk_pool``
+     - small configuration (16 entries: 2 for Victims, 2 per I/O agent, 2 for evictions,
+       8 shared)
+     - Room for a retry pool is up exactly while an entry it may use is unclaimed, and admit is
+       up exactly while it has more such entries than grants owed. Every request, grant and
+       eviction hold is charged to the pool the specification names, and no pool, reserve or
+       claim count goes past its size, so a granted request always finds its entry.
+     - smtbmc bitwuzla, k-induction depth 1
+     - 4 min
+   * - ``wf_dir_park``
+     - small configuration (16 entries)
+     - A replay leaves only for a woken lookup with no older lookup of its set still parked,
+       once per park. A head owed a wake-up asks the arbiter for its replay, and no other entry
+       does. D1 sees a set as parked exactly while a lookup of it is parked or replaying.
+     - smtbmc bitwuzla, k-induction depth 1
+     - fails after 3 min, see below
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of
@@ -92,6 +109,28 @@ The proof shows that a due done stays pending until it leaves, the queue is serv
 ``wf_rr_arb`` on every cycle with a pending done, and the arbiter proof shows that a waiting
 requester is served within N grants. Together they bound the wait to 128 cycles, although no
 single proof states it.
+
+The pool proof covers the admission rule of the specification's retry and credit grants
+together with the ingress. The ingress admits a new request only on the pool's admit, retries
+one only without it, grants only on room to a pool that owes a grant, and makes at most one new
+claim per cycle. These are the proof's assumptions and are checked by ``wf_fab_ingress_chk`` in
+every test that builds the ingress. With them the pool proof shows that a new request takes
+only entries beyond those owed, so a retried request is never passed over, and that the entry
+claimed for a grant is still there when the granted request comes back, so no request is
+retried twice. The pool is read with the small package, whose shared part (8 entries) is small
+enough to be filled in a few cycles.
+
+The park table proof fails today, and the failure is a lost wake-up in the design. Take a lookup
+A that is the only parked lookup of set S and whose replay is in the replay register with a row
+that fails its parity check. In the cycle the table drops A, a new miss B of set S parks. B
+finds A still at the tail of S and records it as the lookup ahead of it, and A leaves in the
+same cycle. The wake-up that A's departure should give B is sent to nobody, because B's link
+to A is written only at the end of that cycle. B then never becomes ready, and every later miss
+of S, the reissued A included, parks behind it. Only a park table row with a parity error
+(injected with INJECT.PARK, or a real upset) leads there. Either holding a drop back in a cycle
+in which a new lookup parks, or leaving the dropped entry out of the tail search, removes it.
+The induction step stops at this state, and the cover task reaches the drop beside the park
+(``c_drop_beside_park``) five cycles after reset.
 
 Assumptions
 -----------
@@ -130,12 +169,32 @@ of the directory pipeline sends requests that ingress would have refused, so
        injection is off.
      - ``wf_dir_pipe_chk`` (``a_wq_overflow``). ``wf_dir_wq_chk`` undoes an injected flip
        before it compares a drained row.
+   * - ``wf_trk_pool``
+     - The ingress admits a new request only on admit and retries one only without it, grants
+       only on room to a pool that owes a grant, claims at most one entry per cycle, and sends
+       a granted request or a cancel only for a pool holding a claim. A retry pool owes at most
+       4,096 grants (16 agents with 256 transactions each). The tracker releases only entries
+       in use, request entries on one port and eviction entries on the other.
+     - ``wf_fab_ingress_chk`` (``a_admit_beyond_owed``, ``a_retry_without_admit``,
+       ``a_grant_needs_room``, ``a_one_room_user``), ``wf_trk_pool_chk`` (``a_grant_owed``,
+       ``a_alloc_claimed``, ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
+   * - ``wf_dir_park``
+     - The pipeline parks a new lookup only for an entry with nothing parked, parks again or
+       commits only a replay it took, takes a replay only while one is offered, and never parks
+       and commits in one cycle. A set event in the cycle a lookup parks reaches the table as
+       that lookup's own wake-up. The register file's read data is free, so any row may fail
+       its check.
+     - ``wf_dir_park_chk`` (``a_park_new_free``, ``a_park_replay_taken``, ``a_done_taken``,
+       ``a_take_valid``, ``a_done_or_park``, ``a_park_event_woken``)
 
 Every harness also has a cover task that must reach a named case within a few cycles: a full
 FIFO refilled after its pointers wrapped, a full credit counter, the longest arbiter wait, a
-ReadUnique with two acks, a dirty done after a FwdShared, a duplicate answer dropped, and a
-lookup that picks the newest of three queued rows. An assumption that ruled out real traffic
-would fail these tasks, so a proof cannot pass vacuously.
+ReadUnique with two acks, a dirty done after a FwdShared, a duplicate answer dropped, a
+lookup that picks the newest of three queued rows, an admission beside grants owed, grants from
+a reserve and from the shared entries, an eviction hold in the shared entries, a lookup woken as
+the older one of its set leaves, a replay that parks again, a dropped replay, a head woken by
+eviction resources and a drop in the cycle a new lookup of its set parks. An assumption that
+ruled out real traffic would fail these tasks, so a proof cannot pass vacuously.
 
 Running
 -------
@@ -149,13 +208,21 @@ A value the solver picks once, such as the watched entry, is a flop with no rese
 initial value that keeps its value. The slang front end of Yosys drops the ``anyconst``
 attribute without a warning, and a signal marked with it would change every cycle. The FIFO
 job maps its memory to flops before the proof, because the PDR engine otherwise finds a
-counterexample that the trace writer cannot convert.
+counterexample that the trace writer cannot convert. The park table job cuts the read data of
+its register file loose (``cutpoint``), which leaves the 16 rows of 64 bits out of the proof
+and lets any replay fail its parity check. These two harnesses state their properties as
+immediate assertions, so a one-step induction (depth 1) already assumes every one of them in the
+step's first cycle. Both jobs use bitwuzla, which closed the pool's induction in 15 seconds of
+processor time where yices had not finished after minutes.
 
 Not proved
 ----------
 
-These properties are checked by simulation only: the park table's replay order and its
-exactly-once replay, the tracker's per-line arrival order, the memory interface's ordering of
-reads behind pending writes to the same line, and the reserved credit grant of a retried
-agent. Their modules are fixed at full size by the package, and their harnesses would need
-the pipeline's internal rules written down as assumptions first.
+These properties are checked by simulation only: the tracker's line chains (one head per line,
+service in arrival order, every waiting entry woken once), the memory interface's ordering of a
+read behind a pending write of its line, and the per-agent lanes of the ingress (a grant goes
+to an agent owed one, and only a held grant is spent), which ``wf_fab_ingress_chk`` checks.
+The chain logic is spread over ``wf_tracker`` and its entries, and a harness of the tracker at
+16 entries would need every event that completes an entry written down as an assumption. The
+read ordering needs the pending-write table and the read slots together, with a reference that
+follows each write through combining, placeholders and retried B responses.
