@@ -1,0 +1,257 @@
+// Formal harness for wf_ing_req: admission and retries follow the pool's admit, grants follow its
+// room, and one watched agent lane gets a grant only for a retry and spends only a grant it holds
+module wf_ing_req_fv
+  import wf_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input slice_id_t slice_id,
+    input logic      crd_enable,
+
+    input logic     fab_home_req_valid,
+    input req_msg_t fab_home_req,
+    input logic     fab_home_retry_ready,
+    input logic     egr_ing_rsp_ready,
+
+    input logic [NUM_RPOOLS-1:0] trk_ing_room,
+    input logic [NUM_RPOOLS-1:0] trk_ing_admit
+);
+
+  localparam int unsigned CNT_W = 10;
+  localparam int unsigned LANE_MAX = 1 << AGENT_TXN_W;
+
+  typedef logic [CNT_W-1:0] cnt_t;
+
+  logic       [NUM_CLS-1:0] home_fab_req_crd;
+  logic                     home_fab_retry_valid;
+  retry_msg_t               home_fab_retry;
+  logic                     ing_trk_req_valid;
+  ing_req_t                 ing_trk_req;
+  logic                     ing_trk_retry_valid;
+  req_pool_e                ing_trk_retry_rpool;
+  logic                     ing_trk_grant_valid;
+  req_pool_e                ing_trk_grant_rpool;
+  logic                     ing_trk_cancel_valid;
+  req_pool_e                ing_trk_cancel_rpool;
+  logic                     ing_egr_rsp_valid;
+  rsp_msg_t                 ing_egr_rsp;
+  err_evt_t                 req_err;
+  logic                     req_accept;
+  logic                     req_retry;
+  logic                     req_grant;
+
+  wf_ing_req u_req (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slice_id            (slice_id),
+      .crd_enable          (crd_enable),
+      .fab_home_req_valid  (fab_home_req_valid),
+      .fab_home_req        (fab_home_req),
+      .home_fab_req_crd    (home_fab_req_crd),
+      .home_fab_retry_valid(home_fab_retry_valid),
+      .home_fab_retry      (home_fab_retry),
+      .fab_home_retry_ready(fab_home_retry_ready),
+      .ing_trk_req_valid   (ing_trk_req_valid),
+      .ing_trk_req         (ing_trk_req),
+      .trk_ing_room        (trk_ing_room),
+      .trk_ing_admit       (trk_ing_admit),
+      .ing_trk_retry_valid (ing_trk_retry_valid),
+      .ing_trk_retry_rpool (ing_trk_retry_rpool),
+      .ing_trk_grant_valid (ing_trk_grant_valid),
+      .ing_trk_grant_rpool (ing_trk_grant_rpool),
+      .ing_trk_cancel_valid(ing_trk_cancel_valid),
+      .ing_trk_cancel_rpool(ing_trk_cancel_rpool),
+      .ing_egr_rsp_valid   (ing_egr_rsp_valid),
+      .ing_egr_rsp         (ing_egr_rsp),
+      .egr_ing_rsp_ready   (egr_ing_rsp_ready),
+      .req_err             (req_err),
+      .req_accept          (req_accept),
+      .req_retry           (req_retry),
+      .req_grant           (req_grant)
+  );
+
+  // Start in reset
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Lane of an agent in its retry pool
+  function automatic logic [3:0] lane_of(req_pool_e rpool, agent_id_t agent);
+    case (rpool)
+      RPOOL_VICTIM, RPOOL_COH: return agent[3:0];
+      RPOOL_IO_READ: return {3'b000, agent[0]};
+      default: return '0;
+    endcase
+  endfunction
+
+  // The class queues are cut out of the proof, so each head is any request the port would have
+  // queued in that class: pool and class follow from opcode and source, and a source not allowed
+  // for its class is marked as a protocol error
+  function automatic logic well_formed(ing_req_t req, logic src_ok, logic err_proto, int cls);
+    logic      io_op;
+    logic      victim_op;
+    req_pool_e rpool;
+    logic      ok;
+    io_op = (req.msg.opcode == REQ_IO_READ) || (req.msg.opcode == REQ_IO_WRITE) ||
+        (req.msg.opcode == REQ_IO_WRITE_PARTIAL);
+    victim_op = (req.msg.opcode == REQ_VICTIM_CLEAN) || (req.msg.opcode == REQ_VICTIM_DIRTY);
+    if (victim_op) begin
+      rpool = RPOOL_VICTIM;
+    end else if (req.msg.opcode == REQ_IO_READ) begin
+      rpool = RPOOL_IO_READ;
+    end else if (io_op) begin
+      rpool = req.msg.src[0] ? RPOOL_IO1 : RPOOL_IO0;
+    end else begin
+      rpool = RPOOL_COH;
+    end
+    ok = io_op ? ((req.msg.src == AGENT_W'(IO_AGENT_BASE)) ||
+                  (req.msg.src == AGENT_W'(IO_AGENT_BASE + 1))) :
+        (req.msg.src < AGENT_W'(NUM_CACHE_AGENTS));
+    return (int'(req.cls) == cls) &&
+        (cls == (victim_op ? int'(CLS_VICTIM) : io_op ? int'(CLS_IO) : int'(CLS_COH))) &&
+        (req.rpool == rpool) && (src_ok == ok) &&
+        (err_proto == ((req.msg.opcode > REQ_IO_WRITE_PARTIAL) || !ok));
+  endfunction
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_head
+    always_comb begin
+      m_head :
+      assume (well_formed(
+          u_req.queue_head[cls].req,
+          u_req.queue_head[cls].src_ok,
+          u_req.queue_head[cls].err_proto,
+          cls
+      ));
+    end
+  end
+
+  // The fabric sends a request only with a credit of its class
+  always_comb begin
+    m_credit : assume (!fab_home_req_valid || u_req.queue_in_ready[u_req.port_cls]);
+  end
+
+  // This cycle's events
+  req_pool_e head_rpool;
+  logic      head_granted;
+  logic      alloc_new;
+  logic      alloc_granted;
+  logic      retry;
+  logic      grant;
+  logic      cancel;
+
+  assign head_rpool    = ing_trk_req.rpool;
+  assign head_granted  = ing_trk_req.msg.granted;
+  assign alloc_new     = ing_trk_req_valid && !head_granted;
+  assign alloc_granted = ing_trk_req_valid && head_granted;
+  assign retry         = ing_trk_retry_valid;
+  assign grant         = ing_trk_grant_valid;
+  assign cancel        = ing_trk_cancel_valid;
+
+  // The watched lane, picked once by the solver, and its grants owed and held
+  req_pool_e       watch_pool;
+  logic      [3:0] watch_lane;
+  logic            head_watch;
+  logic            grant_watch;
+  cnt_t            owed_q;
+  cnt_t            held_q;
+  cnt_t            wait_count;
+  cnt_t            grant_count;
+
+  always_ff @(posedge clk) begin
+    watch_pool <= watch_pool;
+    watch_lane <= watch_lane;
+  end
+
+  always_comb begin
+    m_watch :
+    assume ((watch_pool <= RPOOL_IO_READ) && ((watch_pool <= RPOOL_COH) ||
+                                             (watch_lane < ((watch_pool == RPOOL_IO_READ) ? 4'd2 : 4'd1))));
+  end
+
+  assign head_watch = (head_rpool == watch_pool) && (lane_of(
+      head_rpool, ing_trk_req.msg.src
+  ) == watch_lane);
+  assign grant_watch = (ing_trk_grant_rpool == watch_pool) && (4'(u_req.grant_lane) == watch_lane);
+
+  always_comb begin
+    case (watch_pool)
+      RPOOL_VICTIM: begin
+        wait_count  = cnt_t'(u_req.g_pool[0].u_wait.count_q[watch_lane]);
+        grant_count = cnt_t'(u_req.g_pool[0].u_grant.count_q[watch_lane]);
+      end
+      RPOOL_COH: begin
+        wait_count  = cnt_t'(u_req.g_pool[1].u_wait.count_q[watch_lane]);
+        grant_count = cnt_t'(u_req.g_pool[1].u_grant.count_q[watch_lane]);
+      end
+      RPOOL_IO0: begin
+        wait_count  = cnt_t'(u_req.g_pool[2].u_wait.count_q[0]);
+        grant_count = cnt_t'(u_req.g_pool[2].u_grant.count_q[0]);
+      end
+      RPOOL_IO1: begin
+        wait_count  = cnt_t'(u_req.g_pool[3].u_wait.count_q[0]);
+        grant_count = cnt_t'(u_req.g_pool[3].u_grant.count_q[0]);
+      end
+      default: begin
+        wait_count  = cnt_t'(u_req.g_pool[4].u_wait.count_q[watch_lane[0]]);
+        grant_count = cnt_t'(u_req.g_pool[4].u_grant.count_q[watch_lane[0]]);
+      end
+    endcase
+  end
+
+  // An agent has at most 256 transactions, so its retried and granted requests stay below that
+  always_comb begin
+    m_txn_space : assume (!(retry && head_watch) || (owed_q + held_q < cnt_t'(LANE_MAX)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      held_q <= '0;
+    end else begin
+      owed_q <= owed_q + cnt_t'(retry && head_watch) - cnt_t'(grant && grant_watch);
+      held_q <= held_q + cnt_t'(grant && grant_watch) -
+          cnt_t'((alloc_granted || cancel) && head_watch);
+    end
+  end
+
+  always_comb begin
+    // New requests only on admit, retries only without it, and grants only on room, one new
+    // claim a cycle
+    a_admit_only : assert (!alloc_new || trk_ing_admit[head_rpool]);
+    a_retry_only : assert (!retry || !trk_ing_admit[head_rpool]);
+    a_grant_room : assert (!grant || trk_ing_room[ing_trk_grant_rpool]);
+    a_one_claim : assert (!(alloc_new && grant));
+    a_one_head : assert (!(ing_trk_req_valid && (cancel || retry)) && !(cancel && retry));
+    a_pools :
+    assert ((!ing_trk_req_valid || (head_rpool <= RPOOL_IO_READ)) &&
+            (!grant || (ing_trk_grant_rpool <= RPOOL_IO_READ)) &&
+            (!cancel || (ing_trk_cancel_rpool == head_rpool)) &&
+            (!retry || (ing_trk_retry_rpool == head_rpool)));
+
+    // A request sent with its grant is never retried, so none is retried twice
+    a_retry_once : assert (!retry || !head_granted);
+
+    // The watched lane is granted only for a retry and spends only a grant it holds
+    a_grant_owed : assert (!(grant && grant_watch) || (owed_q != '0));
+    a_spend_held : assert (!((alloc_granted || cancel) && head_watch) || (held_q != '0));
+
+    // The lane's counters follow the reference. These carry the induction.
+    a_wait_count : assert (wait_count == owed_q);
+    a_grant_count : assert (grant_count == held_q);
+    a_lane_load : assert (owed_q + held_q <= cnt_t'(LANE_MAX));
+  end
+
+  // Reached: a grant to the watched lane spent by its granted request
+  always_comb begin
+    c_spent : cover (alloc_granted && head_watch && (held_q == cnt_t'(1)));
+  end
+
+endmodule
