@@ -14,8 +14,9 @@ what the proof tools accept. The module's bound checker states it as concurrent 
 Verilator checks in every unit and top-level test that builds the module. The checkers are
 ``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk``,
 ``wf_dir_wq_chk`` and ``wf_dir_park_chk``, bound to every instance of their module, the
-answer-counting block of ``wf_snoop_chk``, and ``wf_trk_pool_chk``, which only the top-level
-testbench builds, because the unit benches drive the pool's inputs outside the ingress rules.
+answer-counting block of ``wf_snoop_chk``, the admission and grant assertions of
+``wf_fab_ingress_chk``, and ``wf_trk_pool_chk``, which only the top-level testbench builds,
+because the unit benches drive the pool's inputs outside the ingress rules.
 
 Proofs
 ------
@@ -91,7 +92,15 @@ run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were pr
        eviction hold is charged to the pool the specification names, and no pool, reserve or
        claim count goes past its size, so a granted request always finds its entry.
      - smtbmc bitwuzla, k-induction depth 1
-     - 4 min
+     - 1.5 min
+   * - ``wf_ing_req``
+     - small configuration, one agent lane chosen by the solver
+     - A new request goes to the tracker only on its pool's admit and is retried only without
+       it, and a request sent with its grant is never retried. A grant is made only on room,
+       and never in a cycle that admits a new request. The watched lane gets a grant only while
+       it is owed one for a retry and spends only a grant it holds.
+     - smtbmc bitwuzla, k-induction depth 1
+     - 16 s
    * - ``wf_dir_park``
      - small configuration (16 entries)
      - A replay leaves only for a woken lookup with no older lookup of its set still parked,
@@ -110,15 +119,17 @@ The proof shows that a due done stays pending until it leaves, the queue is serv
 requester is served within N grants. Together they bound the wait to 128 cycles, although no
 single proof states it.
 
-The pool proof covers the admission rule of the specification's retry and credit grants
-together with the ingress. The ingress admits a new request only on the pool's admit, retries
-one only without it, grants only on room to a pool that owes a grant, and makes at most one new
-claim per cycle. These are the proof's assumptions and are checked by ``wf_fab_ingress_chk`` in
-every test that builds the ingress. With them the pool proof shows that a new request takes
-only entries beyond those owed, so a retried request is never passed over, and that the entry
-claimed for a grant is still there when the granted request comes back, so no request is
-retried twice. The pool is read with the small package, whose shared part (8 entries) is small
-enough to be filled in a few cycles.
+The pool and ingress proofs together cover the admission rule of the specification's retry and
+credit grants. The pool proof assumes that the ingress admits a new request only on the pool's
+admit, retries one only without it, grants only on room and makes at most one new claim per
+cycle, and the ingress proof shows exactly that, with the pool's room and admit left free. The
+ingress proof also shows that an agent lane is granted only for a retry and spends only a grant
+it holds. Grants, granted requests and cancels move the lanes' held grants and the pool's claims
+together, so a pool holds a claim whenever one of its lanes holds a grant, which is what the pool
+proof assumes of a granted request and a cancel. With this, a new request takes only entries
+beyond those owed, so a retried request is never passed over, and the entry claimed for a grant
+is still there when the granted request comes back, so no request is retried twice. Both proofs
+read the small package, whose shared part (8 entries) fills in a few cycles.
 
 The park table proof fails today, and the failure is a lost wake-up in the design. Take a lookup
 A that is the only parked lookup of set S and whose replay is in the replay register with a row
@@ -178,6 +189,11 @@ of the directory pipeline sends requests that ingress would have refused, so
      - ``wf_fab_ingress_chk`` (``a_admit_beyond_owed``, ``a_retry_without_admit``,
        ``a_grant_needs_room``, ``a_one_room_user``), ``wf_trk_pool_chk`` (``a_grant_owed``,
        ``a_alloc_claimed``, ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
+   * - ``wf_ing_req``
+     - The fabric sends a request only with a credit of its class. The class queues are cut
+       out, so each queue head is any request that the port would have queued in its class. An
+       agent has at most 256 transactions, so its retried and granted requests stay below that.
+     - ``wf_fab_ingress_chk`` (``a_req_q_no_overflow``, ``a_cnt_no_wrap``)
    * - ``wf_dir_park``
      - The pipeline parks a new lookup only for an entry with nothing parked, parks again or
        commits only a replay it took, takes a replay only while one is offered, and never parks
@@ -191,7 +207,8 @@ Every harness also has a cover task that must reach a named case within a few cy
 FIFO refilled after its pointers wrapped, a full credit counter, the longest arbiter wait, a
 ReadUnique with two acks, a dirty done after a FwdShared, a duplicate answer dropped, a
 lookup that picks the newest of three queued rows, an admission beside grants owed, grants from
-a reserve and from the shared entries, an eviction hold in the shared entries, a lookup woken as
+a reserve and from the shared entries, an eviction hold in the shared entries, a grant spent by
+the agent it was made for, a lookup woken as
 the older one of its set leaves, a replay that parks again, a dropped replay, a head woken by
 eviction resources and a drop in the cycle a new lookup of its set parks. An assumption that
 ruled out real traffic would fail these tasks, so a proof cannot pass vacuously.
@@ -210,19 +227,19 @@ attribute without a warning, and a signal marked with it would change every cycl
 job maps its memory to flops before the proof, because the PDR engine otherwise finds a
 counterexample that the trace writer cannot convert. The park table job cuts the read data of
 its register file loose (``cutpoint``), which leaves the 16 rows of 64 bits out of the proof
-and lets any replay fail its parity check. These two harnesses state their properties as
-immediate assertions, so a one-step induction (depth 1) already assumes every one of them in the
-step's first cycle. Both jobs use bitwuzla, which closed the pool's induction in 15 seconds of
-processor time where yices had not finished after minutes.
+and lets any replay fail its parity check, and the ingress job cuts the data of its class
+queues in the same way. The pool, ingress and park table harnesses state their properties as
+immediate assertions, so a one-step induction (depth 1) already assumes every one of them in
+the step's first cycle. These three jobs use bitwuzla, which closed the pool's induction in 15
+seconds of processor time where yices had not finished after minutes.
 
 Not proved
 ----------
 
 These properties are checked by simulation only: the tracker's line chains (one head per line,
-service in arrival order, every waiting entry woken once), the memory interface's ordering of a
-read behind a pending write of its line, and the per-agent lanes of the ingress (a grant goes
-to an agent owed one, and only a held grant is spent), which ``wf_fab_ingress_chk`` checks.
-The chain logic is spread over ``wf_tracker`` and its entries, and a harness of the tracker at
-16 entries would need every event that completes an entry written down as an assumption. The
-read ordering needs the pending-write table and the read slots together, with a reference that
-follows each write through combining, placeholders and retried B responses.
+service in arrival order, every waiting entry woken once) and the memory interface's ordering of
+a read behind a pending write of its line. The chain logic is spread over ``wf_tracker`` and its
+entries, and a harness of the tracker at 16 entries would need every event that completes an
+entry written down as an assumption. The read ordering needs the pending-write table and the
+read slots together, with a reference that follows each write through combining, placeholders
+and retried B responses.
