@@ -141,7 +141,11 @@ of S, the reissued A included, parks behind it. Only a park table row with a par
 (injected with INJECT.PARK, or a real upset) leads there. Either holding a drop back in a cycle
 in which a new lookup parks, or leaving the dropped entry out of the tail search, removes it.
 The induction step stops at this state, and the cover task reaches the drop beside the park
-(``c_drop_beside_park``) five cycles after reset.
+(``c_drop_beside_park``) five cycles after reset. The job's ``prove_apart`` task assumes that a
+dropped replay and a new lookup of its set never meet in one cycle, and with that the proof
+passes (12 minutes on the loaded machine, 4 minutes 42 seconds of processor time), so the table
+has no other fault against these properties. Once the design is fixed, the ``prove`` task
+covers the same ground and ``prove_apart`` is no longer needed.
 
 Assumptions
 -----------

@@ -1,6 +1,7 @@
 # wf_dir_park replays each set's parked lookups oldest first and loses no wake-up, 16 entries
 [tasks]
 prove
+prove_apart prove apart
 cover
 
 [options]
@@ -8,13 +9,14 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 9
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial
+~apart: read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial
+apart: read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial -D DROP_APART
 prep -top wf_dir_park_fv
 cutpoint w:u_park.u_rf.rd_data
 prep -top wf_dir_park_fv

@@ -142,6 +142,15 @@ module wf_dir_park_fv
     m_park_event : assume (!(park_valid && !park_replay && park_set_event) || park_woken);
   end
 
+`ifdef DROP_APART
+  // Keeps a dropped replay apart from a new lookup of its set parking in the same cycle, the one
+  // case the table gets wrong, so that the proof can show that nothing else is
+  always_comb begin
+    m_drop_apart :
+    assume (!(reissue_valid && park_valid && !park_replay && ((same_set & leave) != '0)));
+  end
+`endif
+
   // Reference update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
