@@ -138,8 +138,8 @@ finds A still at the tail of S and records it as the lookup ahead of it, and A l
 same cycle. The wake-up that A's departure should give B is sent to nobody, because B's link
 to A is written only at the end of that cycle. B then never becomes ready, and every later miss
 of S, the reissued A included, parks behind it. Only a park table row with a parity error
-(injected with INJECT.PARK, or a real upset) leads there. Either holding a drop back in a cycle
-in which a new lookup parks, or leaving the dropped entry out of the tail search, removes it.
+(injected with INJECT.PARK, or a real upset) leads there. Holding a drop back in a cycle in which
+a new lookup parks removes it, in the way a drop already waits for a cycle without a commit.
 The induction step stops at this state, and the cover task reaches the drop beside the park
 (``c_drop_beside_park``) five cycles after reset. The job's ``prove_apart`` task assumes that a
 dropped replay and a new lookup of its set never meet in one cycle, and with that the proof
