@@ -107,7 +107,7 @@ run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were pr
        once per park. A head owed a wake-up asks the arbiter for its replay, and no other entry
        does. D1 sees a set as parked exactly while a lookup of it is parked or replaying.
      - smtbmc bitwuzla, k-induction depth 1
-     - fails after 3 min, see below
+     - 3 min
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of
@@ -131,21 +131,16 @@ beyond those owed, so a retried request is never passed over, and the entry clai
 is still there when the granted request comes back, so no request is retried twice. Both proofs
 read the small package, whose shared part (8 entries) fills in a few cycles.
 
-The park table proof fails today, and the failure is a lost wake-up in the design. Take a lookup
-A that is the only parked lookup of set S and whose replay is in the replay register with a row
-that fails its parity check. In the cycle the table drops A, a new miss B of set S parks. B
-finds A still at the tail of S and records it as the lookup ahead of it, and A leaves in the
-same cycle. The wake-up that A's departure should give B is sent to nobody, because B's link
-to A is written only at the end of that cycle. B then never becomes ready, and every later miss
-of S, the reissued A included, parks behind it. Only a park table row with a parity error
-(injected with INJECT.PARK, or a real upset) leads there. Holding a drop back in a cycle in which
-a new lookup parks removes it, in the way a drop already waits for a cycle without a commit.
-The induction step stops at this state, and the cover task reaches the drop beside the park
-(``c_drop_beside_park``) five cycles after reset. The job's ``prove_apart`` task assumes that a
-dropped replay and a new lookup of its set never meet in one cycle, and with that the proof
-passes (12 minutes on the loaded machine, 4 minutes 42 seconds of processor time), so the table
-has no other fault against these properties. Once the design is fixed, the ``prove`` task
-covers the same ground and ``prove_apart`` is no longer needed.
+The park table proof first failed on a lost wake-up in the design. Take a lookup A that is the
+only parked lookup of set S and whose replay is in the replay register with a row that fails its
+parity check. In the cycle the table drops A, a new miss B of set S parks. B finds A still at
+the tail of S and records it as the lookup ahead of it, and A leaves in the same cycle. The
+wake-up that A's departure should give B is sent to nobody, because B's link to A is written
+only at the end of that cycle. B then never becomes ready, and every later miss of S, the
+reissued A included, parks behind it. Only a park table row with a parity error (injected with
+INJECT.PARK, or a real upset) leads there. A drop now waits for a cycle in which no new lookup
+parks, as it already waited for a cycle without a commit, and the proof passes. The cover task
+shows a failed replay held beside a new park (``c_drop_held``).
 
 Assumptions
 -----------

@@ -1,7 +1,6 @@
 # wf_dir_park replays each set's parked lookups oldest first and loses no wake-up, 16 entries
 [tasks]
 prove
-prove_apart prove apart
 cover
 
 [options]
@@ -15,8 +14,7 @@ timeout 1800
 smtbmc bitwuzla
 
 [script]
-~apart: read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial
-apart: read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial -D DROP_APART
+read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_rf_128x64.sv wf_inject_arm.sv wf_dir_park.sv wf_dir_park_fv.sv --top wf_dir_park_fv -U SYNTHESIS --ignore-initial
 prep -top wf_dir_park_fv
 cutpoint w:u_park.u_rf.rd_data
 prep -top wf_dir_park_fv
@@ -26,5 +24,6 @@ prep -top wf_dir_park_fv
 ../rtl/wf_pkg.sv
 ../rtl/wf_rr_arb.sv
 ../rtl/wf_rf_128x64.sv
+../rtl/wf_inject_arm.sv
 ../rtl/wf_dir_park.sv
 wf_dir_park_fv.sv

@@ -142,15 +142,6 @@ module wf_dir_park_fv
     m_park_event : assume (!(park_valid && !park_replay && park_set_event) || park_woken);
   end
 
-`ifdef DROP_APART
-  // Keeps a dropped replay apart from a new lookup of its set parking in the same cycle, the one
-  // case the table gets wrong, so that the proof can show that nothing else is
-  always_comb begin
-    m_drop_apart :
-    assume (!(reissue_valid && park_valid && !park_replay && ((same_set & leave) != '0)));
-  end
-`endif
-
   // Reference update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,7 +331,7 @@ module wf_dir_park_fv
     c_park_again : cover (park_valid && park_replay);
     c_drop : cover (reissue_valid);
     c_rsv_wake : cover (rsv_wake != '0);
-    c_drop_beside_park : cover (park_valid && !park_replay && ((same_set & leave) != '0));
+    c_drop_held : cover (u_park.replay_valid_q && u_park.replay_bad_q && park_valid && !park_replay);
   end
 
 endmodule

@@ -133,7 +133,7 @@ module wf_dir_park
   // Replay choice, round robin in two levels to keep the arbiters short. The picked entry is
   // read when the read stage is free or moving on, and the read stage moves into the replay
   // register when that is free, taken or dropped.
-  assign drop = replay_valid_q && replay_bad_q && !done_valid;
+  assign drop = replay_valid_q && replay_bad_q && !done_valid && !park_write;
   assign move = read_valid_q && (!replay_valid_q || replay_take || drop);
   assign read = pick_valid_q && (!read_valid_q || move);
   assign load = group_any && (!pick_valid_q || read);
@@ -257,7 +257,8 @@ module wf_dir_park
   end
 
   // A commit in D3 and a dropped replay leave the table alike. A drop waits for a cycle without a
-  // commit, so one entry leaves per cycle.
+  // commit, so one entry leaves per cycle, and without a new park, which could join the set's list
+  // behind the dropped entry in the cycle it leaves and never hear of its going.
   assign free_valid = done_valid || drop;
   assign free_id    = done_valid ? done_id : replay_id_q;
 
