@@ -133,6 +133,7 @@ module wf_dcache_meta
   trk_vec_t                   ask;
   trk_vec_t                   prov_q;
   trk_vec_t                   clean_q;
+  trk_vec_t                   injected_q;
 
   // Register files
   logic                       meta_wr_en;
@@ -330,6 +331,7 @@ module wf_dcache_meta
         asked_q[entry]     <= 1'b0;
         prov_q[entry]      <= 1'b0;
         clean_q[entry]     <= 1'b0;
+        injected_q[entry]  <= 1'b0;
       end else begin
         rd_open_q[entry] <= rd_open_n;
         asked_q[entry] <= asked_n;
@@ -368,6 +370,14 @@ module wf_dcache_meta
           clean_q[entry] <= arrive_clean;
         end
 
+        // A confirmation reads no request row, so an entry whose row took an injected error
+        // replays instead, to have the error found and logged as INJECT.WAIT promises
+        if (here_end) begin
+          injected_q[entry] <= 1'b0;
+        end else if (here_wait && wait_inject_take) begin
+          injected_q[entry] <= 1'b1;
+        end
+
         if (here_end || here_drop) begin
           wait_q[entry]     <= 1'b0;
           replayed_q[entry] <= 1'b0;
@@ -393,9 +403,9 @@ module wf_dcache_meta
     end
 
     assign confirm_ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry]
-        && prov_q[entry] && clean_q[entry];
+        && prov_q[entry] && clean_q[entry] && !injected_q[entry];
     assign ready[entry] = wait_q[entry] && have_q[entry] && !replayed_q[entry]
-        && !(prov_q[entry] && clean_q[entry]);
+        && !(prov_q[entry] && clean_q[entry] && !injected_q[entry]);
   end
 
   // Lookup flags in D1 for the provisional install

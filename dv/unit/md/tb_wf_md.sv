@@ -2163,6 +2163,21 @@ module tb_wf_md;
     quiesce();
     check(count_of(ar_count, line) == 1 && count_of(ar_meta_count, line) == 0,
           "the line is read once");
+
+    // An I word does not confirm an install whose request row took an injected error, so the
+    // error is still found on the replay
+    line = line_in_set(55, 0);
+    cfg.inject_wait = 1'b1;
+    @(negedge clk);
+    cfg.inject_wait = 1'b0;
+    repeat (3) @(negedge clk);
+    issue(REQ_READ_SHARED, 6, line, 1'b1, id);
+    wait_result(id, 500, ok);
+    check(ok && was_prov[id] && !confirmed[id] && reissue_count == 2 && wait_err_count == 2,
+          "an injected request row error is found on a fresh line too");
+    check(ok && results[id].prev_state == DIR_I && results[id].way == prov_res[id].way,
+          "the reissued lookup installs from the I word into the provisional way");
+    quiesce();
   endtask
 
   initial begin
