@@ -1720,6 +1720,13 @@ otherwise waits again with a new row and gets its metadata as a waiting head doe
 tracker's line read or a metadata-only read). In both cases the request is served and the directory is
 unchanged, and ERR_DIR_CE is logged on source 20 with the tracker entry in the line address
 field and agent 31. The dropped replay counts as a DIR_PASS, and so does the reissued lookup.
+
+A provisional install that its metadata confirms reads neither of its rows, because the
+confirmation needs only the word's check and state. An install whose state row or
+waiting-request row took an injected error (INJECT.DMETA or INJECT.WAIT) is therefore never
+confirmed. It replays, and the replay reads the rows and finds the error as above. A row that
+fails without an injection goes unseen when its install is confirmed, which is harmless,
+because nothing reads the row before the entry's next use writes it again.
 The tracker takes one reissued lookup per cycle. When the park table drops a replay in the same
 cycle, the metadata table holds its lookup back and, until that lookup has gone, presents no
 replay to D0.

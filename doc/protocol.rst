@@ -612,7 +612,8 @@ D0 cycle, because the entry is already right.
 
 Any other outcome replays. That covers metadata of S or E, an
 uncorrectable or corrected word, an RRESP error, a stale word, a writeback
-of the line created meanwhile, and a read that ended without usable
+of the line created meanwhile, an injected error in one of the entry's
+rows in the metadata table, and a read that ended without usable
 metadata, after which the pipeline sends a metadata-only read as for any
 waiting head. The replay enters D0 like a waiting lookup's replay, and at
 D2 it treats its own provisional way as a miss. The previous state comes
