@@ -1357,6 +1357,7 @@ module wf_tb_md_tests
   localparam int EARLY_HELD = MD_WB_ENTRIES - 4;
   localparam int EARLY_LATE = 10;
   localparam int EARLY_BUSY_HOLD = 2000;
+  localparam int EARLY_A_HOLD = 100;
 
   task automatic wait_until_meta_writes(longint count, int limit, string what);
     int waited;
@@ -1372,6 +1373,7 @@ module wf_tb_md_tests
 
   task automatic t_early_ended_read(output string reason);
     int idx;
+    int busy_idx;
     int first;
     int waited;
     int granted;
@@ -1432,6 +1434,17 @@ module wf_tb_md_tests
              "early read set-up: %0d of the %0d ReadShared requests that keep A's set busy were granted",
              granted, MD_CACHE_WAYS - 1));
 
+    // A's own way busy as well while B's first pass looks for a way, so B waits for its metadata
+    // without installing and takes A's way only at its replay
+    fab_hold_next[13][CH_RSP] += EARLY_A_HOLD;
+    do_req(13, REQ_READ_SHARED, a, busy_idx);
+    waited = 0;
+    while (!req_log[busy_idx].done && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    tb_check(req_log[busy_idx].done, "early read set-up: the ReadShared that keeps A busy was not granted");
+
     // B misses in A's set and ten lines miss elsewhere, all with late metadata
     tb_top.u_mem.read_latency_next[b] = 300;
     push_req(11, REQ_READ_SHARED, b, tb_cycle);
@@ -1449,7 +1462,7 @@ module wf_tb_md_tests
     wait_until_meta_writes(written_before + EARLY_HELD + 1, 200,
                            "the miss that fills the writeback queue");
     held_line = last_meta_line;
-    wait_cycles(10);
+    wait_cycles(EARLY_A_HOLD);
     tb_top.u_tests.read_event_count(PERF_DIR_PASS, pass_count);
 
     // A's ReadShared is allocated and its read issued while D0 stalls
@@ -1528,9 +1541,9 @@ module wf_tb_md_tests
                early_ar_len[i]));
 
     // the state the writeback put in memory decides, and the first read serves
-    shared_word = meta_encode(DIR_S, agent_vec_t'((1 << 1) | (1 << 3)));
+    shared_word = meta_encode(DIR_S, agent_vec_t'((1 << 1) | (1 << 3) | (1 << 13)));
     tb_check(early_aw_user[0] == shared_word, $sformatf(
-             "early read: A written back with AWUSER %h, expected S{1, 3} (%h)", early_aw_user[0],
+             "early read: A written back with AWUSER %h, expected S{1, 3, 13} (%h)", early_aw_user[0],
              shared_word));
     if (early_ar_cycle.size() >= 2) begin
       tb_check(early_ar_cycle[1] > early_b_cycle[0], $sformatf(
