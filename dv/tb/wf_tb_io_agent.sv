@@ -108,8 +108,7 @@ module wf_tb_io_agent
     tb_rec_t rec;
     pending_t blank;
     slice = int'(slice_of(line_addr));
-    if (free_txn.size() == 0 || (is_write(opcode) && writes_out[slice] >= WRITE_WINDOW))
-      return 0;
+    if (free_txn.size() == 0 || (is_write(opcode) && writes_out[slice] >= WRITE_WINDOW)) return 0;
     t = free_txn.pop_front();
     pend[t] = blank;
     pend[t].valid = 1;
@@ -374,8 +373,7 @@ module wf_tb_io_agent
           default:  tb_error($sformatf("io agent %0d: unexpected %s", agent_id, m.ch.name()));
         endcase
       end
-      if (hold_pull_seq < 0)
-        while (held_pulls.size() > 0) take_rsp(held_pulls.pop_front());
+      while (hold_pull_seq < 0 && held_pulls.size() > 0) take_rsp(held_pulls.pop_front());
       // a command's value field carries the poison of each write beat
       if (agent_cmd_q[agent_id].size() > 0 && agent_cmd_q[agent_id][0].cycle <= tb_cycle) begin
         tb_cmd_t c;

@@ -845,8 +845,7 @@ package wf_tb_ref_model;
 
       if (msg.granted) begin
         check(grants_avail[msg.src][rcls] > 0, $sformatf(
-              "%s is marked granted without a CREDIT_GRANT of retry class %s", t.name(),
-              retry_class_name(rcls)));
+              "%s is marked granted without a CREDIT_GRANT", t.name()));
         if (grants_avail[msg.src][rcls] > 0) grants_avail[msg.src][rcls]--;
       end
       l = line_of(t.line);
@@ -886,12 +885,13 @@ package wf_tb_ref_model;
       wf_ref_txn t;
       wf_ref_line l;
       int key;
+      string cls_name;
+      cls_name = retry_class_name(int'(msg.cls));
       if (msg.opcode == RTY_CREDIT_GRANT) begin
         check(msg.txn == '0, $sformatf("CREDIT_GRANT to agent %0d carries txn %0d", msg.tgt, msg.txn
               ));
         check(retry_wait[msg.tgt][msg.cls] > 0, $sformatf(
-              "CREDIT_GRANT to agent %0d class %s, which waits for none", msg.tgt,
-              retry_class_name(int'(msg.cls))));
+              "CREDIT_GRANT to agent %0d class %s, which waits for none", msg.tgt, cls_name));
         if (retry_wait[msg.tgt][msg.cls] > 0) begin
           retry_wait[msg.tgt][msg.cls]--;
           grants_avail[msg.tgt][msg.cls]++;
@@ -909,7 +909,7 @@ package wf_tb_ref_model;
       check(!t.req.granted, $sformatf("%s was retried although it used a granted credit", t.name()
             ));
       check(int'(msg.cls) == retry_class_of(t.req.opcode), $sformatf(
-            "RETRY_ACK for %s names class %s", t.name(), retry_class_name(int'(msg.cls))));
+            "RETRY_ACK for %s names class %s", t.name(), cls_name));
       t.status = TS_RETRIED;
       by_key.delete(key);
       l = line_of(t.line);
