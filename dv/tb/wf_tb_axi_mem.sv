@@ -56,6 +56,8 @@ module wf_tb_axi_mem
     logic [1:0]          err_beats;
     // answered with the new contents once the overlapping write is applied
     bit                  take_new;
+    // cycles with RVALID low between two beats
+    int                  gap;
   } rd_t;
 
   typedef struct {
@@ -106,6 +108,7 @@ module wf_tb_axi_mem
   bit  r_busy;
   rd_t r_cur;
   int  r_beat;
+  int  r_gap;
   bit  b_busy;
   b_t  b_cur;
 
@@ -121,6 +124,8 @@ module wf_tb_axi_mem
   // write held back until the test releases it
   int  read_latency_next[line_addr_t];
   bit  b_hold_meta;
+  // RVALID held low for this many cycles after each beat but the last of a line's next read
+  int  r_gap_next[line_addr_t];
 
   // Statistics
   longint ar_count, aw_count, r_beats;
@@ -144,8 +149,10 @@ module wf_tb_axi_mem
     read_ids.delete();
     write_ids.delete();
     r_busy = 0;
+    r_gap = 0;
     b_busy = 0;
     read_latency_next.delete();
+    r_gap_next.delete();
     b_hold_meta = 0;
     arready_q = 1;
     awready_q = 1;
@@ -349,6 +356,11 @@ module wf_tb_axi_mem
         rd.meta = meta_of(line_addr);
         rd.poison = poison_of(line_addr);
         rd.take_new = 0;
+        rd.gap = 0;
+        if (r_gap_next.exists(line_addr)) begin
+          rd.gap = r_gap_next[line_addr];
+          r_gap_next.delete(line_addr);
+        end
         // Reads and writes are not ordered on AXI, so a read that meets an outstanding write of
         // its line gets the old or the new contents at random. A read that picks the new ones
         // before the write's data is in gets them once the write is applied, and the old ones if
@@ -430,13 +442,17 @@ module wf_tb_axi_mem
       apply_write();
 
       // R
-      if (r_busy && home_axi_rready) begin
+      if (r_busy && r_gap > 0) begin
+        r_gap--;
+      end else if (r_busy && home_axi_rready) begin
         r_beats++;
         r_beat++;
         if (r_beat == r_cur.beats) begin
           r_busy = 0;
           reads_open--;
           read_ids.delete(int'(r_cur.id));
+        end else begin
+          r_gap = r_cur.gap;
         end
       end
       if (!r_busy) begin
@@ -449,7 +465,7 @@ module wf_tb_axi_mem
           r_busy = 1;
         end
       end
-      axi_home_rvalid <= r_busy;
+      axi_home_rvalid <= r_busy && r_gap == 0;
       if (r_busy) begin
         axi_home_rid   <= r_cur.id;
         axi_home_rdata <= r_cur.data[(r_beat%2)*DATA_W+:DATA_W];
