@@ -959,6 +959,44 @@ module tb_ref_model_selftest;
     end
   endfunction
 
+  // MD: a line that has not committed since reset misses, even on the provisional way its own
+  // lookup installed, and hits once a commit has installed it
+  function automatic void md_first_commit_hit(bit first_hit);
+    wf_ref_read rd;
+    dir_result_t r;
+    start(1'b0);
+    at(0);
+    req(1, REQ_READ_SHARED, LINE_A, 5);
+    at(3);
+    rd = ar(LINE_A);
+    at(20);
+    model.on_axi_r(rd, DATA_MEM, '0);
+    at(22);
+    r = result(9, REQ_READ_SHARED, 1, 5, LINE_A, DIR_I, '0, DIR_E, agent_bit(1), .mem_data(1),
+               .grant(GS_E), .data_rsp(1), .compack(1));
+    r.hit = first_hit;
+    model.on_commit(r);
+    at(24);
+    data_out(1, 5, 9, GS_E, 0, DATA_MEM);
+    at(30);
+    rsp_in(1, RSP_COMP_ACK, 9);
+
+    at(40);
+    req(2, REQ_READ_SHARED, LINE_A, 6);
+    at(43);
+    rd = ar(LINE_A);
+    at(45);
+    commit_fwd_shared(10, 2, 6, 1, 0);
+    at(46);
+    snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    at(50);
+    rsp_in(1, RSP_SNP_RESP, 10);
+    at(52);
+    rsp_in(2, RSP_COMP_ACK, 10);
+    at(60);
+    model.on_axi_r(rd, DATA_MEM, '0);
+  endfunction
+
   initial begin
     scenarios = 0;
     scenario_failures = 0;
@@ -1094,6 +1132,11 @@ module tb_ref_model_selftest;
 
     upgrade_from_owner();
     expect_errors("Upgrade from the recorded owner", 0);
+
+    md_first_commit_hit(0);
+    expect_errors("MD: first commit of a line misses, the next one hits", 0);
+    md_first_commit_hit(1);
+    expect_errors("MD: first commit of a line reported as a hit", 1, "no lookup of line");
 
     if (scenario_failures == 0)
       $display("RESULT ref_model_selftest PASS (%0d scenarios)", scenarios);

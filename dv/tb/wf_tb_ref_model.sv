@@ -582,6 +582,7 @@ package wf_tb_ref_model;
     int axi_writes;
     bit axi_error;
     longint evict_end;
+    int commits;
 
     function new(line_addr_t line_addr);
       line = line_addr;
@@ -589,6 +590,7 @@ package wf_tb_ref_model;
       vec = '0;
       active = null;
       evict = null;
+      commits = 0;
       same_data_credit = 0;
       axi_writes = 0;
       axi_error = 1'b0;
@@ -1063,6 +1065,14 @@ package wf_tb_ref_model;
              r.trk_id,
              by_trk[r.trk_id].name()
              ));
+
+      // MD installs at commits only, so a line that has not committed since reset can only find
+      // the provisional way of its own lookup, and that way must be taken as a miss.
+      if (!sf_variant)
+        check(l.commits != 0 || !r.hit, $sformatf(
+              "%s hits in the directory cache, but no lookup of line %h has committed", t.name(),
+              t.line));
+      l.commits++;
 
       // Expected result from the model's own directory. An injected double-bit error makes the
       // holders of the line that finds it unknown, and every later miss in its set as well.
