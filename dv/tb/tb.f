@@ -15,6 +15,7 @@ dv/tb/wf_tb_ras_tests.sv
 dv/tb/wf_tb_tests_ext.sv
 dv/tb/wf_tb_stream_tests.sv
 dv/tb/wf_tb_md_tests.sv
+dv/tb/wf_tb_md_install_tests.sv
 dv/tb/wf_tb_cover_tests.sv
 dv/tb/wf_tb_tests.sv
 dv/tb/tb_top.sv

@@ -149,6 +149,11 @@ module tb_top
       .rst_n(rst_n)
   );
 
+  wf_tb_md_install_tests u_md_install (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   wf_tb_bw_counters u_bw_counters (
       .clk  (clk),
       .rst_n(rst_n)
@@ -310,7 +315,8 @@ module tb_top
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     read_knobs();
     void'($urandom(knob_seed));
-    if (!u_tests.configure(test_name)) begin
+    if (!u_tests.configure(test_name) && !u_md_install.configure(u_tests.base_name(test_name)))
+    begin
       tb_finish($sformatf("unknown test %s", test_name));
     end
     // plusargs override the test's own settings
