@@ -139,8 +139,11 @@ module tb_top
   wf_tb_monitor #(
       .VARIANT(TB_VARIANT)
   ) u_mon (
-      .dir_res_valid(u_dut.dir_res_valid),
-      .dir_res      (u_dut.dir_res),
+      .dir_res_valid    (u_dut.dir_res_valid),
+      .dir_res          (u_dut.dir_res),
+      .dir_res_prov     (u_dut.dir_res_prov),
+      .dir_confirm_valid(u_dut.dir_confirm_valid),
+      .dir_confirm_id   (u_dut.dir_confirm_id),
       .*
   );
 

@@ -98,9 +98,12 @@ module wf_tb_monitor
     input logic                  home_apb_pslverr,
     input logic                  home_irq,
 
-    // Commit tap at D3
+    // Commit tap at D3, and the confirmations of MD provisional results
     input logic        dir_res_valid,
     input dir_result_t dir_res,
+    input logic        dir_res_prov,
+    input logic        dir_confirm_valid,
+    input trk_id_t     dir_confirm_id,
 
     input logic final_check
 );
@@ -242,7 +245,11 @@ module wf_tb_monitor
     clear_layer2();
   end
 
+  // MD provisional results by tracker entry, until their confirmation or replacement
+  dir_result_t prov_held[int];
+
   function automatic void clear_layer2();
+    prov_held.delete();
     dat_out_parts.delete();
     dat_in_parts.delete();
     for (int i = 0; i < (1 << AXI_ID_W); i++) begin
@@ -355,7 +362,25 @@ module wf_tb_monitor
       ev.retry = home_fab_retry;
       events.push_back(ev);
     end
-    if (dir_res_valid) begin
+    // A provisional result commits at its confirmation, with its own fields, or not at all when
+    // the entry's next result replaces it
+    if (dir_confirm_valid) begin
+      mon_check(prov_held.exists(int'(dir_confirm_id)), $sformatf(
+                "confirmation for tracker entry %0d, which holds no provisional result",
+                dir_confirm_id));
+      if (prov_held.exists(int'(dir_confirm_id))) begin
+        ev.kind = EV_COMMIT;
+        ev.res  = prov_held[int'(dir_confirm_id)];
+        events.push_back(ev);
+        prov_held.delete(int'(dir_confirm_id));
+      end
+    end
+    if (dir_res_valid && dir_res_prov) begin
+      mon_check(!prov_held.exists(int'(dir_res.trk_id)), $sformatf(
+                "second provisional result for tracker entry %0d", dir_res.trk_id));
+      prov_held[int'(dir_res.trk_id)] = dir_res;
+    end else if (dir_res_valid) begin
+      prov_held.delete(int'(dir_res.trk_id));
       ev.kind = EV_COMMIT;
       ev.res  = dir_res;
       events.push_back(ev);
@@ -830,6 +855,8 @@ module wf_tb_monitor
     if (credits_settled(dat_first_credit))
       mon_check(dat_credit_ret == DAT_IN_DEPTH + dat_received, $sformatf(
                 "DAT: %0d credits returned for %0d beats", dat_credit_ret, dat_received));
+    mon_check(prov_held.size() == 0, $sformatf(
+              "%0d provisional results neither confirmed nor replaced", prov_held.size()));
     mon_check(dat_out_parts.size() == 0, "a data message from the home has only one beat");
     mon_check(dat_in_parts.size() == 0, "a data message to the home has only one beat");
     mon_check(aw_wait.size() == 0 && w_done.size() == 0 && w_cur.beats == 0,
