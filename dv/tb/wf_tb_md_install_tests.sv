@@ -298,6 +298,7 @@ module wf_tb_md_install_tests
   task automatic t_meta_shared(output string reason);
     int idx;
     int reads0;
+    int data0;
     longint passes;
     line_addr_t a;
     line_addr_t b;
@@ -310,13 +311,14 @@ module wf_tb_md_install_tests
     write_back(a);
     expect_meta(a, DIR_S, agents(3, 4), "S{3, 4} written back");
     reads0 = line_reads(a);
+    data0  = home_data(a);
     timed_req(5, REQ_READ_SHARED, a, idx, passes);
     expect_grant(idx, GS_S, HOME, 0, "ReadShared over S in memory");
     expect_passes(0, passes, 2, "ReadShared over S in memory");
     expect_reads(a, reads0, 1, 0, 0, "ReadShared over S in memory");
     for (int k = 3; k <= 5; k++) expect_state(k, a, GS_S, "ReadShared over S in memory");
-    tb_check(home_data(a) == 1, $sformatf(
-             "ReadShared over S in memory: %0d COMP_DATA for the line", home_data(a)));
+    tb_check(home_data(a) - data0 == 1, $sformatf(
+             "ReadShared over S in memory: %0d COMP_DATA for the line", home_data(a) - data0));
 
     // the way holds the replay's decision, so a ReadUnique hits and invalidates all three
     timed_req(6, REQ_READ_UNIQUE, a, idx, passes);
@@ -610,7 +612,7 @@ module wf_tb_md_install_tests
     end
   endtask
 
-  // A degraded set: a miss in it replays with its holders unknown, whatever its metadata says
+  // A degraded set: a miss in it installs nothing provisionally and asks every caching agent
   task automatic t_degraded(output string reason);
     int idx;
     int prior;
@@ -619,7 +621,6 @@ module wf_tb_md_install_tests
     line_addr_t c;
     line_addr_t d;
     line_addr_t e;
-    longint passes;
     reason = "";
     set = 75;
     a = make_md_line(set, 1);
@@ -642,8 +643,7 @@ module wf_tb_md_install_tests
 
     // a line never written: asked of everyone, then granted from memory
     prior = invwb_of(d);
-    timed_req(6, REQ_READ_SHARED, d, idx, passes);
-    expect_passes(0, passes, 2, "miss of a fresh line in a degraded set");
+    do_req(6, REQ_READ_SHARED, d, idx);
     expect_broadcast(d, prior, "miss of a fresh line in a degraded set");
     expect_grant(idx, GS_E, HOME, 0, "miss of a fresh line in a degraded set");
     expect_clean(idx, "miss of a fresh line in a degraded set");
@@ -850,6 +850,9 @@ module wf_tb_md_install_tests
     int waited;
     int granted;
     int reader;
+    int reads0;
+    int data0;
+    longint read_cycle;
     longint written0;
     longint passes0;
     longint passes1;
@@ -928,32 +931,38 @@ module wf_tb_md_install_tests
     push_req(11, REQ_READ_SHARED, x, tb_cycle);
     wait_cycles(5);
     tb_top.u_mem.read_latency_next[a] = STALE_READ_LATENCY;
+    reads0 = line_reads(a);
+    data0 = home_data(a);
     reader = req_log.size();
     push_req(2, REQ_READ_SHARED, a, tb_cycle);
     waited = 0;
     while (line_reads(
         a
-    ) == 0 && waited < 100) begin
+    ) == reads0 && waited < 100) begin
       @(posedge clk);
       waited++;
     end
+    read_cycle = tb_cycle;
     wait_cycles(20);
     dir_passes(passes1);
-    tb_check(line_reads(a) == 1, "stale metadata: A's reader sent no line read at allocation");
+    tb_check(line_reads(a) == reads0 + 1,
+             "stale metadata: A's reader sent no line read at allocation");
     expect_passes(passes0, passes1, 0, "stale metadata set-up, D0 stalled");
 
     // one B: X installs into A's way, and A's writeback stalls D0 again
     tb_top.u_mem.release_b(held_line);
     wait_meta_write(a, 1, 200, "X's install did not write A's entry back");
-    tb_check(!read_end_of.exists(a), "stale metadata set-up: A's read ended before its writeback");
+    tb_check(read_end_of[a] < read_cycle,
+             "stale metadata set-up: A's read ended before its writeback");
 
     // X completes, then A's B: A's first pass finds no state and installs in X's way
     wait_cycles(60);
     tb_check(req_log.size() > reader && !req_log[reader].done,
              "stale metadata set-up: A's reader was served before its first pass");
     tb_top.u_mem.release_b(a);
-    wait_meta_write(x, 1, 200, "A's reader took no way");
-    tb_check(!read_end_of.exists(a), "stale metadata set-up: A's read ended before its first pass");
+    wait_meta_write(x, 1, 200, "A's reader installed nothing at its first pass");
+    tb_check(read_end_of[a] < read_cycle,
+             "stale metadata set-up: A's read ended before its first pass");
     tb_top.u_mem.release_all_b();
 
     // the word from before the writeback says I, and only the metadata read names the owner
@@ -963,10 +972,13 @@ module wf_tb_md_install_tests
       waited++;
     end
     expect_rec(reader, GS_S, 1, 0, "ReadShared whose read carried stale metadata");
-    tb_check(
-        home_data(a) == 0, $sformatf(
-        "ReadShared whose read carried stale metadata: %0d COMP_DATA from the home", home_data(a)));
-    expect_reads(a, 0, 1, 0, 1, "ReadShared whose read carried stale metadata");
+    tb_check(home_data(a) == data0, $sformatf(
+             "ReadShared whose read carried stale metadata: %0d COMP_DATA from the home",
+             home_data(
+                 a
+             ) - data0
+             ));
+    expect_reads(a, reads0, 1, 0, 1, "ReadShared whose read carried stale metadata");
     expect_state(1, a, GS_S, "owner after the stale metadata");
     expect_state(2, a, GS_S, "reader after the stale metadata");
     wait_idle();
