@@ -772,7 +772,7 @@ module wf_tb_md_install_tests
     reason = "";
     dat_order_check = 1;
 
-    // uncached lines, one per set, all asked at once
+    // uncached lines, one per set
     for (int j = 0; j < STREAM_LINES; j++) begin
       l = make_md_line(256 + j, 5);
       stream.push_back(l);
@@ -780,9 +780,10 @@ module wf_tb_md_install_tests
     end
     dir_passes(passes0);
     first = req_log.size();
+    // one line every two cycles, the rate DAT carries, so each read finds a free read slot
     foreach (stream[j])
       push_req(j % NUM_CACHE_AGENTS, (j % 3 == 0) ? REQ_READ_UNIQUE : REQ_READ_SHARED, stream[j],
-               tb_cycle);
+               tb_cycle + 2 * j);
     wait_idle();
     dir_passes(passes1);
     expect_passes(passes0, passes1, STREAM_LINES, "stream of uncached lines");
@@ -1138,20 +1139,19 @@ module wf_tb_md_install_tests
     meta_reads0 = meta_reads_total;
     line_writes0 = line_writes_total;
     meta_writes0 = meta_writes_total;
-    victims_in = 0;
     reads_asked_min = 1000;
     tb_top.u_bw_counters.clear();
     tb_top.u_bw_counters.counting = 1;
     for (int c = 0; c < THRASH_WINDOW; c++) begin
       int asked;
       @(posedge clk);
-      if (tb_top.fab_home_req_valid && tb_top.fab_home_req.opcode == REQ_VICTIM_DIRTY) victims_in++;
       asked = 0;
       for (int a = 0; a < NUM_CACHE_AGENTS; a++)
       asked += agent_outstanding[a] - agent_victims_open[a];
       if (asked < reads_asked_min) reads_asked_min = asked;
     end
     tb_top.u_bw_counters.counting = 0;
+    victims_in = int'(tb_top.u_bw_counters.req_accepted[CLS_VICTIM]);
     line_reads_win = line_reads_total - line_reads0;
     meta_reads_win = meta_reads_total - meta_reads0;
     line_writes_win = line_writes_total - line_writes0;
@@ -1170,7 +1170,7 @@ module wf_tb_md_install_tests
         real'(line_writes_win) / real'(THRASH_WINDOW),
         real'(passes1 - passes0) / real'(pass_cycles), THRASH_WINDOW);
     $display(
-        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d dirty Victims taken at the REQ port",
+        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d Victims accepted",
         name, real'(meta_reads_win) / real'(THRASH_WINDOW),
         real'(meta_writes_win) / real'(THRASH_WINDOW), victims_in);
     $display(
