@@ -780,10 +780,11 @@ module wf_tb_md_install_tests
     end
     dir_passes(passes0);
     first = req_log.size();
-    // one line every two cycles, the rate DAT carries, so each read finds a free read slot
+    // one line every three cycles, below what R carries, so no read waits for a read slot and
+    // misses its provisional install
     foreach (stream[j])
       push_req(j % NUM_CACHE_AGENTS, (j % 3 == 0) ? REQ_READ_UNIQUE : REQ_READ_SHARED, stream[j],
-               tb_cycle + 2 * j);
+               tb_cycle + 3 * j);
     wait_idle();
     dir_passes(passes1);
     expect_passes(passes0, passes1, STREAM_LINES, "stream of uncached lines");
@@ -1209,7 +1210,9 @@ module wf_tb_md_install_tests
           100.0 * r_busy,
           100.0 * w_busy
       );
+    // a missed target skips the end-of-test wait, and writebacks are still waiting for B
     wait_idle();
+    tb_top.wait_axi_quiet();
   endtask
 
   function automatic bit owns(string name);
