@@ -15,7 +15,9 @@ module wf_tb_md_install_tests
   localparam int EVICT_TRIES = 40;
   localparam int STREAM_LINES = 256;
   localparam int STREAM_FULL_SETS = 32;
-  localparam int STREAM_GAP = 6;
+  // R held low between the beats of some reads, so a grant sent on the first beat shows; more
+  // than this overloads R and the reads that wait for a read slot do not install provisionally
+  localparam int STREAM_GAP = 4;
   localparam int BUSY_HOLD = 300;
   localparam int STALE_SET = 470;
   localparam int STALE_FILL_SET = 400;
@@ -776,7 +778,7 @@ module wf_tb_md_install_tests
     for (int j = 0; j < STREAM_LINES; j++) begin
       l = make_md_line(256 + j, 5);
       stream.push_back(l);
-      if (j % 4 == 0) tb_top.u_mem.r_gap_next[l] = STREAM_GAP;
+      if (j % 8 == 0) tb_top.u_mem.r_gap_next[l] = STREAM_GAP;
     end
     dir_passes(passes0);
     first = req_log.size();
