@@ -1282,14 +1282,14 @@ module wf_tb_ras_tests
     tb_check(active == 0, $sformatf("retry_grant_bad: STATUS.ACTIVE %0d at the end", active));
 
     // the whole pool is still there: the caching agents' reads take every shared entry and the
-    // I/O agents' reads their reserves, all at once
+    // I/O agents' writes their reserves, all at once
     first = req_log.size();
     knob_axi_fixed_lat = 400;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++)
     for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1200 + a * 8 + i, 4), tb_cycle);
     for (int i = 0; i < int'(RSV_IO); i++) begin
-      tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_READ, make_line(1400 + i, 5));
-      tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_READ, make_line(1420 + i, 5));
+      tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_WRITE, make_line(1400 + i, 5));
+      tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_WRITE, make_line(1420 + i, 5));
     end
     peak = 0;
     while (!tb_idle()) begin
@@ -1306,16 +1306,16 @@ module wf_tb_ras_tests
       if (req_log[i].agent >= NUM_CACHE_AGENTS && req_log[i].retries > 0) io_retried++;
     end
     expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
-    $display("retry_grant_bad: final burst of %0d reads, STATUS.ACTIVE peak %0d",
+    $display("retry_grant_bad: final burst of %0d requests, STATUS.ACTIVE peak %0d",
              req_log.size() - first, peak);
     tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(RSV_IO) && not_done == 0,
-             $sformatf("retry_grant_bad: %0d reads of the final burst not served", not_done));
+             $sformatf("retry_grant_bad: %0d requests of the final burst not served", not_done));
     tb_check(peak == expected_peak, $sformatf(
              "retry_grant_bad: STATUS.ACTIVE peaked at %0d in the final burst, expected %0d",
              peak, expected_peak));
     tb_check(worst <= 1, $sformatf("retry_grant_bad: a read was retried %0d times", worst));
     tb_check(io_retried == 0, $sformatf(
-             "retry_grant_bad: %0d I/O reads retried within their agent's reserve", io_retried));
+             "retry_grant_bad: %0d I/O writes retried within their agent's reserve", io_retried));
   endtask
 
   // Park table and I/O byte-enable store parity

@@ -1202,20 +1202,21 @@ module wf_tb_tests_ext
     tb_check(status[15:8] == 8'd0, $sformatf(
              "granted other slice: STATUS.ACTIVE %0d with nothing in flight", status[15:8]));
 
-    // the I/O agent's 8 reserved entries are all still there while the shared ones are busy
+    // the I/O agent's reserved entries are all still there for its writes while the shared ones
+    // are busy
     knob_axi_fixed_lat = 250;
     for (int a = 1; a < NUM_CACHE_AGENTS; a++)
       for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1700 + a * 8 + i, 2), tb_cycle);
     wait_cycles(30);
     first = req_log.size();
-    for (int i = 0; i < 8; i++) push_io(IO0, REQ_IO_READ, make_line(1400 + i, 2));
+    for (int i = 0; i < int'(RSV_IO); i++) push_io(IO0, REQ_IO_WRITE, make_line(1400 + i, 2));
     wait_idle();
     knob_axi_fixed_lat = 0;
     retried = 0;
     for (int i = first; i < req_log.size(); i++)
       if (req_log[i].agent == IO0 && req_log[i].retries > 0) retried++;
     tb_check(retried == 0, $sformatf(
-             "granted other slice: %0d of the I/O agent's 8 reads were retried, its reserve leaked",
+             "granted other slice: %0d of the I/O agent's writes were retried, its reserve leaked",
              retried));
   endtask
 
