@@ -332,3 +332,94 @@ these lost data or ownership or left a lookup waiting, and one case differs from
        serves the request from it and reads only the metadata (ARLEN 0) after the B.
      - ``md_early_ended_read__md``: the case above, with the grant's data taken from A's first
        read, one ARLEN 0 read of A after the writeback's B and no second ARLEN 1 read
+
+Review of the closure changes
+-----------------------------
+
+Three changes were made to the plan late in the design: the MD provisional install, admission
+beside retried requests with the I/O reserves kept for writes, and two new rows of the budgets.
+One reviewer read them with the requirements and the protocol specification's MD section. Two
+details were settled during design work and are in the specifications. A confirmation needs a
+clean word from the entry's own line read, so a corrected word also replays. An I/O write's
+entry stays in use after its COMP until its data has left the data buffer, so a write can still
+be retried when its agent's whole reserve is in use or claimed and no shared entry is unclaimed,
+but one reserved entry then belongs to a completed write and frees without waiting for anything,
+and the grant made from it serves only that agent's writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 4 32 30
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 28
+     - Agent 1 holds A in M and memory's metadata says E(1). Agent 2's ReadShared installs a
+       provisional E(2). The metadata arrives as E(1), the lookup replays, hits its own
+       provisional way, takes E(2) as the state and grants E from memory while agent 1 still
+       holds M.
+     - S
+     - The replay treats its own provisional way as a miss, both as the source of state and for
+       the holders-unknown flow, and writes its decision into that way.
+     - ``md`` (``test_prov_replay``: memory says E(1), the replay forwards to agent 1 into the
+       same way), ``md_prov_owner_dirty__md`` (the case above with slow metadata and with
+       metadata one cycle after the request), ``md_prov_stale__md`` (a stale word that says I
+       while agent 1 holds the line M)
+   * - 29
+     - The shared entries are full of caching agents' reads. I/O agent 16's read is retried,
+       its writes w6 to w12 hold seven reserved entries and w5 is delayed in the fabric. The
+       eighth reserved entry frees, a grant goes to agent 16, and it spends the grant on the
+       read. Then w5 is retried while w6 to w12 wait on it, or the granted read is refused.
+     - S
+     - I/O reads are a retry class of their own (class 3), served from the shared entries only.
+       Admission and grants count only the entries the request may use, and a freed shared
+       entry goes round robin to the classes waiting for shared entries.
+     - ``io_write_reserve`` and ``io_write_reserve__md`` (the case above step by step, and at the
+       small configuration scaled to its reserve of two), ``fabric`` (``io_read_class``),
+       ``make formal`` (``wf_ing_req``: a grant is spent only in its own class)
+   * - 30
+     - In MD, once the directory cache thrashes, a line's entry is evicted with a metadata-only
+       write and its later dirty Victim misses and needs a metadata-only read. Each line then
+       costs three beats on R and three on W, so a line every two cycles each way cannot be
+       carried.
+     - S
+     - MD claims the both-ways rate while Victims hit the directory cache. The thrashing rate,
+       bound by AXI at about a line every three cycles each way, is measured and reported per
+       variant.
+     - ``target_thrash_rate`` and ``target_thrash_rate__md``, with their figures in the README.
+       MD misses the measure, see the known issues
+   * - 31
+     - A stream in which every miss evicts a line held M sends two DAT beats per eviction and one
+       CompAck per grant, so inbound DAT fills while RSP is half busy, and a measure on RSP alone
+       cannot be met.
+     - S
+     - The stream is bound by whichever inbound channel fills first, and that channel's
+       occupancy is the measure, beside requests that take no way being accepted and looked up
+       without delay.
+     - ``target_evict_rate`` (clean holders, RSP bound), ``target_evict_rate_dirty`` (Modified
+       holders, DAT bound), ``target_evict_rate_mixed`` (with unrelated hits, which misses its
+       measure, see the known issues)
+   * - 32
+     - A metadata word that lands while the first pass is still in D1 to D3 finds no
+       provisional entry yet, so the head could wait forever. The grant's data could also leave
+       before its metadata is checked.
+     - M
+     - Such a word counts for the provisional commit. The grant's data is held until the
+       metadata has been checked.
+     - ``md`` (``test_prov_early_word``: words landing in each of D0 to D3 of the first pass),
+       ``md_prov_early_meta__md`` (memory latency of 0 to 8 cycles), ``md_prov_stream__md`` (no
+       COMP_DATA before its read's last R beat)
+   * - 33
+     - Admission compared free entries with agents waiting, but grants are owed per retried
+       request. At the small configuration two I/O agents whose first writes are delayed fill the
+       shared entries with later writes and hang.
+     - M
+     - Admission compares free unclaimed entries with retried requests still owed a grant. Every
+       configuration keeps the I/O reserve at least the agent's window of outstanding writes
+       (``IO_WRITE_WINDOW``), which ``wf_home`` checks when it is elaborated, so the small build
+       narrows the window to two.
+     - ``admit_beside`` and ``admit_beside__md`` (admitted when the room exceeds what is owed,
+       retried when it only covers it), ``make formal`` (``wf_trk_pool`` and ``wf_ing_req``),
+       ``io_write_reserve`` at the small configuration (``make test-small``)

@@ -161,9 +161,11 @@ from random values.
    * - Ordering and flow control
      - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
-       ``retry_grant_bad``, ``park_no_starve``
+       ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``
      - Requests to one line are served in arrival order, a retried agent is granted in turn and
-       its reserved entry is not lost, and no channel sends without a credit
+       its reserved entry is not lost, and no channel sends without a credit. A new request is
+       admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
+       owed, and an I/O agent's first write is accepted while its reads and later writes wait
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
@@ -187,7 +189,7 @@ from random values.
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
        ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``,
-       ``ras_wq_be_parity``, ``ras_commit_parity``
+       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
@@ -216,8 +218,21 @@ from random values.
    * - Targets
      - ``target_ar_latency``, ``target_fwd_latency``, ``target_dat_busy``,
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
-       ``target_evict_rate``
-     - The performance targets, each measured and failed when missed (``make targets``)
+       ``target_evict_rate``, ``target_evict_rate_dirty``, ``target_evict_rate_mixed``,
+       ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``
+     - The performance targets and the budget rows of the architecture, each measured and failed
+       when missed (``make targets``). An eviction stream is measured on the inbound channel that
+       bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
+       busier of AXI R and W
+   * - MD provisional install
+     - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
+       ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,
+       ``md_prov_early_meta``, ``md_prov_all_busy``, ``md_prov_degraded``, ``md_prov_io_read``,
+       ``md_prov_stream`` (MD only)
+     - A fresh read installs at its first pass and commits on a clean I word, and every other
+       word (S, E of another agent, uncorrectable or corrected, RRESP error, stale) replays into
+       the same way and decides from memory's state. A stream costs one directory pass per line,
+       and no COMP_DATA leaves before its read's last R beat
 
 ``random_rw_mix`` sends reads (ReadShared, ReadUnique and I/O reads) and dirty Victims of six
 lines with no gap between requests, so that a read often arrives while a write of its line is
@@ -558,10 +573,11 @@ commit cross that find S or E, 7 of ``x_load`` and ``x_row_depth`` (commits at t
 tracker occupancy, and reads and Victims from the recorded owner with requests queued behind
 them), and SNP_RESP_DATA with one waiter to a transaction whose holders are unknown. The
 count of 18 assumes that the 45 commit holes held all 27 hits in state I, which the SF runs never
-sample. Three stay open, ``rsp_upg_ack`` after a commit that found E, with each depth.
-The home sends that UPG_ACK to an Upgrade from the recorded owner, which only a non-conforming
-agent sends, and the testbench's caching agent treats an UPG_ACK for a line it holds E as an
-error, so no test can send one yet. This was measured on the SF build alone, with the SF tests
+sample. The three bins of ``rsp_upg_ack`` after a commit that found E are excluded: the home
+sends that UPG_ACK only to an Upgrade from the recorded owner, and the protocol model's run
+``protocol_upgrade`` proves that no conforming agent sends one (invariant "no UpgAck answers an
+Upgrade from the recorded owner", 196,801 states), while the fault run ``fault_owner_upgrade``,
+in which an owner may send Upgrade from E, is caught by it. This was measured on the SF build alone, with the SF tests
 of ``dv/tests/tests.list`` and the new ones, merged as ``make coverage`` merges them: 385 of the
 388 bins that are not excluded are hit. ``make coverage`` over both variants and the unit
 testbenches has not been run since, and the figures in the table above are from before.
@@ -573,8 +589,8 @@ Mutants show that the tests would notice a fault. ``dv/mutants/mutants.tsv`` hol
 faults, each drawn by ``dv/mutants/draw.sh`` (``shuf`` over the unit sources, and an operator
 from a fixed list), with its old text, its new text and the test that must catch it. The table
 was committed before any run, and rows are only added. ``dv/mutants/run.sh`` applies each mutant
-to a copy of the tree, rebuilds only the object files that its line reaches from the clean
-unit build, and runs its test. A mutant is killed when the test fails on a check, an assertion
+to a copy of the tree: one copy per unit holds every row of that unit behind its own switch
+(see Continuous integration), and the row's test runs with that switch on. A mutant is killed when the test fails on a check, an assertion
 or the watchdog. A build error or a time-out does not count as a kill. A mutant that no test can
 kill is proved equivalent by eqy (``dv/mutants/eqy.sh``), or is one of at most two waived in
 ``dv/mutants/waivers.tsv`` with its reason.

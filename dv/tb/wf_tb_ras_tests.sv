@@ -1283,8 +1283,12 @@ module wf_tb_ras_tests
 
     // the whole pool is still there: the caching agents' reads take every shared entry and the
     // I/O agents' writes their reserves, all at once
+    // I/O writes free their entries once their data has gone out on W, so W is held until the
+    // burst has taken every entry
     first = req_log.size();
+    expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
     knob_axi_fixed_lat = 400;
+    knob_axi_wready_pct = 0;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++)
     for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1200 + a * 8 + i, 4), tb_cycle);
     for (int i = 0; i < int'(RSV_IO); i++) begin
@@ -1292,6 +1296,11 @@ module wf_tb_ras_tests
       tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_WRITE, make_line(1420 + i, 5));
     end
     peak = 0;
+    for (int guard = 0; guard < 1000 && peak < expected_peak; guard++) begin
+      read_active(active);
+      if (active > peak) peak = active;
+    end
+    knob_axi_wready_pct = 100;
     while (!tb_idle()) begin
       read_active(active);
       if (active > peak) peak = active;
@@ -1305,7 +1314,6 @@ module wf_tb_ras_tests
       if (req_log[i].agent < NUM_CACHE_AGENTS && req_log[i].retries > worst) worst = req_log[i].retries;
       if (req_log[i].agent >= NUM_CACHE_AGENTS && req_log[i].retries > 0) io_retried++;
     end
-    expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
     $display("retry_grant_bad: final burst of %0d requests, STATUS.ACTIVE peak %0d",
              req_log.size() - first, peak);
     tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(RSV_IO) && not_done == 0,

@@ -48,9 +48,12 @@ Built and tested in the SF variant:
 - ReadShared and ReadUnique from the 16 caching agents against every directory state, with
   forwards to clean and dirty owners, dirty write-back on FwdShared, and multicast
   invalidations with the acknowledgement count carried to the requester
-- Fabric ingress with three request classes, per-agent-and-class retry counts and round-robin
-  credit grants with the granted tracker entry reserved; outbound credit counters on SNP, RSP
-  and DAT; wrong-slice requests answered with an error and logged
+- Fabric ingress with three request classes and four retry classes (I/O reads apart from I/O
+  writes), per-agent-and-class retry counts and round-robin credit grants with the granted
+  tracker entry reserved; a new request is admitted beside retried ones while its pool has more
+  unclaimed entries than grants owed, and an I/O agent's reserve serves its writes only;
+  outbound credit counters on SNP, RSP and DAT; wrong-slice requests answered with an error and
+  logged
 - Tracker of 128 entries with one allocation per cycle, line chains over unfinished entries,
   a second search port for line kills, class reservations and schedulers for memory reads,
   data responses and releases
@@ -79,13 +82,14 @@ Built and tested in the SF variant:
 - APB registers: identification, control, status, per-class error logs with counts and
   interrupt enables, event counters (`sw/wf_home_regs.h`), and error injection into the
   directory rows, the park table, the data buffer, the I/O byte-enable store, the write queue's
-  byte enables and (MD) the metadata path, the committed state and the metadata table's rows
+  byte enables and (MD) the metadata path, the committed state, the metadata table's rows and
+  the pending-write table's metadata rows
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
   into their line chains in that order so that two agents cannot deadlock; the byte enables of
   pulled beats are kept per data buffer slot in a `fakeregfile_128x64`, so a write beyond the
-  agent's limit of eight keeps them too, with a parity bit per beat in flops beside it, and a
+  agent's window of eight keeps them too, with a parity bit per beat in flops beside it, and a
   partial write whose enables fail the check goes to memory with both W beats poisoned
 
 Built and tested in the MD variant (every request type, with directed and random top-level
@@ -98,6 +102,12 @@ tests of the directory-cache writeback and the metadata errors):
   for its own read's metadata and replays without parking, so a streaming miss reads its line
   once; a woken read head has the tracker issue its line read at its first pass, so it also
   reads once, and other heads without a read get a metadata-only read
+- Provisional install: a fresh-line ReadShared, ReadUnique or I/O read whose line read is in
+  flight takes its way at its first pass as if memory held the line in I, the tracker holds its
+  data until the read's metadata confirms it, and only a word other than a clean I replays, so
+  a stream of fresh-line reads costs one directory pass per line
+- The metadata word of each pending write, SECDED-checked in a stage before AW (`INJECT.PWT_META`):
+  a single-bit error is corrected, and a double-bit error goes to memory as read
 - Per-entry metadata and the requests of waiting lookups in two `fakeregfile_128x64`, read in
   the cycle before their use, with five parity bits per row: a failed state row takes the
   broadcast flow, and a waiting lookup whose row fails is issued again by the tracker
@@ -117,7 +127,7 @@ tests of the directory-cache writeback and the metadata errors):
 | `make test` | Unit testbenches (`dv/unit/`), the reference model's self-test, then every top-level test of `dv/tests/tests.list`, spread over the cores; an `@skip` line in the list skips a variant and prints its reason |
 | `make targets` | The four performance targets, each a top-level test that fails when missed |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover bins of the test plan, merged from the data that the last `make test` left in `build/`; fails below 90% of lines or branches or on a bin not hit, exclusions with their reasons in `dv/coverage/waivers.tsv` |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.ci`, each run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs) for the units listed in `dv/mutants/units.ci`, each applied to a copy of the RTL and run against its test, and the eqy proofs of the rows whose test is `<unit>:eqy` |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` on single modules at small sizes (`doc/formal.rst`); any result other than a pass fails |
 | `make model` | The Murphi models of the protocol and the directory pipeline with rumur (outside CI) |
 | `make ci` | What `.ci/run` runs: lint, elab, test, coverage, formal and mutants, side by side |
@@ -141,8 +151,11 @@ elaborated. `WF_CONFIG=small` selects the small configuration in `dv/run_tests.s
 A testbench is built once per run and variant, with Verilator's line coverage on, and each test
 writes its own coverage data, so `make coverage` needs no second run of the tests. The two variants
 build side by side. `dv/build_tb.sh` recompiles only the C++ files that
-changed since the last build in the same folder, so a mutant starts from a copy of the clean unit
-build and costs one or two object files.
+changed since the last build in the same folder. The mutants cannot use that, because a changed
+line alters the header that every generated file includes, so `dv/mutants/run.sh` builds one
+copy of each unit's testbench with all of that unit's rows behind plusarg switches, without
+coverage and at `-O1`. The product RTL has no switch; each copy must pass its unit's test with
+no row switched on before any of its kills counts.
 
 `make synth` needs `FLOW_HOME`, takes `NUM_CORES`, `SYNTH_VARIANTS` and `SYNTH_JOBS` (runs at a
 time, 4 by default), and leaves its reports in `build/synth/reports/asap7/wf_home_<variant>/base/`
