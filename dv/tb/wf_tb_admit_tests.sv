@@ -1,5 +1,7 @@
 // Top-level tests of admission beside retried requests, the I/O write reserve and the MD
 // pending-write metadata check
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_admit_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

@@ -1,4 +1,6 @@
 // Top-level tests aimed at the cover bins of the commit and message crosses
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_cover_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

@@ -3,22 +3,6 @@
 // The includer imports wf_pkg and wf_tb_pkg and has a clk input, so the waits below run on its
 // own clock port exactly as a local copy would.
 
-// Test dispatch, placed at the end of every test module. OWNED is true when the module knows the
-// test named on the command line. The modules that do not include this file see the macro only
-// because tb.f compiles an includer ahead of them.
-`ifndef WF_TB_DISPATCH
-`define WF_TB_DISPATCH(OWNED) \
-  initial begin \
-    string reason; \
-    wait (tb_test_started); \
-    if (OWNED) begin \
-      tb_test_owners++; \
-      run(tb_test_name, reason); \
-      tb_test_end(reason); \
-    end \
-  end
-`endif
-
   // Waits
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);

@@ -1,4 +1,6 @@
 // Top-level tests of the MD provisional install, and the thrashing rate of both variants
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_md_install_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

@@ -1,4 +1,6 @@
 // Top-level tests of the MD directory cache, its writeback and the memory metadata
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_md_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

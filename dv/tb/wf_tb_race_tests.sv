@@ -1,4 +1,6 @@
 // Top-level tests of Upgrade, Victim, SF evictions and their races
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_race_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

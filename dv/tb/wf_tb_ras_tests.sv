@@ -1,4 +1,6 @@
 // Top-level tests of error logging, poisoned data from caches and memory, and directory error injection
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_ras_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

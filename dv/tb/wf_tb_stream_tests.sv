@@ -1,4 +1,6 @@
 // Top-level streaming tests: power-of-two strides, and reads with writebacks in flight
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_stream_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

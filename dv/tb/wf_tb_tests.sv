@@ -1,4 +1,6 @@
 // Top-level tests of the home slice
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_tests
   import wf_pkg::*;
   import wf_tb_pkg::*;

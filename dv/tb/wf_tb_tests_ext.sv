@@ -1,4 +1,6 @@
 // Top-level tests of atomics, I/O coherence, uncorrectable directory errors and RAS
+`include "wf_tb_dispatch.svh"
+
 module wf_tb_tests_ext
   import wf_pkg::*;
   import wf_tb_pkg::*;
