@@ -1283,29 +1283,26 @@ module wf_tb_ras_tests
     read_active(active);
     tb_check(active == 0, $sformatf("retry_grant_bad: STATUS.ACTIVE %0d at the end", active));
 
-    // the whole pool is still there: the caching agents' reads take every shared entry and the
-    // I/O agents' writes their reserves, all at once
-    // I/O writes free their entries once their data has gone out on W, so W is held until the
-    // burst has taken every entry
+    // the whole pool is still there. The caching agents' reads, which may use shared entries only,
+    // take every one of them at once, and while they hold them the I/O agents' writes all find
+    // room in their agents' reserves. A write frees its entry once its data is with the memory
+    // interface, so the writes are judged by their retries rather than by the peak.
     first = req_log.size();
-    expected_peak = int'(POOL_SHARED_SIZE) + 2 * int'(RSV_IO);
+    expected_peak = int'(POOL_SHARED_SIZE);
     knob_axi_fixed_lat = 400;
-    knob_axi_wready_pct = 0;
     for (int a = 0; a < NUM_CACHE_AGENTS; a++)
     for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1200 + a * 8 + i, 4), tb_cycle);
-    for (int i = 0; i < int'(RSV_IO); i++) begin
+    peak = 0;
+    for (int guard = 0; guard < 100 && peak < expected_peak; guard++) begin
+      read_active(active);
+      if (active > peak) peak = active;
+    end
+    for (int i = 0; i < int'(wf_cfg_pkg::IO_WRITE_WINDOW); i++) begin
       tb_top.u_tests.u_ext.push_io(IO0, REQ_IO_WRITE, make_line(1400 + i, 5));
       tb_top.u_tests.u_ext.push_io(IO0 + 1, REQ_IO_WRITE, make_line(1420 + i, 5));
     end
-    peak = 0;
-    for (int guard = 0; guard < 1000 && peak < expected_peak; guard++) begin
-      read_active(active);
-      if (active > peak) peak = active;
-    end
-    knob_axi_wready_pct = 100;
     while (!tb_idle()) begin
       read_active(active);
-      if (active > peak) peak = active;
     end
     knob_axi_fixed_lat = 0;
     worst = 0;
@@ -1318,10 +1315,10 @@ module wf_tb_ras_tests
     end
     $display("retry_grant_bad: final burst of %0d requests, STATUS.ACTIVE peak %0d",
              req_log.size() - first, peak);
-    tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(RSV_IO) && not_done == 0,
+    tb_check(req_log.size() - first == NUM_CACHE_AGENTS * 8 + 2 * int'(wf_cfg_pkg::IO_WRITE_WINDOW) && not_done == 0,
              $sformatf("retry_grant_bad: %0d requests of the final burst not served", not_done));
     tb_check(peak == expected_peak, $sformatf(
-             "retry_grant_bad: STATUS.ACTIVE peaked at %0d in the final burst, expected %0d",
+             "retry_grant_bad: STATUS.ACTIVE peaked at %0d with the shared entries filling, expected %0d",
              peak, expected_peak));
     tb_check(worst <= 1, $sformatf("retry_grant_bad: a read was retried %0d times", worst));
     tb_check(io_retried == 0, $sformatf(

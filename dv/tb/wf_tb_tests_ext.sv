@@ -1211,7 +1211,7 @@ module wf_tb_tests_ext
       for (int i = 0; i < 8; i++) push_req(a, REQ_READ_SHARED, make_line(1700 + a * 8 + i, 2), tb_cycle);
     wait_cycles(30);
     first = req_log.size();
-    for (int i = 0; i < int'(RSV_IO); i++) push_io(IO0, REQ_IO_WRITE, make_line(1400 + i, 2));
+    for (int i = 0; i < int'(wf_cfg_pkg::IO_WRITE_WINDOW); i++) push_io(IO0, REQ_IO_WRITE, make_line(1400 + i, 2));
     wait_idle();
     knob_axi_fixed_lat = 0;
     retried = 0;

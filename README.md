@@ -214,12 +214,15 @@ runs them and prints the measurements.
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
-| One request accepted and looked up per cycle while every lookup creates an eviction | 1.00 accepted, 0.77 looked up per cycle (missed) | | `target_evict_rate` |
+| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.61 lookups and 0.62 evictions per cycle | | `target_evict_rate` |
+| The same with Modified holders: inbound DAT at least 95% busy | DAT 99.2% of 128 cycles, 120 of 120 accepted one per cycle, 0.47 lookups and 0.46 evictions per cycle | | `target_evict_rate_dirty` |
+| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice | 44 of 59 hits on time, the worst 57 cycles late (missed) | | `target_evict_rate_mixed` |
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 98.8% and 0.485 lines per cycle | 46.0% and 0.219 lines per cycle (missed) | `target_dat_busy_wb` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.9% and 0.481 lines per cycle | 97.4% and 0.490 lines per cycle | `target_dat_busy_wb` |
+| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.1%, 0.495 lines read and 0.485 written per cycle | R 45.2% and W 43.6%, 0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -251,22 +254,30 @@ the test list's seed 1.
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.489 and 0.488 per cycle | 0.210 and 0.218 per cycle |
-| RETRY_ACK, Victim and coherent class | 16 and 19 | 871 and 371 |
-| CREDIT_GRANT, Victim and coherent class | 16 and 19 | 378 and 302 |
-| Tracker shared pool in use | mean 98.0 of 104, max 104 | mean 38.8 of 104, max 103 |
-| Tracker entries held by reads and by Victims | mean 63.1 and 38.8 | mean 28.8 and 12.7 |
-| Directory pipeline passes, and new lookups among them | 0.973 and 0.973 per cycle | 0.654 and 0.446 per cycle |
-| Inbound DAT beats | 0.969 per cycle | 0.435 per cycle |
+| REQ accepted, Victim and coherent class | 0.487 and 0.483 per cycle | 0.492 and 0.485 per cycle |
+| RETRY_ACK, Victim and coherent class | 19 and 28 | 8 and 30 |
+| CREDIT_GRANT, Victim and coherent class | 19 and 28 | 8 and 30 |
+| Tracker shared pool in use | mean 100.4 of 104, max 104 | mean 100.6 of 104, max 104 |
+| Tracker entries held by reads and by Victims | mean 64.0 and 40.3 | mean 61.1 and 43.4 |
+| Directory pipeline passes | 0.969 per cycle | 0.991 per cycle |
+| Inbound DAT beats | 0.969 per cycle | 0.989 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 12 and 13 cycles | 35 and 35 cycles |
+| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 15 and 16 cycles | 10 and 10 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 6.2 (max 12) and mean 56.1 (max 64) | mean 1.7 (max 7) and mean 24.6 (max 49) |
-| Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.2, max 1 |
+| Write queue and pending writes | mean 6.7 (max 13) and mean 56.1 (max 64) | mean 8.0 (max 12) and mean 58.2 (max 64) |
+| Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.5, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 1 cycle | 0 cycles |
-| AR, R beats, AW, W beats and B | 0.489, 0.987, 0.485, 0.970 and 0.484 per cycle | 0.219, 0.459, 0.219, 0.438 and 0.225 per cycle |
+| Tracker write requests waiting for the memory interface | 16 cycles | 10 cycles |
+| AR, R beats, AW, W beats and B | 0.484, 0.978, 0.484, 0.962 and 0.480 per cycle | 0.484, 0.970, 0.491, 0.981 and 0.487 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
+
+Before the provisional install, MD reached 46.0% and 0.219 lines per cycle in this test. Every
+read of a fresh line missed the directory cache and passed D0 twice, once at allocation and once
+when its metadata arrived, so the asked rate needed about 1.45 passes per cycle against the one
+that D0 takes. The pool's new requests were also retried whenever one of its requests waited for
+a grant, and retries outnumbered grants 1,242 to 680. Now a fresh-line read takes one pass and is
+confirmed by its metadata, the pipeline carries 0.991 passes per cycle, and 38 requests were
+retried in the window.
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
 0.206 lines per cycle in this test, and only 0.144 of those were line writes, because the test
@@ -425,28 +436,40 @@ tables that scale with the entries shrink; the directory RAMs, queues and other 
 keep their full size.
 
 Each routed row below comes from `make pnr PNR_UNITS=<unit>` with `NUM_CORES=2`, one unit per
-run, and its slacks are the worst at each corner after extraction. The cells after synthesis
-come from the unit runs of `make synth` on this tree (the same flow step that `make pnr` runs
-before its size check), and those at the small size from `make synth WF_CONFIG=small`.
+run, and its slacks are the worst at each corner after extraction. The rows of `wf_io_order`,
+`wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_snoop` were run on the tree before the
+provisional install and the new admission rule. Since then `wf_io_order` and `wf_data_buf` take
+their armed injection from `wf_inject_arm` and `wf_regs` has one more error source; none of those
+three has been laid out again. The cells after synthesis of the other units come from the unit
+runs of `make synth` on that tree, and those at the small size from `make synth WF_CONFIG=small`.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 5,962 (one `fakeregfile_128x64`) | whole | | | | | | | | in detailed routing, not finished |
-| `wf_evict` | 9,478 | whole | | | | | | | | first routing pass at 0 DRC, hold repair and second pass not finished |
-| `wf_data_buf` | 18,069 (20 `fakeregfile_64x64`) | whole | | | | | | | | stopped in floorplan |
-| `wf_regs` | 20,709 in SF | whole | | | | | | | | not run |
-| `wf_atomic` | 22,413 | whole | | | | | | | | not run |
+| `wf_io_order` | 5,963 (one `fakeregfile_128x64`) | whole | 7,095 | 7,239 of 7,239 | 0 | +87.6 ps | +19.0 ps | +519.0 ps | +2.0 ps | pass |
+| `wf_evict` | 9,478 | whole | 9,732 | 9,847 of 9,847 | 0 | +270.7 ps | +24.7 ps | +637.8 ps | +2.0 ps | pass |
+| `wf_data_buf` | 18,089 (20 `fakeregfile_64x64`) | whole | | | | | | | | failed in clock-tree synthesis, twice |
+| `wf_regs` | 20,709 in SF | whole | | | | | | | | failed in clock-tree synthesis |
+| `wf_atomic` | 22,413 | whole | | | | | | | | ended by the memory limit in detailed routing, run again |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | not run |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | not run |
-| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | not run |
+| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | stopped in detailed routing to free memory |
 | `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | not run |
 | `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | above the limit at the small size |
 
-An earlier layout of `wf_io_order` (3,796 cells, before its byte-enable parity and the write
-stage of its enables) passed with 0 DRC, +158.2 ps setup and +20.8 ps hold at WC, and +2.0 ps
-hold at BC. The layouts of `wf_data_buf` and `wf_regs` were stopped early to leave the machine to
-the synthesis of the slice, and the units marked not run have not been through layout. A
+`wf_regs` and `wf_data_buf` fail in the same way. Their inputs feed wide banks of flops
+directly (the error events into `u_ras.err_q`, the memory-side write into the data buffer's
+stage), and after clock-tree synthesis those flops see the clock 170 to 280 ps late, while the
+input is launched by an ideal clock 125 ps (5%) after the edge. The hold repair needs a buffer on
+every such bit and stops at the flow's limit on inserted buffers (-111.6 ps left on 4,793
+buffers in `wf_regs`, -207.2 ps on 4,482 in `wf_data_buf`). The first `wf_data_buf` run failed
+earlier, in the detailed placement of three clock buffers at 35% utilization, and the second ran
+at `CORE_UTILIZATION=25` and reached the same hold limit. In the slice these inputs come from
+flops of other units on the same clock tree, so a minimum input delay that counts the launching
+flop's clock latency would model them, but that change to `syn/wf_home.sdc` has not been made or
+tried. The first `wf_atomic` run was ended by the kernel's memory limit in detailed routing, at
+7 GB beside other layouts and test builds, and the second had not finished when this was
+written. The units marked not run have not been through layout. A
 32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells, still above the
 limit, so the small configuration has 16 entries.
 
@@ -471,9 +494,10 @@ replaced by the same netlist (its bound checker is left out, because it reads in
 and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the tests of
 `PNR_GATE_TESTS` (`random_small` by default).
 
-All pass on the synthesized `wf_fab_egress` in the last `make pnr PNR_UNITS=wf_fab_egress`: 66 of
-66 checks of the control outputs in Icarus, `fabric: 23 passed, 0 failed`, and the top-level test
-`random_small` (960 completions, 76,737 checks). An earlier run with `rs_dir_e_dirty` added to
+All pass on the synthesized `wf_fab_egress` of this tree (`make -f syn/pnr.mk pnr-gate`): 66 of
+66 checks of the control outputs in Icarus, `fabric: 26 passed, 0 failed`, and the top-level test
+`random_small`. The top-level check had stopped building when the testbench's bandwidth counters
+read a counter inside `wf_fab_egress`, and they now count the outbound DAT credits at the ports. An earlier run with `rs_dir_e_dirty` added to
 `PNR_GATE_TESTS` passed it as well. With `rst_n` held high from the start the Icarus check fails as it
 should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
 its synthesis takes about three hours.
@@ -483,19 +507,19 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_evict_rate`: with a miss in a full set arriving every cycle, 0.73 lookups and 0.77 evictions commit per cycle against one (`make targets`; 0.77 and 0.78 before the data buffer's staged write). The 16 eviction slots are not the limit by themselves: an eviction with one holder holds its slot 12 cycles on a quiet slice (INV_WB round trip 4 cycles), which would allow more than one per cycle. Each such miss brings two messages into the home's RSP channel, which takes one per cycle: the SNP_RESP of its eviction's INV_WB and the COMP_ACK of its grant. In the window the channel carries a message in every cycle (47 SNP_RESP and 23 COMP_ACK in 70 cycles), so INV_WB round trips grow to as much as 44 cycles, slots are held about 20 cycles, and the lookups that find no free slot park (none parks for want of a tracker entry).
-- `target_dat_busy_wb__md`: with 80 reads asked and a dirty Victim every two cycles, MD DAT is busy 46.0% of the window and W carries 0.219 lines per cycle, against 95% and 0.475 (SF passes with 98.8% and 0.485). The write path no longer limits it (no tracker write waits for the memory interface, the write queue holds 1.7 entries on average and no metadata writeback is pending). Every read of a fresh line misses the directory cache and passes the MD pipeline twice, at allocation and again when its metadata arrives, so the asked rate needs 2 x 0.475 + 0.5 = 1.45 passes per cycle against the one that D0 takes per cycle, which caps the slice near 0.33 reads and 0.34 Victims per cycle (DAT about 66%). Meeting the target needs a second way into D0 for those replays or an install that needs no second pass, which this design does not have. The test stays below even that cap (0.654 passes per cycle) because the REQ port is lost to retries: once an agent of a pool waits for a grant, every new request of the pool is retried and crosses the port twice, and in the window retries outnumbered grants (1,242 against 680), so the waiting never cleared although the shared pool was under half full on average (38.8 of 104). The figures vary by a few points with the seed.
+- `target_evict_rate_mixed`: the clean eviction stream with a hit between every two misses keeps RSP 100% busy, but only 44 of the 59 hits accepted before the first retry are looked up as early as on an idle slice, and the worst is 57 cycles late (`make targets`). For the first 79 requests every hit is on time. Then 12 of the 16 eviction slots are held on average (peak 16), so most misses park, and each parked miss takes a second pass through D0, which has no spare pass while a request arrives every cycle, so each replay pushes later lookups back. Meeting the measure needs replays that do not take the arriving requests' D0 cycle, or eviction slots that free sooner.
+- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 45.2% and W 43.6% busy against 95% (0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle, `make targets`), and AXI and D0 (0.42 passes per cycle) are not the limit. The shared tracker entries in use and those claimed for grants add up to 103.7 of 104 on average, but only 33.7 are in use: about 70 are claimed by grants whose granted requests have not come back, and 782 Victims got RETRY_ACK against 301 CREDIT_GRANT. The testbench's fabric model keeps the agents' requests in one queue and sends the oldest that has a credit, so a granted request waits behind every newer request sent before it, and each of those is retried on arrival. A change that made a head that would be retried wait for any ready grant left the figure unchanged (43.5%) and was not kept. SF carries the same stimulus at 100% R and 97.1% W.
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- In MD the pending-write table keeps the metadata word of each write, SECDED-coded as it goes out on AWUSER, in a `fakeregfile_128x64`. An error there is corrected or found only when memory returns that metadata at the line's next directory-cache miss, because the row is not checked when it is read for AW, and no INJECT bit reaches it.
-- The reference model's self-test does not cover its two hooks for the new check bits (a line whose next memory write must carry WUSER poison, and a line whose next directory-cache miss must take the broadcast flow); only the write-queue and committed-state injection tests use them.
+- The retry and grant counters of `dv/tb/wf_tb_bw_counters.sv` count the retry classes 0 to 2 only, so the class of I/O reads is missing from the MEASURE lines (no window test sends I/O reads).
+- The top-level test of INJECT.PWT_META has not run at the small configuration, and it does not cover a pending write that combines with a newer one or a metadata writeback after the injection.
+- In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
+- The eviction-rate and stream tests count D3 results as lookups, so in MD a provisional result that is later replayed counts twice there; the directory passes come from the DIR_PASS event and are exact.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- `cover_bins`: three cover bins of the test plan are not hit in the last `make coverage` (385 of the 388 bins not excluded), all `cg_msg.x_msg.rsp_upg_ack_x_dir_e_x_*` (the UPG_ACK that the home sends to an Upgrade from the recorded owner), because the testbench's caching agent treats an UPG_ACK for a line it holds E as an error and so never sends such an Upgrade. The other holes of the earlier 86 are hit by the `cover_*` and `case_cover_*` tests or excluded in `dv/coverage/waivers.tsv` with the protocol model's proof.
-- CI time: `.ci/run` on a clean clone of this tree with an empty `HOME` passed in 2,622 s (43.7 minutes) on the 8-core machine, with two layout runs at the lowest priority beside it, against the 30 minutes allowed. It ran 279 top-level tests (the three known misses above), every unit testbench, the formal proofs, coverage (lines 95.9%, branches 99.1%, 385 of 388 cover bins) and 31 of 31 mutants killed, with M29 proved equivalent by eqy. The mutants ran from minute 14 to the end, four at a time, and the ten rows of the memory interface took 5 to 13 minutes each, since its unit testbench gained an MD instance and the check-bit cases; the tree before them took 1,674 s. It has not been timed on two cores for this tree (3,022 s on an earlier tree, against 90 minutes).
-- The formal proofs leave the park table, the tracker's line chains, the memory interface's read ordering and the retry grants to simulation (`doc/formal.rst`).
-- `make pnr` has routed only `wf_fab_egress` and an earlier `wf_io_order` to a pass (see Place and route). `wf_io_order` as it is now and `wf_evict` were in detailed routing when this README was written, `wf_data_buf` and `wf_regs` were stopped early, and `wf_atomic` and the units taken at the small size have not been laid out, because one unit takes hours on two threads and the synthesis of the slice had the machine first.
+- The formal proofs leave the tracker's line chains and the memory interface's ordering of a read behind a pending write of its line to simulation (`doc/formal.rst`).
+- CI time: CI_TIME_PLACEHOLDER
+- `make pnr` has routed three units to a pass (egress, I/O ordering and eviction engine, see Place and route). The data buffer and the register block fail in clock-tree synthesis, where the hold repair of their input-to-flop paths runs into the flow's buffer limit because the minimum input delay does not count the launching flop's clock latency; the atomics unit's first run was ended by the memory limit in detailed routing; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
-- At the small configuration each I/O agent reserves 2 tracker entries while it may have 8 writes outstanding, so an I/O write can be retried there while later writes of its agent hold entries; freedom from deadlock has not been analysed or tested at that size. At the full size the 8 reserved entries of an I/O agent serve its reads as well as its writes, so they do not guarantee room for every outstanding write either.
