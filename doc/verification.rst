@@ -768,14 +768,10 @@ Before the switched copies, every row rebuilt its unit's testbench in full, with
 interface's ratio (218 s against 122 s), the 31 rebuilds alone came to about 5,700 s of CPU. That
 is why the mutants ran from minute 14 to the end of the last timed run on eight cores.
 
-For this tree we expect about 6,500 s of CPU in all (110 CPU-minutes), taking the unit
-testbenches at about 2,200 s (the memory interface's testbench has grown) and the top-level part
-at about 2,950 s (the earlier figure with the tests scaled by their number). On two quiet cores
-``make ci`` keeps both busy until the top-level chain ends, so it should take about 55 to 65
-minutes, within the 90 allowed. On eight quiet cores the CPU time alone needs 14 minutes, the
-top-level chain by itself (verilating, compiling with eight jobs, where the largest file takes
-56 s, and the tests) takes about 10, and the mutants widen to the free cores once the top-level
-tests end, so we expect about 18 to 22 minutes, within the 30 allowed.
+The whole of ``.ci/run`` was then timed on the tree of this document, on clean clones with an
+empty ``HOME``, with ``taskset -c 0-7`` and ``taskset -c 6,7`` started together. It passed in
+947 s (15.8 minutes) on eight cores, which shared two cores with the other run for all of that
+time, and in 2,642 s (44.0 minutes) on two cores, against 30 and 90 minutes.
 
 Every top-level test runs at its full length in CI. The tests take about a seventh of the CPU
 time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``

@@ -184,6 +184,18 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 `rumur` package. `make elab` reads the ASAP7 macro libraries from
 `$FLOW_HOME`.
 
+### CI time
+
+`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. Both were measured on this
+tree, each on a clean clone with an empty `HOME` (`HOME=$(mktemp -d) CI=true taskset -c 0-7 bash
+.ci/run` and the same with `taskset -c 6,7`). The two runs were started together, so for 16
+minutes the eight-core run shared two of its cores with the two-core run.
+
+| Cores | Wall time | Result |
+| --- | --- | --- |
+| 8 (`taskset -c 0-7`) | 947 s (15.8 minutes) | pass: 300 top-level tests passed and 3 known misses, every unit testbench, the formal proofs, coverage (lines 94.8%, branches 99.1%, 385 of 385 cover bins not excluded) and 31 of 31 mutants killed, with M29 proved equivalent by eqy |
+| 2 (`taskset -c 6,7`) | 2,642 s (44.0 minutes) | pass, with the same counts |
+
 ## Repository
 
 | Folder | Contents |
@@ -520,6 +532,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains and the memory interface's ordering of a read behind a pending write of its line to simulation (`doc/formal.rst`).
-- CI time: CI_TIME_PLACEHOLDER
 - `make pnr` has routed three units to a pass (egress, I/O ordering and eviction engine, see Place and route). The data buffer and the register block fail in clock-tree synthesis, where the hold repair of their input-to-flop paths runs into the flow's buffer limit because the minimum input delay does not count the launching flop's clock latency; the atomics unit's first run was ended by the memory limit in detailed routing; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
