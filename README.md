@@ -312,20 +312,21 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 `md_writeback_*`, `md_park_all_busy`, `md_early_ended_read` and `random_md_*` tests take their
 place.
 
-Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, on
-the tree of this README. The unit netlists of `wf_tracker`, `wf_snoop` and `wf_fab_ingress` were
-made by the same flow step from a tree that differs from this one only in files those units do
-not read, and the other units, the glue and the join were run on this tree.
+Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, run
+whole on the tree of this README (every unit, the glue and the join), in about 2 hours 15 minutes
+of wall time with four unit runs at a time.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 635,749 | 69,975 | 48 | +362.2 ps | 0 | +1,404.5 ps | -51.9 ps |
-| `wf_home`, MD | 661,751 | 75,530 | 44 | +210.6 ps | 0 | +1,235.5 ps | -51.9 ps |
+| `wf_home`, SF | 634,189 | 70,308 | 48 | +287.7 ps | 0 | +1,359.4 ps | -51.9 ps |
+| `wf_home`, MD | 665,494 | 76,473 | 44 | +245.9 ps | 0 | +1,305.9 ps | -51.9 ps |
 
-Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the
-ingress's request queue into the tracker's staged release pick (+210.6 ps in MD, +362.2 ps in
-SF), and 11 endpoints of MD and none of SF are within 250 ps. Hold is repaired after clock-tree
-synthesis; the -51.9 ps paths end at register-file macro pins with ideal clocks.
+Both variants meet 2.5 ns at the slow corner before placement, with the admission compare, the
+MD provisional install and the pending-write check stage in. The worst paths run from the
+ingress's request queue into the tracker's staged release pick and, in MD, the tracker entries'
+read flags (+245.9 ps in MD, +287.7 ps in SF), and 3 endpoints of MD and none of SF are within
+250 ps. Hold is repaired after clock-tree synthesis; the -51.9 ps paths end at register-file
+macro pins with ideal clocks.
 
 The previous synthesis missed by 1,126 ps (SF) and 1,090 ps (MD) on 9,487 endpoints, all on one
 chain. The memory interface's R FIFO decided which data buffer bank R took in the cycle, the
@@ -346,16 +347,16 @@ buffer write is refused.
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_tracker` | 219,887 | 18,400 | 218,613 | 18,400 | 218,262 and 18,400 | 218,089 and 18,400 |
-| `u_mem_if` | 141,845 | 15,691 | 159,208 | 18,111 | 140,386 and 15,674 | 159,445 and 18,006 |
-| `u_dir_pipe` | 77,632 | 9,538 | 96,459 | 13,786 | 77,172 and 9,469 | 94,128 and 13,695 |
+| `u_tracker` | 222,589 | 18,614 | 221,182 | 18,614 | 218,262 and 18,400 | 218,089 and 18,400 |
+| `u_mem_if` | 139,271 | 15,691 | 158,829 | 18,196 | 140,386 and 15,674 | 159,445 and 18,006 |
+| `u_dir_pipe` | 77,786 | 9,538 | 99,637 | 14,310 | 77,172 and 9,469 | 94,128 and 13,695 |
 | `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 73,803 and 9,444 | 73,448 and 9,444 |
-| `u_ingress` | 40,676 | 6,905 | 40,676 | 6,905 | 40,352 and 6,905 | 40,352 and 6,905 |
+| `u_ingress` | 38,638 | 6,968 | 38,638 | 6,968 | 40,352 and 6,905 | 40,352 and 6,905 |
 | `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 24,787 and 3,974 | 24,669 and 3,974 |
-| `u_regs` | 20,709 | 2,153 | 21,286 | 2,158 | 16,971 and 1,820 | 16,306 and 1,822 |
-| `u_data_buf` | 18,069 | 606 | 18,069 | 606 | 11,401 and 308 | 11,422 and 308 |
+| `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 | 16,971 and 1,820 | 16,306 and 1,822 |
+| `u_data_buf` | 17,338 | 607 | 17,338 | 607 | 11,401 and 308 | 11,422 and 308 |
 | `u_evict` (SF) | 9,478 | 1,114 | | | 9,804 and 1,114 | |
-| `u_io_order` | 5,962 | 799 | 5,962 | 799 | 3,782 and 488 | 3,733 and 488 |
+| `u_io_order` | 5,966 | 799 | 5,966 | 799 | 3,782 and 488 | 3,733 and 488 |
 | `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,844 and 1,301 |
 
 The flop counts per unit leave out the register-file macros, which the totals count. The
