@@ -1,9 +1,10 @@
 // Formal harness for wf_dir_park: each set's parked lookups replay oldest first, once per park,
-// and a head that is owed a wake-up asks for its replay
+// a head that is owed a wake-up asks for its replay, and a shown replay turns urgent after its wait
 module wf_dir_park_fv
   import wf_pkg::*;
 #(
-    parameter int unsigned NUM_WAKE = 3
+    parameter int unsigned NUM_WAKE = 3,
+    parameter int unsigned WAIT_MAX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,12 +42,14 @@ module wf_dir_park_fv
   logic        look_parked;
   logic        replay_valid;
   dir_lookup_t replay_lookup;
+  logic        replay_urgent;
   logic        reissue_valid;
   trk_id_t     reissue_id;
   err_evt_t    ras_err;
 
   wf_dir_park #(
-      .NUM_WAKE(NUM_WAKE)
+      .NUM_WAKE(NUM_WAKE),
+      .WAIT_MAX(WAIT_MAX)
   ) u_park (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -66,6 +69,7 @@ module wf_dir_park_fv
       .look_parked  (look_parked),
       .replay_valid (replay_valid),
       .replay_lookup(replay_lookup),
+      .replay_urgent(replay_urgent),
       .replay_take  (replay_take),
       .inject_park  (inject_park),
       .reissue_valid(reissue_valid),
@@ -201,6 +205,38 @@ module wf_dir_park_fv
     assert (!reissue_valid || ((state_q[reissue_id] == REF_WAIT) && owed_q[reissue_id] && head[reissue_id]));
   end
 
+  // A shown replay stays until it is taken, and it is urgent exactly once it has waited WAIT_MAX
+  // cycles. The pipeline gives an urgent replay the next D0 cycle.
+  localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
+
+  logic [WAIT_W-1:0] waited_q;
+  logic              shown_q;
+  trk_id_t           shown_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+      shown_q  <= 1'b0;
+    end else begin
+      shown_q <= replay_valid && !replay_take;
+      if (!replay_valid || replay_take) begin
+        waited_q <= '0;
+      end else if (waited_q != WAIT_W'(WAIT_MAX)) begin
+        waited_q <= waited_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shown_id_q <= replay_lookup.trk_id;
+  end
+
+  always_comb begin
+    a_replay_held : assert (!shown_q || (replay_valid && (replay_lookup.trk_id == shown_id_q)));
+    a_urgent : assert (replay_urgent == (replay_valid && (waited_q == WAIT_W'(WAIT_MAX))));
+    a_wait_count : assert (!replay_valid || (u_park.replay_wait_q == waited_q));
+  end
+
   // D1 sees every set with a lookup parked or replaying
   logic look_model;
 
@@ -332,6 +368,7 @@ module wf_dir_park_fv
     c_drop : cover (reissue_valid);
     c_rsv_wake : cover (rsv_wake != '0);
     c_drop_held : cover (u_park.replay_valid_q && u_park.replay_bad_q && park_valid && !park_replay);
+    c_urgent_take : cover (replay_urgent && replay_take);
   end
 
 endmodule

@@ -3,12 +3,14 @@
 // event, by its predecessor committing, or by eviction resources coming free if it lacked them.
 // Woken heads move toward D0 one at a time, round robin over sets, and the winner's lookup is read
 // from a register file in the next cycle and checked into the replay register in the one after.
+// The replay waits there for a D0 cycle that no arriving lookup uses, or until it turns urgent.
 // A replaying head keeps its entry and its row. A row that fails its parity check is not replayed:
 // its entry leaves as if it had committed and the tracker issues the lookup again.
 module wf_dir_park
   import wf_pkg::*;
 #(
-    parameter int unsigned NUM_WAKE = 2
+    parameter int unsigned NUM_WAKE = 2,
+    parameter int unsigned WAIT_MAX = DIR_REPLAY_WAIT
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +35,7 @@ module wf_dir_park
 
     output logic        replay_valid,
     output dir_lookup_t replay_lookup,
+    output logic        replay_urgent,
     input  logic        replay_take,
 
     input  logic     inject_park,
@@ -44,6 +47,7 @@ module wf_dir_park
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUPS = TRK_ENTRIES / GROUP_SIZE;
   localparam int unsigned RF_W = 64;
+  localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 1);
 
   typedef enum logic [1:0] {
     PARK_FREE   = 2'd0,
@@ -79,6 +83,7 @@ module wf_dir_park
   trk_id_t                         replay_id_q;
   park_payload_t                   replay_payload_q;
   logic                            replay_bad_q;
+  logic          [     WAIT_W-1:0] replay_wait_q;
 
   logic          [TRK_ENTRIES-1:0] occupied;
   logic          [TRK_ENTRIES-1:0] tail_hit;
@@ -354,6 +359,20 @@ module wf_dir_park
   end
 
   assign replay_valid = replay_valid_q && !replay_bad_q;
+
+  // Cycles the shown replay has waited for D0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_wait_q <= '0;
+    end else if (!replay_valid || replay_take) begin
+      replay_wait_q <= '0;
+    end else if (!replay_urgent) begin
+      replay_wait_q <= replay_wait_q + 1'b1;
+    end
+  end
+
+  assign replay_urgent = replay_valid && (replay_wait_q == WAIT_W'(WAIT_MAX));
+
   assign replay_lookup = '{
           trk_id: replay_id_q,
           opcode: replay_payload_q.opcode,

@@ -1,7 +1,8 @@
 // Directory pipeline: one lookup per cycle through four stages over the banked SF array.
-// D0 picks a replay or a new chain head and reads its row, D1 corrects the row and takes the
-// newest queued copy of the set, D2 merges the row written by the lookup just ahead, decides
-// and picks a way, and D3 encodes the new row into the write queue and reports the result.
+// D0 takes a chain head, or a replay in a cycle no head uses, and reads its row, D1 corrects the
+// row and takes the newest queued copy of the set, D2 merges the row written by the lookup just
+// ahead, decides and picks a way, and D3 encodes the new row into the write queue and reports
+// the result.
 // A miss in a full set takes the pseudo-LRU victim among ways that are not busy and hands the
 // old entry to the eviction engine at D3, or parks when no way or eviction slot is free. A
 // lookup whose line is being evicted parks until the eviction completes. After reset every row
@@ -62,7 +63,9 @@ module wf_dir_pipe
   // D0
   logic                            replay_valid;
   dir_lookup_t                     replay_lookup;
+  logic                            replay_urgent;
   logic                            replay_take;
+  logic                            can_take_d0;
   logic                            req_take_d0;
   logic                            valid_d0;
   dir_lookup_t                     lookup_d0;
@@ -211,12 +214,14 @@ module wf_dir_pipe
   // D0
   // ---------------------------------------------------------------------------------------------
 
-  // Replays first, the tracker waits while the write queue is full
-  assign dir_trk_req_ready = init_done_q && !wq_full && !snp_dir_stall && !replay_valid;
-  assign replay_take       = init_done_q && !wq_full && !snp_dir_stall && replay_valid;
+  // Arriving lookups first, a replay in the cycles they leave free or once it is urgent. Nothing
+  // enters while the write queue is full.
+  assign can_take_d0       = init_done_q && !wq_full && !snp_dir_stall;
+  assign dir_trk_req_ready = can_take_d0 && !replay_urgent;
+  assign replay_take       = can_take_d0 && replay_valid && (replay_urgent || !trk_dir_req_valid);
   assign req_take_d0       = trk_dir_req_valid && dir_trk_req_ready;
   assign valid_d0          = replay_take || req_take_d0;
-  assign lookup_d0         = replay_valid ? replay_lookup : trk_dir_req;
+  assign lookup_d0         = replay_take ? replay_lookup : trk_dir_req;
   assign set_d0            = sf_set_of(lookup_d0.line_addr);
 
   // RAM ports: the sweep writes all banks, else the queue drains around the D0 read
@@ -601,6 +606,7 @@ module wf_dir_pipe
       .look_parked  (table_parked_d1),
       .replay_valid (replay_valid),
       .replay_lookup(replay_lookup),
+      .replay_urgent(replay_urgent),
       .replay_take  (replay_take),
       .inject_park  (cfg.inject_park),
       .reissue_valid(dir_trk_reissue_valid),

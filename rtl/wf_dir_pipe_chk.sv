@@ -48,7 +48,10 @@ module wf_dir_pipe_chk
     input logic [ WQ_CNT_W-1:0] wq_count,
     input logic [DIR_BANKS-1:0] ram_wr_bank_en,
 
+    input logic        replay_valid,
+    input logic        replay_urgent,
     input logic        replay_take,
+    input logic        can_take_d0,
     input logic        wq_look_hit,
     input logic        use_ahead_d2,
     input sf_way_vec_t match_d2,
@@ -148,6 +151,22 @@ module wf_dir_pipe_chk
       trk_dir_req
   ))
   else $error("trk_dir_req dropped or changed before it was taken");
+
+  // A replay takes D0 only from no arriving lookup, unless it has waited its limit
+  a_replay_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_take |-> replay_valid && (replay_urgent || !trk_dir_req_valid))
+  else $error("replay took D0 from an arriving lookup");
+
+  a_replay_escape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_urgent && can_take_d0 |-> replay_take && !(trk_dir_req_valid && dir_trk_req_ready))
+  else $error("urgent replay did not take D0");
+
+  a_d0_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && can_take_d0 && !trk_dir_req_valid |-> replay_take)
+  else $error("replay left a free D0 cycle unused");
 
   // The tracker sends one head per line, so a new lookup's line is not in D1 to D3
   a_line_unique :
@@ -252,6 +271,9 @@ module wf_dir_pipe_chk
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) replay_take);
 
+  c_replay_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_take && replay_urgent);
+
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) valid_d3 && park_d3);
 
@@ -302,7 +324,10 @@ bind wf_dir_pipe wf_dir_pipe_chk #(
     .wq_full           (wq_full),
     .wq_count          (wq_count),
     .ram_wr_bank_en    (ram_wr_bank_en),
+    .replay_valid      (replay_valid),
+    .replay_urgent     (replay_urgent),
     .replay_take       (replay_take),
+    .can_take_d0       (can_take_d0),
     .wq_look_hit       (wq_look_hit),
     .use_ahead_d2      (use_ahead_d2),
     .match_d2          (match_d2),

@@ -91,6 +91,7 @@ module wf_dir_pipe_md
   logic                            meta_replay_fail_d1;
   logic                            replay_valid;
   dir_lookup_t                     replay_lookup;
+  logic                            replay_urgent;
   logic                            replay_take;
   logic                            req_take_d0;
   logic                            valid_d0;
@@ -291,20 +292,22 @@ module wf_dir_pipe_md
   // D0
   // ---------------------------------------------------------------------------------------------
 
-  // Metadata replays first, then parked replays, then the tracker. A lookup is taken only
-  // while the writeback queue can hold a victim from every lookup in flight.
+  // Metadata replays first, then the tracker, and a parked replay in the cycles they leave free
+  // or ahead of both once it is urgent. A lookup is taken only while the writeback queue can
+  // hold a victim from every lookup in flight.
   assign can_take          = init_done_q && !wq_full && !snp_dir_stall && wb_room;
-  assign meta_replay_take  = can_take && meta_replay_valid;
-  assign replay_take       = can_take && !meta_replay_valid && replay_valid;
-  assign dir_trk_req_ready = can_take && !meta_replay_valid && !replay_valid;
+  assign meta_replay_take  = can_take && meta_replay_valid && !replay_urgent;
+  assign replay_take       = can_take && replay_valid
+      && (replay_urgent || (!meta_replay_valid && !trk_dir_req_valid));
+  assign dir_trk_req_ready = can_take && !meta_replay_valid && !replay_urgent;
   assign req_take_d0       = trk_dir_req_valid && dir_trk_req_ready;
   assign valid_d0          = meta_replay_take || replay_take || req_take_d0;
 
   always_comb begin
-    if (meta_replay_valid) begin
-      lookup_d0 = meta_replay_lookup;
-    end else if (replay_valid) begin
+    if (replay_take) begin
       lookup_d0 = replay_lookup;
+    end else if (meta_replay_valid) begin
+      lookup_d0 = meta_replay_lookup;
     end else begin
       lookup_d0 = trk_dir_req;
     end
@@ -759,6 +762,7 @@ module wf_dir_pipe_md
       .look_parked  (table_parked_d1),
       .replay_valid (replay_valid),
       .replay_lookup(replay_lookup),
+      .replay_urgent(replay_urgent),
       .replay_take  (replay_take),
       .inject_park  (cfg.inject_park),
       .reissue_valid(park_reissue_valid),

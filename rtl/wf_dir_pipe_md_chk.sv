@@ -24,7 +24,10 @@ module wf_dir_pipe_md_chk
 
     input logic        meta_replay_take,
     input dir_lookup_t meta_replay_lookup,
+    input logic        replay_valid,
+    input logic        replay_urgent,
     input logic        replay_take,
+    input logic        can_take,
     input logic        valid_d1,
     input logic        meta_replay_fail_d1,
     input logic        park_reissue_valid,
@@ -132,6 +135,15 @@ module wf_dir_pipe_md_chk
       {meta_replay_take, replay_take, req_take}
   ));
 
+  // A parked replay takes D0 only from no arriving lookup or metadata replay, unless it has
+  // waited its limit
+  a_park_replay_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_take |-> replay_valid && (replay_urgent || (!trk_dir_req_valid && !meta_replay_valid)));
+
+  a_park_replay_escape :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_urgent && can_take |-> replay_take);
+
   // A failed metadata replay is the lookup in D1, and its way back to the tracker is free, so
   // neither it nor a park table drop of the same cycle is lost
   a_replay_fail_in_d1 :
@@ -202,7 +214,10 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .dir_ing_init_done (dir_ing_init_done),
     .meta_replay_take  (meta_replay_take),
     .meta_replay_lookup(meta_replay_lookup),
+    .replay_valid      (replay_valid),
+    .replay_urgent     (replay_urgent),
     .replay_take       (replay_take),
+    .can_take          (can_take),
     .valid_d1          (valid_d1),
     .meta_replay_fail_d1(meta_replay_fail_d1),
     .park_reissue_valid(park_reissue_valid),

@@ -280,6 +280,11 @@ package wf_pkg;
   localparam int unsigned SF_ROW_W = 768;
   localparam int unsigned DIR_INIT_CYCLES = SF_ROWS;
 
+  // A parked lookup's replay gives D0 to arriving lookups for at most this many cycles and then
+  // takes it anyway, so replays cannot starve. We take the tracker size because a burst of one
+  // new head per cycle that no completion relieves fills the tracker in that time.
+  localparam int unsigned DIR_REPLAY_WAIT = TRK_ENTRIES;
+
   typedef logic [SF_SET_W-1:0] sf_set_t;
   typedef logic [SF_TAG_W-1:0] sf_tag_t;
   typedef logic [SF_WAY_W-1:0] sf_way_t;

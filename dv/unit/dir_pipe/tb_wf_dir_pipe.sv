@@ -1868,6 +1868,80 @@ module tb_wf_dir_pipe;
     scan_ram();
   endtask
 
+  // A woken replay takes D0 in the first cycle no arriving lookup uses, or once it has waited
+  // DIR_REPLAY_WAIT cycles. The lookups go to other sets one per cycle, and with gap above zero
+  // every gap-th cycle is left free.
+  task automatic test_replay_yield(input int unsigned gap);
+    sf_set_t     set;
+    sf_set_t     other;
+    line_addr_t  lines   [$];
+    int          ids     [SF_WAYS];
+    int          parked;
+    int unsigned refused;
+    longint      shown;
+    longint      due;
+    longint      taken;
+    $display("test_replay_yield gap %0d", gap);
+    do_reset(1'b0);
+    auto_cmpl = 1'b0;
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS, lines);
+    foreach (lines[index]) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
+    end
+    settle();
+    parked = issue(make_line(set, sf_tag_t'($urandom)), 5'd5, REQ_READ_SHARED);
+    tick(10);
+    check(park_count == 1, "miss in a busy set parked");
+    auto_cmpl = 1'b1;
+
+    // Expected take: the first free cycle, or the first cycle D0 can take after the wait
+    refused = 0;
+    shown = -1;
+    due = -1;
+    taken = -1;
+    for (int unsigned step = 0; step < DIR_REPLAY_WAIT + 40; step++) begin
+      if (step == 4) begin
+        send_cmpl(ids[3], cycle);
+      end
+      if ((drv_q.size() == 0) && !((gap != 0) && (step % gap == gap - 1))) begin
+        do begin
+          other = sf_set_t'($urandom);
+        end while (other == set);
+        void'(issue(make_line(other, sf_tag_t'($urandom)), agent_id_t'(step % 16), random_read()));
+      end
+      sample_point();
+      if (u_dut.u_park.replay_valid && (shown < 0)) begin
+        shown = cycle;
+      end
+      if ((shown >= 0) && (due < 0) && u_dut.can_take_d0
+          && (!trk_dir_req_valid || (cycle >= shown + DIR_REPLAY_WAIT))) begin
+        due = cycle;
+      end
+      if (u_dut.replay_take && (taken < 0)) begin
+        taken = cycle;
+      end
+      if (trk_dir_req_valid && !dir_trk_req_ready && u_dut.can_take_d0) begin
+        refused++;
+      end
+      tick();
+    end
+    $display("  replay shown in cycle %0d, taken %0d cycles later, %0d arriving lookups refused",
+             shown, taken - shown, refused);
+    check((shown >= 0) && (taken == due), $sformatf(
+          "replay shown in cycle %0d taken in cycle %0d, expected %0d", shown, taken, due));
+    check(refused == ((gap == 0) ? 1 : 0), $sformatf(
+          "%0d arriving lookups refused by the replay", refused));
+    if (gap == 0) begin
+      check(taken - shown == DIR_REPLAY_WAIT, "replay waited its bound under a full stream");
+    end else begin
+      check((taken > shown) && (taken - shown < gap), "replay waited for the first free cycle");
+    end
+    settle();
+    check(!open_valid[parked], "parked miss committed after its replay");
+    scan_ram();
+  endtask
+
   // One lookup a cycle, each a miss in a full set, so an eviction is created every cycle
   task automatic test_evict_rate(input int unsigned lookups);
     sf_set_t     sets [$];
@@ -2166,6 +2240,8 @@ module tb_wf_dir_pipe;
     end
     test_park_starvation();
     test_wake_two_sets();
+    test_replay_yield(0);
+    test_replay_yield(16);
     test_evict_rate(2000);
     test_random_evict(4000, 3, 20);
     test_random_evict(3000, 8, 14);
