@@ -10,6 +10,8 @@ const
   EVICT_SLOTS: 2;
   -- a hit changes its entry, so that a lost update of a kept line shows
   TRACK_VERSION: true;
+  -- cycles a woken parked lookup leaves D0 to waiting heads before it takes D0 anyway
+  REPLAY_WAIT: 1;
 
   -- The shipped values below are the fixed design. DRAIN_VISIBLE_CYCLES 0,
   -- or any of the other four false, puts back a fault.
@@ -35,6 +37,7 @@ type
   evict_idx_t: 0..EVICT_SLOTS-1;
   evict_or_none_t: 0..EVICT_SLOTS;
   park_idx_t: 0..LINE_COUNT-1;
+  replay_wait_t: 0..REPLAY_WAIT;
 
   entry_t: record
     valid: boolean;
@@ -117,6 +120,7 @@ var
   drained: array[drained_idx_t] of drained_t;
   evictions: array[evict_idx_t] of evict_entry_t;
   parked: array[park_idx_t] of park_entry_t;
+  replay_wait: replay_wait_t;
 
   -- reference directory, updated at each decision
   ref: array[set_t] of row_t;
@@ -487,6 +491,7 @@ begin
     parked[i].state := PARK_FREE;
     undefine parked[i].line;
   endfor;
+  replay_wait := 0;
 endstartstate;
 
 -- One clock cycle. The inputs are a new chain head, a transaction completion
@@ -502,6 +507,7 @@ ruleset arrive: line_or_none_t; complete: line_or_none_t; successor: boolean; ev
   var read: boolean;
       pick: line_or_none_t;
       pick_replay: boolean;
+      replay_ready: boolean;
       next_d1: d1_t;
       next_d2: d2_t;
       next_d3: d3_t;
@@ -512,11 +518,26 @@ ruleset arrive: line_or_none_t; complete: line_or_none_t; successor: boolean; ev
     -- Every stage below reads the registers as they were at the start of the cycle.
     start_count := queue_count;
 
-    -- D0 takes replays, then woken heads, then new heads, and stalls only on a full queue
+    -- D0 takes woken heads, then new heads, and a replay in a cycle no head
+    -- waits or once it has waited REPLAY_WAIT cycles. It stalls only on a
+    -- full queue.
     read := false;
     pick := LINE_COUNT;
     pick_replay := false;
+    replay_ready := exists i: park_idx_t do parked[i].state = PARK_WOKEN endexists;
     if start_count < QUEUE_DEPTH then
+      if replay_wait < REPLAY_WAIT then
+        for l: line_t do
+          if pick = LINE_COUNT & lines[l].state = WAIT_WOKEN then
+            pick := l;
+          endif;
+        endfor;
+        for l: line_t do
+          if pick = LINE_COUNT & lines[l].state = WAIT_NEW then
+            pick := l;
+          endif;
+        endfor;
+      endif;
       for i: park_idx_t do
         if pick = LINE_COUNT & parked[i].state = PARK_WOKEN then
           pick := parked[i].line;
@@ -524,16 +545,11 @@ ruleset arrive: line_or_none_t; complete: line_or_none_t; successor: boolean; ev
           parked[i].state := PARK_REPLAY;
         endif;
       endfor;
-      for l: line_t do
-        if pick = LINE_COUNT & lines[l].state = WAIT_WOKEN then
-          pick := l;
-        endif;
-      endfor;
-      for l: line_t do
-        if pick = LINE_COUNT & lines[l].state = WAIT_NEW then
-          pick := l;
-        endif;
-      endfor;
+    endif;
+    if !replay_ready | pick_replay then
+      replay_wait := 0;
+    elsif replay_wait < REPLAY_WAIT then
+      replay_wait := replay_wait + 1;
     endif;
     undefine next_d1;
     next_d1.valid := false;
@@ -724,6 +740,9 @@ cover "the D1 copy feeds the merge"
 
 cover "D0 stalls on a full queue"
   queue_count = QUEUE_DEPTH;
+
+cover "a replay waits for D0 behind a head"
+  replay_wait = REPLAY_WAIT;
 
 cover "every way of a set busy"
   forall w: way_t do tracker_busy(0, w) endforall;
