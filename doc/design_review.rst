@@ -183,10 +183,12 @@ marked planned is not written yet, and the entry says what it must show.
        while a lookup is in D2 or D3 is lost.
      - M
      - Parked lookups replay oldest first, new misses in a set with parked lookups park behind
-       them, and no wake-up is lost in D2 or D3.
+       them, and no wake-up is lost in D2 or D3. A replay leaves D0 to arriving heads for at
+       most ``DIR_REPLAY_WAIT`` cycles.
      - ``make model`` (pipeline model, WAKE_IN_FLIGHT), ``dir_pipe`` (parking, replay
        order and the wake-up window, misses of a set in arrival order under continuous traffic,
-       eviction completions across the window, and two sets woken in consecutive cycles),
+       eviction completions across the window, two sets woken in consecutive cycles, and a
+       replay that waits for a free D0 cycle or takes D0 after ``DIR_REPLAY_WAIT`` cycles),
        ``case_model_pipe_wake_in_flight``, ``park_no_starve`` (60 misses to a set whose ways
        free one by one commit in arrival order)
    * - 19
@@ -399,8 +401,8 @@ and the grant made from it serves only that agent's writes.
        occupancy is the measure, beside requests that take no way being accepted and looked up
        without delay.
      - ``target_evict_rate`` (clean holders, RSP bound), ``target_evict_rate_dirty`` (Modified
-       holders, DAT bound), ``target_evict_rate_mixed`` (with unrelated hits, which misses its
-       measure, see the known issues)
+       holders, DAT bound), ``target_evict_rate_mixed`` (with unrelated hits, which D0 serves
+       ahead of the parked misses' replays)
    * - 32
      - A metadata word that lands while the first pass is still in D1 to D3 finds no
        provisional entry yet, so the head could wait forever. The grant's data could also leave

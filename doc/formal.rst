@@ -105,13 +105,20 @@ run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were pr
      - small configuration (16 entries)
      - A replay leaves only for a woken lookup with no older lookup of its set still parked,
        once per park. A head owed a wake-up asks the arbiter for its replay, and no other entry
-       does. D1 sees a set as parked exactly while a lookup of it is parked or replaying.
+       does. D1 sees a set as parked exactly while a lookup of it is parked or replaying. A
+       shown replay stays until it is taken and turns urgent exactly when it has waited its
+       bound (2 cycles in the proof, ``DIR_REPLAY_WAIT`` in the slice).
      - smtbmc bitwuzla, k-induction depth 1
      - 3 min
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of
 them makes the induction step take minutes. The bound checker compares whole rows.
+
+The proof leaves the pipelines free to take a replay or not, so that an urgent replay gets the
+next D0 cycle is not proved. The bound checkers of both pipelines assert it
+(``a_replay_escape``, ``a_park_replay_escape``), and the ``dir_pipe`` unit test drives a replay to
+its bound under a lookup in every cycle.
 
 No progress bound is proved for the done queue of ``wf_snp_track`` at its full 128 entries.
 The proof shows that a due done stays pending until it leaves, the queue is served by
@@ -209,7 +216,8 @@ lookup that picks the newest of three queued rows, an admission beside grants ow
 a reserve and from the shared entries, an eviction hold in the shared entries, a grant spent by
 the agent it was made for, a lookup woken as
 the older one of its set leaves, a replay that parks again, a dropped replay, a head woken by
-eviction resources and a drop in the cycle a new lookup of its set parks. An assumption that
+eviction resources, a drop in the cycle a new lookup of its set parks and an urgent replay
+taken. An assumption that
 ruled out real traffic would fail these tasks, so a proof cannot pass vacuously.
 
 Running

@@ -446,13 +446,26 @@ pipeline model checks them cycle by cycle.
 * A transaction completion or eviction completion in the lookup's set that
   happens between the lookup's D1 and the cycle it parks is recorded with
   the lookup. Such a lookup parks already woken and replays at once.
-* A parked lookup keeps its place in age order while it replays. D0 takes
-  the oldest woken parked lookup first, then woken chain heads, then new
-  heads, and a new miss in a set that has parked lookups parks behind them.
-  D0 stalls only when the write queue is full. The one exception is a
-  replay whose park table row fails its parity check: it leaves the table
-  and the tracker issues it again as a new head (interface specification,
-  Errors and poison).
+* A parked lookup keeps its place in age order while it replays, and a new
+  miss in a set that has parked lookups parks behind them. The one
+  exception is a replay whose park table row fails its parity check: it
+  leaves the table and the tracker issues it again as a new head (interface
+  specification, Errors and poison).
+* D0 takes the tracker's chain heads (woken and new) first. The replay of
+  the oldest woken parked lookup of a set waits in the replay register and
+  takes D0 in the first cycle in which no head is offered. A replay that has
+  waited ``DIR_REPLAY_WAIT`` cycles (128, the tracker size) takes the next
+  D0 cycle ahead of any head, so parked lookups cannot starve under a
+  steady stream of requests. The waiting replay still counts as parked in
+  D1, so a head of its set that needs a way parks behind it, while hits go
+  ahead. D0 stalls only when the write queue is full.
+* With replays placed first, every parked miss took a D0 cycle from the
+  arriving stream and pushed all later lookups back. In the clean eviction
+  stream with a hit between every two misses (``target_evict_rate_mixed``,
+  ``make targets``), only 44 of the 59 hits accepted before the first retry
+  were looked up as early as on an idle slice, and the worst was 57 cycles
+  late. With heads first, 48 of the 60 misses park, all 60 hits are looked
+  up 6 cycles after their REQ as on an idle slice, and RSP stays 100% busy.
 * Only a lookup that needs a new way waits behind the parked lookups of its
   set. A hit, and any lookup that installs nothing (a Victim, a losing
   Upgrade), is decided at once beside them, because no parked lookup can be
@@ -484,7 +497,7 @@ read-type head whose own line read is still in flight then installs
 provisionally (see `Provisional install`_), and any other such lookup
 waits. A waiting lookup emits no D3 result, writes nothing and keeps its
 read. When that read's metadata is in, the lookup re-enters D0 ahead of
-parked replays and new heads, decides with the metadata and installs its
+new heads and of any parked replay short of its wait bound, decides with the metadata and installs its
 entry at that pass's D3. Waiting is not a park: the lookup holds no place
 in the park table, and a streaming miss costs exactly one AXI read per
 line. The tracker sees a single commit, because the first pass never

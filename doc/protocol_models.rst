@@ -104,9 +104,11 @@ Pipeline model
 
 One rule is one clock cycle. Its inputs are a new chain head, a
 transaction completion (with or without a successor waiting in the chain)
-and an eviction completion, each for any line or none. D0 arbitrates replays
-of woken parked lookups (oldest first), woken heads and new heads, stalls
-only when the write queue is full, and reads the one-port bank. D1 samples
+and an eviction completion, each for any line or none. D0 takes woken heads,
+then new heads, and a woken parked lookup's replay in a cycle with no head
+waiting or once the replay has waited ``REPLAY_WAIT`` cycles (1 in the
+model), stalls only when the write queue is full, and reads the one-port
+bank. D1 samples
 the busy mask and the eviction table and adds what D3 holds. D2 merges the
 newest copy of the row and forwards D3 again, and then hits, installs into
 a free way, evicts the first way not busy, or parks. D3 queues the whole
@@ -137,15 +139,17 @@ finishing, so the pipeline is checked in two configurations instead.
 =================== ============================================== ======= =====
 Configuration       Contents                                       States  Check
 =================== ============================================== ======= =====
-``pipe_sets``       Two sets of one way in one bank, lines 0 and 1 56,898  4 s
+``pipe_sets``       Two sets of one way in one bank, lines 0 and 1 64,402  21 s
                     in set 0 and line 2 in set 1, drained rows
-``pipe_ways``       One set of two ways, three lines, drained rows 240,640 20 s
-``pipe_sets_copy``  As ``pipe_sets`` with the D1 copy              37,736  2 s
-``pipe_ways_copy``  As ``pipe_ways`` with the D1 copy              213,010 14 s
+``pipe_ways``       One set of two ways, three lines, drained rows 250,540 86 s
+``pipe_sets_copy``  As ``pipe_sets`` with the D1 copy              43,196  13 s
+``pipe_ways_copy``  As ``pipe_ways`` with the D1 copy              222,574 63 s
 =================== ============================================== ======= =====
 
-The check times above come from one ``make model`` run from an empty build
-folder, which took 4 minutes 39 seconds in all with rumur and the C
+The pipeline rows come from runs with one thread each on an 8-core machine
+at a load of about 18, and in the same model the five pipeline fault runs
+end with their errors. The other check times come from one ``make model``
+run from an empty build folder, which took 4 minutes 39 seconds in all with rumur and the C
 compiler, on an 8-core machine shared with other jobs (load about 8). They
 include the liveness checks. ``protocol_evict`` takes the longest of them,
 about a third of the limit, so a heavily loaded machine can push it over.

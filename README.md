@@ -62,7 +62,8 @@ Built and tested in the SF variant:
   every way and on the row metadata, a 4-row write queue with same-set bypass, the busy-way
   table, pseudo-LRU, parking with oldest-first replay (the parked lookups in a
   `fakeregfile_128x64` with five parity bits per row, and a lookup whose row fails the check
-  issued again by the tracker), correction write-back of single-bit errors and the 256-cycle
+  issued again by the tracker, and a replay taking D0 only in a cycle that no chain head uses
+  or after 128 cycles of waiting), correction write-back of single-bit errors and the 256-cycle
   init sweep
 - Upgrade (won with UPG_ACK and the InvAck count, lost with UPG_FAIL) and clean and dirty
   Victims (from the owner with a data pull and one AXI write, from a sharer, and stale)
@@ -226,9 +227,9 @@ runs them and prints the measurements.
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
-| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.61 lookups and 0.62 evictions per cycle | | `target_evict_rate` |
-| The same with Modified holders: inbound DAT at least 95% busy | DAT 99.2% of 128 cycles, 120 of 120 accepted one per cycle, 0.47 lookups and 0.46 evictions per cycle | | `target_evict_rate_dirty` |
-| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice | 44 of 59 hits on time, the worst 57 cycles late (missed) | | `target_evict_rate_mixed` |
+| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.64 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
+| The same with Modified holders: inbound DAT at least 95% busy | DAT 96.1% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.47 evictions per cycle | | `target_evict_rate_dirty` |
+| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice, RSP at least 95% busy | 60 of 60 hits on time (6 cycles), RSP 100.0% of 128 cycles, 48 of 60 misses parked | | `target_evict_rate_mixed` |
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
@@ -520,7 +521,6 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_evict_rate_mixed`: the clean eviction stream with a hit between every two misses keeps RSP 100% busy, but only 44 of the 59 hits accepted before the first retry are looked up as early as on an idle slice, and the worst is 57 cycles late (`make targets`). For the first 79 requests every hit is on time. Then 12 of the 16 eviction slots are held on average (peak 16), so most misses park, and each parked miss takes a second pass through D0, which has no spare pass while a request arrives every cycle, so each replay pushes later lookups back. Meeting the measure needs replays that do not take the arriving requests' D0 cycle, or eviction slots that free sooner.
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 45.2% and W 43.6% busy against 95% (0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle, `make targets`), and AXI and D0 (0.42 passes per cycle) are not the limit. The shared tracker entries in use and those claimed for grants add up to 103.7 of 104 on average, but only 33.7 are in use: about 70 are claimed by grants whose granted requests have not come back, and 782 Victims got RETRY_ACK against 301 CREDIT_GRANT. The testbench's fabric model keeps the agents' requests in one queue and sends the oldest that has a credit, so a granted request waits behind every newer request sent before it, and each of those is retried on arrival. A change that made a head that would be retried wait for any ready grant left the figure unchanged (43.5%) and was not kept. SF carries the same stimulus at 100% R and 97.1% W.
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
