@@ -466,6 +466,10 @@ pipeline model checks them cycle by cycle.
   were looked up as early as on an idle slice, and the worst was 57 cycles
   late. With heads first, 48 of the 60 misses park, all 60 hits are looked
   up 6 cycles after their REQ as on an idle slice, and RSP stays 100% busy.
+  The price is paid by streams in which almost every miss parks. With
+  Modified holders (``target_evict_rate_dirty``) 120 of 120 misses park,
+  and DAT is 96.1% busy against the 95% target, where it was 99.2% with
+  replays first.
 * Only a lookup that needs a new way waits behind the parked lookups of its
   set. A hit, and any lookup that installs nothing (a Victim, a losing
   Upgrade), is decided at once beside them, because no parked lookup can be
