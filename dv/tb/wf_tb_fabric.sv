@@ -42,6 +42,8 @@ module wf_tb_fabric
   localparam int OUT_RSP = 1;
   localparam int OUT_DAT = 2;
 
+  flit_t req_q[NUM_AGENTS][$];
+  int req_next_agent;
   flit_t to_home[3][$];
   int hold_to_beats[NUM_AGENTS];
   flit_t to_agent[$];
@@ -146,7 +148,7 @@ module wf_tb_fabric
         fab_inflight++;
         if (dst == int'(HOME_ID)) begin
           case (m.ch)
-            CH_REQ:  to_home[0].push_back(f);
+            CH_REQ:  req_q[a].push_back(f);
             CH_RSP:  to_home[1].push_back(f);
             default: to_home[2].push_back(f);
           endcase
@@ -232,15 +234,46 @@ module wf_tb_fabric
     return 0;
   endfunction
 
-  // Pick one flit ready for the home on a channel, honouring its credits
+  // One agent's next request, a granted resend ahead of the agent's newer ones
+  function automatic int pick_agent_req(int agent);
+    int cands[$];
+    int granted[$];
+    for (int i = 0; i < req_q[agent].size(); i++) begin
+      if (req_q[agent][i].ready > tb_cycle + 1) continue;
+      if (held_by_test(req_q[agent][i])) continue;
+      if (req_crd[class_of(req_q[agent][i].msg.req.opcode)] == 0) continue;
+      if (req_q[agent][i].msg.req.granted) granted.push_back(i);
+      else cands.push_back(i);
+    end
+    if (granted.size() > 0) cands = granted;
+    if (cands.size() == 0) return -1;
+    if (knob_fab_reorder == 0) return cands[0];
+    return cands[$urandom_range(cands.size()-1)];
+  endfunction
+
+  // Round robin over the agents with a request ready and a credit for it
+  function automatic int pick_req(output int agent);
+    int a;
+    int idx;
+    for (int k = 0; k < NUM_AGENTS; k++) begin
+      a = (req_next_agent + k) % NUM_AGENTS;
+      idx = pick_agent_req(a);
+      if (idx < 0) continue;
+      if (knob_fab_idle_pct > 0 && $urandom_range(99) < knob_fab_idle_pct) return -1;
+      agent = a;
+      req_next_agent = (a + 1) % NUM_AGENTS;
+      return idx;
+    end
+    return -1;
+  endfunction
+
+  // Pick one RSP or DAT flit ready for the home, honouring its credits
   function automatic int pick_to_home(int ch);
     int cands[$];
     for (int i = 0; i < to_home[ch].size(); i++) begin
       if (to_home[ch][i].ready > tb_cycle + 1) continue;
       if (held_by_test(to_home[ch][i])) continue;
-      if (ch == 0) begin
-        if (req_crd[class_of(to_home[ch][i].msg.req.opcode)] == 0) continue;
-      end else if (ch == 1) begin
+      if (ch == 1) begin
         if (rsp_crd == 0) continue;
       end else begin
         if (dat_crd == 0) continue;
@@ -265,6 +298,8 @@ module wf_tb_fabric
       out_held[c] = 0;
       out_owed[c] = 0;
     end
+    foreach (req_q[a]) req_q[a].delete();
+    req_next_agent = 0;
     to_agent.delete();
     path_last.delete();
     foreach (hold_to_beats[a]) hold_to_beats[a] = 0;
@@ -462,14 +497,15 @@ module wf_tb_fabric
       // Inbound messages to the home, one per channel per cycle
       begin
         int idx;
-        idx = pick_to_home(0);
+        int agent;
+        idx = pick_req(agent);
         if (idx >= 0) begin
           fab_home_req_valid <= 1'b1;
-          fab_home_req <= to_home[0][idx].msg.req;
-          req_crd[class_of(to_home[0][idx].msg.req.opcode)]--;
-          note_req_sent(to_home[0][idx].msg.req);
+          fab_home_req <= req_q[agent][idx].msg.req;
+          req_crd[class_of(req_q[agent][idx].msg.req.opcode)]--;
+          note_req_sent(req_q[agent][idx].msg.req);
           req_sent_count++;
-          to_home[0].delete(idx);
+          req_q[agent].delete(idx);
           fab_inflight--;
         end else begin
           fab_home_req_valid <= 1'b0;
