@@ -23,6 +23,10 @@ module wf_tb_bw_counters
   longint dat_out_beats;
   longint dat_out_credit_stall;
   longint rsp_out_msgs;
+  longint grants_unsent_sum;
+  int grants_unsent_max;
+  longint grants_queued_sum;
+  int grants_queued_max;
 
   // Tracker
   longint pool_used_sum[NUM_POOLS];
@@ -36,6 +40,9 @@ module wf_tb_bw_counters
   longint releases;
 
   // Memory interface
+  longint read_slots_sum;
+  int read_slots_max;
+  longint read_slots_full;
   longint mem_rd_stalls;
   longint mem_wr_stalls;
   longint reads_behind_write_sum;
@@ -78,6 +85,10 @@ module wf_tb_bw_counters
     dat_out_beats = 0;
     dat_out_credit_stall = 0;
     rsp_out_msgs = 0;
+    grants_unsent_sum = 0;
+    grants_unsent_max = 0;
+    grants_queued_sum = 0;
+    grants_queued_max = 0;
     foreach (pool_used_sum[p]) begin
       pool_used_sum[p] = 0;
       pool_used_max[p] = 0;
@@ -89,6 +100,9 @@ module wf_tb_bw_counters
     lookup_stalls = 0;
     dir_passes = 0;
     releases = 0;
+    read_slots_sum = 0;
+    read_slots_max = 0;
+    read_slots_full = 0;
     mem_rd_stalls = 0;
     mem_wr_stalls = 0;
     reads_behind_write_sum = 0;
@@ -129,6 +143,25 @@ module wf_tb_bw_counters
           int'(tb_top.home_fab_dat_valid);
   end
 
+  // Grants whose entry is claimed: given but not yet resent, and resent but not yet accepted
+  int grants_unsent;
+  int grants_queued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grants_unsent <= 0;
+      grants_queued <= 0;
+    end else begin
+      grants_unsent <= grants_unsent +
+          int'(tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
+               tb_top.home_fab_retry.opcode == RTY_CREDIT_GRANT) -
+          int'(tb_top.fab_home_req_valid && tb_top.fab_home_req.granted);
+      grants_queued <= grants_queued +
+          int'(tb_top.fab_home_req_valid && tb_top.fab_home_req.granted) -
+          int'(tb_top.u_dut.ing_trk_req_valid && tb_top.u_dut.ing_trk_req.msg.granted);
+    end
+  end
+
   function automatic void note_max(inout int max_seen, input int value);
     if (value > max_seen) max_seen = value;
   endfunction
@@ -139,6 +172,7 @@ module wf_tb_bw_counters
       int victims;
       int behind;
       int queued;
+      int busy;
       int waiting;
       cycles++;
 
@@ -162,6 +196,10 @@ module wf_tb_bw_counters
       if (home_dat_credits == 0 && tb_top.u_dut.trk_egr_dat_valid)
         dat_out_credit_stall++;
       if (tb_top.home_fab_rsp_valid) rsp_out_msgs++;
+      grants_unsent_sum += grants_unsent;
+      note_max(grants_unsent_max, grants_unsent);
+      grants_queued_sum += grants_queued;
+      note_max(grants_queued_max, grants_queued);
 
       // tracker
       for (int p = 0; p < NUM_POOLS; p++) begin
@@ -191,11 +229,16 @@ module wf_tb_bw_counters
       if (tb_top.u_dut.trk_mem_wr_valid && !tb_top.u_dut.mem_trk_wr_ready) mem_wr_stalls++;
       behind = 0;
       queued = 0;
+      busy = 0;
       for (int s = 0; s < READ_SLOTS; s++) begin
+        if (tb_top.u_dut.u_mem_if.u_rd.state_q[s] != RS_FREE) busy++;
         if (tb_top.u_dut.u_mem_if.u_rd.state_q[s] inside {RS_WAIT, RS_RECHECK, RS_LOOKUP})
           behind++;
         if (tb_top.u_dut.u_mem_if.u_rd.state_q[s] == RS_ARQ) queued++;
       end
+      read_slots_sum += busy;
+      note_max(read_slots_max, busy);
+      if (busy == READ_SLOTS) read_slots_full++;
       reads_behind_write_sum += behind;
       note_max(reads_behind_write_max, behind);
       reads_queued_ar_sum += queued;
@@ -257,6 +300,8 @@ module wf_tb_bw_counters
     line(test, "dat_out_beats", per_cycle(dat_out_beats));
     line(test, "dat_out_credit_stall", per_cycle(dat_out_credit_stall));
     line(test, "rsp_out", per_cycle(rsp_out_msgs));
+    line(test, "grants_not_resent", mean_max(grants_unsent_sum, grants_unsent_max));
+    line(test, "grants_resent_not_accepted", mean_max(grants_queued_sum, grants_queued_max));
     for (int p = 0; p < NUM_POOLS; p++) begin
       pool_e pool;
       pool = pool_e'(p);
@@ -269,6 +314,8 @@ module wf_tb_bw_counters
     line(test, "lookups", per_cycle(lookups));
     line(test, "lookup_stalls", per_cycle(lookup_stalls));
     line(test, "dir_passes", per_cycle(dir_passes));
+    line(test, "read_slots_busy", mean_max(read_slots_sum, read_slots_max));
+    line(test, "read_slots_all_busy", per_cycle(read_slots_full));
     line(test, "mem_rd_req_stalls", per_cycle(mem_rd_stalls));
     line(test, "mem_wr_req_stalls", per_cycle(mem_wr_stalls));
     line(test, "reads_behind_write", mean_max(reads_behind_write_sum, reads_behind_write_max));
