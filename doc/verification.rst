@@ -31,7 +31,9 @@ Testbench
      - An I/O agent with reads, full and partial writes numbered in its own ``io_seq`` order
    * - ``wf_tb_fabric.sv``
      - The fabric: the four channels with credits, the retry path, random delays, reordering
-       where the channel allows it and backpressure
+       where the channel allows it and backpressure. Requests wait in one queue per agent, the
+       agents with a request ready and a credit for it take the REQ port in round-robin order, and
+       an agent's granted resend goes ahead of its newer requests
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read errors and the metadata on the user
        bits in MD. A test can set the latency of the next read of a line, and hold the B of

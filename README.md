@@ -226,19 +226,19 @@ runs them and prints the measurements.
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
-| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.61 lookups and 0.62 evictions per cycle | | `target_evict_rate` |
-| The same with Modified holders: inbound DAT at least 95% busy | DAT 99.2% of 128 cycles, 120 of 120 accepted one per cycle, 0.47 lookups and 0.46 evictions per cycle | | `target_evict_rate_dirty` |
-| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice | 44 of 59 hits on time, the worst 57 cycles late (missed) | | `target_evict_rate_mixed` |
+| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.63 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
+| The same with Modified holders: inbound DAT at least 95% busy | DAT 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.46 evictions per cycle | | `target_evict_rate_dirty` |
+| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice | 37 of 60 hits on time, the worst looked up 72 cycles after its REQ (missed) | | `target_evict_rate_mixed` |
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.9% and 0.481 lines per cycle | 97.4% and 0.490 lines per cycle | `target_dat_busy_wb` |
-| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.1%, 0.495 lines read and 0.485 written per cycle | R 45.2% and W 43.6%, 0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle (missed) | `target_thrash_rate` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.8% and 0.478 lines per cycle | 97.9% and 0.492 lines per cycle | `target_dat_busy_wb` |
+| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.4%, 0.495 lines read and 0.487 written per cycle | R 81.0% and W 82.3%, 0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
-ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evictions in flight
+ten is a ReadShared that misses in one of 16 full sets, which keeps about 8 evictions in flight
 (12 at the peak), and the others are hits in those sets (forwarded ReadShared, ReadShared of a
 shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
 never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
@@ -251,7 +251,7 @@ cycles. Over a 3,000-cycle window DAT toward the agents must be valid in 95% of 
 must carry 0.475 lines per cycle. The test also fails when the agents asked for fewer than 64
 reads at any cycle of the window or issued fewer than 1,499 Victims in it, because the figures
 would then measure the stimulus rather than the slice. It prints the cycle counters of
-`dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Five of them read memory-interface
+`dv/tb/wf_tb_bw_counters.sv` for the window as MEASURE lines. Several of them read memory-interface
 internals by name (the read slots' states, the write-queue, pending-write and MD writeback
 counts in `u_pwt`, and the writes in `u_pwt` held for the B of their line's issued write), and
 the directory passes come from the DIR_PASS event. Both variants were run with B 100 cycles
@@ -266,21 +266,21 @@ the test list's seed 1.
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.487 and 0.483 per cycle | 0.492 and 0.485 per cycle |
-| RETRY_ACK, Victim and coherent class | 19 and 28 | 8 and 30 |
-| CREDIT_GRANT, Victim and coherent class | 19 and 28 | 8 and 30 |
-| Tracker shared pool in use | mean 100.4 of 104, max 104 | mean 100.6 of 104, max 104 |
-| Tracker entries held by reads and by Victims | mean 64.0 and 40.3 | mean 61.1 and 43.4 |
-| Directory pipeline passes | 0.969 per cycle | 0.991 per cycle |
-| Inbound DAT beats | 0.969 per cycle | 0.989 per cycle |
+| REQ accepted, Victim and coherent class | 0.485 and 0.482 per cycle | 0.491 and 0.488 per cycle |
+| RETRY_ACK, Victim and coherent class | 22 and 31 | 11 and 20 |
+| CREDIT_GRANT, Victim and coherent class | 22 and 31 | 11 and 20 |
+| Tracker shared pool in use | mean 99.7 of 104, max 104 | mean 101.0 of 104, max 104 |
+| Tracker entries held by reads and by Victims | mean 63.3 and 40.3 | mean 61.6 and 43.2 |
+| Directory pipeline passes | 0.971 per cycle | 0.992 per cycle |
+| Inbound DAT beats | 0.965 per cycle | 0.992 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 15 and 16 cycles | 10 and 10 cycles |
+| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 18 and 16 cycles | 9 and 9 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 6.7 (max 13) and mean 56.1 (max 64) | mean 8.0 (max 12) and mean 58.2 (max 64) |
+| Write queue and pending writes | mean 5.6 (max 12) and mean 54.9 (max 64) | mean 8.0 (max 12) and mean 58.4 (max 64) |
 | Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.5, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 16 cycles | 10 cycles |
-| AR, R beats, AW, W beats and B | 0.484, 0.978, 0.484, 0.962 and 0.480 per cycle | 0.484, 0.970, 0.491, 0.981 and 0.487 per cycle |
+| Tracker write requests waiting for the memory interface | 0 cycles | 16 cycles |
+| AR, R beats, AW, W beats and B | 0.484, 0.977, 0.479, 0.957 and 0.478 per cycle | 0.488, 0.975, 0.494, 0.985 and 0.487 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 Before the provisional install, MD reached 46.0% and 0.219 lines per cycle in this test. Every
@@ -288,7 +288,7 @@ read of a fresh line missed the directory cache and passed D0 twice, once at all
 when its metadata arrived, so the asked rate needed about 1.45 passes per cycle against the one
 that D0 takes. The pool's new requests were also retried whenever one of its requests waited for
 a grant, and retries outnumbered grants 1,242 to 680. Now a fresh-line read takes one pass and is
-confirmed by its metadata, the pipeline carries 0.991 passes per cycle, and 38 requests were
+confirmed by its metadata, the pipeline carries 0.992 passes per cycle, and 31 requests were
 retried in the window.
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
@@ -520,8 +520,8 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_evict_rate_mixed`: the clean eviction stream with a hit between every two misses keeps RSP 100% busy, but only 44 of the 59 hits accepted before the first retry are looked up as early as on an idle slice, and the worst is 57 cycles late (`make targets`). For the first 79 requests every hit is on time. Then 12 of the 16 eviction slots are held on average (peak 16), so most misses park, and each parked miss takes a second pass through D0, which has no spare pass while a request arrives every cycle, so each replay pushes later lookups back. Meeting the measure needs replays that do not take the arriving requests' D0 cycle, or eviction slots that free sooner.
-- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 45.2% and W 43.6% busy against 95% (0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle, `make targets`), and AXI and D0 (0.42 passes per cycle) are not the limit. The shared tracker entries in use and those claimed for grants add up to 103.7 of 104 on average, but only 33.7 are in use: about 70 are claimed by grants whose granted requests have not come back, and 782 Victims got RETRY_ACK against 301 CREDIT_GRANT. The testbench's fabric model keeps the agents' requests in one queue and sends the oldest that has a credit, so a granted request waits behind every newer request sent before it, and each of those is retried on arrival. A change that made a head that would be retried wait for any ready grant left the figure unchanged (43.5%) and was not kept. SF carries the same stimulus at 100% R and 97.1% W.
+- `target_evict_rate_mixed`: the clean eviction stream with a hit between every two misses keeps RSP 100% busy, but only 37 of its 60 hits are looked up as early as on an idle slice (6 cycles after REQ), and the worst 72 cycles after REQ (`make targets`). For the first 61 requests every hit is on time. Then 12 of the 16 eviction slots are held on average (peak 16), so most misses park, and each parked miss takes a second pass through D0, which has no spare pass while a request arrives every cycle, so each replay pushes later lookups back. Meeting the measure needs replays that do not take the arriving requests' D0 cycle, or eviction slots that free sooner.
+- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.0% and W 82.3% busy against 95% (0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and at that rate the read slots and the tracker entries run out. A read holds its slot for 108 cycles at 100-cycle memory (58.7 of 64 slots in use on average, all 64 in 12.7% of cycles), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). A Victim holds its tracker entry for 210 cycles and a read for 129 (58.9 and 34.8 entries for 0.280 and 0.270 accepted per cycle), so 95% would need about 107 of the 108 entries that caching agents may use, and grants claim 10.5 more on average (6.0 not yet resent and 4.5 resent and waiting at the home). In the 2,000-cycle window 268 Victims and 287 reads got RETRY_ACK against 267 and 285 CREDIT_GRANT, and D0 took 0.87 passes per cycle (1.58 per accepted request, so about 1.0 per cycle at the target rate). SF carries the same stimulus at 100% R and 97.4% W.
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
