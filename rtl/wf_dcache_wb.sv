@@ -2,7 +2,8 @@
 // A victim pushed from D3 takes one of 64 entries and goes to the memory interface at once as
 // a metadata-only write, which also holds later reads of its line until the B. Lookups take a
 // line's state from here while its entry is valid. A line whose write failed twice is kept in
-// the 8-entry holders-unknown table, and a ninth such line sets the sticky overflow flag.
+// the 8-entry holders-unknown table, like the line of a data write that failed twice while it
+// was memory's only record of the line, and a ninth such line sets the sticky overflow flag.
 module wf_dcache_wb
   import wf_pkg::*;
 (
@@ -38,6 +39,8 @@ module wf_dcache_wb
     input md_wb_done_t mem_wb_done,
     input logic        mem_wb_merged_valid,
     input md_wb_idx_t  mem_wb_merged_idx,
+    input logic        mem_wb_lost_valid,
+    input line_addr_t  mem_wb_lost_line,
 
     output logic       overflow,
     output logic       err_valid,
@@ -164,9 +167,9 @@ module wf_dcache_wb
 
   assign look_hit = (match != '0);
 
-  // Holders-unknown table
-  assign failed = mem_wb_done_valid && mem_wb_done.failed;
-  assign failed_line = line_q[mem_wb_done.idx];
+  // Holders-unknown table. Both sources come from one B, so they never meet.
+  assign failed = (mem_wb_done_valid && mem_wb_done.failed) || mem_wb_lost_valid;
+  assign failed_line = mem_wb_lost_valid ? mem_wb_lost_line : line_q[mem_wb_done.idx];
 
   always_comb begin
     for (int unsigned entry = 0; entry < MD_HU_ENTRIES; entry++) begin

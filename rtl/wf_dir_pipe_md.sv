@@ -59,6 +59,8 @@ module wf_dir_pipe_md
     input  md_wb_done_t mem_wb_done,
     input  logic        mem_wb_merged_valid,
     input  md_wb_idx_t  mem_wb_merged_idx,
+    input  logic        mem_wb_lost_valid,
+    input  line_addr_t  mem_wb_lost_line,
     output logic        wb_trk_kill_valid,
     output line_addr_t  wb_trk_kill_line,
 
@@ -844,6 +846,8 @@ module wf_dir_pipe_md
       .mem_wb_done        (mem_wb_done),
       .mem_wb_merged_valid(mem_wb_merged_valid),
       .mem_wb_merged_idx  (mem_wb_merged_idx),
+      .mem_wb_lost_valid  (mem_wb_lost_valid),
+      .mem_wb_lost_line   (mem_wb_lost_line),
       .overflow           (wb_overflow),
       .err_valid          (wb_err_valid),
       .err_line           (wb_err_line)

@@ -249,6 +249,8 @@ module wf_home
   md_wb_done_t           mem_wb_done;
   logic                  mem_wb_merged_valid;
   md_wb_idx_t            mem_wb_merged_idx;
+  logic                  mem_wb_lost_valid;
+  line_addr_t            mem_wb_lost_line;
   logic                  wb_trk_kill_valid;
   line_addr_t            wb_trk_kill_line;
 
@@ -612,7 +614,8 @@ module wf_home
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_md;
     assign unused_md = ^{trk_dir_rd_taken, trk_dir_kill_hit, mem_dir_rd_ready, mem_wb_wr_ready, mem_wb_done_valid, mem_wb_done,
-        mem_wb_merged_valid, mem_wb_merged_idx, wb_trk_kill_valid, wb_trk_kill_line};
+        mem_wb_merged_valid, mem_wb_merged_idx, mem_wb_lost_valid, mem_wb_lost_line,
+        wb_trk_kill_valid, wb_trk_kill_line};
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_md
     wf_dir_pipe_md u_dir_pipe (
@@ -654,6 +657,8 @@ module wf_home
         .mem_wb_done          (mem_wb_done),
         .mem_wb_merged_valid  (mem_wb_merged_valid),
         .mem_wb_merged_idx    (mem_wb_merged_idx),
+        .mem_wb_lost_valid    (mem_wb_lost_valid),
+        .mem_wb_lost_line     (mem_wb_lost_line),
         .wb_trk_kill_valid    (wb_trk_kill_valid),
         .wb_trk_kill_line     (wb_trk_kill_line),
         .cfg                  (cfg),
@@ -768,6 +773,8 @@ module wf_home
       .mem_wb_done          (mem_wb_done),
       .mem_wb_merged_valid  (mem_wb_merged_valid),
       .mem_wb_merged_idx    (mem_wb_merged_idx),
+      .mem_wb_lost_valid    (mem_wb_lost_valid),
+      .mem_wb_lost_line     (mem_wb_lost_line),
       .evc_mem_hold_valid   (evc_mem_hold_valid),
       .evc_mem_hold_line    (evc_mem_hold_line),
       .evc_mem_cancel_valid (evc_mem_cancel_valid),

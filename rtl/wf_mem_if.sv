@@ -48,6 +48,8 @@ module wf_mem_if
     output md_wb_done_t mem_wb_done,
     output logic        mem_wb_merged_valid,
     output md_wb_idx_t  mem_wb_merged_idx,
+    output logic        mem_wb_lost_valid,
+    output line_addr_t  mem_wb_lost_line,
 
     input logic       evc_mem_hold_valid,
     input line_addr_t evc_mem_hold_line,
@@ -433,7 +435,9 @@ module wf_mem_if
       .axi_home_bresp  (axi_home_bresp),
       .b_err_valid     (b_err_valid),
       .b_err_line      (b_err_line),
-      .meta_err        (mem_pwt_ras_err)
+      .meta_err        (mem_pwt_ras_err),
+      .lost_valid      (mem_wb_lost_valid),
+      .lost_line       (mem_wb_lost_line)
   );
 
   wf_mem_rd u_rd (

@@ -1,11 +1,12 @@
 // Memory interface assertions: AXI handshakes, outstanding limits, per-line ordering, drops,
-// queue overflow
+// queue overflow, MD write retries
 module wf_mem_if_chk
   import wf_pkg::*;
   import wf_mem_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic md,
 
     input logic         trk_mem_rd_valid,
     input mem_rd_req_t  trk_mem_rd,
@@ -52,6 +53,7 @@ module wf_mem_if_chk
     input logic                   axi_home_bvalid,
     input logic                   home_axi_bready,
     input logic [   AXI_ID_W-1:0] axi_home_bid,
+    input logic [            1:0] axi_home_bresp,
 
     // Internal state
     input logic         run,
@@ -75,6 +77,7 @@ module wf_mem_if_chk
     input logic         merge_push,
     input logic         merge_room,
     input pwt_vec_t     pwt_md_entry,
+    input pwt_vec_t     pwt_wb_valid,
     input pwt_vec_t     pwt_queued_data,
     input pwt_vec_t     pwt_has_wq,
     input logic         pwt_wq_take,
@@ -103,6 +106,13 @@ module wf_mem_if_chk
   logic            [AXI_IDS-1:0] aw_busy_q;
   line_addr_t                    aw_line_q            [    AXI_IDS];
   logic                          w_second_q;
+  logic            [AXI_IDS-1:0] aw_single_q;
+  logic            [AXI_IDS-1:0] aw_resend_q;
+  logic            [AXI_IDS-1:0] retry_owed_q;
+  logic            [AXI_IDS-1:0] freed_since_q;
+  logic [AXI_AWUSER_W-1:0]       aw_user_q            [    AXI_IDS];
+  logic                          b_err;
+  logic                          b_sole_record;
 
   longint unsigned               cycle_q;
   longint unsigned               pwt_birth_q          [PWT_ENTRIES];
@@ -238,6 +248,57 @@ module wf_mem_if_chk
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> aw_busy_q[axi_home_bid]);
+
+  // MD retries. A write that memory's metadata depends on alone is a metadata-only write, one
+  // carrying a writeback, or a data write whose AWUSER state is I. After an error response it
+  // is sent again exactly once, as one beat with its address and AWUSER, and its entry stays
+  // until then. No other write goes to AW twice without its entry being freed in between.
+  // AWUSER bits 17:16 hold the state.
+  assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
+  assign b_sole_record = aw_single_q[axi_home_bid] || pwt_wb_valid[PWT_IDX_W'(axi_home_bid)]
+      || (aw_user_q[axi_home_bid][17:16] == 2'(DIR_I));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_single_q   <= '0;
+      aw_resend_q   <= '0;
+      retry_owed_q  <= '0;
+      freed_since_q <= '1;
+    end else begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        if (pwt_state[e] == PWT_FREE) begin
+          freed_since_q[e] <= 1'b1;
+        end
+      end
+      if (aw_fire) begin
+        aw_single_q[home_axi_awid]   <= (home_axi_awlen == 8'd0);
+        aw_resend_q[home_axi_awid]   <= retry_owed_q[home_axi_awid];
+        retry_owed_q[home_axi_awid]  <= 1'b0;
+        freed_since_q[home_axi_awid] <= 1'b0;
+        aw_user_q[home_axi_awid]     <= home_axi_awuser;
+      end
+      if (b_fire) begin
+        retry_owed_q[axi_home_bid] <= md && b_err && !aw_resend_q[axi_home_bid] && b_sole_record;
+      end
+    end
+  end
+
+  a_retry_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && retry_owed_q[home_axi_awid] |->
+      home_axi_awlen == 8'd0 && aw_line == aw_line_q[home_axi_awid] &&
+      home_axi_awuser == aw_user_q[home_axi_awid]);
+
+  a_resend_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && !freed_since_q[home_axi_awid]
+      |-> retry_owed_q[home_axi_awid]);
+
+  generate
+    for (genvar e = 0; e < PWT_ENTRIES; e++) begin : g_retry_kept
+      a_retry_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retry_owed_q[e] |-> pwt_state[e] != PWT_FREE);
+    end
+  endgenerate
 
   // Birth of every pending-write entry and acceptance of every read, in cycles
   always_ff @(posedge clk or negedge rst_n) begin
@@ -454,6 +515,8 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .axi_home_bvalid      (axi_home_bvalid),
     .home_axi_bready      (home_axi_bready),
     .axi_home_bid         (axi_home_bid),
+    .axi_home_bresp       (axi_home_bresp),
+    .md                   (VARIANT == VAR_MD),
     .run                  (run_q),
     .rd_is_free           (u_rd.is_free),
     .rd_fire              (u_rd.rd_fire),
@@ -475,6 +538,7 @@ bind wf_mem_if wf_mem_if_chk u_wf_mem_if_chk (
     .merge_push           (merge_push),
     .merge_room           (merge_room),
     .pwt_md_entry         (u_pwt.md_entry_q),
+    .pwt_wb_valid         (u_pwt.wb_valid_q),
     .pwt_queued_data      (u_pwt.is_queued & ~u_pwt.meta_only_q),
     .pwt_has_wq           (u_pwt.has_wq_q),
     .pwt_wq_take          (u_pwt.wq_take),

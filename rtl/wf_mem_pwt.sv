@@ -5,10 +5,12 @@
 // combines into the line's queued write, takes over its placeholder, or waits behind its issued
 // write. Entries that are free to go to AW are marked one cycle ahead, and one of them is picked
 // into a register in front of the AW register. An MD metadata writeback is a write without a
-// slot: it is sent as one beat, hands its metadata to a queued write of its line, and is sent
-// once more after an error response. The byte enables of the write queue are kept twice, and a
-// write whose two copies differ at its W read is sent poisoned. In MD the AWUSER word of each
-// entry is SECDED-checked in a stage between the pick and the AW register.
+// slot: it is sent as one beat and hands its metadata to a queued write of its line. An MD write
+// that is memory's only record of its line's state (one carrying a writeback, or a data write that
+// leaves the line in I) is sent once more after an error response, as a metadata-only beat, since
+// its data has left the slot. The byte enables of the write queue are kept twice, and a write
+// whose two copies differ at its W read is sent poisoned. In MD the AWUSER word of each entry is
+// SECDED-checked in a stage between the pick and the AW register.
 module wf_mem_pwt
   import wf_pkg::*;
   import wf_mem_pkg::*;
@@ -104,7 +106,11 @@ module wf_mem_pwt
 
     output logic       b_err_valid,
     output line_addr_t b_err_line,
-    output err_evt_t   meta_err
+    output err_evt_t   meta_err,
+
+    // MD data write without a writeback that failed again on its retry
+    output logic       lost_valid,
+    output line_addr_t lost_line
 );
 
 
@@ -142,6 +148,7 @@ module wf_mem_pwt
   pwt_vec_t                     md_entry_q;
   pwt_vec_t                     wb_valid_q;
   pwt_vec_t                     retried_q;
+  pwt_vec_t                     leaves_i_q;
   pwt_vec_t                     reissue_q;
   md_wb_idx_t                   wb_idx_q          [   PWT_ENTRIES];
   logic                         aw_meta_only_q;
@@ -203,6 +210,8 @@ module wf_mem_pwt
   md_wb_done_t                  md_done_q;
   logic                         md_merged_valid_q;
   md_wb_idx_t                   md_merged_idx_q;
+  logic                         lost_valid_q;
+  line_addr_t                   lost_line_q;
 
   // Write stage between acceptance and the table
   logic                         md_in;
@@ -223,6 +232,8 @@ module wf_mem_pwt
   line_addr_t                   in_line;
   logic        [    META_W-1:0] in_meta;
   logic                         in_meta_bad;
+  dir_state_e                   in_state;
+  logic                         in_leaves_i;
 
   logic                         hold_in;
   logic                         cancel_in;
@@ -298,6 +309,8 @@ module wf_mem_pwt
   assign in_line = st_line_q;
   assign in_meta = st_md_q ? st_md_meta_q : st_wr_meta;
   assign in_meta_bad = st_wr_q && st_wr_meta_bad;
+  assign in_state = dir_state_e'(in_meta[META_DATA_W-1-:$bits(dir_state_e)]);
+  assign in_leaves_i = HAS_MD && st_wr_q && (in_state == DIR_I);
 
   // A queued entry that the staged write may combine with does not go to AW this cycle
   assign st_block = in_fire ? st_match_q : '0;
@@ -394,8 +407,9 @@ module wf_mem_pwt
       && (32'(b_idx) < ENTRIES) && is_issued[b_idx] && !reissue_q[b_idx];
   assign b_err = (b_resp_q == AXI_RESP_SLVERR) || (b_resp_q == AXI_RESP_DECERR);
 
-  // A failed metadata-only writeback is sent once more and keeps holding its line's reads
-  assign b_retry = HAS_MD && b_hit && b_err && meta_only_q[b_idx] && wb_valid_q[b_idx]
+  // A failed write that memory's metadata depends on alone is sent once more and keeps holding
+  // its line's reads and later writes until the retry's B
+  assign b_retry = HAS_MD && b_hit && b_err && (wb_valid_q[b_idx] || leaves_i_q[b_idx])
       && !retried_q[b_idx];
   assign b_free = b_hit && !b_retry;
   assign free_b = b_free ? (pwt_vec_t'(1) << b_idx) : '0;
@@ -545,12 +559,14 @@ module wf_mem_pwt
   end
 
   // Writeback flags: a tracker write that meets a queued metadata-only write gives it a slot,
-  // and a writeback that meets a queued write takes the entry over from an older writeback
+  // and a writeback that meets a queued write takes the entry over from an older writeback. The
+  // newest data write decides whether the line leaves in I. A retry goes out without data.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_only_q <= '0;
       md_entry_q  <= '0;
       wb_valid_q  <= '0;
+      leaves_i_q  <= '0;
       retried_q   <= '0;
       reissue_q   <= '0;
       has_wq_q    <= '0;
@@ -560,16 +576,19 @@ module wf_mem_pwt
           meta_only_q[e] <= st_md_q;
           md_entry_q[e]  <= st_md_q;
           wb_valid_q[e]  <= st_md_q;
+          leaves_i_q[e]  <= in_leaves_i;
           retried_q[e]   <= 1'b0;
         end else if (combine_vec[e]) begin
           if (st_wr_q) begin
             meta_only_q[e] <= 1'b0;
+            leaves_i_q[e]  <= in_leaves_i;
           end
           if (st_md_q) begin
             wb_valid_q[e] <= 1'b1;
           end
         end else if (retry_b[e]) begin
-          retried_q[e] <= 1'b1;
+          meta_only_q[e] <= 1'b1;
+          retried_q[e]   <= 1'b1;
         end
         if (retry_b[e]) begin
           reissue_q[e] <= 1'b1;
@@ -742,6 +761,24 @@ module wf_mem_pwt
   assign md_done = md_done_q;
   assign md_merged_valid = md_merged_valid_q;
   assign md_merged_idx = md_merged_idx_q;
+
+  // A write with a writeback reports its failure through the writeback's entry instead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_valid_q <= 1'b0;
+    end else begin
+      lost_valid_q <= HAS_MD && b_free && b_err && leaves_i_q[b_idx] && !wb_valid_q[b_idx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_hit) begin
+      lost_line_q <= line_q[b_idx];
+    end
+  end
+
+  assign lost_valid = lost_valid_q;
+  assign lost_line = lost_line_q;
 
   assign merge_push = wr_combine && st_wr_q && !meta_only_q[wr_queued_idx];
   assign merge_op = '{

@@ -66,6 +66,9 @@ module tb_wf_md;
   logic                            trk_mem_wr_valid;
   mem_wr_req_t                     trk_mem_wr;
   err_evt_t                        mem_ras_err;
+  err_evt_t                        mem_wr_ras_err;
+  logic                            mem_wb_lost_valid;
+  line_addr_t                      mem_wb_lost_line;
   perf_vec_t                       mem_perf;
 
   logic                            arvalid;
@@ -139,6 +142,8 @@ module tb_wf_md;
       .mem_wb_done          (mem_wb_done),
       .mem_wb_merged_valid  (mem_wb_merged_valid),
       .mem_wb_merged_idx    (mem_wb_merged_idx),
+      .mem_wb_lost_valid    (mem_wb_lost_valid),
+      .mem_wb_lost_line     (mem_wb_lost_line),
       .wb_trk_kill_valid    (wb_trk_kill_valid),
       .wb_trk_kill_line     (wb_trk_kill_line),
       .cfg                  (cfg),
@@ -188,6 +193,8 @@ module tb_wf_md;
       .mem_wb_done          (mem_wb_done),
       .mem_wb_merged_valid  (mem_wb_merged_valid),
       .mem_wb_merged_idx    (mem_wb_merged_idx),
+      .mem_wb_lost_valid    (mem_wb_lost_valid),
+      .mem_wb_lost_line     (mem_wb_lost_line),
       .evc_mem_hold_valid   (1'b0),
       .evc_mem_hold_line    ('0),
       .evc_mem_cancel_valid (1'b0),
@@ -236,6 +243,7 @@ module tb_wf_md;
       .axi_home_bid         (bid),
       .axi_home_bresp       (bresp),
       .mem_ras_err          (mem_ras_err),
+      .mem_wr_ras_err       (mem_wr_ras_err),
       .mem_perf             (mem_perf)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -450,6 +458,14 @@ module tb_wf_md;
     agent_vec_t me;
     me = agent_vec_t'(1) << agent;
     e  = '{next_state: DIR_E, next_vec: me, fwd: 0, fwd_tgt: '0, inv_vec: '0, unknown: unknown};
+    // A Victim removes a listed agent, and the line leaves in I with its last holder. Holders
+    // unknown, it is decided as from I and is stale.
+    if (op inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY}) begin
+      e.next_state = unknown ? DIR_I : prev.state;
+      e.next_vec   = unknown ? '0 : prev.vec & ~me;
+      if (e.next_vec == '0) e.next_state = DIR_I;
+      return e;
+    end
     if (unknown) return e;
     // I/O reads leave the state alone and forward once to an owner
     if (op == REQ_IO_READ) begin
@@ -541,6 +557,7 @@ module tb_wf_md;
   int unsigned     res_count = 0;
   int unsigned     meta_err_count = 0;
   int unsigned     ce_count = 0;
+  int unsigned     axi_wr_err_count = 0;
   line_addr_t      meta_err_lines        [          $];
   longint unsigned meta_err_cycles       [          $];
   err_evt_t        meta_sources          [          4];
@@ -711,6 +728,7 @@ module tb_wf_md;
         end
       end
       if (dir_ras_err.hit[ERR_DIR_CE]) ce_count++;
+      if (mem_wr_ras_err.hit[ERR_AXI_WR]) axi_wr_err_count++;
       if (dir_meta_ras_err.hit != '0) begin
         state_err_count++;
         state_err_last = dir_meta_ras_err;
@@ -944,6 +962,7 @@ module tb_wf_md;
     write_latency = 20;
     meta_err_count = 0;
     ce_count = 0;
+    axi_wr_err_count = 0;
     state_err_count = 0;
     wait_err_count = 0;
     reissue_count = 0;
@@ -1327,6 +1346,54 @@ module tb_wf_md;
     check(data_meta_checked == 1 && data_meta_wrong == 0,
           "a data write carries its transaction's committed state on AWUSER");
     check(mem_meta_of(line) == meta_code(DIR_S, 16'h0220), "memory holds S{5, 9} after the write");
+  endtask
+
+  // A dirty Victim's data write leaves its line in I and is memory's only record of that. An error
+  // response sends it once more as a metadata-only write, and a second one puts the line in the
+  // holders-unknown table. The memory keeps its old metadata on an error response.
+  task automatic test_data_write_retry();
+    dir_result_t res;
+    trk_id_t id;
+    bit ok;
+    line_addr_t line;
+    reset_all();
+
+    for (int unsigned fails = 1; fails <= 2; fails++) begin
+      line = line_in_set(32 + fails, 0);
+      mem_meta[line] = meta_code(DIR_E, 16'h0020);
+      ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+      issue(REQ_VICTIM_DIRTY, 5, line, 1'b0, id);
+      wait_result(id, 2000, ok);
+      check(ok && results[id].mem_write && results[id].next_state == DIR_I, $sformatf(
+            "line %h: the owner's dirty Victim writes the line and leaves it in I", line));
+      bresp_err_left[line] = fails;
+      wr_q.push_back('{trk_id: id, line_addr: line, be: '1, meta_valid: 1'b0, meta_only: 1'b0,
+                     meta: '0});
+      while (wr_q.size() != 0 || u_mem.u_pwt.pend_cnt_q != 0) @(negedge clk);
+      quiesce();
+      check(count_of(aw_meta_count, line) == 1, $sformatf(
+            "%0d failures: the data write is sent once more without data, saw %0d", fails,
+            count_of(aw_meta_count, line)));
+      check(axi_wr_err_count == fails, $sformatf(
+            "%0d failures: %0d write errors logged", fails, axi_wr_err_count));
+      if (fails == 1) begin
+        check(mem_meta_of(line) == meta_code(DIR_I, '0), "the retry leaves I in memory");
+        check(meta_err_count == 0, "a data write that succeeds on retry logs no metadata error");
+        lookup(REQ_READ_SHARED, 9, line, 1'b1, res);
+        check(!res.holders_unknown && res.prev_state == DIR_I,
+              "the next miss decides from the retried I");
+      end else begin
+        check(mem_meta_of(line) == meta_code(DIR_E, 16'h0020), "memory kept the owner");
+        check(meta_err_count == 1 && meta_err_lines[0] == line,
+              "a data write failing twice logs its line as a metadata error");
+        expect_unknown[line] = 1;
+        lookup(REQ_READ_SHARED, 9, line, 1'b1, res);
+        check(res.holders_unknown && res.invwb_vec == '1,
+              "the next miss of a line whose data write failed twice sends InvWb to all");
+      end
+      quiesce();
+      axi_wr_err_count = 0;
+    end
   endtask
 
   task automatic test_meta_errors();
@@ -2201,6 +2268,7 @@ module tb_wf_md;
     test_retry_and_unknown();
     test_overflow();
     test_data_write_meta();
+    test_data_write_retry();
     test_meta_errors();
     test_inject_meta();
     test_meta_same_cycle();
