@@ -77,12 +77,15 @@ marked planned is not written yet, and the entry says what it must show.
        writeback leaves stale state in memory.
      - S
      - RRESP errors and uncorrectable metadata on a state-supplying read take the broadcast
-       flow. A failed metadata write is retried once and then its line is held as
-       holders-unknown. BRESP is logged.
-     - ``md`` (RRESP error, corrected and uncorrectable metadata, a writeback failing once
-       and twice), ``axi_read_error__md``, ``md_meta_read_error__md`` (line read and
-       metadata-only reads of an Upgrade and a Victim), ``md_meta_ecc__md``,
-       ``md_meta_write_error__md``
+       flow. A failed write that is memory's only record of its line's state (a metadata
+       writeback, or the data write of a dirty Victim, an atomic or an I/O write, which
+       leaves the line in I) is sent once more as a metadata-only write, and then its line
+       is held as holders-unknown. BRESP is logged.
+     - ``md`` (RRESP error, corrected and uncorrectable metadata, a writeback and a dirty
+       Victim's data write each failing once and twice), ``axi_read_error__md``,
+       ``md_meta_read_error__md`` (line read and metadata-only reads of an Upgrade and a
+       Victim), ``md_meta_ecc__md``, ``md_meta_write_error__md``, ``md_bresp_victim__md``,
+       ``md_bresp_atomic__md``, ``md_bresp_io_write__md``
    * - 7
      - Reset in mid-traffic: MD metadata names owners that are gone and a forward hangs, and
        AXI or fabric responses from before the reset match entries allocated after it.

@@ -988,11 +988,20 @@ Ordering on AXI:
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged
-once per read as ERR_AXI_RD. A B with an error is logged as ERR_AXI_WR and the write counts as
-done. In MD, a read error on a read that supplies the directory state, or metadata with an
-uncorrectable error, takes the broadcast flow described under errors. A metadata write that gets
-an error is retried once and, if it fails again, logged as ERR_META and its line is entered in
-the holders-unknown table.
+once per read as ERR_AXI_RD. Every B with an error is logged as ERR_AXI_WR, and in SF the write
+then counts as done. In MD, a read error on a read that supplies the directory state, or metadata
+with an uncorrectable error, takes the broadcast flow described under errors.
+
+In MD a write that is memory's only record of its line's state is sent once more after an error
+response. These are the metadata-only writebacks, data writes that carry a writeback, and data
+writes whose AWUSER state is I (a dirty Victim from the owner, an atomic, an I/O write). The
+second send has the ID, address and AWUSER of the first, with AWLEN 0 and one beat of zero
+strobes, because the data has left the slot. It restores the metadata only, and whether the data
+reached memory is left to the ERR_AXI_WR log. The write keeps its pending-write entry until the
+second B, so reads and later writes of the line wait for that B. If the second send fails as
+well, it is logged as ERR_AXI_WR again, the line is logged as ERR_META and it is entered in the
+holders-unknown table. Other MD data writes count as done after an error, because their line's
+directory-cache entry is dirty and is written back when it is evicted.
 
 Table sizes
 ~~~~~~~~~~~
@@ -1107,8 +1116,10 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
    * - Transaction that leaves the line in I and writes it (VictimDirty from the owner, an
        atomic, an I/O write)
      - Only its data write, with I on AWUSER
-   * - Metadata-only write answered with SLVERR or DECERR
-     - Sent once more. Reads of the line keep waiting until that B
+   * - Metadata-only write, data write carrying a writeback, or data write with I on AWUSER,
+       answered with SLVERR or DECERR
+     - Sent once more as a metadata-only write with the same AWUSER. Reads and writes of the
+       line keep waiting until that B
    * - Data write
      - AWUSER holds the line's state as committed by the transaction that writes it
 
@@ -1117,15 +1128,17 @@ the 64 data writes. A lookup of a line with a writeback in flight takes its stat
 writeback and does not wait for the B.
 
 The slice loses track of a line's holders when its state-supplying read has an RRESP error or
-uncorrectable metadata, or when a metadata-only write fails twice. The first two are handled
+uncorrectable metadata, or when a write that is retried fails twice. The first two are handled
 at once by the broadcast flow (see `Errors and poison`_). A line whose write failed twice is
 kept in a holders-unknown table of 8 lines until its next lookup, which broadcasts. A ninth such
 line sets a sticky overflow flag, and from then until reset every directory-cache miss
 broadcasts. Each of these is logged as ERR_META, and the overflow once more when it is set.
 
-A data write answered with an error is logged as ERR_AXI_WR and not sent again. When its
-transaction left the line in I, that write was the only record of the new state, so memory may
-keep the line's older state.
+A data write with I on AWUSER is the only record of its line's new state, since its transaction
+left nothing in the directory cache or the writeback queue. After an error response memory may
+still hold the line's older state, so the write is sent again as a metadata-only write, like a
+metadata writeback. Other data writes answered with an error are logged as ERR_AXI_WR and not
+sent again.
 
 Commit points
 -------------
@@ -1411,7 +1424,7 @@ Error classes (``err_class_e``) and what a log holds:
    * - 7
      - ERR_META
      - MD only: an uncorrectable metadata word or a read error on a state-supplying read, a
-       metadata write failing twice, or an overflow of the holders-unknown table
+       retried write failing twice, or an overflow of the holders-unknown table
      - Line, requester or 31
 
 Logs. The first error of a class after a clear sets VALID and stores its line address and
@@ -1471,7 +1484,7 @@ reports them as separate sources. The sources are numbered as follows.
      - ERR_BUF_PAR of a read for a memory write or for the atomics unit
    * - 13
      - MD directory-cache writeback
-     - ERR_META of a metadata write that failed twice, with its line and agent 31
+     - ERR_META of a retried write that failed twice, with its line and agent 31
    * - 14
      - MD holders-unknown table
      - ERR_META of the table's overflow, with the line whose failed write set it and agent 31

@@ -716,6 +716,8 @@ lines per 100 cycles. Until the data write is taken, memory still holds the
 line's older state, and no lookup can read it: the line's later requests
 wait in its chain until this transaction completes, which is after the
 memory interface holds the write, and their reads then wait for its B.
+Because this write is then memory's only record that the line is in I, it
+is sent again if it gets an error response (see `Uncorrectable errors`_).
 
 Every data write carries the line's directory state on AWUSER, as set at
 the D3 of the transaction that writes it. When a data write and a metadata
@@ -843,15 +845,28 @@ answers and for any dirty data to be held. A dirty Victim is not pulled in
 this case, because R answers the InvWb from its victim buffer with the
 dirty line, which is written back like any other dirty answer.
 
-In MD, a metadata-only writeback that gets an error response is sent once
-more, and reads of the line stay held until the retry's B. A writeback
-that rode on a data write is not sent again, because its data has left the
-slot. If the retry fails too, or the combined write failed, the line enters
+In MD, a write that is memory's only record of its line's state is sent
+once more after an error response. That covers a metadata-only writeback,
+a data write that carries a writeback, and the data write of a transaction
+that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O
+write). A data write's data has left its slot by then, so the second send
+is a metadata-only write of the same word. Reads and later writes of the
+line stay held until the retry's B. If the retry fails too, the line enters
 a holders-unknown table of 8 entries outside the writeback queue, compared
 by every lookup in D1. The entry is removed when a lookup of the line
 passes D3. If the table is full, a sticky overflow flag is set instead, and
 from then until reset every directory-cache miss treats its holders as
-unknown. Both events are logged.
+unknown. Both events are logged. Any other MD data write is not sent again,
+because the directory cache still holds the line's entry dirty and writes
+it back when the entry is evicted.
+
+For example, agent 1 holds A in M, and A's entry has been written back as
+E(1). Agent 1's VICTIM_DIRTY misses in the directory cache, the home pulls
+the data and writes A with I on AWUSER. Memory answers SLVERR and keeps
+E(1). The home sends a one-beat write of I for A, and agent 2's READ_SHARED
+of A, which arrives meanwhile, waits for that write's B, reads I and is
+granted E from memory. Had the write not been sent again, agent 2 would
+have found E(1) and been forwarded to agent 1, which no longer holds A.
 
 Worked examples
 ---------------

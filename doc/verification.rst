@@ -33,9 +33,10 @@ Testbench
      - The fabric: the four channels with credits, the retry path, random delays, reordering
        where the channel allows it and backpressure
    * - ``wf_tb_axi_mem.sv``
-     - An AXI4 memory with random latency, backpressure, read errors and the metadata on the user
-       bits in MD. A test can set the latency of the next read of a line, and hold the B of
-       every metadata-only write until it releases the write's line
+     - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
+       on the user bits in MD. A test can set the latency of the next read of a line, hold the B
+       of every metadata-only write until it releases the write's line, and have a line's
+       failing writes keep its older metadata
    * - ``wf_tb_apb.sv``
      - The APB requester
    * - ``wf_tb_ref_model.sv``
@@ -233,6 +234,14 @@ from random values.
        word (S, E of another agent, uncorrectable or corrected, RRESP error, stale) replays into
        the same way and decides from memory's state. A stream costs one directory pass per line,
        and no COMP_DATA leaves before its read's last R beat
+   * - MD write errors
+     - ``md_meta_write_error``, ``md_bresp_victim``, ``md_bresp_atomic``,
+       ``md_bresp_io_write`` (MD only)
+     - A metadata writeback, and the data write of a dirty Victim, an atomic or an I/O write,
+       that fails once is sent again as one metadata-only beat, and memory then holds the
+       reference model's state. One that fails twice is not sent a third time, its line is
+       logged as ERR_META and its next miss broadcasts. The memory keeps the older metadata on
+       the failed data writes, and the line's next reader gets E with the last written data
 
 ``random_rw_mix`` sends reads (ReadShared, ReadUnique and I/O reads) and dirty Victims of six
 lines with no gap between requests, so that a read often arrives while a write of its line is

@@ -119,6 +119,8 @@ module wf_tb_axi_mem
   bit  berr_lines[line_addr_t];
   // further error responses for a line in berr_lines before it is cleared
   int  berr_repeat[line_addr_t];
+  // lines whose writes keep the older metadata when they get an error response (data is written)
+  bit  berr_keep_meta[line_addr_t];
 
   // Timing set by a test: the latency of the next read of a line, and B of every metadata-only
   // write held back until the test releases it
@@ -206,13 +208,24 @@ module wf_tb_axi_mem
         poison_store[aw.line_addr][beat] = w0.poison;
       end
     end
+    b.resp = AXI_RESP_OKAY;
+    if (berr_lines.exists(aw.line_addr)) begin
+      b.resp = AXI_RESP_SLVERR;
+      if (berr_repeat.exists(aw.line_addr) && berr_repeat[aw.line_addr] > 0)
+        berr_repeat[aw.line_addr]--;
+      else berr_lines.delete(aw.line_addr);
+    end else if (knob_axi_berr_pct > 0 && $urandom_range(99) < knob_axi_berr_pct) begin
+      b.resp = AXI_RESP_SLVERR;
+    end
+
     mem_store[aw.line_addr] = data;
-    meta_store[aw.line_addr] = aw.user;
+    if (b.resp == AXI_RESP_OKAY || !berr_keep_meta.exists(aw.line_addr))
+      meta_store[aw.line_addr] = aw.user;
     if (old_lines.exists(aw.line_addr)) old_lines[aw.line_addr].applied = 1;
     for (int i = 0; i < reads.size(); i++) begin
       if (reads[i].line_addr != aw.line_addr || !reads[i].take_new) continue;
       reads[i].data = data;
-      reads[i].meta = aw.user;
+      reads[i].meta = meta_of(aw.line_addr);
       reads[i].poison = poison_of(aw.line_addr);
       reads[i].take_new = 0;
     end
@@ -225,16 +238,7 @@ module wf_tb_axi_mem
     b.id = aw.id;
     b.line_addr = aw.line_addr;
     b.ready = tb_cycle + ((knob_axi_b_lat > 0) ? longint'(knob_axi_b_lat) : latency() / 2 + 1);
-    b.resp = AXI_RESP_OKAY;
     b.held = b_hold_meta && aw.beats == 1;
-    if (berr_lines.exists(aw.line_addr)) begin
-      b.resp = AXI_RESP_SLVERR;
-      if (berr_repeat.exists(aw.line_addr) && berr_repeat[aw.line_addr] > 0)
-        berr_repeat[aw.line_addr]--;
-      else berr_lines.delete(aw.line_addr);
-    end else if (knob_axi_berr_pct > 0 && $urandom_range(99) < knob_axi_berr_pct) begin
-      b.resp = AXI_RESP_SLVERR;
-    end
     bs.push_back(b);
   endfunction
 

@@ -223,6 +223,10 @@ module wf_tb_md_tests
     return aw_meta.exists(l) ? aw_meta[l] : 0;
   endfunction
 
+  function automatic int data_writes(line_addr_t l);
+    return aw_data.exists(l) ? aw_data[l] : 0;
+  endfunction
+
   function automatic int invwb_of(line_addr_t l);
     return invwb_lines.exists(l) ? invwb_lines[l] : 0;
   endfunction
@@ -285,6 +289,12 @@ module wf_tb_md_tests
   task automatic expect_count(err_class_e cls, int count, string what);
     expect_reg(reg_err(int'(cls), 3), 32'(count), 32'h0000_FFFF, $sformatf(
                "%s %s ERR_COUNT", what, cls.name()));
+  endtask
+
+  task automatic err_count(err_class_e cls, output int count);
+    logic [31:0] data;
+    reg_read(reg_err(int'(cls), 3), data);
+    count = int'(data[15:0]);
   endtask
 
   // A logged error of a class whose agent field may be the requester or the home
@@ -993,6 +1003,123 @@ module wf_tb_md_tests
     expect_count(ERR_META, 0, "after reset");
   endtask
 
+  // A data write that leaves its line in I (kind victim, atomic or io_write) gets an error
+  // response, once and then twice, while the memory keeps the line's older metadata E(1). Once,
+  // the write is sent again as a metadata-only write and memory holds the reference model's I.
+  // Twice, it is not sent a third time, the line is logged as ERR_META and its next miss
+  // broadcasts. The line's next reader is granted E from memory with the last written data.
+  task automatic t_bresp_sole_write(string kind, output string reason);
+    int idx;
+    int first;
+    int next_k;
+    int word;
+    int prior;
+    int data_before;
+    int meta_before;
+    int wr_err_before;
+    int meta_err_before;
+    int wr_err_after;
+    int meta_err_after;
+    string what;
+    line_addr_t l;
+    line_addr_t logged[$];
+    logic [63:0] stored;
+    logic [META_W-1:0] old_meta;
+    dir_state_e state;
+    agent_vec_t vec;
+    reason = "";
+    next_k = 100;
+    for (int fails = 1; fails <= 2; fails++) begin
+      what = $sformatf("%s with %0d error responses", kind, fails);
+      l = make_md_line(500 + fails, 0);
+
+      // agent 1 holds the line Modified, and its directory-cache entry is written back
+      stored = 64'h0BAD_F00D_0000_0000 + 64'(fails);
+      do_req(1, REQ_READ_UNIQUE, l, idx);
+      tb_top.u_tests.u_ext.store_word(1, l, stored, word);
+      evict_line(l, next_k);
+      wait_idle();
+      tb_top.wait_axi_quiet();
+      tb_top.u_mon.model.dir_of(l, state, vec);
+      old_meta = meta_encode(state, vec);
+      tb_check(state == DIR_E && vec == agent_vec_t'(1) << 1 && meta_store.exists(l) &&
+               meta_store[l] == old_meta, $sformatf(
+               "%s: memory metadata of line %h is %h before the write, expected E(1) %h", what,
+               l, meta_store.exists(l) ? meta_store[l] : '0, old_meta));
+
+      tb_top.u_mem.berr_lines[l] = 1;
+      tb_top.u_mem.berr_repeat[l] = fails - 1;
+      tb_top.u_mem.berr_keep_meta[l] = 1;
+      data_before = data_writes(l);
+      meta_before = meta_writes(l);
+      err_count(ERR_AXI_WR, wr_err_before);
+      err_count(ERR_META, meta_err_before);
+
+      first = req_log.size();
+      case (kind)
+        "victim": begin
+          push_cmd(1, CMD_EVICT, l, tb_cycle);
+          wait_idle();
+          idx = last_rec(1, l, REQ_VICTIM_DIRTY, first);
+          tb_check(idx >= 0 && req_log[idx].done, $sformatf("%s: dirty Victim not answered", what));
+        end
+        "atomic": begin
+          tb_top.u_tests.u_ext.do_atomic(2, l, ATM_ADD, word, 64'h1, '0, idx);
+          tb_check(req_log[idx].have_old && req_log[idx].expected_old == stored &&
+                   !req_log[idx].poison, $sformatf(
+                   "%s: old word %h poison %0d, stored %h", what, req_log[idx].expected_old,
+                   req_log[idx].poison, stored));
+        end
+        default: begin
+          tb_top.u_tests.u_ext.io_req(IO_AGENT_BASE, REQ_IO_WRITE, l,
+                                      tb_top.u_tests.u_ext.random_line(), '1, '0, idx);
+        end
+      endcase
+      wait_idle();
+      tb_top.wait_axi_quiet();
+      wait_cycles(10);
+      tb_check(copy_of(1, l) == GS_I, $sformatf("%s: agent 1 kept a copy", what));
+
+      // exactly one more send, without data
+      tb_check(data_writes(l) - data_before == 1 && meta_writes(l) - meta_before == 1, $sformatf(
+               "%s: %0d data writes and %0d metadata-only writes of line %h, expected one of each",
+               what, data_writes(l) - data_before, meta_writes(l) - meta_before, l));
+      err_count(ERR_AXI_WR, wr_err_after);
+      err_count(ERR_META, meta_err_after);
+      tb_check(wr_err_after - wr_err_before == fails, $sformatf(
+               "%s: %0d ERR_AXI_WR logged", what, wr_err_after - wr_err_before));
+      tb_check(meta_err_after - meta_err_before == fails - 1, $sformatf(
+               "%s: %0d ERR_META logged", what, meta_err_after - meta_err_before));
+      tb_top.u_mon.model.dir_of(l, state, vec);
+      tb_check(state == DIR_I, $sformatf("%s: the reference model holds %s", what, state.name()));
+      if (fails == 1) begin
+        tb_check(meta_store[l] == meta_encode(state, vec), $sformatf(
+                 "%s: memory metadata %h, the reference model's state is %h", what, meta_store[l],
+                 meta_encode(state, vec)));
+      end else begin
+        tb_check(meta_store[l] == old_meta, $sformatf(
+                 "%s: memory metadata %h, expected the older %h kept", what, meta_store[l],
+                 old_meta));
+        logged.delete();
+        logged.push_back(l);
+        expect_logged(ERR_META, logged, what);
+      end
+
+      // the line's next reader
+      prior = invwb_of(l);
+      do_req(3, REQ_READ_SHARED, l, idx);
+      if (fails == 1) expect_no_broadcast(l, prior, what);
+      else expect_broadcast(l, prior, what);
+      expect_grant(idx, GS_E, HOME, 0, what);
+      tb_check(agent_data[3].exists(l) && agent_data[3][l] == golden_read(l), $sformatf(
+               "%s: reader holds %h, last written %h", what,
+               agent_data[3].exists(l) ? agent_data[3][l] : '0, golden_read(l)));
+      wait_idle();
+      tb_top.wait_axi_quiet();
+      tb_top.u_mem.berr_keep_meta.delete(l);
+    end
+  endtask
+
   // INJECT.META arms one uncorrectable word for the next read that returns directory state. The
   // reference model is told at the same write, and it expects the broadcast of the lookup that
   // decides from that word.
@@ -1573,7 +1700,8 @@ module wf_tb_md_tests
                         "md_stream_one_read", "md_meta_read_error", "md_meta_ecc",
                         "md_meta_write_error", "md_reset_enable", "target_ar_latency_miss",
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
-                        "random_md_mixed", "md_inject_meta", "md_early_ended_read"};
+                        "random_md_mixed", "md_inject_meta", "md_early_ended_read",
+                        "md_bresp_victim", "md_bresp_atomic", "md_bresp_io_write"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1670,6 +1798,9 @@ module wf_tb_md_tests
       "md_reset_enable": t_reset_enable(reason);
       "md_inject_meta": t_inject_meta(reason);
       "md_early_ended_read": t_early_ended_read(reason);
+      "md_bresp_victim": t_bresp_sole_write("victim", reason);
+      "md_bresp_atomic": t_bresp_sole_write("atomic", reason);
+      "md_bresp_io_write": t_bresp_sole_write("io_write", reason);
       "target_ar_latency_miss": t_target_ar_latency_miss(reason);
       "target_fwd_latency_miss": t_target_fwd_latency_miss(reason);
       "target_dat_busy_dirty": t_target_dat_busy_dirty(reason);

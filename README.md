@@ -117,6 +117,9 @@ tests of the directory-cache writeback and the metadata errors):
   metadata table's rows) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
+- A data write that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O
+  write) is the only record of that state in memory, so after an error response it is sent once
+  more as a metadata-only write, and a second failure puts its line in the holders-unknown table
 
 ## Using it
 
@@ -522,7 +525,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_evict_rate_mixed`: the clean eviction stream with a hit between every two misses keeps RSP 100% busy, but only 44 of the 59 hits accepted before the first retry are looked up as early as on an idle slice, and the worst is 57 cycles late (`make targets`). For the first 79 requests every hit is on time. Then 12 of the 16 eviction slots are held on average (peak 16), so most misses park, and each parked miss takes a second pass through D0, which has no spare pass while a request arrives every cycle, so each replay pushes later lookups back. Meeting the measure needs replays that do not take the arriving requests' D0 cycle, or eviction slots that free sooner.
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 45.2% and W 43.6% busy against 95% (0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle, `make targets`), and AXI and D0 (0.42 passes per cycle) are not the limit. The shared tracker entries in use and those claimed for grants add up to 103.7 of 104 on average, but only 33.7 are in use: about 70 are claimed by grants whose granted requests have not come back, and 782 Victims got RETRY_ACK against 301 CREDIT_GRANT. The testbench's fabric model keeps the agents' requests in one queue and sends the oldest that has a credit, so a granted request waits behind every newer request sent before it, and each of those is retried on arrival. A change that made a head that would be retried wait for any ready grant left the figure unchanged (43.5%) and was not kept. SF carries the same stimulus at 100% R and 97.1% W.
-- In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The retry and grant counters of `dv/tb/wf_tb_bw_counters.sv` count the retry classes 0 to 2 only, so the class of I/O reads is missing from the MEASURE lines (no window test sends I/O reads).
