@@ -118,6 +118,9 @@ tests of the directory-cache writeback and the metadata errors):
   metadata table's rows) and an EVICT count of dirty victims written back
 - Writeback queue of 64 dirty victims held until B, with one retry, a holders-unknown table of
   8 lines and a sticky overflow flag; metadata errors take the broadcast flow
+- A data write that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O
+  write) is the only record of that state in memory, so after an error response it is sent once
+  more as a metadata-only write, and a second failure puts its line in the holders-unknown table
 
 ## Using it
 
@@ -522,7 +525,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.0% and W 82.3% busy against 95% (0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and at that rate the read slots and the tracker entries run out. A read holds its slot for 108 cycles at 100-cycle memory (58.7 of 64 slots in use on average, all 64 in 12.7% of cycles), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). A Victim holds its tracker entry for 210 cycles and a read for 129 (58.9 and 34.8 entries for 0.280 and 0.270 accepted per cycle), so 95% would need about 107 of the 108 entries that caching agents may use, and grants claim 10.5 more on average (6.0 not yet resent and 4.5 resent and waiting at the home). In the 2,000-cycle window 268 Victims and 287 reads got RETRY_ACK against 267 and 285 CREDIT_GRANT, and D0 took 0.87 passes per cycle (1.58 per accepted request, so about 1.0 per cycle at the target rate). SF carries the same stimulus at 100% R and 97.4% W.
-- In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - The retry and grant counters of `dv/tb/wf_tb_bw_counters.sv` count the retry classes 0 to 2 only, so the class of I/O reads is missing from the MEASURE lines (no window test sends I/O reads).
