@@ -4,53 +4,56 @@ module wf_mem_order_fv
   import wf_pkg::*;
   import wf_mem_pkg::*;
 #(
-    parameter variant_e VARIANT = VAR_SF
+    parameter variant_e VARIANT = VAR_SF,
+    parameter bit       NARROW  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic        trk_mem_rd_valid,
-    input mem_rd_req_t trk_mem_rd,
-    input logic        trk_mem_drop_valid,
-    input trk_id_t     trk_mem_drop_id,
+    input trk_id_t     trk_mem_rd_id,
+    input line_addr_t  trk_mem_rd_line,
     input logic        trk_mem_wr_valid,
-    input mem_wr_req_t trk_mem_wr,
+    input trk_id_t     trk_mem_wr_id,
+    input line_addr_t  trk_mem_wr_line,
 
-    input logic        dir_mem_rd_valid_in,
-    input mem_rd_req_t dir_mem_rd,
-    input logic        dir_res_valid,
-    input dir_result_t dir_res,
-    input logic        wb_mem_wr_valid_in,
-    input mem_wr_req_t wb_mem_wr,
-    input md_wb_idx_t  wb_mem_wr_idx,
+    input logic       dir_mem_rd_valid_in,
+    input line_addr_t dir_mem_rd_line,
+    input logic       wb_mem_wr_valid_in,
+    input line_addr_t wb_mem_wr_line,
 
-    input logic        evc_mem_hold_valid_in,
-    input line_addr_t  evc_mem_hold_line,
-    input logic        evc_mem_cancel_valid_in,
-    input line_addr_t  evc_mem_cancel_line,
-    input logic        evc_mem_wr_valid_in,
-    input mem_wr_req_t evc_mem_wr,
+    input logic       evc_mem_hold_valid_in,
+    input line_addr_t evc_mem_hold_line,
+    input logic       evc_mem_cancel_valid_in,
+    input line_addr_t evc_mem_cancel_line,
+    input logic       evc_mem_wr_valid_in,
+    input trk_id_t    evc_mem_wr_id,
+    input line_addr_t evc_mem_wr_line,
 
-    input logic       buf_mem_wr_ready,
-    input logic       buf_mem_rd_ready,
-    input buf_rdata_t buf_mem_rdata,
-
-    input logic                   axi_home_arready,
-    input logic                   axi_home_rvalid,
-    input logic [   AXI_ID_W-1:0] axi_home_rid,
-    input logic [ AXI_DATA_W-1:0] axi_home_rdata,
-    input logic [            1:0] axi_home_rresp,
-    input logic                   axi_home_rlast,
-    input logic [AXI_RUSER_W-1:0] axi_home_ruser,
-    input logic                   axi_home_awready,
-    input logic                   axi_home_wready,
-    input logic                   axi_home_bvalid,
-    input logic [   AXI_ID_W-1:0] axi_home_bid,
-    input logic [            1:0] axi_home_bresp
+    input logic                axi_home_arready,
+    input logic                axi_home_awready,
+    input logic                axi_home_bvalid,
+    input logic [AXI_ID_W-1:0] axi_home_bid,
+    input logic [         1:0] axi_home_bresp
 );
 
   localparam bit IS_MD = (VARIANT == VAR_MD);
   localparam int unsigned ENTRIES = IS_MD ? PWT_ENTRIES_MD : PWT_ENTRIES_SF;
+
+  // Requests carry only what the ordering reads. Byte enables, metadata, drops, the data
+  // buffer and the R and W channels feed the data path, which is cut loose in the .sby, so they
+  // are tied off here.
+  mem_rd_req_t trk_mem_rd;
+  mem_rd_req_t dir_mem_rd;
+  mem_wr_req_t trk_mem_wr;
+  mem_wr_req_t wb_mem_wr;
+  mem_wr_req_t evc_mem_wr;
+
+  assign trk_mem_rd = '{trk_id: trk_mem_rd_id, line_addr: trk_mem_rd_line, spec: 1'b1, meta_only: 1'b0};
+  assign dir_mem_rd = '{trk_id: '0, line_addr: dir_mem_rd_line, spec: 1'b0, meta_only: 1'b1};
+  assign trk_mem_wr = '{trk_id: trk_mem_wr_id, line_addr: trk_mem_wr_line, be: '1, default: '0};
+  assign wb_mem_wr = '{line_addr: wb_mem_wr_line, meta_valid: 1'b1, meta_only: 1'b1, default: '0};
+  assign evc_mem_wr = '{trk_id: evc_mem_wr_id, line_addr: evc_mem_wr_line, be: '1, default: '0};
 
   // Each variant drives only its own ports, as wf_home does
   logic dir_mem_rd_valid;
@@ -90,8 +93,8 @@ module wf_mem_order_fv
       .trk_mem_rd_valid     (trk_mem_rd_valid),
       .trk_mem_rd           (trk_mem_rd),
       .mem_trk_rd_ready     (mem_trk_rd_ready),
-      .trk_mem_drop_valid   (trk_mem_drop_valid),
-      .trk_mem_drop_id      (trk_mem_drop_id),
+      .trk_mem_drop_valid   (1'b0),
+      .trk_mem_drop_id      ('0),
       .trk_mem_wr_valid     (trk_mem_wr_valid),
       .trk_mem_wr           (trk_mem_wr),
       .mem_trk_wr_ready     (mem_trk_wr_ready),
@@ -108,11 +111,11 @@ module wf_mem_order_fv
       .dir_mem_rd_valid     (dir_mem_rd_valid),
       .dir_mem_rd           (dir_mem_rd),
       .mem_dir_rd_ready     (mem_dir_rd_ready),
-      .dir_res_valid        (dir_res_valid),
-      .dir_res              (dir_res),
+      .dir_res_valid        (1'b0),
+      .dir_res              ('0),
       .wb_mem_wr_valid      (wb_mem_wr_valid),
       .wb_mem_wr            (wb_mem_wr),
-      .wb_mem_wr_idx        (wb_mem_wr_idx),
+      .wb_mem_wr_idx        ('0),
       .mem_wb_wr_ready      (mem_wb_wr_ready),
       .mem_wb_done_valid    (),
       .mem_wb_done          (),
@@ -127,11 +130,11 @@ module wf_mem_order_fv
       .mem_evc_wr_ready     (mem_evc_wr_ready),
       .mem_buf_wr_valid     (),
       .mem_buf_wr           (),
-      .buf_mem_wr_ready     (buf_mem_wr_ready),
+      .buf_mem_wr_ready     (1'b1),
       .mem_buf_rd_valid     (),
       .mem_buf_rd           (),
-      .buf_mem_rd_ready     (buf_mem_rd_ready),
-      .buf_mem_rdata        (buf_mem_rdata),
+      .buf_mem_rd_ready     (1'b1),
+      .buf_mem_rdata        ('0),
       .home_axi_arvalid     (home_axi_arvalid),
       .axi_home_arready     (axi_home_arready),
       .home_axi_arid        (home_axi_arid),
@@ -141,13 +144,13 @@ module wf_mem_order_fv
       .home_axi_arburst     (),
       .home_axi_arcache     (),
       .home_axi_arprot      (),
-      .axi_home_rvalid      (axi_home_rvalid),
+      .axi_home_rvalid      (1'b0),
       .home_axi_rready      (home_axi_rready),
-      .axi_home_rid         (axi_home_rid),
-      .axi_home_rdata       (axi_home_rdata),
-      .axi_home_rresp       (axi_home_rresp),
-      .axi_home_rlast       (axi_home_rlast),
-      .axi_home_ruser       (axi_home_ruser),
+      .axi_home_rid         ('0),
+      .axi_home_rdata       ('0),
+      .axi_home_rresp       ('0),
+      .axi_home_rlast       (1'b0),
+      .axi_home_ruser       ('0),
       .home_axi_awvalid     (home_axi_awvalid),
       .axi_home_awready     (axi_home_awready),
       .home_axi_awid        (home_axi_awid),
@@ -159,7 +162,7 @@ module wf_mem_order_fv
       .home_axi_awprot      (),
       .home_axi_awuser      (),
       .home_axi_wvalid      (),
-      .axi_home_wready      (axi_home_wready),
+      .axi_home_wready      (1'b1),
       .home_axi_wdata       (),
       .home_axi_wstrb       (),
       .home_axi_wlast       (),
@@ -370,7 +373,6 @@ module wf_mem_order_fv
   logic     read_q;
   pwt_vec_t block_q;
   logic     add_q;
-  logic     held_q;
   logic     read_new;
   logic     read_ar;
 
@@ -382,12 +384,10 @@ module wf_mem_order_fv
       read_q  <= 1'b0;
       block_q <= '0;
       add_q   <= 1'b0;
-      held_q  <= 1'b0;
     end else if (read_new) begin
       read_q  <= 1'b1;
       block_q <= live_next;
       add_q   <= wr_watch;
-      held_q  <= (live_next != '0) || wr_watch;
     end else begin
       if (read_ar && axi_home_arready) begin
         read_q <= 1'b0;
@@ -618,9 +618,57 @@ module wf_mem_order_fv
     end
   end
 
-  // Reached: a read held behind a write and then sent
+  // Reached: reads sent after being held behind a write or placeholder, after waiting on a
+  // named entry, after their placeholder was taken over by a write (SF), and after being held
+  // behind a metadata-only write that failed and is sent again (MD)
+  logic held_q;
+  logic waited_q;
+  logic took_q;
+  logic retried_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= 1'b0;
+      waited_q  <= 1'b0;
+      took_q    <= 1'b0;
+      retried_q <= 1'b0;
+    end else if (read_new) begin
+      held_q    <= (live_next != '0) || wr_watch;
+      waited_q  <= 1'b0;
+      took_q    <= 1'b0;
+      retried_q <= 1'b0;
+    end else if (read_q) begin
+      if (u_mem.u_rd.state_q[watch_slot] == RS_WAIT) begin
+        waited_q <= 1'b1;
+      end
+      if (take_q && block_q[hold_idx_q]) begin
+        took_q <= 1'b1;
+      end
+      if ((block_q & (retry_due_q | (aw_out_q & second_q))) != '0) begin
+        retried_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     c_held_sent : cover (read_ar && held_q);
+    c_wait_sent : cover (read_ar && waited_q);
+    if (IS_MD) begin
+      c_retry_sent : cover (read_ar && retried_q);
+    end else begin
+      c_take_sent : cover (read_ar && took_q);
+    end
+  end
+
+  // The cover tasks send every request to one line and watch slot 0, which shortens their
+  // search and only narrows what the proof allows
+  if (NARROW) begin : g_narrow
+    always_comb begin
+      m_narrow :
+      assume ((watch_line == '0) && (watch_slot == '0) && (trk_mem_rd_line == '0) &&
+          (dir_mem_rd_line == '0) && (trk_mem_wr_line == '0) && (wb_mem_wr_line == '0) &&
+          (evc_mem_wr_line == '0) && (evc_mem_hold_line == '0) && (evc_mem_cancel_line == '0));
+    end
   end
 
 endmodule
