@@ -204,7 +204,6 @@ module wf_mem_order_fv
   end
 
   // Port events
-  logic       ar_fire;
   logic       aw_fire;
   logic       b_fire;
   logic       b_err;
@@ -218,7 +217,6 @@ module wf_mem_order_fv
   logic       hold_watch;
   logic       cancel_watch;
 
-  assign ar_fire = home_axi_arvalid && axi_home_arready;
   assign aw_fire = home_axi_awvalid && axi_home_awready;
   assign b_fire = axi_home_bvalid && home_axi_bready;
   assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
@@ -404,8 +402,8 @@ module wf_mem_order_fv
     a_read_line : assert (!read_ar || (home_axi_araddr[AXI_ADDR_W-1:LINE_OFS_W] == watch_line));
   end
 
-  // A placeholder and a new write always find free entries, and the entry a write of the
-  // watched line goes to is exactly one
+  // A placeholder and a new write always find free entries, and a write of the watched line
+  // goes to exactly one entry (which has not been sent on AW, checked below)
   always_comb begin
     a_hold_room :
     assert (!evc_mem_hold_valid ||
@@ -475,6 +473,7 @@ module wf_mem_order_fv
   end
 
   always_comb begin
+    a_carrier_unsent : assert ((carrier & (issued | aw_out_q)) == '0);
     a_unused_free : assert ((u_mem.u_pwt.is_free | used) == '1);
     a_stage_one : assert (!(u_mem.u_pwt.st_wr_q && u_mem.u_pwt.st_md_q));
     a_stage_idle : assert (stage_valid || (u_mem.u_pwt.st_match_q == '0));
