@@ -49,6 +49,8 @@ marked planned is not written yet, and the entry says what it must show.
        the writeback queue, and because an MD writeback changes no data byte, the port drops
        only the metadata there and the data stays usable.
      - ``make model`` (MARK_SPECULATIVE_ON_EVICT), ``mem_if`` (placeholders hold reads),
+       ``make formal`` (``wf_mem_order``: a read waits for every placeholder of its line
+       placed by its acceptance),
        ``tracker`` (kills of speculative data), ``md`` (lookup of a line whose writeback
        awaits its B), ``evict_collide`` (a read or Victim of the
        evicted line sent from 6 cycles before to 30 cycles after the miss that evicts it, with

@@ -15,8 +15,9 @@ Verilator checks in every unit and top-level test that builds the module. The ch
 ``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk``,
 ``wf_dir_wq_chk`` and ``wf_dir_park_chk``, bound to every instance of their module, the
 answer-counting block of ``wf_snoop_chk``, the admission and grant assertions of
-``wf_fab_ingress_chk``, and ``wf_trk_pool_chk``, which only the top-level testbench builds,
-because the unit benches drive the pool's inputs outside the ingress rules.
+``wf_fab_ingress_chk``, the read-after-write assertion of ``wf_mem_if_chk``, and
+``wf_trk_pool_chk``, which only the top-level testbench builds, because the unit benches drive
+the pool's inputs outside the ingress rules.
 
 Proofs
 ------
@@ -28,7 +29,8 @@ rest. Their base case covers only the first cycles after reset, so a change that
 property may end the induction undecided rather than failed, which ``make formal`` counts as a
 failure all the same. A counterexample trace then comes from a ``bmc`` task run by hand. Times are wall-clock times
 of the prove tasks in one ``make formal`` run on a shared machine under heavy load. The whole
-run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were processor time.
+run with ``make -j2 formal``, cover tasks included, took 12 minutes and 15.5 minutes of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +110,18 @@ run, cover tasks included, took 8 minutes, of which 2 minutes 45 seconds were pr
        does. D1 sees a set as parked exactly while a lookup of it is parked or replaying.
      - smtbmc bitwuzla, k-induction depth 1
      - 3 min
+   * - ``wf_mem_if``
+     - small configuration (12 pending-write entries in SF, 16 in MD, 8 read slots), both
+       variants, one line and one read slot chosen by the solver
+     - A read goes to AR only once every write of its line that the interface had accepted
+       by the read's own acceptance cycle has had the B that ends it, and every placeholder
+       of the line placed by then has been cancelled or replaced by a write whose B has come.
+       A write combined into a queued one ends with that write's B, and a failed
+       metadata-only write holds its reads through its second try. The read carries its own
+       line, and a write of the line goes to exactly one entry, which has not been sent on AW.
+       A placeholder and a new write always find a free entry.
+     - smtbmc bitwuzla, k-induction depth 1
+     - 3.3 min (SF), 1 min (MD)
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of
@@ -130,6 +144,32 @@ proof assumes of a granted request and a cancel. With this, a new request takes 
 beyond those owed, so a retried request is never passed over, and the entry claimed for a grant
 is still there when the granted request comes back, so no request is retried twice. Both proofs
 read the small package, whose shared part (8 entries) fills in a few cycles.
+
+The memory interface proof (``wf_mem_order.sby``) follows one line and one read slot. Its
+reference lists the pending-write table entries that hold the line's writes and its
+placeholder. A write joins the entry that the table gives it in the cycle after acceptance, and
+from then on the reference follows that entry only by its AXI ID. The entry ends at the B that
+ends its write, in the cycle after the B arrives as in the table, and a placeholder ends at its
+cancel or passes to the write that takes it over. Whether a B ends a write is read from the
+channels alone, and in MD a B with an error for a one-beat write (AWLEN 0) that has not yet
+been sent twice does not end it. A read accepted into the watched slot notes the entries it
+must outlive, including those of a write or placeholder of the same cycle, and none may be left
+when the slot's AR is presented. We take the entry and slot numbers from the design only as names, so a
+write put in the wrong entry or an entry freed early shows up as a difference between the
+reference and the table. Three faults planted in a copy of the RTL each give a counterexample
+in a ``bmc`` run: a new read sent straight to AR although it meets a write or placeholder of its
+line in the same cycle, the same for a placeholder alone, and an MD metadata-only writeback
+freed at its first failed B.
+
+The harness cuts loose the W sequencer's and the combining unit's signals to the table (so a
+write-queue entry is given back and a combine finishes at any time) and the R path's signals to
+the read slots, and it ties off drops, byte enables, metadata and the data inputs. These move
+data or delay a write's AW, and none decides when a read may leave. The proof leaves out the
+data itself (that a read returns the combined bytes of the writes before it, which the
+``mem_if`` bench and ``random_rw_mix`` check), the W beats (the slave may answer a write before
+its beats), the full sizes (80 and 128 entries, 64 read slots) and a reset after the first.
+Nor does it prove progress, so that a held read is released at all is shown only by the cover
+task.
 
 The park table proof first failed on a lost wake-up in the design. Take a lookup A that is the
 only parked lookup of set S and whose replay is in the replay register with a row that fails its
@@ -201,6 +241,15 @@ of the directory pipeline sends requests that ingress would have refused, so
        its check.
      - ``wf_dir_park_chk`` (``a_park_new_free``, ``a_park_replay_taken``, ``a_done_taken``,
        ``a_take_valid``, ``a_done_or_park``, ``a_park_event_woken``)
+   * - ``wf_mem_if``
+     - The slave sends a B only for a write it has taken on AW and not yet answered. A
+       placeholder is placed only for a line with none in place, and only while fewer than
+       four remain that no write takes over in that cycle, because the eviction engine has four
+       slots and one eviction per line. SF sends no metadata reads or writebacks and MD no
+       placeholders or eviction writes, as ``wf_home`` ties them. Reset is applied once, at
+       the start.
+     - ``wf_mem_if_chk`` (``a_b_expected``, ``a_one_hold_per_line``, ``a_hold_count``,
+       ``a_hold_room``)
 
 Every harness also has a cover task that must reach a named case within a few cycles: a full
 FIFO refilled after its pointers wrapped, a full credit counter, the longest arbiter wait, a
@@ -209,15 +258,23 @@ lookup that picks the newest of three queued rows, an admission beside grants ow
 a reserve and from the shared entries, an eviction hold in the shared entries, a grant spent by
 the agent it was made for, a lookup woken as
 the older one of its set leaves, a replay that parks again, a dropped replay, a head woken by
-eviction resources and a drop in the cycle a new lookup of its set parks. An assumption that
-ruled out real traffic would fail these tasks, so a proof cannot pass vacuously.
+eviction resources, a drop in the cycle a new lookup of its set parks, and reads sent to AR
+after being held behind a write or placeholder, after waiting on a named entry, after their
+placeholder was taken over by a write (SF) and after being held behind a metadata-only write
+sent a second time (MD). An assumption that ruled out real traffic would fail these tasks, so
+a proof cannot pass vacuously. The memory interface's cover tasks send every request to one
+line, which only narrows what the proof allows and keeps their search of up to 22 cycles to a
+few minutes.
 
 Running
 -------
 
 ``make formal`` runs one SymbiYosys job per ``.sby`` file, each in ``build/formal/``, and prints
 the result line of every task. ``make -j2 formal`` runs two jobs at a time. The
-answer-counting proof takes most of the time, because it holds all 128 entries of the tracker.
+answer-counting proof and the memory interface job take most of the time, the first because it
+holds all 128 entries of the tracker and the second because its cover tasks search up to 22
+cycles. The memory interface job writes its traces by simulation (``vcd_sim``), because the
+solver's own trace writer took minutes per trace on a design of this size.
 A failing proof leaves its counterexample as ``trace.vcd`` under the task's engine folder.
 
 A value the solver picks once, such as the watched entry, is a flop with no reset and no
@@ -236,9 +293,9 @@ Not proved
 ----------
 
 These properties are checked by simulation only: the tracker's line chains (one head per line,
-service in arrival order, every waiting entry woken once) and the memory interface's ordering of
-a read behind a pending write of its line. The chain logic is spread over ``wf_tracker`` and its
-entries, and a harness of the tracker at 16 entries would need every event that completes an
-entry written down as an assumption. The read ordering needs the pending-write table and the
-read slots together, with a reference that follows each write through combining, placeholders
-and retried B responses.
+service in arrival order, every waiting entry woken once). The chain logic is spread over
+``wf_tracker`` and its entries, and a harness of the tracker at 16 entries would need every
+event that completes an entry written down as an assumption.
+
+The memory interface's read ordering is proved at the small configuration only, and the data a
+held read returns and its release are left to simulation (see Proofs).

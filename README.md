@@ -532,6 +532,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
-- The formal proofs leave the tracker's line chains and the memory interface's ordering of a read behind a pending write of its line to simulation (`doc/formal.rst`).
+- The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
 - `make pnr` has routed three units to a pass (egress, I/O ordering and eviction engine, see Place and route). The data buffer and the register block fail in clock-tree synthesis, where the hold repair of their input-to-flop paths runs into the flow's buffer limit because the minimum input delay does not count the launching flop's clock latency; the atomics unit's first run was ended by the memory limit in detailed routing; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
