@@ -462,14 +462,14 @@ pipeline model checks them cycle by cycle.
 * With replays placed first, every parked miss took a D0 cycle from the
   arriving stream and pushed all later lookups back. In the clean eviction
   stream with a hit between every two misses (``target_evict_rate_mixed``,
-  ``make targets``), only 44 of the 59 hits accepted before the first retry
-  were looked up as early as on an idle slice, and the worst was 57 cycles
-  late. With heads first, 48 of the 60 misses park, all 60 hits are looked
-  up 6 cycles after their REQ as on an idle slice, and RSP stays 100% busy.
-  The price is paid by streams in which almost every miss parks. With
-  Modified holders (``target_evict_rate_dirty``) 120 of 120 misses park,
-  and DAT is 96.1% busy against the 95% target, where it was 99.2% with
-  replays first.
+  ``make targets``), only 37 of its 60 hits were looked up as early as on
+  an idle slice, and the worst was looked up 72 cycles after its REQ. With
+  heads first, 41 of the 60 misses park, all 60 hits are looked up 6 cycles
+  after their REQ as on an idle slice, and RSP stays 100% busy. The price
+  is paid by streams in which almost every miss parks. With Modified
+  holders (``target_evict_rate_dirty``) 120 of 120 misses park, and DAT is
+  96.1% busy against the 95% target, where it was 100.0% with replays
+  first.
 * Only a lookup that needs a new way waits behind the parked lookups of its
   set. A hit, and any lookup that installs nothing (a Victim, a losing
   Upgrade), is decided at once beside them, because no parked lookup can be

@@ -230,9 +230,9 @@ runs them and prints the measurements.
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
-| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.64 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
+| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.66 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
 | The same with Modified holders: inbound DAT at least 95% busy | DAT 96.1% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.47 evictions per cycle | | `target_evict_rate_dirty` |
-| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice, RSP at least 95% busy | 60 of 60 hits on time (6 cycles), RSP 100.0% of 128 cycles, 48 of 60 misses parked | | `target_evict_rate_mixed` |
+| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice, RSP at least 95% busy | 60 of 60 hits on time (6 cycles), RSP 100.0% of 128 cycles, 41 of 60 misses parked | | `target_evict_rate_mixed` |
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
