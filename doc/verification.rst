@@ -161,11 +161,13 @@ from random values.
    * - Ordering and flow control
      - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
-       ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``
+       ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``,
+       ``retry_window_io``
      - Requests to one line are served in arrival order, a retried agent is granted in turn and
        its reserved entry is not lost, and no channel sends without a credit. A new request is
        admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
-       owed, and an I/O agent's first write is accepted while its reads and later writes wait
+       owed, and an I/O agent's first write is accepted while its reads and later writes wait.
+       The window counters count each retry class as its agents took it
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,

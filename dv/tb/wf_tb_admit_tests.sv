@@ -1,5 +1,5 @@
-// Top-level tests of admission beside retried requests, the I/O write reserve and the MD
-// pending-write metadata check
+// Top-level tests of admission beside retried requests, the I/O write reserve, the window's retry
+// counters and the MD pending-write metadata check
 `include "wf_tb_dispatch.svh"
 
 module wf_tb_admit_tests
@@ -436,6 +436,92 @@ module wf_tb_admit_tests
              ));
   endtask
 
+  // Retry counters of a window. The caching agents' reads hold every shared entry, so the reads
+  // of both I/O agents and a few more coherent reads are each retried once, and once the entries
+  // are released every one of them is granted and served. The window counters count at the
+  // ports, and each retry class must show what its agents took.
+  localparam int WINDOW_IO_READS = 8;
+  localparam int WINDOW_COH_READS = 4;
+
+  task automatic t_retry_window_io(output string reason);
+    longint io_acks_before[NUM_RETRY_CLS];
+    longint io_grants_before[NUM_RETRY_CLS];
+    longint taken_acks[NUM_RETRY_CLS];
+    longint taken_grants[NUM_RETRY_CLS];
+    int first;
+    int extra;
+    bit ok;
+    reason = "";
+    foreach (io_acks_before[c]) begin
+      io_acks_before[c] = tb_top.g_io[0].u_agent.retry_acks_taken[c] +
+          tb_top.g_io[1].u_agent.retry_acks_taken[c];
+      io_grants_before[c] = tb_top.g_io[0].u_agent.grants_taken[c] +
+          tb_top.g_io[1].u_agent.grants_taken[c];
+    end
+    tb_top.u_bw_counters.clear();
+    tb_top.u_bw_counters.counting = 1;
+    first = req_log.size();
+
+    fill_shared(300, ok);
+    if (!ok) begin
+      reason = "the shared entries did not fill";
+      release_shared();
+      return;
+    end
+
+    // reads beyond the shared entries
+    extra = req_log.size();
+    for (int i = 0; i < WINDOW_IO_READS; i++)
+      push_req(IO_AGENT + i % NUM_IO_AGENTS, REQ_IO_READ, make_line(740 + i, 6), tb_cycle);
+    for (int i = 0; i < WINDOW_COH_READS; i++)
+      push_req(i, REQ_READ_SHARED, make_line(760 + i, 6), tb_cycle);
+    for (int c = 0; c < ADMIT_WAIT && done_since(extra) == 0; c++) @(posedge clk);
+    tb_check(done_since(extra) == 0, "retry_window_io: a read was served with the shared entries held");
+    release_shared();
+    wait_idle();
+    tb_top.u_bw_counters.counting = 0;
+    tb_top.u_bw_counters.report("retry_window_io");
+
+    // what the agents took: the caching agents' retries from their records, the I/O agents'
+    // retry-path messages from their own counts
+    foreach (taken_acks[c]) begin
+      taken_acks[c] = 0;
+      taken_grants[c] = 0;
+    end
+    for (int r = first; r < req_log.size(); r++)
+      if (req_log[r].agent < NUM_CACHE_AGENTS)
+        taken_acks[int'(retry_class(req_log[r].opcode))] += req_log[r].retries;
+    for (int c = int'(CLS_IO); c <= int'(CLS_IO_READ); c++) begin
+      taken_acks[c] = tb_top.g_io[0].u_agent.retry_acks_taken[c] +
+          tb_top.g_io[1].u_agent.retry_acks_taken[c] - io_acks_before[c];
+      taken_grants[c] = tb_top.g_io[0].u_agent.grants_taken[c] +
+          tb_top.g_io[1].u_agent.grants_taken[c] - io_grants_before[c];
+    end
+    $display(
+        "MEASURE retry_window_io agents took RETRY_ACK victim %0d, coh %0d, io %0d, io_read %0d, and CREDIT_GRANT io %0d, io_read %0d",
+        taken_acks[CLS_VICTIM], taken_acks[CLS_COH], taken_acks[CLS_IO], taken_acks[CLS_IO_READ],
+        taken_grants[CLS_IO], taken_grants[CLS_IO_READ]);
+
+    tb_check(done_since(first) == req_log.size() - first, $sformatf(
+             "retry_window_io: %0d of %0d requests done", done_since(first), req_log.size() - first));
+    tb_check(taken_acks[CLS_IO_READ] == WINDOW_IO_READS && taken_acks[CLS_COH] == WINDOW_COH_READS,
+             $sformatf(
+             "retry_window_io: the agents took %0d RETRY_ACKs for %0d I/O reads and %0d for %0d coherent reads",
+             taken_acks[CLS_IO_READ], WINDOW_IO_READS, taken_acks[CLS_COH], WINDOW_COH_READS));
+    for (int c = 0; c < NUM_RETRY_CLS; c++)
+      tb_check(tb_top.u_bw_counters.retry_acks[c] == taken_acks[c], $sformatf(
+               "retry_window_io: %0d RETRY_ACKs of class %0d counted at the port, the agents took %0d",
+               tb_top.u_bw_counters.retry_acks[c], c, taken_acks[c]));
+    for (int c = int'(CLS_IO); c <= int'(CLS_IO_READ); c++)
+      tb_check(tb_top.u_bw_counters.credit_grants[c] == taken_grants[c], $sformatf(
+               "retry_window_io: %0d CREDIT_GRANTs of class %0d counted at the port, the I/O agents took %0d",
+               tb_top.u_bw_counters.credit_grants[c], c, taken_grants[c]));
+    tb_check(tb_top.u_bw_counters.credit_grants[CLS_COH] == tb_top.u_bw_counters.retry_acks[CLS_COH],
+             $sformatf("retry_window_io: %0d CREDIT_GRANTs for %0d coherent RETRY_ACKs",
+                       tb_top.u_bw_counters.credit_grants[CLS_COH],
+                       tb_top.u_bw_counters.retry_acks[CLS_COH]));
+  endtask
+
   function automatic void release_io_holds();
     tb_top.u_fabric.req_hold_seq[IO_AGENT] = -1;
     tb_top.g_io[0].u_agent.hold_pull_seq   = -1;
@@ -557,7 +643,7 @@ module wf_tb_admit_tests
   endtask
 
   function automatic bit owns(string name);
-    return name inside {"admit_beside", "io_write_reserve", "ras_pwt_meta"};
+    return name inside {"admit_beside", "io_write_reserve", "retry_window_io", "ras_pwt_meta"};
   endfunction
 
   function automatic bit configure(string full_name);
@@ -574,6 +660,7 @@ module wf_tb_admit_tests
     case (name)
       "admit_beside": t_admit_beside(reason);
       "io_write_reserve": t_io_write_reserve(reason);
+      "retry_window_io": t_retry_window_io(reason);
       "ras_pwt_meta": t_ras_pwt_meta(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase

@@ -14,8 +14,8 @@ module wf_tb_bw_counters
   // Fabric ports
   longint req_offered[NUM_CLS];
   longint req_accepted[NUM_CLS];
-  longint retry_acks[NUM_CLS];
-  longint credit_grants[NUM_CLS];
+  longint retry_acks[NUM_RETRY_CLS];
+  longint credit_grants[NUM_RETRY_CLS];
   longint req_credit_empty[NUM_CLS];
   longint rsp_in_beats;
   longint dat_in_beats;
@@ -68,9 +68,11 @@ module wf_tb_bw_counters
     foreach (req_offered[c]) begin
       req_offered[c] = 0;
       req_accepted[c] = 0;
+      req_credit_empty[c] = 0;
+    end
+    foreach (retry_acks[c]) begin
       retry_acks[c] = 0;
       credit_grants[c] = 0;
-      req_credit_empty[c] = 0;
     end
     rsp_in_beats = 0;
     dat_in_beats = 0;
@@ -148,12 +150,12 @@ module wf_tb_bw_counters
           req_offered[c]++;
         if (tb_top.u_dut.ing_trk_req_valid && tb_top.u_dut.ing_trk_req.cls == req_class_e'(c))
           req_accepted[c]++;
-        if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready &&
-            tb_top.home_fab_retry.cls == req_class_e'(c)) begin
-          if (tb_top.home_fab_retry.opcode == RTY_RETRY_ACK) retry_acks[c]++;
-          else credit_grants[c]++;
-        end
         if (tb_top.u_fabric.req_crd[c] == 0) req_credit_empty[c]++;
+      end
+      if (tb_top.home_fab_retry_valid && tb_top.fab_home_retry_ready) begin
+        if (tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
+          retry_acks[int'(tb_top.home_fab_retry.cls)]++;
+        else credit_grants[int'(tb_top.home_fab_retry.cls)]++;
       end
       if (tb_top.fab_home_rsp_valid) rsp_in_beats++;
       if (tb_top.fab_home_dat_valid) dat_in_beats++;
@@ -240,16 +242,25 @@ module wf_tb_bw_counters
     $display("MEASURE %s %s %s", test, counter, value);
   endfunction
 
+  function automatic string class_name(int c);
+    case (req_class_e'(c))
+      CLS_VICTIM: return "victim";
+      CLS_COH: return "coh";
+      CLS_IO: return "io";
+      default: return "io_read";
+    endcase
+  endfunction
+
   function automatic void report(string test);
     line(test, "cycles", $sformatf("%0d", cycles));
     for (int c = 0; c < NUM_CLS; c++) begin
-      string cls;
-      cls = req_class_e'(c) == CLS_VICTIM ? "victim" : (req_class_e'(c) == CLS_COH ? "coh" : "io");
-      line(test, {"req_offered_", cls}, per_cycle(req_offered[c]));
-      line(test, {"req_accepted_", cls}, per_cycle(req_accepted[c]));
-      line(test, {"retry_ack_", cls}, per_cycle(retry_acks[c]));
-      line(test, {"credit_grant_", cls}, per_cycle(credit_grants[c]));
-      line(test, {"req_credit_empty_", cls}, per_cycle(req_credit_empty[c]));
+      line(test, {"req_offered_", class_name(c)}, per_cycle(req_offered[c]));
+      line(test, {"req_accepted_", class_name(c)}, per_cycle(req_accepted[c]));
+      line(test, {"req_credit_empty_", class_name(c)}, per_cycle(req_credit_empty[c]));
+    end
+    for (int c = 0; c < NUM_RETRY_CLS; c++) begin
+      line(test, {"retry_ack_", class_name(c)}, per_cycle(retry_acks[c]));
+      line(test, {"credit_grant_", class_name(c)}, per_cycle(credit_grants[c]));
     end
     line(test, "rsp_in", per_cycle(rsp_in_beats));
     line(test, "dat_in_beats", per_cycle(dat_in_beats));

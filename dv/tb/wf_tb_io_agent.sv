@@ -10,7 +10,6 @@ module wf_tb_io_agent
 
   localparam int NUM_SLICES = 1 << SLICE_W;
   localparam int WRITE_WINDOW = int'(wf_cfg_pkg::IO_WRITE_WINDOW);
-  localparam int NUM_RETRY_CLS = 4;
 
   typedef struct {
     bit          valid;
@@ -52,6 +51,10 @@ module wf_tb_io_agent
   // CREDIT_GRANTs that overtook their RETRY_ACK in the fabric, per retry class
   int early_grants[NUM_RETRY_CLS];
 
+  // Retry-path messages taken since reset, per retry class
+  longint retry_acks_taken[NUM_RETRY_CLS];
+  longint grants_taken[NUM_RETRY_CLS];
+
   // A test can keep the data of the write numbered hold_pull_seq until it clears the number
   int hold_pull_seq = -1;
   rsp_msg_t held_pulls[$];
@@ -59,6 +62,10 @@ module wf_tb_io_agent
   function automatic void clear_model();
     for (int t = 0; t < 256; t++) pend[t].valid = 0;
     foreach (early_grants[c]) early_grants[c] = 0;
+    foreach (retry_acks_taken[c]) begin
+      retry_acks_taken[c] = 0;
+      grants_taken[c] = 0;
+    end
     hold_pull_seq = -1;
     held_pulls.delete();
     free_txn.delete();
@@ -275,6 +282,7 @@ module wf_tb_io_agent
   function automatic void take_retry(retry_msg_t m);
     int oldest;
     if (m.opcode == RTY_RETRY_ACK) begin
+      retry_acks_taken[m.cls]++;
       if (!pend[m.txn].valid || pend[m.txn].waiting_grant) begin
         tb_error($sformatf("io agent %0d: RetryAck for txn %0d not in flight", agent_id, m.txn));
         return;
@@ -291,6 +299,7 @@ module wf_tb_io_agent
         use_grant(m.txn);
       end
     end else begin
+      grants_taken[m.cls]++;
       tb_check(m.txn == '0, $sformatf("io agent %0d: CreditGrant with a nonzero txn", agent_id));
       oldest = -1;
       for (int i = 0; i < 256; i++)

@@ -4,6 +4,9 @@ package wf_tb_pkg;
 
   typedef logic [8*LINE_BYTES-1:0] line_data_t;
 
+  // Retry classes: the request classes and I/O reads
+  localparam int NUM_RETRY_CLS = 4;
+
   // Pass and fail bookkeeping
   int tb_error_count = 0;
   int tb_check_count = 0;

@@ -257,6 +257,13 @@ counts in `u_pwt`, and the writes in `u_pwt` held for the B of their line's issu
 the directory passes come from the DIR_PASS event. Both variants were run with B 100 cycles
 after a write's last W beat (`knob_axi_b_lat`).
 
+The counters count RETRY_ACK and CREDIT_GRANT in all four retry classes, and `retry_window_io`
+checks them against the agents. In its window the caching agents' reads take every shared
+tracker entry and keep it while the fabric holds their COMP_ACKs, so eight I/O reads and four
+coherent reads sent then are each retried once, and all are served once the entries are
+released. The counts of each class must equal what the agents took, as their request records
+and the I/O agents' own counts of retry-path messages give it.
+
 Memory read data (R) and pulled Victim data each need a data buffer bank in almost every cycle,
 and with random slots they often want the same one of the four banks. A memory-side write waits
 one cycle in a stage and keeps its bank, and the inbound DAT sink writes any checked beat whose
@@ -525,7 +532,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The retry and grant counters of `dv/tb/wf_tb_bw_counters.sv` count the retry classes 0 to 2 only, so the class of I/O reads is missing from the MEASURE lines (no window test sends I/O reads).
 - The top-level test of INJECT.PWT_META has not run at the small configuration, and it does not cover a pending write that combines with a newer one or a metadata writeback after the injection.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - The eviction-rate and stream tests count D3 results as lookups, so in MD a provisional result that is later replayed counts twice there; the directory passes come from the DIR_PASS event and are exact.
