@@ -191,7 +191,8 @@ from random values.
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
        ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``,
-       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``
+       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``,
+       ``ras_pwt_meta_combine`` and ``ras_pwt_meta_writeback`` (MD only)
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
        errors, poison, and the registers, logs and counters against what was seen at the ports
    * - Reset
@@ -286,6 +287,19 @@ In MD the write's AWUSER must decode (with the testbench's own SECDED) as state 
 flipped, ERR_META must name the line and agent 31, and after 16 misses in the line's
 directory-cache set the next read of the line must take the broadcast flow, which the reference
 model then expects.
+
+``ras_pwt_meta`` does the same with INJECT.PWT_META, and two MD tests cover the other writes that
+can take it. ``ras_pwt_meta_combine`` holds the B of a forward's dirty write-back for 1000 cycles
+and arms the injection before the next write-back of the line, which then waits in the
+pending-write table with the bad word. A third write-back combines into it and stores its own
+word over the bad one, so the line must see two data writes, both with valid AWUSER words, no
+error may be logged, and a ReadUnique that misses after 16 fillers must invalidate the two
+sharers without a broadcast. A dirty Victim of another line then shows that the injection was
+used up. ``ras_pwt_meta_writeback`` arms the injection on an idle slice with one dirty entry in a
+set and fills the set until an entry is written back. The fillers write no data, so the first
+metadata writeback takes the error. Its AWUSER must be the word of the line's state in the
+reference model with bits 0 and 1 inverted, ERR_META must name that line and agent 31, and the
+line's next miss must broadcast. Writebacks in another set are then clean.
 
 ``ras_log_classes`` takes each error class on its own through its log: the first error's line and
 agent, OVERFLOW and a count of 3 after two more, the interrupt with only that class enabled and
@@ -452,8 +466,8 @@ tests run at once per variant) and ``BUILD`` (the build folder) are taken by the
 section Configuration) in ``build/top_small/``. The testbench takes its widths and table sizes
 from the packages, but some tests aim their stimulus at the full sizes (performance targets and
 streams, for example), so ``dv/tests/small.list`` names the tests whose stimulus does not depend
-on them: the directed reads, line chains, retries and credit grants, ``random_small``, the atomics
-and the I/O writes, each in both variants. The reference model and the monitor check them as at
+on them: the directed reads, line chains, retries and credit grants, ``random_small``, the atomics,
+the I/O writes and the pending-write metadata injection, each in both variants where it applies. The reference model and the monitor check them as at
 the full size.
 
 Coverage

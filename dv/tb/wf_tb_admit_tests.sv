@@ -642,8 +642,172 @@ module wf_tb_admit_tests
     tb_top.u_tests.u_ext.u_ras.expect_active_zero("pending-write metadata");
   endtask
 
+  // INJECT.PWT_META taken by a write that waits behind its line's issued write, and a newer
+  // write of the line that combines into it. The newer write stores its own word over the bad
+  // one, so the combined write goes to AW with a valid word, nothing is logged and the line's
+  // next directory-cache miss decides from that word. The writes are dirty write-backs of
+  // forwards, which hit the directory cache, and the first write's B is held for 1000 cycles.
+  task automatic t_ras_pwt_meta_combine(output string reason);
+    line_addr_t l;
+    line_addr_t clean_line;
+    grant_state_e grant;
+    trk_id_t slot;
+    int src;
+    int acks;
+    int idx;
+    int word;
+    int prior;
+    reason = "";
+    if (tb_variant_md == 0) begin
+      reason = "the test needs the MD variant";
+      tb_error($sformatf("ras_pwt_meta_combine: %s", reason));
+      return;
+    end
+    l = make_md_line(184, 0);
+    clean_line = make_md_line(186, 0);
+    reg_write(REG_IRQ_ENABLE, 32'h1 << int'(ERR_META));
+
+    // first write: issued, its B held
+    tb_top.u_tests.u_ext.u_ras.make_modified(1, l, 64'h5057_0000_0000_0011);
+    wait_idle();
+    knob_axi_b_lat = 1000;
+    do_req(2, REQ_READ_SHARED, l, idx);
+    expect_grant(idx, GS_S, 1, 0, "pending-write metadata, first write-back");
+    tb_top.u_tests.u_ext.u_ras.wait_first_write(l);
+
+    // second write: takes the error and waits for the first write's B
+    tb_top.u_tests.u_ext.u_ras.arm_inject(INJECT_PWT_META, "pending-write metadata, combine");
+    do_req(1, REQ_UPGRADE, l, idx);
+    tb_top.u_tests.u_ext.store_word(1, l, 64'h5057_0000_0000_0012, word);
+    do_req(3, REQ_READ_SHARED, l, idx);
+    expect_grant(idx, GS_S, 1, 0, "pending-write metadata, second write-back");
+    wait_cycles(20);
+
+    // third write: combines into the second
+    do_req(1, REQ_UPGRADE, l, idx);
+    tb_top.u_tests.u_ext.store_word(1, l, 64'h5057_0000_0000_0013, word);
+    do_req(4, REQ_READ_SHARED, l, idx);
+    expect_grant(idx, GS_S, 1, 0, "pending-write metadata, third write-back");
+    wait_cycles(20);
+    tb_check(tb_top.u_tests.u_ext.u_ras.data_writes_of(l) == 1, $sformatf(
+             "pending-write metadata, combine: %0d data writes before the first write's B, expected 1",
+             tb_top.u_tests.u_ext.u_ras.data_writes_of(l)));
+    knob_axi_b_lat = 0;
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_check(tb_top.u_tests.u_ext.u_ras.data_writes_of(l) == 2, $sformatf(
+             "pending-write metadata, combine: %0d data writes for three writes of the line, expected 2",
+             tb_top.u_tests.u_ext.u_ras.data_writes_of(l)));
+    tb_check(mem_read(l) == golden_read(l), $sformatf(
+             "pending-write metadata, combine: line %h holds %h in memory, expected %h", l,
+             mem_read(l), golden_read(l)));
+    tb_top.u_tests.u_ext.u_ras.expect_mem_poison(l, 2'b00, "pending-write metadata, combine");
+    tb_top.u_tests.expect_no_errors("pending-write metadata, combine");
+    tb_check(!tb_top.home_irq, "pending-write metadata, combine: interrupt raised");
+
+    // the line leaves the directory cache, and its next miss decides from the word in memory
+    for (int k = 1; k <= 2 * MD_WAYS; k++) do_req(FILLER, REQ_READ_SHARED, make_md_line(184, k), idx);
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_top.u_tests.u_md.expected_read(5, REQ_READ_UNIQUE, l, grant, src, acks);
+    prior = tb_top.u_tests.u_md.invwb_of(l);
+    do_req(5, REQ_READ_UNIQUE, l, idx);
+    tb_top.u_tests.u_md.expect_no_broadcast(l, prior, "miss after the combined write");
+    expect_grant(idx, grant, src, acks, "miss after the combined write");
+
+    // used up: the next Victim's write carries a good word, which the MD monitor checks
+    tb_top.u_tests.u_ext.u_ras.make_modified(3, clean_line, 64'h5057_0000_0000_0014);
+    wait_idle();
+    tb_top.u_tests.u_ext.u_ras.victim_dirty(3, clean_line, slot);
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_top.u_tests.expect_no_errors("pending-write metadata after the combine");
+    tb_top.u_tests.u_ext.u_ras.expect_active_zero("pending-write metadata, combine");
+  endtask
+
+  // INJECT.PWT_META taken by a metadata writeback: a miss that installs over a dirty
+  // directory-cache entry sends the entry's word with bits 0 and 1 inverted, ERR_META names the
+  // written line and agent 31, and that line's next miss broadcasts. The fresh-line reads of the
+  // filler write no data, so the first writeback of the set is the first write after the arm.
+  task automatic t_ras_pwt_meta_writeback(output string reason);
+    line_addr_t l;
+    line_addr_t written;
+    logic [META_W-1:0] word;
+    logic [META_W-1:0] expected;
+    dir_state_e state;
+    agent_vec_t vec;
+    longint meta_before;
+    int idx;
+    int prior;
+    int next_k;
+    reason = "";
+    if (tb_variant_md == 0) begin
+      reason = "the test needs the MD variant";
+      tb_error($sformatf("ras_pwt_meta_writeback: %s", reason));
+      return;
+    end
+    l = make_md_line(185, 0);
+    reg_write(REG_IRQ_ENABLE, 32'h1 << int'(ERR_META));
+    do_req(2, REQ_READ_SHARED, l, idx);
+    expect_grant(idx, GS_E, int'(HOME_ID), 0, "pending-write metadata, dirty entry");
+    tb_top.u_tests.u_ext.u_ras.settle();
+
+    // misses in the set until one writes an entry back
+    tb_top.u_tests.u_ext.u_ras.arm_inject(INJECT_PWT_META, "pending-write metadata, writeback");
+    tb_top.u_tests.u_md.awuser_bad_meta_allowed = 1;
+    meta_before = tb_top.u_tests.u_md.aw_meta_total;
+    next_k = 1;
+    while (tb_top.u_tests.u_md.aw_meta_total == meta_before && next_k <= 2 * MD_WAYS) begin
+      do_req(FILLER, REQ_READ_SHARED, make_md_line(185, next_k), idx);
+      next_k++;
+    end
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_top.u_tests.u_md.awuser_bad_meta_allowed = 0;
+    tb_check(tb_top.u_tests.u_md.aw_meta_total > meta_before, $sformatf(
+             "pending-write metadata, writeback: no metadata writeback after %0d misses in the set",
+             next_k - 1));
+    tb_check(tb_top.u_tests.u_md.awuser_bad_meta_seen.size() == 1, $sformatf(
+             "pending-write metadata, writeback: %0d metadata writebacks with a bad word, expected 1",
+             tb_top.u_tests.u_md.awuser_bad_meta_seen.size()));
+    if (!tb_top.u_tests.u_md.awuser_bad_meta_seen.first(written)) begin
+      reason = "no metadata writeback carried the injected error";
+      return;
+    end
+    word = tb_top.u_tests.u_md.awuser_bad_meta_seen[written];
+    tb_top.u_mon.model.dir_of(written, state, vec);
+    expected = tb_top.u_tests.u_md.meta_encode(state, vec) ^ PWT_META_FLIP;
+    tb_check(word == expected && tb_top.u_tests.u_md.meta_uncorrectable(word), $sformatf(
+             "pending-write metadata, writeback: AWUSER %h of the writeback of line %h, expected %h",
+             word, written, expected));
+    expect_log(ERR_META, 1, written, int'(HOME_ID), 1, 0, "pending-write metadata, writeback");
+    tb_top.u_tests.expect_no_errors("pending-write metadata, writeback", int'(ERR_META));
+    expect_reg(REG_IRQ_STATUS, 32'h1 << int'(ERR_META), 32'hFF,
+               "pending-write metadata, writeback IRQ_STATUS");
+    tb_check(tb_top.home_irq, "pending-write metadata, writeback: interrupt not raised");
+    reg_write(REG_IRQ_STATUS, 32'h1 << int'(ERR_META));
+
+    // the written line's next miss finds the bad word in memory
+    tb_top.u_mon.model.meta_bad_lines[written] = 1;
+    prior = tb_top.u_tests.u_md.invwb_of(written);
+    do_req(3, REQ_READ_SHARED, written, idx);
+    tb_top.u_tests.u_md.expect_broadcast(written, prior, "miss on the line written back with bad metadata");
+    expect_grant(idx, GS_E, int'(HOME_ID), 0, "miss on the line written back with bad metadata");
+    tb_top.u_tests.u_ext.u_ras.settle();
+    expect_log(ERR_META, 1, written, 3, 2, 0, "miss on the line written back with bad metadata");
+
+    // used up: the writebacks of another set carry good words, which the MD monitor checks
+    do_req(4, REQ_READ_SHARED, make_md_line(187, 0), idx);
+    meta_before = tb_top.u_tests.u_md.aw_meta_total;
+    for (int k = 1; k <= 2 * MD_WAYS; k++) do_req(FILLER, REQ_READ_SHARED, make_md_line(187, k), idx);
+    tb_top.u_tests.u_ext.u_ras.settle();
+    tb_check(tb_top.u_tests.u_md.aw_meta_total > meta_before,
+             "pending-write metadata, writeback: no writeback in the second set");
+    expect_count(ERR_META, 2, "pending-write metadata after the error was used");
+    expect_count(ERR_DIR_CE, 0, "pending-write metadata after the error was used");
+    tb_top.u_tests.u_ext.u_ras.expect_active_zero("pending-write metadata, writeback");
+    if (word != expected) reason = $sformatf("AWUSER %h of the writeback, expected %h", word, expected);
+  endtask
+
   function automatic bit owns(string name);
-    return name inside {"admit_beside", "io_write_reserve", "retry_window_io", "ras_pwt_meta"};
+    return name inside {"admit_beside", "io_write_reserve", "retry_window_io", "ras_pwt_meta",
+                        "ras_pwt_meta_combine", "ras_pwt_meta_writeback"};
   endfunction
 
   function automatic bit configure(string full_name);
@@ -662,6 +826,8 @@ module wf_tb_admit_tests
       "io_write_reserve": t_io_write_reserve(reason);
       "retry_window_io": t_retry_window_io(reason);
       "ras_pwt_meta": t_ras_pwt_meta(reason);
+      "ras_pwt_meta_combine": t_ras_pwt_meta_combine(reason);
+      "ras_pwt_meta_writeback": t_ras_pwt_meta_writeback(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask

@@ -34,8 +34,12 @@ module wf_tb_md_tests
   // lines whose next data write may carry an uncorrectable AWUSER, and the word it carried
   bit awuser_bad_lines[line_addr_t];
   logic [META_W-1:0] awuser_bad_seen[line_addr_t];
+  // while set, a metadata-only write may carry an invalid AWUSER, kept here by line
+  bit awuser_bad_meta_allowed;
+  logic [META_W-1:0] awuser_bad_meta_seen[line_addr_t];
 
   initial begin
+    awuser_bad_meta_allowed = 0;
     aw_meta_total = 0;
     ar_total = 0;
     dat_out_cycles = 0;
@@ -122,6 +126,9 @@ module wf_tb_md_tests
         if (tb_top.home_axi_awlen != 8'd0 && awuser_bad_lines.exists(l)) begin
           awuser_bad_lines.delete(l);
           awuser_bad_seen[l] = tb_top.home_axi_awuser;
+        end else if (tb_top.home_axi_awlen == 8'd0 && awuser_bad_meta_allowed &&
+                     !meta_valid(tb_top.home_axi_awuser)) begin
+          awuser_bad_meta_seen[l] = tb_top.home_axi_awuser;
         end else begin
           tb_check(meta_valid(tb_top.home_axi_awuser) && meta_legal(tb_top.home_axi_awuser),
                    $sformatf(

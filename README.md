@@ -532,7 +532,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - In MD the data write of a transaction that leaves its line in I (a dirty Victim from the owner, an atomic, an I/O write) is the only record of that state, so if it gets an error response, memory may keep the line's older metadata: such a write is logged as ERR_AXI_WR and not retried, unlike a metadata-only writeback. No test gives these writes an error response.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The top-level test of INJECT.PWT_META has not run at the small configuration, and it does not cover a pending write that combines with a newer one or a metadata writeback after the injection.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - The eviction-rate and stream tests count D3 results as lookups, so in MD a provisional result that is later replayed counts twice there; the directory passes come from the DIR_PASS event and are exact.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
