@@ -131,6 +131,24 @@ module wf_tb_bw_counters
           int'(tb_top.home_fab_dat_valid);
   end
 
+  // Tracker entries whose provisional D3 result awaits its read's metadata. A later result of
+  // such an entry is its replay and no new lookup, so first_result() leaves it out.
+  bit prov_open[TRK_ENTRIES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (prov_open[i]) prov_open[i] <= 0;
+    end else begin
+      if (tb_top.u_dut.dir_confirm_valid) prov_open[tb_top.u_dut.dir_confirm_id] <= 0;
+      if (tb_top.u_dut.dir_res_valid) prov_open[tb_top.u_dut.dir_res.trk_id] <= tb_top.u_dut.dir_res_prov;
+    end
+  end
+
+  // A D3 result in this cycle that is the first of its request
+  function automatic bit first_result();
+    return tb_top.u_dut.dir_res_valid && !prov_open[tb_top.u_dut.dir_res.trk_id];
+  endfunction
+
   function automatic void note_max(inout int max_seen, input int value);
     if (value > max_seen) max_seen = value;
   endfunction

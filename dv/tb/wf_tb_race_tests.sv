@@ -616,7 +616,7 @@ module wf_tb_race_tests
     ev_start = evictions();
     for (int c = 0; c < RATE_WINDOW; c++) begin
       @(posedge clk);
-      if (tb_top.u_dut.dir_res_valid) looked_up++;
+      if (tb_top.u_bw_counters.first_result()) looked_up++;
       if (tb_top.fab_home_rsp_valid) rsp_busy++;
       if (tb_top.fab_home_dat_valid) dat_busy++;
       evict_open_sum += tb_top.u_mon.model.evictions_open;

@@ -75,7 +75,7 @@ module wf_tb_stream_tests
           tb_top.home_fab_retry.opcode == RTY_RETRY_ACK)
         accepted--;
       if (tb_top.u_dut.trk_dir_req_valid && tb_top.u_dut.dir_trk_req_ready) started++;
-      if (tb_top.u_dut.dir_res_valid) looked_up++;
+      if (tb_top.u_bw_counters.first_result()) looked_up++;
       if (tb_top.home_axi_arvalid && tb_top.axi_home_arready) reads++;
     end
     pass_cycles = tb_cycle - pass_start;
@@ -87,7 +87,7 @@ module wf_tb_stream_tests
     read_rate   = real'(reads) / real'(STRIDE_WINDOW);
     wait_idle();
     $display(
-        "MEASURE %s %0.2f requests accepted, %0.2f lookups started, %0.2f directory results, %0.2f directory passes (DIR_PASS) and %0.2f AXI reads per cycle over %0d cycles (target 1)",
+        "MEASURE %s %0.2f requests accepted, %0.2f lookups started, %0.2f looked up (first directory result of each request), %0.2f directory passes (DIR_PASS) and %0.2f AXI reads per cycle over %0d cycles (target 1)",
         name, accept_rate, start_rate, lookup_rate, pass_rate, read_rate, STRIDE_WINDOW);
 
     // An MD miss takes a second directory pass when its metadata returns, so MD starts fewer

@@ -232,7 +232,7 @@ runs them and prints the measurements.
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
-| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
+| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.9% and 0.481 lines per cycle | 97.4% and 0.490 lines per cycle | `target_dat_busy_wb` |
 | Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.1%, 0.495 lines read and 0.485 written per cycle | R 45.2% and W 43.6%, 0.154 lines read and 0.134 written, 0.123 metadata-only reads and 0.155 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
@@ -243,6 +243,10 @@ ten is a ReadShared that misses in one of 16 full sets, which keeps about 7 evic
 shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
 never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
 REQ as a lone hit on the idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
+
+The eviction-rate and stride tests count a request as looked up at the first D3 result of its
+tracker entry. In MD a provisional result whose metadata is not a clean I is replayed, and the
+replay's result is left out, so each request counts once.
 
 In `target_dat_busy_wb` every caching agent first takes 128 lines Modified. Each agent then keeps
 five reads of fresh lines open, with its own Victims not counted, so the agents ask for 80 reads
@@ -533,7 +537,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
-- The eviction-rate and stream tests count D3 results as lookups, so in MD a provisional result that is later replayed counts twice there; the directory passes come from the DIR_PASS event and are exact.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
