@@ -236,7 +236,7 @@ runs them and prints the measurements.
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
-| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
+| Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.8% and 0.478 lines per cycle | 97.9% and 0.492 lines per cycle | `target_dat_busy_wb` |
 | Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.4%, 0.495 lines read and 0.487 written per cycle | R 81.0% and W 82.3%, 0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
@@ -247,6 +247,10 @@ ten is a ReadShared that misses in one of 16 full sets, which keeps about 8 evic
 shared line, clean Victims and Upgrades), 96% of them sent to a set with an eviction in flight and
 never two within four cycles to one directory bank. Every hit must be looked up as many cycles after its
 REQ as a lone hit on the idle slice. The same stream with no misses passes (1.00 accepted and looked up per cycle).
+
+The eviction-rate and stride tests count a request as looked up at the first D3 result of its
+tracker entry. In MD a provisional result whose metadata is not a clean I is replayed, and the
+replay's result is left out, so each request counts once.
 
 In `target_dat_busy_wb` every caching agent first takes 128 lines Modified. Each agent then keeps
 five reads of fresh lines open, with its own Victims not counted, so the agents ask for 80 reads
@@ -260,6 +264,13 @@ internals by name (the read slots' states, the write-queue, pending-write and MD
 counts in `u_pwt`, and the writes in `u_pwt` held for the B of their line's issued write), and
 the directory passes come from the DIR_PASS event. Both variants were run with B 100 cycles
 after a write's last W beat (`knob_axi_b_lat`).
+
+The counters count RETRY_ACK and CREDIT_GRANT in all four retry classes, and `retry_window_io`
+checks them against the agents. In its window the caching agents' reads take every shared
+tracker entry and keep it while the fabric holds their COMP_ACKs, so eight I/O reads and four
+coherent reads sent then are each retried once, and all are served once the entries are
+released. The counts of each class must equal what the agents took, as their request records
+and the I/O agents' own counts of retry-path messages give it.
 
 Memory read data (R) and pulled Victim data each need a data buffer bank in almost every cycle,
 and with random slots they often want the same one of the four banks. A memory-side write waits
@@ -527,10 +538,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.0% and W 82.3% busy against 95% (0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and at that rate the read slots and the tracker entries run out. A read holds its slot for 108 cycles at 100-cycle memory (58.7 of 64 slots in use on average, all 64 in 12.7% of cycles), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). A Victim holds its tracker entry for 210 cycles and a read for 129 (58.9 and 34.8 entries for 0.280 and 0.270 accepted per cycle), so 95% would need about 107 of the 108 entries that caching agents may use, and grants claim 10.5 more on average (6.0 not yet resent and 4.5 resent and waiting at the home). In the 2,000-cycle window 268 Victims and 287 reads got RETRY_ACK against 267 and 285 CREDIT_GRANT, and D0 took 0.87 passes per cycle (1.58 per accepted request, so about 1.0 per cycle at the target rate). SF carries the same stimulus at 100% R and 97.4% W.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
-- The retry and grant counters of `dv/tb/wf_tb_bw_counters.sv` count the retry classes 0 to 2 only, so the class of I/O reads is missing from the MEASURE lines (no window test sends I/O reads).
-- The top-level test of INJECT.PWT_META has not run at the small configuration, and it does not cover a pending write that combines with a newer one or a metadata writeback after the injection.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
-- The eviction-rate and stream tests count D3 results as lookups, so in MD a provisional result that is later replayed counts twice there; the directory passes come from the DIR_PASS event and are exact.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
