@@ -59,7 +59,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
-export CORE_UTILIZATION ?= 35
+# The data buffer's 20 register-file macros split the rows so finely at 35% that detailed
+# placement finds no legal site for some clock buffers after clock-tree synthesis
+WF_UTILIZATION_wf_data_buf = 25
+export CORE_UTILIZATION ?= $(or $(WF_UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY    ?= 0.45
 
 # Hold is repaired on estimated parasitics, and the extracted ones after routing can take a few
