@@ -429,8 +429,13 @@ The full SF slice (about 400,000 cells and 44 macros) is far larger than what ro
 our machines, so `make pnr` takes the slice unit by unit. Each unit of `PNR_UNITS` (the units of
 `make synth-units`, smallest first) is synthesized alone from `syn/config.mk` and
 `syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000 cells then runs through
-the stock flow to `finish` at 2.5 ns. Every port but the clock has a maximum delay of 30% and a
-minimum delay of 5% of the period. A unit's `rst_n` is the output of the slice's reset
+the stock flow to `finish` at 2.5 ns. Every port but the clock has a maximum delay of 30% of
+the period. The minimum delay is 5% of the period, and in a unit run 150 ps more, because a
+unit's inputs come from flops of other units on the slice's clock tree, which see the clock one
+insertion delay after the edge (170 to 280 ps in the units laid out here). Without it, hold
+repair after clock-tree synthesis buffered every input bit of `wf_regs` and `wf_data_buf`
+against a launch at an ideal edge and stopped at the flow's buffer limit. A unit's `rst_n` is
+the output of the slice's reset
 synchronizer, so it keeps those delays and its recovery and removal checks; only in `wf_home`,
 where `rst_n` enters the synchronizer, is it a false path.
 
@@ -463,43 +468,36 @@ still above the limit at the small size stops after synthesis and counts as fail
 tables that scale with the entries shrink; the directory RAMs, queues and other fixed structures
 keep their full size.
 
-Each routed row below comes from `make pnr PNR_UNITS=<unit>` with `NUM_CORES=2`, one unit per
-run, and its slacks are the worst at each corner after extraction. The rows of `wf_io_order`,
-`wf_evict`, `wf_data_buf`, `wf_regs`, `wf_atomic` and `wf_snoop` were run on the tree before the
-provisional install and the new admission rule. Since then `wf_io_order` and `wf_data_buf` take
-their armed injection from `wf_inject_arm` and `wf_regs` has one more error source; none of those
-three has been laid out again. The cells after synthesis of the other units come from the unit
-runs of `make synth` on that tree, and those at the small size from `make synth WF_CONFIG=small`.
+Each routed row below comes from `make -f syn/pnr.mk pnr-one PNR_TOP=<unit>` (one unit of
+`make pnr`) with `NUM_CORES=2`, one unit per run, and its slacks are the worst at each corner
+after extraction. The rows of `wf_io_order`, `wf_evict`, `wf_regs` and `wf_data_buf` were run
+on this tree's RTL with the minimum input delay above; the others are from earlier trees, as
+noted. The cells after synthesis at the small size come from `make synth WF_CONFIG=small`.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass |
-| `wf_io_order` | 5,963 (one `fakeregfile_128x64`) | whole | 7,095 | 7,239 of 7,239 | 0 | +87.6 ps | +19.0 ps | +519.0 ps | +2.0 ps | pass |
-| `wf_evict` | 9,478 | whole | 9,732 | 9,847 of 9,847 | 0 | +270.7 ps | +24.7 ps | +637.8 ps | +2.0 ps | pass |
-| `wf_data_buf` | 18,089 (20 `fakeregfile_64x64`) | whole | | | | | | | | failed in clock-tree synthesis, twice |
-| `wf_regs` | 20,709 in SF | whole | | | | | | | | failed in clock-tree synthesis |
-| `wf_atomic` | 22,413 | whole | | | | | | | | ended by the memory limit in detailed routing, run again |
+| `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass (earlier tree, 5% minimum input delay) |
+| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | 6,894 | 7,040 of 7,040 | 0 | +164.2 ps | +54.8 ps | +563.6 ps | +1.9 ps | pass, 31 minutes |
+| `wf_evict` | 9,478 | whole | 9,717 | 9,832 of 9,832 | 0 | +271.3 ps | +54.7 ps | +638.0 ps | +1.9 ps | pass |
+| `wf_regs` | 21,632 in SF | whole | 25,083 | 26,225 of 26,225 | 0 | +882.4 ps | +47.1 ps | +1,331.2 ps | +1.4 ps | pass, 114 minutes |
+| `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | through clock-tree synthesis and global routing; detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) |
+| `wf_atomic` | 22,413 | whole | | | | | | | | ended by the memory limit in detailed routing on an earlier tree; run again, see below |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | not run |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | not run |
-| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | stopped in detailed routing to free memory |
+| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | stopped in detailed routing to free memory (earlier tree) |
 | `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | not run |
 | `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | above the limit at the small size |
 
-`wf_regs` and `wf_data_buf` fail in the same way. Their inputs feed wide banks of flops
-directly (the error events into `u_ras.err_q`, the memory-side write into the data buffer's
-stage), and after clock-tree synthesis those flops see the clock 170 to 280 ps late, while the
-input is launched by an ideal clock 125 ps (5%) after the edge. The hold repair needs a buffer on
-every such bit and stops at the flow's limit on inserted buffers (-111.6 ps left on 4,793
-buffers in `wf_regs`, -207.2 ps on 4,482 in `wf_data_buf`). The first `wf_data_buf` run failed
-earlier, in the detailed placement of three clock buffers at 35% utilization, and the second ran
-at `CORE_UTILIZATION=25` and reached the same hold limit. In the slice these inputs come from
-flops of other units on the same clock tree, so a minimum input delay that counts the launching
-flop's clock latency would model them, but that change to `syn/wf_home.sdc` has not been made or
-tried. The first `wf_atomic` run was ended by the kernel's memory limit in detailed routing, at
-7 GB beside other layouts and test builds, and the second had not finished when this was
-written. The units marked not run have not been through layout. A
-32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells, still above the
-limit, so the small configuration has 16 entries.
+With the 150 ps added to the minimum input delay, clock-tree synthesis of `wf_regs` inserted
+1,238 hold buffers for 1,099 endpoints, where before it had reached the buffer limit with
+-111.6 ps left on 4,793 buffers. `wf_data_buf` needs `CORE_UTILIZATION=25`, which
+`syn/config.mk` sets for it, because at 35% its 20 macros split the rows so finely that
+detailed placement found no site for four clock buffers. Its detailed router grows past 10 GB,
+and both runs on this tree were ended by the kernel while other layouts and test builds ran
+beside them, so it needs a run with the machine to itself. `wf_atomic` was started again after
+them and had not finished when this was written. The units marked not run have not been
+through layout. A 32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells,
+still above the limit, so the small configuration has 16 entries.
 
 The history of `wf_fab_egress`, each from `make pnr PNR_UNITS=wf_fab_egress`:
 
@@ -543,5 +541,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` has routed three units to a pass (egress, I/O ordering and eviction engine, see Place and route). The data buffer and the register block fail in clock-tree synthesis, where the hold repair of their input-to-flop paths runs into the flow's buffer limit because the minimum input delay does not count the launching flop's clock latency; the atomics unit's first run was ended by the memory limit in detailed routing; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
+- `make pnr` has routed four units to a pass (egress, I/O ordering, eviction engine and register block, see Place and route). The data buffer passes clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs; the atomics unit's earlier run was ended the same way; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
