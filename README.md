@@ -328,16 +328,22 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 place.
 
 Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, run
-whole on the tree of this README (every unit, the glue and the join), in about 2 hours 15 minutes
-of wall time with four unit runs at a time.
+whole (every unit, the glue and the join) on this tree before its last two RTL changes, in
+about 80 minutes of wall time with three unit runs at a time (`SYNTH_JOBS=3 NUM_CORES=2`).
+That tree already had D0 taking chain heads ahead of parked replays. The two later changes, the
+MD retry of a failed data write that leaves its line in I and the failed-twice report to the
+directory cache's holders-unknown table, were synthesized as units alone
+(`make -f syn/synth.mk synth-one SYNTH_TOP=<unit> SYNTH_VARIANT=md`): `wf_mem_if` has
+160,230 cells and +359.6 ps at WC, and `wf_dir_pipe_md` 99,309 cells and +58.4 ps at WC, with
+the ports at their 30% budgets and no endpoint below zero.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 634,189 | 70,308 | 48 | +287.7 ps | 0 | +1,359.4 ps | -51.9 ps |
-| `wf_home`, MD | 665,494 | 76,473 | 44 | +245.9 ps | 0 | +1,305.9 ps | -51.9 ps |
+| `wf_home`, SF | 634,079 | 70,316 | 48 | +287.7 ps | 0 | +1,359.4 ps | -51.9 ps |
+| `wf_home`, MD | 665,141 | 76,481 | 44 | +245.9 ps | 0 | +1,305.9 ps | -51.9 ps |
 
 Both variants meet 2.5 ns at the slow corner before placement, with the admission compare, the
-MD provisional install and the pending-write check stage in. The worst paths run from the
+MD provisional install, the pending-write check stage and the new D0 order in. The worst paths run from the
 ingress's request queue into the tracker's staged release pick and, in MD, the tracker entries'
 read flags (+245.9 ps in MD, +287.7 ps in SF), and 3 endpoints of MD and none of SF are within
 250 ps. Hold is repaired after clock-tree synthesis; the -51.9 ps paths end at register-file
@@ -364,7 +370,7 @@ buffer write is refused.
 | --- | --- | --- | --- | --- | --- | --- |
 | `u_tracker` | 222,589 | 18,614 | 221,182 | 18,614 | 218,262 and 18,400 | 218,089 and 18,400 |
 | `u_mem_if` | 139,271 | 15,691 | 158,829 | 18,196 | 140,386 and 15,674 | 159,445 and 18,006 |
-| `u_dir_pipe` | 77,786 | 9,538 | 99,637 | 14,310 | 77,172 and 9,469 | 94,128 and 13,695 |
+| `u_dir_pipe` | 77,676 | 9,546 | 99,284 | 14,318 | 77,172 and 9,469 | 94,128 and 13,695 |
 | `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 73,803 and 9,444 | 73,448 and 9,444 |
 | `u_ingress` | 38,638 | 6,968 | 38,638 | 6,968 | 40,352 and 6,905 | 40,352 and 6,905 |
 | `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 24,787 and 3,974 | 24,669 and 3,974 |
