@@ -476,13 +476,13 @@ keep their full size.
 
 Each routed row below comes from `make -f syn/pnr.mk pnr-one PNR_TOP=<unit>` (one unit of
 `make pnr`) with `NUM_CORES=2`, one unit per run, and its slacks are the worst at each corner
-after extraction. The rows of `wf_io_order`, `wf_evict`, `wf_regs` and `wf_data_buf` were run
-on this tree's RTL with the minimum input delay above; the others are from earlier trees, as
+after extraction. The rows of `wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs` and `wf_data_buf` were
+run on this tree's RTL with the minimum input delay above; the others are from earlier trees, as
 noted. The cells after synthesis at the small size come from `make synth WF_CONFIG=small`.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | 7,948 | 8,314 of 8,314 | 0 | +651.0 ps | +24.5 ps | +842.2 ps | +2.0 ps | pass (earlier tree, 5% minimum input delay) |
+| `wf_fab_egress` | 6,844 | whole | 7,498 | 7,864 of 7,864 | 0 | +646.8 ps | +54.7 ps | +841.6 ps | +1.8 ps | pass |
 | `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | 6,894 | 7,040 of 7,040 | 0 | +164.2 ps | +54.8 ps | +563.6 ps | +1.9 ps | pass, 31 minutes |
 | `wf_evict` | 9,478 | whole | 9,717 | 9,832 of 9,832 | 0 | +271.3 ps | +54.7 ps | +638.0 ps | +1.9 ps | pass |
 | `wf_regs` | 21,632 in SF | whole | 25,083 | 26,225 of 26,225 | 0 | +882.4 ps | +47.1 ps | +1,331.2 ps | +1.4 ps | pass, 114 minutes |
