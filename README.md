@@ -487,7 +487,7 @@ noted. The cells after synthesis at the small size come from `make synth WF_CONF
 | `wf_evict` | 9,478 | whole | 9,717 | 9,832 of 9,832 | 0 | +271.3 ps | +54.7 ps | +638.0 ps | +1.9 ps | pass |
 | `wf_regs` | 21,632 in SF | whole | 25,083 | 26,225 of 26,225 | 0 | +882.4 ps | +47.1 ps | +1,331.2 ps | +1.4 ps | pass, 114 minutes |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | through clock-tree synthesis and global routing; detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) |
-| `wf_atomic` | 22,413 | whole | | | | | | | | ended by the memory limit in detailed routing on an earlier tree; run again, see below |
+| `wf_atomic` | 22,413 | whole | | | | | | | | through clock-tree synthesis and global routing; stopped in detailed routing to free memory (an earlier run was ended by the memory limit there) |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | not run |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | not run |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | stopped in detailed routing to free memory (earlier tree) |
@@ -500,8 +500,10 @@ With the 150 ps added to the minimum input delay, clock-tree synthesis of `wf_re
 `syn/config.mk` sets for it, because at 35% its 20 macros split the rows so finely that
 detailed placement found no site for four clock buffers. Its detailed router grows past 10 GB,
 and both runs on this tree were ended by the kernel while other layouts and test builds ran
-beside them, so it needs a run with the machine to itself. `wf_atomic` was started again after
-them and had not finished when this was written. The units marked not run have not been
+beside them, so it needs a run with the machine to itself. Clock-tree synthesis of `wf_data_buf` inserted
+4,053 hold buffers for 1,874 endpoints and closed hold. `wf_atomic` passed clock-tree synthesis
+(2,051 hold buffers for 2,071 endpoints) and global routing, and we stopped it in detailed
+routing to give its memory to the CI runs. The units marked not run have not been
 through layout. A 32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells,
 still above the limit, so the small configuration has 16 entries.
 
@@ -547,5 +549,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` has routed four units to a pass (egress, I/O ordering, eviction engine and register block, see Place and route). The data buffer passes clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs; the atomics unit's earlier run was ended the same way; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
+- `make pnr` has routed four units to a pass (egress, I/O ordering, eviction engine and register block, see Place and route). The data buffer passes clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs; the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory, after an earlier run was ended by the memory limit there; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
