@@ -118,12 +118,13 @@ processor time.
      - A read goes to AR only once every write of its line that the interface had accepted
        by the read's own acceptance cycle has had the B that ends it, and every placeholder
        of the line placed by then has been cancelled or replaced by a write whose B has come.
-       A write combined into a queued one ends with that write's B, and a failed
-       metadata-only write holds its reads through its second try. The read carries its own
+       A write combined into a queued one ends with that write's B, and in MD a failed
+       write that memory's line state depends on alone (a writeback, or a data write that
+       leaves its line in I) holds its reads through its second try. The read carries its own
        line, and a write of the line goes to exactly one entry, which has not been sent on AW.
        A placeholder and a new write always find a free entry.
      - smtbmc bitwuzla, k-induction depth 1
-     - 3.3 min (SF), 1 min (MD)
+     - 3.3 min (SF), 0.5 min (MD)
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of
@@ -175,6 +176,10 @@ data or delay a write's AW, and none decides when a read may leave. The proof le
 data itself (that a read returns the combined bytes of the writes before it, which the
 ``mem_if`` bench and ``random_rw_mix`` check), the W beats (the slave may answer a write before
 its beats), the full sizes (80 and 128 entries, 64 read slots) and a reset after the first.
+Which MD writes get a second try is read from the table's own flags, because a data write's
+state comes from the commit register file, which the proof leaves free. So the proof checks
+that reads are held through both tries, and the ``mem_if`` checker and the ``md`` bench check
+which writes are retried.
 Nor does it prove progress, so that a held read is released at all is shown only by the cover
 task.
 

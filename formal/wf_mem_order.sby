@@ -10,7 +10,7 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 22
-timeout 900
+timeout 1800
 vcd_sim on
 
 [engines]

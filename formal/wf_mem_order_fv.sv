@@ -239,7 +239,12 @@ module wf_mem_order_fv
   pwt_vec_t second_q;
   logic     b_final;
 
-  assign b_final = !(IS_MD && aw_meta_q[axi_home_bid] && b_err && !second_q[axi_home_bid]);
+  // In MD a write that memory's line state depends on alone (a writeback, or a data write that
+  // leaves its line in I) is tried twice. That class is read from the table's flags, because the
+  // state comes from the commit register file, which the proof leaves free. The proof checks the
+  // holding of reads through both tries, and the checker and unit test check the class.
+  assign b_final = !(IS_MD && b_err && !second_q[axi_home_bid] &&
+      (u_mem.u_pwt.wb_valid_q[axi_home_bid] || u_mem.u_pwt.leaves_i_q[axi_home_bid]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,7 +539,8 @@ module wf_mem_order_fv
       assert (!aw_out_q[e] || ((aw_meta_q[e] == u_mem.u_pwt.meta_only_q[e]) &&
           (second_q[e] == u_mem.u_pwt.retried_q[e])));
       a_meta_wb :
-      assert (!(taken[e] && u_mem.u_pwt.meta_only_q[e]) || u_mem.u_pwt.wb_valid_q[e]);
+      assert (!(taken[e] && u_mem.u_pwt.meta_only_q[e]) || u_mem.u_pwt.wb_valid_q[e] ||
+          u_mem.u_pwt.leaves_i_q[e]);
       a_retried_md : assert (IS_MD || (!u_mem.u_pwt.retried_q[e] && !retry_due_q[e]));
     end
   end
