@@ -190,15 +190,18 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 ### CI time
 
-`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. Both were measured on this
-tree, each on a clean clone with an empty `HOME` (`HOME=$(mktemp -d) CI=true taskset -c 0-7 bash
-.ci/run` and the same with `taskset -c 6,7`). The two runs were started together, so for 16
-minutes the eight-core run shared two of its cores with the two-core run.
-
-| Cores | Wall time | Result |
-| --- | --- | --- |
-| 8 (`taskset -c 0-7`) | 947 s (15.8 minutes) | pass: 300 top-level tests passed and 3 known misses, every unit testbench, the formal proofs, coverage (lines 94.8%, branches 99.1%, 385 of 385 cover bins not excluded) and 31 of 31 mutants killed, with M29 proved equivalent by eqy |
-| 2 (`taskset -c 6,7`) | 2,642 s (44.0 minutes) | pass, with the same counts |
+`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. Neither limit has been
+met by a measured run on this tree. The eight-core run (`HOME=$(mktemp -d) CI=true taskset -c
+0-7 bash .ci/run` on a clean clone) shared the machine with a two-core run for its first 27
+minutes and with layout and test builds throughout. After 33 minutes it had passed 308 top-level
+tests with 2 known misses, every unit testbench, coverage (lines 94.9%, branches 99.0%, 385 of
+385 cover bins not excluded), 31 of 31 mutants and every formal task but one, and the cover task
+of the memory interface's read-ordering proof in MD was still running. That task took 338 s
+alone on a loaded machine, and its job now has a time-out of 1,800 s. The two-core run
+(`taskset -c 6,7`) was started on the tree before the last change to that proof's reference,
+failed that proof's MD tasks, and was stopped after 67 minutes. The last measured figures, on an
+earlier tree with 300 top-level tests and without that proof, are 947 s on eight cores and
+2,642 s on two.
 
 ## Repository
 
