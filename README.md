@@ -190,17 +190,17 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 ### CI time
 
-`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. Neither limit has been
-met by a measured run on this tree. The eight-core run (`HOME=$(mktemp -d) CI=true taskset -c
-0-7 bash .ci/run` on a clean clone) shared the machine with a two-core run for its first 27
-minutes and with layout and test builds throughout. After 33 minutes it had passed 308 top-level
-tests with 2 known misses, every unit testbench, coverage (lines 94.9%, branches 99.0%, 385 of
-385 cover bins not excluded), 31 of 31 mutants and every formal task but one, and the cover task
-of the memory interface's read-ordering proof in MD was still running. That task took 338 s
-alone on a loaded machine, and its job now has a time-out of 1,800 s. The two-core run
-(`taskset -c 6,7`) was started on the tree before the last change to that proof's reference,
-failed that proof's MD tasks, and was stopped after 67 minutes. The last measured figures, on an
-earlier tree with 300 top-level tests and without that proof, are 947 s on eight cores and
+`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. On this tree the
+eight-core run (`HOME=$(mktemp -d) CI=true taskset -c 0-7 bash .ci/run` on a clean clone)
+passed in 2,034 s (33.9 minutes), over the 30-minute limit. For its first 27 minutes it shared
+the machine with a two-core run, and layout and test builds ran beside it throughout. The last
+check to finish was the MD cover task of the memory interface's read-ordering proof, which takes
+338 s alone. The run passed 308 top-level tests with 2 known misses, every unit testbench,
+coverage (lines 94.9%, branches 99.0%, 385 of 385 cover bins not excluded), 31 of 31 mutants
+and every formal task. The two-core run (`taskset -c 6,7`) was started on the tree before the
+last change to that proof's reference, failed that proof's MD tasks, and was stopped after 67
+minutes, so the two-core limit has not been measured on this tree. The last measured figures,
+on an earlier tree with 300 top-level tests and without that proof, are 947 s on eight cores and
 2,642 s on two.
 
 ## Repository
