@@ -546,6 +546,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.0% and W 82.3% busy against 95% (0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and at that rate the read slots and the tracker entries run out. A read holds its slot for 108 cycles at 100-cycle memory (58.7 of 64 slots in use on average, all 64 in 12.7% of cycles), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). A Victim holds its tracker entry for 210 cycles and a read for 129 (58.9 and 34.8 entries for 0.280 and 0.270 accepted per cycle), so 95% would need about 107 of the 108 entries that caching agents may use, and grants claim 10.5 more on average (6.0 not yet resent and 4.5 resent and waiting at the home). In the 2,000-cycle window 268 Victims and 287 reads got RETRY_ACK against 267 and 285 CREDIT_GRANT, and D0 took 0.87 passes per cycle (1.58 per accepted request, so about 1.0 per cycle at the target rate). SF carries the same stimulus at 100% R and 97.4% W.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
+- `.ci/run` took 33.9 minutes on eight cores on this tree, over its 30-minute limit, on a machine shared with a two-core run and layout and test builds, and its two-core time has not been measured on this tree (see CI time).
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
