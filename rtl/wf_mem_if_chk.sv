@@ -253,10 +253,9 @@ module wf_mem_if_chk
   // carrying a writeback, or a data write whose AWUSER state is I. After an error response it
   // is sent again exactly once, as one beat with its address and AWUSER, and its entry stays
   // until then. No other write goes to AW twice without its entry being freed in between.
-  // AWUSER bits 17:16 hold the state.
   assign b_err = (axi_home_bresp == AXI_RESP_SLVERR) || (axi_home_bresp == AXI_RESP_DECERR);
   assign b_sole_record = aw_single_q[axi_home_bid] || pwt_wb_valid[PWT_IDX_W'(axi_home_bid)]
-      || (aw_user_q[axi_home_bid][17:16] == 2'(DIR_I));
+      || (dir_state_e'(aw_user_q[axi_home_bid][META_DATA_W-1-:$bits(dir_state_e)]) == DIR_I);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
