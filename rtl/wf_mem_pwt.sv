@@ -737,20 +737,24 @@ module wf_mem_pwt
       && (wq_cnt_q != WQ_CNT_W'(MEM_WQ_ENTRIES));
   assign md_room = HAS_MD && (md_cnt_q != MD_CNT_W'(MD_WB_ENTRIES));
 
-  // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one
+  // Writeback reports: B of a write that carries one, or a writeback taken over by a newer one.
+  // A data write without a writeback that failed on its retry reports its line instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_done_valid_q   <= 1'b0;
       md_merged_valid_q <= 1'b0;
+      lost_valid_q      <= 1'b0;
     end else begin
       md_done_valid_q   <= HAS_MD && b_free && wb_valid_q[b_idx];
       md_merged_valid_q <= st_md_q && wr_combine && wb_valid_q[wr_queued_idx];
+      lost_valid_q      <= HAS_MD && b_free && b_err && leaves_i_q[b_idx] && !wb_valid_q[b_idx];
     end
   end
 
   always_ff @(posedge clk) begin
     if (b_hit) begin
-      md_done_q <= '{idx: wb_idx_q[b_idx], failed: b_err};
+      md_done_q   <= '{idx: wb_idx_q[b_idx], failed: b_err};
+      lost_line_q <= line_q[b_idx];
     end
     if (st_md_q) begin
       md_merged_idx_q <= wb_idx_q[wr_queued_idx];
@@ -761,22 +765,6 @@ module wf_mem_pwt
   assign md_done = md_done_q;
   assign md_merged_valid = md_merged_valid_q;
   assign md_merged_idx = md_merged_idx_q;
-
-  // A write with a writeback reports its failure through the writeback's entry instead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_valid_q <= 1'b0;
-    end else begin
-      lost_valid_q <= HAS_MD && b_free && b_err && leaves_i_q[b_idx] && !wb_valid_q[b_idx];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_hit) begin
-      lost_line_q <= line_q[b_idx];
-    end
-  end
-
   assign lost_valid = lost_valid_q;
   assign lost_line = lost_line_q;
 
