@@ -1,8 +1,9 @@
 # Wainfleet-HN timing constraints, ASAP7 units (ps)
 
 set clk_period 2500
+set clk_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # Fabric, AXI and APB partners are on the same clock; they launch late and capture early
 set max_delay [expr {$clk_period * 0.30}]
@@ -54,13 +55,17 @@ proc wf_slice_ports {table direction} {
 # which launch one clock insertion delay after the edge. We add that delay to the minimum input
 # delay of those pins, because otherwise hold repair buffers every bit against a launch the slice
 # never makes. The driving unit must then keep its own outputs at least that late, so their
-# minimum output delay is the same arrival, negated. Pins wired straight to a slice port keep
-# the slice's delays, since the SoC gives no such margin there.
+# minimum output delay is that arrival, negated. Pins wired straight to a slice port keep the
+# slice's delays, since the SoC gives no such margin there.
+#
+# The hold check of an output adds the clock uncertainty to the arrival it asks for, and the
+# receiving unit's own check already carries it for the same path. We take it off the output
+# delay, so the driver is held to exactly the arrival its receivers assume and not 50 ps more.
 if {$::env(DESIGN_NAME) ne "wf_home"} {
   set launch_latency 150
   set unit_arrival [expr {$min_delay + $launch_latency}]
   set_input_delay -min $unit_arrival -clock clk $inputs
-  set_output_delay -min [expr {-$unit_arrival}] -clock clk [all_outputs]
+  set_output_delay -min [expr {$clk_uncertainty - $unit_arrival}] -clock clk [all_outputs]
 
   set_input_delay -min $min_delay -clock clk [wf_slice_ports $slice_inputs input]
   set_output_delay -min $min_delay -clock clk [wf_slice_ports $slice_outputs output]
