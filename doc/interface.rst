@@ -1584,11 +1584,13 @@ MD directory-cache entry). A row is written whole by the lookup that commits in 
 the error goes into the entry of that lookup's own line, the way it hit or the way it
 installed. A row written by a lookup that neither hit nor took a way (a miss that installs
 nothing, such as an IO_READ or a Victim of an uncached line, or a parked lookup that only
-writes back a corrected row) takes the error in way 0. The error is applied as the row
-goes into the RAM, so the next lookup of the set that reads the RAM reports ERR_DIR_CE (and
-rewrites the row corrected) or ERR_DIR_UE (and marks the set degraded). With both bits written
-at once the entry gets the double-bit error. Injection stays armed until a directory write
-takes it.
+writes back a corrected row) takes the error in way 0. In MD a row is written only by a
+lookup that takes a way or rewrites a corrected or degraded row, so after an IO_READ (hit or
+miss) or a stale Victim outside the broadcast flow the injection stays armed and goes into the
+next row written. The error is applied as the row goes into the RAM, so the next lookup of the
+set that reads the RAM reports ERR_DIR_CE (and rewrites the row corrected) or ERR_DIR_UE (and
+marks the set degraded). With both bits written at once the entry gets the double-bit error.
+Injection stays armed until a directory write takes it.
 
 For example, with lines A and C cached in one SF set, INJECT.UE followed by a READ_SHARED of C
 puts the double-bit error in C's entry. A later READ_SHARED of A hits its good way, is served
