@@ -1960,7 +1960,7 @@ When requests meet
        IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.
        IO_READ does not use it. A write numbered ``IO_WRITE_WINDOW`` or more ahead of the agent's oldest write
        without COMP, or with the number of a write still in flight, is logged as ERR_PROTO and
-       served without order (a partial one as a whole line)
+       served without order
    * - I/O writes to different slices
      - Unordered. An agent that needs them in order waits for COMP of the first before issuing
        the second
