@@ -981,10 +981,7 @@ Ordering on AXI:
   before or after the write's AW. Its metadata may be from before the write, and the home does
   not use it. Its data is the same either way, because the write has zero strobes and changes no
   data byte, so the home uses that data like the data of any other read, with the poison of an
-  RRESP error. An atomic on a line that the directory cache holds S, for example, leaves the line
-  in I and writes I back at its commit, while its own speculative read is still in flight. The
-  atomic computes on that read's data, and a read error there poisons both its COMP_DATA and its
-  memory write.
+  RRESP error.
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged
