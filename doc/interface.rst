@@ -791,8 +791,9 @@ entry's state to memory metadata and sends no snoops.
 
 The agents keep these rules, which the home relies on:
 
-* An agent has at most one request in flight per line, counting its own Victim until VIC_ACK.
-  It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from there.
+* A caching agent has at most one request in flight per line, counting its own Victim until
+  VIC_ACK. It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from
+  there. An I/O agent may have several reads and writes of one line in flight.
 * An I/O agent has at most ``IO_WRITE_WINDOW`` I/O writes in flight to one slice (8 at the full
   size), counting a write from the cycle it is sent until its COMP arrives.
 * COMP_ACK is sent for every grant of S, E or M and every UPG_ACK, after both data beats and all
