@@ -959,10 +959,11 @@ that buffer is full. Up to 64 reads are in flight, and a read may be issued spec
 its data discarded when an owner supplies the line.
 
 The MD metadata word is the 18-bit directory state {``state`` (2), ``vec`` (16)} in bits 17:0,
-with its six SECDED check bits in 23:18. Memory cleared to zero therefore reads as state I with
-a valid code. The slave stores 24 bits of metadata per line, writes it from ``awuser`` on every
-write (including one with zero strobes), and returns it on ``ruser`` of every read beat. The
-home takes it from the beat with ``rlast``.
+with its six SECDED check bits in 23:18. ``state`` is 0 for I, 1 for S and 2 for E. ``vec`` is
+the sharer set for S, the owner's bit alone for E and zero for I. Memory cleared to zero
+therefore reads as state I with a valid code. The slave stores 24 bits of metadata per line,
+writes it from ``awuser`` on every write (including one with zero strobes), and returns it on
+``ruser`` of every read beat. The home takes it from the beat with ``rlast``.
 
 The code is an extended Hamming code. Data bit j (0 to 17) takes the j-th codeword position,
 counting from 3 upward and skipping powers of two, so bit 0 is at position 3, bit 1 at 5 and
