@@ -382,6 +382,9 @@ SNP (home to agent)
      - Invalidate and answer the home with SNP_RESP_DATA (state I) if its line was dirty, else
        SNP_RESP (state I).
 
+INV and INV_WB carry ``state`` I and ``ack_cnt`` 0, and an INV_WB sent for a request names that
+request's agent and transaction in ``req_agent`` and ``req_txn``.
+
 An agent answers every snoop, including one for a line it no longer holds (state I, no data).
 A forward is only sent to an agent that holds the line or keeps it in its victim buffer, and the
 agent serves it from there.
