@@ -1981,8 +1981,8 @@ When requests meet
      - The error is logged and counted after the clear
    * - APB writes during traffic
      - Take effect at the end of their access phase and disturb nothing in flight.
-       IRQ_ENABLE changes ``home_irq`` in the next cycle. MD_ENABLE set during traffic only
-       starts the REQ credits, which it can do at any time
+       IRQ_ENABLE changes ``home_irq`` two cycles after the access phase of the write.
+       MD_ENABLE set during traffic only starts the REQ credits, which it can do at any time
    * - Data channel, AXI channels, data buffer ports
      - Shared by all transactions. Order between transactions is free, and no transaction waits
        for an unrelated one except through credits and the memory slave's backpressure
