@@ -231,7 +231,7 @@ runs them and prints the measurements.
 | Forward for a line modified elsewhere within 6 cycles of acceptance | 6 cycles | 6 cycles on a directory-cache hit | `target_fwd_latency` |
 | Outbound data channel at least 95% busy with 64 reads in flight and 100-cycle memory | 100% of 3,000 cycles | 100% of 3,000 cycles | `target_dat_busy` |
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
-| The same with the tracker kept full | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
+| The same with the tracker kept full, services counted from the send that is accepted | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
 | Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.66 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
 | The same with Modified holders: inbound DAT at least 95% busy | DAT 96.1% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.47 evictions per cycle | | `target_evict_rate_dirty` |
