@@ -233,9 +233,9 @@ runs them and prints the measurements.
 | 16 agents contending for ownership of one line: at most one retry, completion within 16 services | 0 retries, 15 services | 0 retries, 15 services | `target_contention` |
 | The same with the tracker kept full, services counted from the send that is accepted | 1 retry at most, 15 services | 1 retry at most, 15 services | `target_contention_retry` |
 | AXI read within 3 cycles while misses in full sets create evictions | 3 cycles | | `target_ar_latency_evict` |
-| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy, one request accepted per cycle while tracker room lasts | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.66 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
-| The same with Modified holders: inbound DAT at least 95% busy | DAT 96.1% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.47 evictions per cycle | | `target_evict_rate_dirty` |
-| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice, RSP at least 95% busy | 60 of 60 hits on time (6 cycles), RSP 100.0% of 128 cycles, 41 of 60 misses parked | | `target_evict_rate_mixed` |
+| Stream in which every request evicts a clean single holder: inbound RSP at least 95% busy and one request accepted per cycle, while the shared tracker entries last | RSP 100.0% of 128 cycles, 120 of 120 accepted one per cycle, 0.66 lookups and 0.66 evictions per cycle | | `target_evict_rate` |
+| The same with Modified holders: inbound DAT at least 95% busy while the shared tracker entries last | DAT 96.1% of 128 cycles, 120 of 120 accepted one per cycle, 0.48 lookups and 0.47 evictions per cycle | | `target_evict_rate_dirty` |
+| The clean stream with a hit between misses: every hit looked up as many cycles after its REQ as on an idle slice, RSP at least 95% busy while the shared tracker entries last | 60 of 60 hits on time (6 cycles), RSP 100.0% of 128 cycles, 41 of 60 misses parked | | `target_evict_rate_mixed` |
 | AXI read within 3 cycles on directory-cache misses that each write a dirty entry back | | 3 cycles | `target_ar_latency_miss` |
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
@@ -243,6 +243,15 @@ runs them and prints the measurements.
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.8% and 0.478 lines per cycle | 97.9% and 0.492 lines per cycle | `target_dat_busy_wb` |
 | Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.4%, 0.495 lines read and 0.487 written per cycle | R 81.0% and W 82.3%, 0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
+
+The three eviction streams (`target_evict_rate`, `target_evict_rate_dirty` and
+`target_evict_rate_mixed`) send 120 ReadShared requests, one per cycle, each from the next caching
+agent. Memory answers reads after 10 cycles, and the agents answer snoops with no added delay. The
+128-cycle window opens 24 cycles after the stream's first D3 result. A parked miss holds a shared
+tracker entry, and an eviction takes a shared entry only when its 4 reserved ones are in use and
+at least 3 shared ones are unclaimed. Once parked misses have taken the shared entries, the
+evictions are left with their reserved entries and the bounding channel falls below 95%, even
+though requests are still accepted one per cycle.
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
 ten is a ReadShared that misses in one of 16 full sets, which keeps about 8 evictions in flight
