@@ -154,7 +154,6 @@ module wf_ing_sink
   logic             dat_kind_ok;
   logic             dat_check_ok;
   logic             head_wait;
-  logic             head_partner;
   logic             head_pass;
   logic             head_drop;
   logic             head_free;
@@ -187,15 +186,13 @@ module wf_ing_sink
 
   // The tracker and snoop engine see a held beat only once it is written, so the head waits
   // behind any held beat of its slot that could change its verdict. The other beat of the same
-  // message is checked at once, because it only has to allow for what its partner will do: a
-  // pulled line is complete with the partner, so a beat the tracker already holds is stray.
+  // message is checked at once. We drop a pulled beat whose index the tracker already holds,
+  // held partner or not, because the owner check alone passes a repeat while the pull is open.
   always_comb begin
-    head_wait    = 1'b0;
-    head_partner = 1'b0;
+    head_wait = 1'b0;
     for (int i = 0; i < HELD; i++) begin
       held_same_slot[i] = held_valid_q[i] && (held_q[i].wr.slot == head.wr.slot);
       if (held_same_slot[i]) begin
-        head_partner = 1'b1;
         if ((held_q[i].wr.beat == head.wr.beat) || (held_q[i].opcode != head.opcode) ||
             (held_q[i].src != head.src)) begin
           head_wait = 1'b1;
@@ -205,7 +202,7 @@ module wf_ing_sink
   end
 
   assign head_pass = dat_head_valid && !head_wait && dat_kind_ok && dat_check_ok &&
-      !(head_partner && !dat_snoop && trk_ing_datchk_beats[dat_head.beat]);
+      (dat_snoop || !trk_ing_datchk_beats[dat_head.beat]);
   assign head_drop = dat_head_valid && !head_wait && !head_pass;
 
   // Buffer write, oldest held beat first, then the head

@@ -1168,6 +1168,98 @@ task automatic test_inbound_dat_bank();
 endtask
 
 //------------------------------------------------------------------------------------------------
+// A WR_DATA beat 0 repeated after the first one, with zero to four idle cycles between them and
+// beat 1 last. The tracker model records written beats, so the repeat must be dropped once the
+// first beat 0 is written, also when that beat waited in the held set for its bank.
+task automatic test_inbound_dat_repeat();
+  dat_msg_t msg;
+  int n_sent;
+
+  begin_test("inbound_dat_repeat");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  trk_beats_follow = 1'b1;
+  wait_cycles(12);
+  n_sent = 0;
+
+  // Rounds 0-4 with free banks, 5-9 with beat 0 blocked, the rest with R in random banks
+  for (int round = 0; round < 30; round++) begin
+    int gap;
+    bit blocked;
+    trk_id_t slot;
+    agent_id_t src;
+    buf_wr_t beat0_writes[$];
+    buf_wr_t beat1_writes[$];
+
+    gap = round % 5;
+    blocked = (round / 5 == 1);
+    slot = trk_id_t'(20 + round);
+    src = agent_id_t'(round % 16);
+    trk_ok_tab[slot][src] = 1'b1;
+    clear_logs();
+    buf_random = (round >= 10);
+    buf_block_bank = blocked ? int'(slot[0]) : -1;
+
+    msg = '0;
+    msg.src = src;
+    msg.tgt = HOME_ID;
+    msg.opcode = DAT_WR_DATA;
+    msg.txn = 8'(slot);
+    msg.beat = 1'b0;
+    msg.be = 32'h00FF_FF00;
+    msg.data = {8{32'hF000_0000 | 32'(round)}};
+    dat_tx_q.push_back(msg);
+    wait_cycles(gap);
+    msg.be = '1;
+    msg.data = {8{32'h0BAD_0000 | 32'(round)}};
+    dat_tx_q.push_back(msg);
+    msg.beat = 1'b1;
+    msg.be = 32'hFFFF_0000;
+    msg.data = {8{32'h1111_0000 | 32'(round)}};
+    dat_tx_q.push_back(msg);
+    n_sent += 3;
+    if (blocked) begin
+      wait_cycles(10);
+      check(buf_wr_log.size() <= 1, $sformatf("round %0d: %0d writes while beat 0 is blocked",
+                                              round, buf_wr_log.size()));
+      buf_block_bank = -1;
+    end
+    wait_cycles(30);
+
+    foreach (buf_wr_log[i]) begin
+      check(buf_wr_log[i].wr.slot == slot, $sformatf("round %0d: write to slot %0d", round,
+                                                     buf_wr_log[i].wr.slot));
+      if (buf_wr_log[i].wr.beat) beat1_writes.push_back(buf_wr_log[i].wr);
+      else beat0_writes.push_back(buf_wr_log[i].wr);
+    end
+    check(beat0_writes.size() == 1 && beat1_writes.size() == 1, $sformatf(
+          "round %0d: %0d writes of beat 0 and %0d of beat 1", round, beat0_writes.size(),
+          beat1_writes.size()));
+    if (beat0_writes.size() != 0) begin
+      check(beat0_writes[0].data == {8{32'hF000_0000 | 32'(round)}} &&
+              beat0_writes[0].be == 32'h00FF_FF00,
+            $sformatf("round %0d: beat 0 keeps the first bytes", round));
+    end
+    if (beat1_writes.size() != 0) begin
+      check(beat1_writes[0].data == {8{32'h1111_0000 | 32'(round)}} &&
+              beat1_writes[0].be == 32'hFFFF_0000, $sformatf("round %0d: beat 1 bytes", round));
+    end
+    check(dat_done_log.size() == 2, $sformatf("round %0d: %0d done pulses", round,
+                                              dat_done_log.size()));
+    check(count_err(ing_err_log, ERR_PROTO) == 1, $sformatf(
+          "round %0d: %0d protocol errors", round, count_err(ing_err_log, ERR_PROTO)));
+    foreach (ing_err_log[i]) begin
+      check(ing_err_log[i].source == 2 && ing_err_log[i].err.line_addr == entry_line(slot) &&
+              ing_err_log[i].err.agent == src, $sformatf("round %0d: error %0d", round, i));
+    end
+  end
+
+  buf_random = 1'b0;
+  check(dat_crd_total == DAT_IN_DEPTH + n_sent, $sformatf("DAT credits %0d", dat_crd_total));
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
 function automatic dat_rsp_req_t mk_dat_req(int i);
   dat_rsp_req_t req;
   req.slot = trk_id_t'(3 * i + 1);

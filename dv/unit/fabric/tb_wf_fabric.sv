@@ -769,6 +769,25 @@ module tb_wf_fabric;
   assign trk_ing_datchk_ok = trk_ok_tab[ing_datchk_id][ing_datchk_src];
   assign trk_ing_datchk_beats = trk_beats_tab[ing_datchk_id];
 
+  // With trk_beats_follow set, the model records each written WR_DATA beat as the tracker does,
+  // visible from the next cycle. The table is updated on the falling edge, clear of the sink's flops.
+  bit trk_beats_follow;
+  dat_done_t trk_beats_news[$];
+
+  always @(posedge clk) begin
+    if (rst_n && trk_beats_follow && ing_dat_done_valid && ing_dat_done.opcode == DAT_WR_DATA) begin
+      trk_beats_news.push_back(ing_dat_done);
+    end
+  end
+
+  always @(negedge clk) begin
+    while (trk_beats_news.size() != 0) begin
+      dat_done_t done;
+      done = trk_beats_news.pop_front();
+      trk_beats_tab[done.trk_id][done.beat] = 1'b1;
+    end
+  end
+
   bit trk_rsp_taken;
   bit trk_dat_taken;
 
@@ -886,6 +905,8 @@ module tb_wf_fabric;
     trk_dat_q.delete();
     foreach (trk_ok_tab[i, j]) trk_ok_tab[i][j] = 1'b0;
     foreach (trk_beats_tab[i]) trk_beats_tab[i] = '0;
+    trk_beats_follow = 1'b0;
+    trk_beats_news.delete();
     buf_block_bank = -1;
     retry_ready_random = 1'b0;
     retry_block = 1'b0;
@@ -987,6 +1008,7 @@ module tb_wf_fabric;
     test_inbound_rsp();
     test_inbound_dat();
     test_inbound_dat_bank();
+    test_inbound_dat_repeat();
     test_egress_dat_back_to_back();
     test_egress_dat_throttled();
     test_egress_rsp_arbitration();
