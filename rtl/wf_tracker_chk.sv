@@ -297,9 +297,11 @@ module wf_tracker_chk
           end
         end
       end
-      // An eviction never takes a line whose transaction has passed commit
+      // An eviction never takes a line whose transaction has passed commit. An answered entry
+      // waiting for its completion pick is left out, because its line may already have a new
+      // head whose own writeback names it.
       if (evc_trk_kill_valid && ent_valid[j] && ent_committed[j] && !ent_prov[j]
-          && !ent_completed[j] && ent_line[j] == evc_trk_kill_line) begin
+          && !ent_completed[j] && !cand_cmpl[j] && ent_line[j] == evc_trk_kill_line) begin
         kill_committed = 1'b1;
       end
       // A waiting entry hangs off a live predecessor that points back at it

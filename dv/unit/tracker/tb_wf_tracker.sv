@@ -309,6 +309,7 @@ module tb_wf_tracker;
   int k_evc_life_max;
   int k_kill_pct;
   int k_kill_plan_pct;
+  int k_kill_answered_pct;
   int k_bad_ack_pct;
   int k_ack_delay;
   int k_prov_pct;
@@ -383,6 +384,7 @@ module tb_wf_tracker;
   int n_answered_head;
   int n_killed;
   int n_killed_spec;
+  int n_kill_answered;
   int n_drops;
   int n_plain_reads;
   int n_writes;
@@ -918,15 +920,36 @@ module tb_wf_tracker;
     end
   endtask
 
-  // Kill of a line with no committed, uncompleted entry
+  // Line of a random entry that has every answer and waits for its completion pick
+  function automatic bit answered_line(output line_addr_t line);
+    req_c waiting[$];
+    foreach (occupant[i]) begin
+      req_c r = occupant[i];
+      if (r != null && !r.evc && r.cmpl_cyc < 0 && answered_cyc(r) >= 0 && answered_cyc(r) <= cyc)
+      begin
+        waiting.push_back(r);
+      end
+    end
+    if (waiting.size() == 0) begin
+      return 1'b0;
+    end
+    line = waiting[urand(0, waiting.size() - 1)].line;
+    return 1'b1;
+  endfunction
+
+  // Kill of a line whose committed, uncompleted entries all have every answer
   task automatic drive_kill();
     line_addr_t line;
+    line_addr_t answered;
     bit ok;
     ev_c plan;
     evc_trk_kill_valid = 1'b0;
     plan = pop_due(kill_plan_q, cyc);
     if (plan != null) begin
       line = plan.lk.line_addr;
+    end else if (k_kill_answered_pct > 0 && chance(k_kill_answered_pct) && answered_line(answered))
+    begin
+      line = answered;
     end else if (chance(k_kill_pct)) begin
       line = (line_addr_t'(k_line_base) + line_addr_t'(urand(0, k_lines - 1))) << SLICE_W;
     end else begin
@@ -936,7 +959,8 @@ module tb_wf_tracker;
     if (line_hist.exists(line)) begin
       foreach (line_hist[line][i]) begin
         req_c q = line_hist[line][i];
-        if (q.res_cyc >= 0 && q.res_cyc < cyc && q.cmpl_cyc < 0) begin
+        if (q.res_cyc >= 0 && q.res_cyc < cyc && q.cmpl_cyc < 0
+            && !(answered_cyc(q) >= 0 && answered_cyc(q) <= cyc)) begin
           ok = 1'b0;
         end
       end
@@ -1782,6 +1806,12 @@ module tb_wf_tracker;
     end
     if (evc_trk_kill_valid) begin
       on_kill(evc_trk_kill_line);
+      for (int i = 0; i < N; i++) begin
+        if (u_dut.ent_valid[i] && u_dut.cand_cmpl[i] && u_dut.ent_line[i] == evc_trk_kill_line) begin
+          n_kill_answered++;
+          break;
+        end
+      end
     end
 
     // Eviction entries, after the allocation so a shared entry shows up as busy
@@ -1966,6 +1996,7 @@ module tb_wf_tracker;
     k_evc_life_max = 60;
     k_kill_pct = 0;
     k_kill_plan_pct = 0;
+    k_kill_answered_pct = 0;
     k_bad_ack_pct = 0;
     k_ack_delay = 8;
     k_prov_pct = 0;
@@ -2076,6 +2107,7 @@ module tb_wf_tracker;
     n_answered_head = 0;
     n_killed = 0;
     n_killed_spec = 0;
+    n_kill_answered = 0;
     n_drops = 0;
     n_plain_reads = 0;
     n_writes = 0;
@@ -2256,6 +2288,37 @@ module tb_wf_tracker;
     apply_reset(3);
     wait_idle(100000);
     end_test();
+  endtask
+
+  // Kills of lines whose entries have every answer but wait for the completion pick, as when a
+  // new head of the line commits and its writeback of I names the line. The answers bunch up as
+  // in answered_heads, so several entries wait for the pick at once.
+  task automatic t_kill_answered();
+    start_test("kill_answered");
+    k_req_total = 800;
+    k_req_pct = 100;
+    k_w_rs = 40;
+    k_w_ru = 30;
+    k_w_vic = 30;
+    k_w_io = 0;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 70;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 10;
+    k_kill_answered_pct = 30;
+    k_kill_pct = 2;
+    for (int round = 0; round < 2; round++) begin
+      k_lines = 16 << round;
+      apply_reset(3);
+      wait_idle(100000);
+    end
+    check(n_kill_answered > 0, "no kill named the line of an entry waiting for its pick");
+    end_test();
+    $display("  kills of a line with an answered entry %0d", n_kill_answered);
   endtask
 
   // Many lines owned elsewhere: heads that forward and drop their speculative reads
@@ -2766,6 +2829,7 @@ module tb_wf_tracker;
     t_bypass();
     t_answered_heads();
     t_kill();
+    t_kill_answered();
     t_forward_heads();
     t_pools();
     t_errors();
