@@ -382,6 +382,9 @@ SNP (home to agent)
      - Invalidate and answer the home with SNP_RESP_DATA (state I) if its line was dirty, else
        SNP_RESP (state I).
 
+INV and INV_WB carry ``state`` I and ``ack_cnt`` 0, and an INV_WB sent for a request names that
+request's agent and transaction in ``req_agent`` and ``req_txn``.
+
 An agent answers every snoop, including one for a line it no longer holds (state I, no data).
 A forward is only sent to an agent that holds the line or keeps it in its victim buffer, and the
 agent serves it from there.
@@ -791,8 +794,9 @@ entry's state to memory metadata and sends no snoops.
 
 The agents keep these rules, which the home relies on:
 
-* An agent has at most one request in flight per line, counting its own Victim until VIC_ACK.
-  It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from there.
+* A caching agent has at most one request in flight per line, counting its own Victim until
+  VIC_ACK. It keeps a victimized line in its victim buffer until VIC_ACK and serves snoops from
+  there. An I/O agent may have several reads and writes of one line in flight.
 * An I/O agent has at most ``IO_WRITE_WINDOW`` I/O writes in flight to one slice (8 at the full
   size), counting a write from the cycle it is sent until its COMP arrives.
 * COMP_ACK is sent for every grant of S, E or M and every UPG_ACK, after both data beats and all
@@ -958,10 +962,11 @@ that buffer is full. Up to 64 reads are in flight, and a read may be issued spec
 its data discarded when an owner supplies the line.
 
 The MD metadata word is the 18-bit directory state {``state`` (2), ``vec`` (16)} in bits 17:0,
-with its six SECDED check bits in 23:18. Memory cleared to zero therefore reads as state I with
-a valid code. The slave stores 24 bits of metadata per line, writes it from ``awuser`` on every
-write (including one with zero strobes), and returns it on ``ruser`` of every read beat. The
-home takes it from the beat with ``rlast``.
+with its six SECDED check bits in 23:18. ``state`` is 0 for I, 1 for S and 2 for E. ``vec`` is
+the sharer set for S, the owner's bit alone for E and zero for I. Memory cleared to zero
+therefore reads as state I with a valid code. The slave stores 24 bits of metadata per line,
+writes it from ``awuser`` on every write (including one with zero strobes), and returns it on
+``ruser`` of every read beat. The home takes it from the beat with ``rlast``.
 
 The code is an extended Hamming code. Data bit j (0 to 17) takes the j-th codeword position,
 counting from 3 upward and skipping powers of two, so bit 0 is at position 3, bit 1 at 5 and
@@ -981,10 +986,7 @@ Ordering on AXI:
   before or after the write's AW. Its metadata may be from before the write, and the home does
   not use it. Its data is the same either way, because the write has zero strobes and changes no
   data byte, so the home uses that data like the data of any other read, with the poison of an
-  RRESP error. An atomic on a line that the directory cache holds S, for example, leaves the line
-  in I and writes I back at its commit, while its own speculative read is still in flight. The
-  atomic computes on that read's data, and a read error there poisons both its COMP_DATA and its
-  memory write.
+  RRESP error.
 * Reads and writes to different lines are unordered.
 
 Errors from memory: an R beat with RRESP SLVERR or DECERR is kept with poison set and logged
@@ -1584,11 +1586,13 @@ MD directory-cache entry). A row is written whole by the lookup that commits in 
 the error goes into the entry of that lookup's own line, the way it hit or the way it
 installed. A row written by a lookup that neither hit nor took a way (a miss that installs
 nothing, such as an IO_READ or a Victim of an uncached line, or a parked lookup that only
-writes back a corrected row) takes the error in way 0. The error is applied as the row
-goes into the RAM, so the next lookup of the set that reads the RAM reports ERR_DIR_CE (and
-rewrites the row corrected) or ERR_DIR_UE (and marks the set degraded). With both bits written
-at once the entry gets the double-bit error. Injection stays armed until a directory write
-takes it.
+writes back a corrected row) takes the error in way 0. In MD a row is written only by a
+lookup that takes a way or rewrites a corrected or degraded row, so after an IO_READ (hit or
+miss) or a stale Victim outside the broadcast flow the injection stays armed and goes into the
+next row written. The error is applied as the row goes into the RAM, so the next lookup of the
+set that reads the RAM reports ERR_DIR_CE (and rewrites the row corrected) or ERR_DIR_UE (and
+marks the set degraded). With both bits written at once the entry gets the double-bit error.
+Injection stays armed until a directory write takes it.
 
 For example, with lines A and C cached in one SF set, INJECT.UE followed by a READ_SHARED of C
 puts the double-bit error in C's entry. A later READ_SHARED of A hits its good way, is served
@@ -1958,7 +1962,7 @@ When requests meet
        IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.
        IO_READ does not use it. A write numbered ``IO_WRITE_WINDOW`` or more ahead of the agent's oldest write
        without COMP, or with the number of a write still in flight, is logged as ERR_PROTO and
-       served without order (a partial one as a whole line)
+       served without order
    * - I/O writes to different slices
      - Unordered. An agent that needs them in order waits for COMP of the first before issuing
        the second
@@ -1977,8 +1981,8 @@ When requests meet
      - The error is logged and counted after the clear
    * - APB writes during traffic
      - Take effect at the end of their access phase and disturb nothing in flight.
-       IRQ_ENABLE changes ``home_irq`` in the next cycle. MD_ENABLE set during traffic only
-       starts the REQ credits, which it can do at any time
+       IRQ_ENABLE changes ``home_irq`` two cycles after the access phase of the write.
+       MD_ENABLE set during traffic only starts the REQ credits, which it can do at any time
    * - Data channel, AXI channels, data buffer ports
      - Shared by all transactions. Order between transactions is free, and no transaction waits
        for an unrelated one except through credits and the memory slave's backpressure
