@@ -51,7 +51,7 @@ Testbench
      - The covergroups of the test plan
    * - ``wf_tb_tests.sv``, ``wf_tb_tests_ext.sv``, ``wf_tb_race_tests.sv``,
        ``wf_tb_ras_tests.sv``, ``wf_tb_stream_tests.sv``, ``wf_tb_md_tests.sv``,
-       ``wf_tb_cover_tests.sv``
+       ``wf_tb_cover_tests.sv``, ``wf_tb_io_order_tests.sv``
      - The test modules, one per area, each with its own tests
    * - ``wf_tb_cases.sv``
      - The reader and player of the case files in ``dv/tests/cases``
@@ -185,9 +185,11 @@ from random values.
        poisoned data and malformed requests
    * - I/O
      - ``io_payload_flag``, ``io_crossed``, ``io_seq_slices``, ``io_partial_dirty``,
-       ``io_read_modified``
+       ``io_read_modified``, ``io_window_refill``, ``io_window_random``
      - Writes complete in each agent's order, partial writes merge into dirty lines, and I/O reads
-       of modified lines are forwarded
+       of modified lines are forwarded. An agent that sends its next write in the cycle a COMP
+       arrives keeps its full window with no ERR_PROTO, while reads and upgrades reach the slice
+       nearly every cycle
    * - Errors and RAS
      - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,

@@ -17,6 +17,7 @@ dv/tb/wf_tb_stream_tests.sv
 dv/tb/wf_tb_md_tests.sv
 dv/tb/wf_tb_md_install_tests.sv
 dv/tb/wf_tb_cover_tests.sv
+dv/tb/wf_tb_io_order_tests.sv
 dv/tb/wf_tb_tests.sv
 dv/tb/wf_tb_admit_tests.sv
 dv/tb/tb_top.sv

@@ -39,6 +39,11 @@ module wf_tb_tests
       .rst_n(rst_n)
   );
 
+  wf_tb_io_order_tests u_io_order (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   localparam int HOME = int'(HOME_ID);
   localparam int MD_SWEEP_CYCLES = 64;
 
@@ -930,6 +935,7 @@ module wf_tb_tests
         if (u_cover.configure(name)) return 1;
         if (u_races.configure(name)) return 1;
         if (u_stream.configure(name)) return 1;
+        if (u_io_order.configure(name)) return 1;
         if (name.len() > 5 && name.substr(0, 4) == "case_") begin
           // cases run with every caching request type the slice builds
           knob_en_upgrade = 1;
