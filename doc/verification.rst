@@ -185,11 +185,12 @@ from random values.
        poisoned data and malformed requests
    * - I/O
      - ``io_payload_flag``, ``io_crossed``, ``io_seq_slices``, ``io_partial_dirty``,
-       ``io_read_modified``, ``io_window_refill``, ``io_window_random``
+       ``io_read_modified``, ``io_window_refill``, ``io_window_random``, ``io_write_set_held``
      - Writes complete in each agent's order, partial writes merge into dirty lines, and I/O reads
        of modified lines are forwarded. An agent that sends its next write in the cycle a COMP
        arrives keeps its full window with no ERR_PROTO, while reads and upgrades reach the slice
-       nearly every cycle
+       nearly every cycle. Later writes that hold every way of a set do not stop a read of the set
+       that their agents' earlier writes wait behind
    * - Errors and RAS
      - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,

@@ -50,11 +50,12 @@ module wf_tb_fabric
   longint path_last[int];
 
   // Holds set by a test. COMP_ACKs to the home wait while comp_ack_hold is set, except for the
-  // next comp_ack_pass of them, and an I/O write waits while its agent's req_hold_seq names its
-  // io_seq.
+  // next comp_ack_pass of them, an I/O write waits while its agent's req_hold_seq names its
+  // io_seq, and an agent's WR_DATA beats wait while its wr_data_hold is set.
   bit comp_ack_hold;
   int comp_ack_pass;
   int req_hold_seq[NUM_AGENTS];
+  bit wr_data_hold[NUM_AGENTS];
 
   int req_crd[NUM_CLS];
   int rsp_crd;
@@ -231,6 +232,7 @@ module wf_tb_fabric
       return comp_ack_hold && comp_ack_pass == 0;
     if (f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
       return req_hold_seq[f.src] == int'(f.msg.req.io_seq);
+    if (f.msg.ch == CH_DAT && f.msg.dat.opcode == DAT_WR_DATA) return wr_data_hold[f.src];
     return 0;
   endfunction
 
@@ -290,6 +292,7 @@ module wf_tb_fabric
     comp_ack_hold = 0;
     comp_ack_pass = 0;
     foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
+    foreach (wr_data_hold[a]) wr_data_hold[a] = 0;
   endfunction
 
   task automatic reset_model();

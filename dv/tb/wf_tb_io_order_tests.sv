@@ -1,4 +1,5 @@
-// Top-level tests of I/O write order: a window refilled as each COMP arrives
+// Top-level tests of I/O write order: a window refilled as each COMP arrives, and later writes
+// that hold every way of a set
 `include "wf_tb_dispatch.svh"
 
 module wf_tb_io_order_tests
@@ -9,6 +10,7 @@ module wf_tb_io_order_tests
     input logic rst_n
 );
 
+  localparam int HOME = int'(HOME_ID);
   localparam int WINDOW = int'(wf_cfg_pkg::IO_WRITE_WINDOW);
 
   // Window refill
@@ -24,6 +26,16 @@ module wf_tb_io_order_tests
   localparam int IO_LINE_TAG = 6;
   localparam int FRESH_TAG = 200;
 
+  // Set held by later writes
+  localparam int ATOMIC_AGENT = 0;
+  localparam int READER = 15;
+  localparam int HELD_SF_SET = 900;
+  localparam int HELD_MD_SET = 77;
+  localparam int HELD_TAG = 20;
+  localparam int SCENE_WAIT = 2000;
+  localparam int LINK_WAIT = 40;
+  localparam int ANSWER_LIMIT = 5000;
+
   `include "wf_tb_helpers.svh"
 
   // Port observations. Each I/O agent's writes are numbered from 0 in io_seq order from the
@@ -37,6 +49,8 @@ module wf_tb_io_order_tests
   int oldest_open[NUM_IO_AGENTS];
   int writes_per_agent;
   longint comps_seen;
+  longint pull_to_cache[NUM_CACHE_AGENTS];
+  longint last_msg_to[NUM_AGENTS];
   longint proto_irq_cycle;
 
   // The first COMP that left ahead of an older write of its agent
@@ -65,6 +79,8 @@ module wf_tb_io_order_tests
       oldest_open[a] = 0;
       for (int t = 0; t < 256; t++) txn_write[a][t] = -1;
     end
+    foreach (pull_to_cache[a]) pull_to_cache[a] = -1;
+    foreach (last_msg_to[a]) last_msg_to[a] = -1;
     comps_seen = 0;
     proto_irq_cycle = -1;
     order_agent = -1;
@@ -109,7 +125,18 @@ module wf_tb_io_order_tests
       if (tb_top.fab_home_req_valid &&
           tb_top.fab_home_req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
         note_write_arrival(tb_top.fab_home_req);
-      if (tb_top.home_fab_rsp_valid) note_io_rsp(tb_top.home_fab_rsp);
+      if (tb_top.home_fab_rsp_valid) begin
+        note_io_rsp(tb_top.home_fab_rsp);
+        if (tb_top.home_fab_rsp.opcode == RSP_DATA_PULL &&
+            int'(tb_top.home_fab_rsp.tgt) < NUM_CACHE_AGENTS)
+          pull_to_cache[tb_top.home_fab_rsp.tgt] = tb_cycle;
+        if (int'(tb_top.home_fab_rsp.tgt) < NUM_AGENTS)
+          last_msg_to[tb_top.home_fab_rsp.tgt] = tb_cycle;
+      end
+      if (tb_top.home_fab_snp_valid && int'(tb_top.home_fab_snp.tgt) < NUM_AGENTS)
+        last_msg_to[tb_top.home_fab_snp.tgt] = tb_cycle;
+      if (tb_top.home_fab_dat_valid && int'(tb_top.home_fab_dat.tgt) < NUM_AGENTS)
+        last_msg_to[tb_top.home_fab_dat.tgt] = tb_cycle;
       if (tb_top.home_irq && proto_irq_cycle < 0) proto_irq_cycle = tb_cycle;
     end
   end
@@ -182,6 +209,12 @@ module wf_tb_io_order_tests
   endfunction
 
   // Records
+  function automatic int find_rec(int agent, line_addr_t line_addr, int first);
+    for (int i = first; i < req_log.size(); i++)
+    if (req_log[i].agent == agent && req_log[i].line_addr == line_addr) return i;
+    return -1;
+  endfunction
+
   // The record of write k of I/O agent a, the agent's k-th write from index first on
   function automatic int write_rec(int a, int k, int first);
     int n;
@@ -195,6 +228,16 @@ module wf_tb_io_order_tests
     end
     return -1;
   endfunction
+
+  // Wait until the agent's request for a line has reached the slice
+  task automatic wait_sent(int agent, line_addr_t line_addr, int first, output int rec);
+    rec = find_rec(agent, line_addr, first);
+    for (int c = 0; c < SCENE_WAIT && (rec < 0 || req_log[rec].first_send_cycle < 0); c++) begin
+      @(posedge clk);
+      rec = find_rec(agent, line_addr, first);
+    end
+    if (rec >= 0 && req_log[rec].first_send_cycle < 0) rec = -1;
+  endtask
 
   function automatic string cycle_text(longint cycle);
     return (cycle < 0) ? "never" : $sformatf("%0d", cycle);
@@ -431,8 +474,163 @@ module wf_tb_io_order_tests
              agents * writes, agents, fresh_count);
   endtask
 
+  // Later writes holding every way of a set while their agents' earlier writes wait behind a
+  // read of the set's one other line. Agent 0's atomic of L0 keeps the read waiting until its
+  // WR_DATA, held in the fabric, is let go. By then each later write has taken a line of the set
+  // from its holder, and the read needs a way of the set.
+  task automatic t_io_write_set_held(string what, output string reason);
+    int ways;
+    int later;
+    int first;
+    int idx;
+    int atomic_rec;
+    int read_rec;
+    int recs[$];
+    int open;
+    bit all_pulled;
+    longint release_cycle;
+    line_addr_t lines[$];
+    line_data_t data[line_addr_t];
+    line_data_t first_data[NUM_IO_AGENTS];
+    reason = "";
+    ways = (tb_variant_md != 0) ? MD_WAYS : SF_WAYS;
+    later = ways / NUM_IO_AGENTS;
+    writes_per_agent = later + 1;
+    if (later + 1 > WINDOW) begin
+      reason =
+          $sformatf("needs a window of %0d writes, the configuration has %0d", later + 1, WINDOW);
+      return;
+    end
+    for (int j = 0; j <= ways; j++)
+      lines.push_back((tb_variant_md != 0) ? make_md_line(HELD_MD_SET, HELD_TAG + j) : make_line(
+                      HELD_SF_SET, HELD_TAG + j));
+    start_watch();
+
+    // L1 and up fill the set, each held E by a caching agent
+    for (int j = 1; j <= ways; j++) begin
+      do_req(j, REQ_READ_SHARED, lines[j], idx);
+      expect_grant(idx, GS_E, HOME, 0, $sformatf("%s: line %0d of the set", what, j));
+    end
+
+    // the atomic of L0 is pulled and its data held
+    first = req_log.size();
+    tb_top.u_fabric.wr_data_hold[ATOMIC_AGENT] = 1;
+    push_req(ATOMIC_AGENT, REQ_ATOMIC, lines[0], tb_cycle, ATM_ADD);
+    for (int c = 0; c < SCENE_WAIT && pull_to_cache[ATOMIC_AGENT] < 0; c++) @(posedge clk);
+    if (pull_to_cache[ATOMIC_AGENT] < 0) begin
+      reason = "the atomic of L0 got no DATA_PULL";
+      tb_top.u_fabric.wr_data_hold[ATOMIC_AGENT] = 0;
+      return;
+    end
+    atomic_rec = find_rec(ATOMIC_AGENT, lines[0], first);
+
+    // a read of L0 behind the atomic, then each I/O agent's next write of L0 behind the read
+    push_req(READER, REQ_READ_SHARED, lines[0], tb_cycle);
+    wait_sent(READER, lines[0], first, read_rec);
+    wait_cycles(LINK_WAIT);
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      first_data[a] = write_data(IO_AGENT_BASE + a, 0);
+      push_write(IO_AGENT_BASE + a, REQ_IO_WRITE, lines[0], first_data[a], '1);
+    end
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      wait_sent(IO_AGENT_BASE + a, lines[0], first, idx);
+      recs.push_back(idx);
+    end
+    wait_cycles(LINK_WAIT);
+    if (read_rec < 0 || recs[0] < 0 || recs[1] < 0) begin
+      reason = "the read or the writes of L0 did not reach the slice";
+      tb_top.u_fabric.wr_data_hold[ATOMIC_AGENT] = 0;
+      return;
+    end
+
+    // the later writes, one for each line that fills the set
+    for (int a = 0; a < NUM_IO_AGENTS; a++)
+      for (int i = 0; i < later; i++) begin
+        line_addr_t l;
+        l = lines[1+a*later+i];
+        data[l] = write_data(IO_AGENT_BASE + a, 1 + i);
+        push_write(IO_AGENT_BASE + a, REQ_IO_WRITE, l, data[l], '1);
+      end
+    all_pulled = 0;
+    for (int c = 0; c < SCENE_WAIT && !all_pulled; c++) begin
+      @(posedge clk);
+      all_pulled = 1;
+      for (int a = 0; a < NUM_IO_AGENTS; a++)
+      for (int k = 1; k <= later; k++) if (!write_pull[a].exists(k)) all_pulled = 0;
+    end
+    wait_cycles(LINK_WAIT);
+    for (int a = 0; a < NUM_IO_AGENTS; a++)
+      for (int k = 0; k <= later; k++) begin
+        idx = write_rec(a, k, first);
+        if (idx >= 0 && k > 0) recs.push_back(idx);
+        $display("%s: before the atomic's data, %s", what, write_text(a, k, first));
+      end
+
+    // the atomic's data goes on, and every request must be answered
+    tb_top.u_fabric.wr_data_hold[ATOMIC_AGENT] = 0;
+    release_cycle = tb_cycle;
+    recs.push_back(atomic_rec);
+    recs.push_back(read_rec);
+    open = recs.size();
+    for (int c = 0; c < ANSWER_LIMIT && open != 0; c++) begin
+      @(posedge clk);
+      open = 0;
+      foreach (recs[i]) if (!req_log[recs[i]].done) open++;
+    end
+    if (open != 0) begin
+      foreach (recs[i])
+      tb_check(req_log[recs[i]].done, $sformatf(
+               "%s: agent %0d %s of line %h not answered %0d cycles after the atomic's data went on at cycle %0d",
+               what,
+               req_log[recs[i]].agent,
+               req_log[recs[i]].opcode.name(),
+               req_log[recs[i]].line_addr,
+               ANSWER_LIMIT,
+               release_cycle
+               ));
+      for (int a = 0; a < NUM_IO_AGENTS; a++)
+      for (int k = 0; k <= later; k++)
+      $display("%s: at the end, %s", what, write_text(a, k, first));
+      $display("%s: atomic done %0d at %0d, agent %0d's last message from the home at %s", what,
+               req_log[atomic_rec].done, req_log[atomic_rec].complete_cycle, READER, cycle_text(
+               last_msg_to[READER]));
+      reason = $sformatf(
+          "%0d of %0d requests unanswered %0d cycles after the atomic's data went on, the ReadShared of L0 %s",
+          open,
+          recs.size(),
+          ANSWER_LIMIT,
+          req_log[read_rec].done ? "answered" : "among them"
+      );
+      watching = 0;
+      return;
+    end
+
+    // COMP order, logs and memory
+    wait_idle();
+    watching = 0;
+    order_report(what, first, reason);
+    check_logs(what, first, reason);
+    tb_top.wait_axi_quiet();
+    foreach (data[l])
+      tb_check(mem_read(l) == data[l], $sformatf(
+               "%s: line %h holds %h, written %h", what, l, mem_read(l), data[l]));
+    begin
+      int last;
+      last = (pull_of(1, 0) > pull_of(0, 0)) ? 1 : 0;
+      tb_check(mem_read(lines[0]) == first_data[last], $sformatf(
+               "%s: L0 holds %h, the last write pulled (agent %0d) wrote %h",
+               what,
+               mem_read(
+                   lines[0]
+               ),
+               IO_AGENT_BASE + last,
+               first_data[last]
+               ));
+    end
+  endtask
+
   function automatic bit owns(string name);
-    return name inside {"io_window_refill", "io_window_random"};
+    return name inside {"io_window_refill", "io_window_random", "io_write_set_held"};
   endfunction
 
   function automatic bit configure(string name);
@@ -444,10 +642,15 @@ module wf_tb_io_order_tests
         knob_fab_delay_max = 0;
         knob_fab_reorder   = 0;
       end
-      default: begin
+      "io_window_random": begin
         knob_fab_delay_min = 0;
         knob_fab_delay_max = 3;
         knob_fab_reorder   = 1;
+      end
+      default: begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder   = 0;
       end
     endcase
     return 1;
@@ -458,6 +661,7 @@ module wf_tb_io_order_tests
     case (name)
       "io_window_refill": t_io_window(0, name, reason);
       "io_window_random": t_io_window(1, name, reason);
+      "io_write_set_held": t_io_write_set_held(name, reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
