@@ -99,8 +99,10 @@ processor time.
      - small configuration, one agent lane chosen by the solver
      - A new request goes to the tracker only on its pool's admit and is retried only without
        it, and a request sent with its grant is never retried. A grant is made only on room,
-       and never in a cycle that admits a new request. The watched lane gets a grant only while
-       it is owed one for a retry and spends only a grant it holds.
+       and never in a cycle that admits a new request. No new request is admitted while a
+       resend waits in the granted queue. A RetryAck goes out while a grant is ready only after
+       ``RETRY_ACK_WAIT`` grants have passed it. The watched lane gets a grant only while it is
+       owed one for a retry and spends only a grant it holds.
      - smtbmc bitwuzla, k-induction depth 1
      - 16 s
    * - ``wf_dir_park``
@@ -234,16 +236,19 @@ of the directory pipeline sends requests that ingress would have refused, so
    * - ``wf_trk_pool``
      - The ingress admits a new request only on admit and retries one only without it, grants
        only on room to a pool that owes a grant, claims at most one entry per cycle, and sends
-       a granted request or a cancel only for a pool holding a claim. A retry pool owes at most
-       4,096 grants (16 agents with 256 transactions each). The tracker releases only entries
-       in use, request entries on one port and eviction entries on the other.
+       a granted request or a cancel only for a pool holding a claim. A retry may come in the
+       same cycle as a granted request or a cancel, never beside an admission. A retry pool
+       owes at most 4,096 grants (16 agents with 256 transactions each). The tracker releases
+       only entries in use, request entries on one port and eviction entries on the other.
      - ``wf_fab_ingress_chk`` (``a_admit_beyond_owed``, ``a_retry_without_admit``,
        ``a_grant_needs_room``, ``a_one_room_user``), ``wf_trk_pool_chk`` (``a_grant_owed``,
        ``a_alloc_claimed``, ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
    * - ``wf_ing_req``
-     - The fabric sends a request only with a credit of its class. The class queues are cut
-       out, so each queue head is any request that the port would have queued in its class. An
-       agent has at most 256 transactions, so its retried and granted requests stay below that.
+     - The fabric sends a request only with a credit of its class, so a resend that finds the
+       granted queue full has room in its class queue. The queues are cut out, so each class
+       head is any request that the port would have queued in its class, and the granted head
+       any request with ``granted`` set. An agent has at most 256 transactions, so its retried
+       and granted requests stay below that.
      - ``wf_fab_ingress_chk`` (``a_req_q_no_overflow``, ``a_cnt_no_wrap``)
    * - ``wf_dir_park``
      - The pipeline parks a new lookup only for an entry with nothing parked, parks again or

@@ -840,13 +840,17 @@ Retried requests are counted in retry pools: one for VICTIM, one for COH, one fo
 I/O agents together) and one for the IO writes of each I/O agent. An entry is unclaimed while it
 is neither in use nor held for a CREDIT_GRANT that has not been spent yet.
 
-A request reaching the head of its class queue is offered to the tracker. It gets an entry if
-``granted`` is set, or if the entries it may use hold more unclaimed entries than its retry pool
-has retried requests still owed a grant. A request that gets no entry is answered with
-RETRY_ACK (agent, txn, retry class) on the retry path, and the home adds one to that agent's
-count of grants owed in the retry class. Admission therefore takes only entries beyond those
-owed, so a new request never passes over a retried one of its pool, and retries never take the
-request port from requests that have room.
+New requests wait in their class queue, and the home offers one head to the tracker per cycle. A
+request with ``granted`` set is placed in a queue of two entries of its own instead, whose head
+is offered ahead of every class head, because its entry is already claimed and would sit idle
+behind new requests that are about to be retried. When that queue is full, the resend goes to
+its class queue, where its credit guarantees room. A request gets an entry if ``granted`` is
+set, or if the entries it may use hold more unclaimed entries than its retry pool has retried
+requests still owed a grant. A request that gets no entry is answered with RETRY_ACK (agent,
+txn, retry class) on the retry path, and the home adds one to that agent's count of grants owed
+in the retry class. Admission therefore takes only entries beyond those owed, so a new request
+never passes over a retried one of its pool, and retries never take the request port from
+requests that have room.
 
 For example, with 40 shared entries in use, none claimed, and three ReadShared requests owed a
 grant, a new ReadUnique is accepted (104 - 40 = 64 is more than 3). With 101 shared entries in
@@ -861,9 +865,9 @@ goes in turn to every class waiting for shared entries and I/O reads cannot star
 gets exactly one CREDIT_GRANT for each RETRY_ACK, of the same retry class, though not tied to a
 transaction id: it may spend the grant on any of its retried requests of that retry class. It
 resends that request with ``granted`` set, using an ordinary REQ credit of the request's class
-(IO for an I/O read), and the home accepts it at the head of its queue. A request is never sent
-with ``granted`` set without an unspent grant of its retry class, and a request sent with
-``granted`` set is never retried, so no request is retried more than once.
+(IO for an I/O read), and the home accepts it ahead of the new requests waiting in that class. A
+request is never sent with ``granted`` set without an unspent grant of its retry class, and a
+request sent with ``granted`` set is never retried, so no request is retried more than once.
 
 An IO read is thus retried with a RETRY_ACK of class 3 and granted with a CREDIT_GRANT of class
 3, and the agent resends it as an IO_READ with ``granted`` set. A grant of class 2 can be spent
@@ -896,10 +900,18 @@ that holds no grant of its retry class is refused the same way and returns nothi
 with ``granted`` set from an agent that holds only IO read grants is such a request.
 
 The admission and grant decisions use the counts at the start of the cycle. A new request taken
-on room and a grant both claim an entry, so they take turns when both are ready in one cycle. A
-RETRY_ACK and a CREDIT_GRANT ready in one cycle take turns on the retry path in the same way, so
-while an agent waits for a grant and its pool has room, two RETRY_ACKs are never sent back to
-back.
+on room and a grant both claim an entry, so they take turns when both are ready in one cycle. On
+the retry path a CREDIT_GRANT goes ahead of a RETRY_ACK, and a head that needs a RETRY_ACK waits
+for at most two grants (``RETRY_ACK_WAIT``) before it is sent. A class head can get its
+RETRY_ACK in the same cycle as a resend is accepted. Under overload every new request is retried
+and every entry is reached through a grant, so grants must keep pace with the freed entries while
+the stream of new requests continues.
+
+For example, let the COH pool owe grants, with new READ_SHAREDs queued in COH and each of them
+to be retried. When a shared entry frees, the grant goes out in the next cycle even though a
+RETRY_ACK is waiting, and the agent's resend is taken as soon as it arrives, ahead of the queued
+READ_SHAREDs. Were grants ready in three cycles in a row, the third would wait one cycle for the
+RETRY_ACK.
 
 While ``fab_home_retry_ready`` is low, a request that needs a RETRY_ACK waits at the head of its
 queue, so the fabric must take retry messages without waiting for anything the home sends.

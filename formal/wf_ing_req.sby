@@ -1,4 +1,4 @@
-# wf_ing_req admits, retries and grants by the pool's admit and room, and a lane's grants balance
+# wf_ing_req admits, retries and grants by the pool's admit and room, resends and grants go first, and a lane's grants balance
 [tasks]
 prove
 cover
@@ -16,7 +16,7 @@ smtbmc bitwuzla
 [script]
 read_slang wf_cfg_small_pkg.sv wf_pkg.sv wf_fifo.sv wf_rr_arb.sv wf_ing_crd_ret.sv wf_ing_agent_cnt.sv wf_ing_req.sv wf_ing_req_fv.sv --top wf_ing_req_fv
 prep -top wf_ing_req_fv
-cutpoint w:*u_queue.out_data
+cutpoint w:*u_queue.out_data w:*u_granted_queue.out_data
 prep -top wf_ing_req_fv
 
 [files]

@@ -1,5 +1,6 @@
 // Formal harness for wf_ing_req: admission and retries follow the pool's admit, grants follow its
-// room, and one watched agent lane gets a grant only for a retry and spends only a grant it holds
+// room and go ahead of RetryAcks for a bounded time, held resends go ahead of new requests, and
+// one watched agent lane gets a grant only for a retry and spends only a grant it holds
 module wf_ing_req_fv
   import wf_pkg::*;
 (
@@ -92,9 +93,9 @@ module wf_ing_req_fv
     endcase
   endfunction
 
-  // The class queues are cut out of the proof, so each head is any request the port would have
-  // queued in that class: pool and class follow from opcode and source, and a source not allowed
-  // for its class is marked as a protocol error
+  // The queues are cut out of the proof, so each head is any request the port would have queued
+  // there: pool and class follow from opcode and source, a source not allowed for its class is
+  // marked as a protocol error, and the granted queue holds only resends with their grant
   function automatic logic well_formed(ing_req_t req, logic src_ok, logic err_proto, int cls);
     logic      io_op;
     logic      victim_op;
@@ -133,9 +134,23 @@ module wf_ing_req_fv
     end
   end
 
-  // The fabric sends a request only with a credit of its class
   always_comb begin
-    m_credit : assume (!fab_home_req_valid || u_req.queue_in_ready[u_req.port_cls]);
+    m_granted_head :
+    assume (u_req.granted_head.req.msg.granted && (u_req.granted_head.req.cls <= CLS_IO) &&
+            well_formed(
+        u_req.granted_head.req,
+        u_req.granted_head.src_ok,
+        u_req.granted_head.err_proto,
+        int'(u_req.granted_head.req.cls)
+    ));
+  end
+
+  // The fabric sends a request only with a credit of its class, which leaves room in the class
+  // queue when the granted queue is full
+  always_comb begin
+    m_credit :
+    assume (!fab_home_req_valid || (fab_home_req.granted && u_req.granted_in_ready) ||
+            u_req.queue_in_ready[u_req.port_cls]);
   end
 
   // This cycle's events
@@ -159,6 +174,7 @@ module wf_ing_req_fv
   req_pool_e       watch_pool;
   logic      [3:0] watch_lane;
   logic            head_watch;
+  logic            retry_watch;
   logic            grant_watch;
   cnt_t            owed_q;
   cnt_t            held_q;
@@ -178,6 +194,9 @@ module wf_ing_req_fv
 
   assign head_watch = (head_rpool == watch_pool) && (lane_of(
       head_rpool, ing_trk_req.msg.src
+  ) == watch_lane);
+  assign retry_watch = (ing_trk_retry_rpool == watch_pool) && (lane_of(
+      ing_trk_retry_rpool, u_req.cls_head.req.msg.src
   ) == watch_lane);
   assign grant_watch = (ing_trk_grant_rpool == watch_pool) && (4'(u_req.grant_lane) == watch_lane);
 
@@ -206,9 +225,29 @@ module wf_ing_req_fv
     endcase
   end
 
+  // Grants sent while the head waits for the retry path with a RetryAck
+  localparam int unsigned PASS_W = $clog2(RETRY_ACK_WAIT + 2);
+
+  logic              head_wants_ack;
+  logic [PASS_W-1:0] ack_passed_q;
+
+  assign head_wants_ack = u_req.cls_head_valid && !u_req.cls_head.err_slice &&
+      !u_req.cls_head.err_proto && !u_req.cls_head.req.msg.granted &&
+      !trk_ing_admit[u_req.cls_head.req.rpool];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_passed_q <= '0;
+    end else if (retry) begin
+      ack_passed_q <= '0;
+    end else if (head_wants_ack && grant) begin
+      ack_passed_q <= ack_passed_q + 1'b1;
+    end
+  end
+
   // An agent has at most 256 transactions, so its retried and granted requests stay below that
   always_comb begin
-    m_txn_space : assume (!(retry && head_watch) || (owed_q + held_q < cnt_t'(LANE_MAX)));
+    m_txn_space : assume (!(retry && retry_watch) || (owed_q + held_q < cnt_t'(LANE_MAX)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,7 +255,7 @@ module wf_ing_req_fv
       owed_q <= '0;
       held_q <= '0;
     end else begin
-      owed_q <= owed_q + cnt_t'(retry && head_watch) - cnt_t'(grant && grant_watch);
+      owed_q <= owed_q + cnt_t'(retry && retry_watch) - cnt_t'(grant && grant_watch);
       held_q <= held_q + cnt_t'(grant && grant_watch) -
           cnt_t'((alloc_granted || cancel) && head_watch);
     end
@@ -226,18 +265,26 @@ module wf_ing_req_fv
     // New requests only on admit, retries only without it, and grants only on room, one new
     // claim a cycle
     a_admit_only : assert (!alloc_new || trk_ing_admit[head_rpool]);
-    a_retry_only : assert (!retry || !trk_ing_admit[head_rpool]);
+    a_retry_only : assert (!retry || !trk_ing_admit[ing_trk_retry_rpool]);
     a_grant_room : assert (!grant || trk_ing_room[ing_trk_grant_rpool]);
     a_one_claim : assert (!(alloc_new && grant));
-    a_one_head : assert (!(ing_trk_req_valid && (cancel || retry)) && !(cancel && retry));
+    a_one_head : assert (!(ing_trk_req_valid && cancel) && !(alloc_new && retry));
     a_pools :
     assert ((!ing_trk_req_valid || (head_rpool <= RPOOL_IO_READ)) &&
             (!grant || (ing_trk_grant_rpool <= RPOOL_IO_READ)) &&
-            (!cancel || (ing_trk_cancel_rpool == head_rpool)) &&
-            (!retry || (ing_trk_retry_rpool == head_rpool)));
+            (!cancel || (ing_trk_cancel_rpool == u_req.head.req.rpool)) &&
+            (!retry || (ing_trk_retry_rpool == u_req.cls_head.req.rpool)));
 
     // A request sent with its grant is never retried, so none is retried twice
-    a_retry_once : assert (!retry || !head_granted);
+    a_retry_once : assert (!retry || !u_req.cls_head.req.msg.granted);
+
+    // A held resend goes ahead of new requests, and a grant ahead of a RetryAck, which waits for
+    // at most RETRY_ACK_WAIT grants
+    a_granted_first : assert (!u_req.granted_valid || !alloc_new);
+    a_ack_wait : assert (ack_passed_q <= PASS_W'(RETRY_ACK_WAIT));
+    a_grant_before_ack :
+    assert (!(retry && u_req.pool_grant_valid) || (ack_passed_q == PASS_W'(RETRY_ACK_WAIT)));
+    a_ack_wait_count : assert (PASS_W'(u_req.ack_wait_q) == ack_passed_q);
 
     // The watched lane is granted only for a retry and spends only a grant it holds
     a_grant_owed : assert (!(grant && grant_watch) || (owed_q != '0));
@@ -249,9 +296,12 @@ module wf_ing_req_fv
     a_lane_load : assert (owed_q + held_q <= cnt_t'(LANE_MAX));
   end
 
-  // Reached: a grant to the watched lane spent by its granted request
+  // Reached: a grant to the watched lane spent by its granted request, and a RetryAck sent
+  // after it waited for grants
   always_comb begin
     c_spent : cover (alloc_granted && head_watch && (held_q == cnt_t'(1)));
+    c_ack_waited : cover (retry && u_req.pool_grant_valid);
+    c_ack_beside_resend : cover (retry && alloc_granted);
   end
 
 endmodule

@@ -129,14 +129,16 @@ module wf_trk_pool_fv
 
   // The ingress: one new claim a cycle (an admission or a grant), an admission only on admit, a
   // retry only without it, a grant only on room for a pool that owes one, and a granted request
-  // or a cancel only on a claim, never both for one head. Retry pools are the five defined.
+  // or a cancel only on a claim, never both in one cycle. A retry of the class head may come
+  // beside a granted request or a cancel, but not beside an admission. Retry pools are the five
+  // defined.
   always_comb begin
     m_rpools :
     assume ((alloc_rpool <= RPOOL_IO_READ) && (grant_rpool <= RPOOL_IO_READ) &&
                        (cancel_rpool <= RPOOL_IO_READ) && (retry_rpool <= RPOOL_IO_READ));
     m_one_claim : assume (!(alloc_valid && !alloc_granted && grant_valid));
     m_one_head :
-    assume (!(alloc_valid && (cancel_valid || retry_valid)) && !(cancel_valid && retry_valid));
+    assume (!(alloc_valid && cancel_valid) && !(alloc_valid && !alloc_granted && retry_valid));
     m_admit : assume (!(alloc_valid && !alloc_granted) || admit[alloc_rpool]);
     m_retry : assume (!retry_valid || !admit[retry_rpool]);
     m_grant : assume (!grant_valid || (room[grant_rpool] && (owed_q[grant_rpool] != '0)));
@@ -285,6 +287,7 @@ module wf_trk_pool_fv
     c_grant_shared :
     cover (grant_valid && (shr_claim_n[grant_rpool] != shr_claim_q[grant_rpool]));
     c_hold_shared : cover (hold_take && (hold_pool == POOL_SHARED));
+    c_retry_beside_resend : cover (retry_valid && alloc_valid && alloc_granted && grant_valid);
   end
 
 endmodule

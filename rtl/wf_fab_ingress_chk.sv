@@ -22,6 +22,9 @@ module wf_fab_ingress_chk
     input logic     [NUM_CLS-1:0] queue_in_ready,
     input logic     [Q_CNT_W-1:0] queue_count       [NUM_CLS],
     input logic     [Q_CNT_W-1:0] queue_crd_owed    [NUM_CLS],
+    input logic                   granted_push,
+    input logic                   granted_pop,
+    input logic                   granted_valid,
 
     input logic       home_fab_retry_valid,
     input retry_msg_t home_fab_retry,
@@ -43,7 +46,10 @@ module wf_fab_ingress_chk
     input ing_req_t   head_req,
     input logic       head_fault,
     input logic       head_retry_go,
+    input ing_req_t   ack_head_req,
+    input logic       ack_wanted,
     input logic       grant_go,
+    input logic       grant_ready,
     input req_pool_e  grant_rpool,
     input logic       retry_in_valid,
     input retry_msg_t retry_in_msg,
@@ -136,12 +142,31 @@ module wf_fab_ingress_chk
     end
   end
 
+  // Granted resends held apart from their class queues, per class
+  logic [Q_CNT_W-1:0] granted_held_q[NUM_CLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_held_q <= '{default: '0};
+    end else begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        granted_held_q[cls] <= granted_held_q[cls] +
+            Q_CNT_W'(granted_push && (class_of(fab_home_req.opcode) == req_class_e'(cls))) -
+            Q_CNT_W'(granted_pop && (head_req.cls == req_class_e'(cls)));
+      end
+    end
+  end
+
   // Request queues and credits
   a_req_q_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fab_home_req_valid |-> queue_in_ready[class_of(
+      fab_home_req_valid |-> granted_push || queue_in_ready[class_of(
       fab_home_req.opcode
   )]);
+
+  a_granted_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_push |-> fab_home_req_valid && fab_home_req.granted);
 
   a_req_crd_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) (home_fab_req_crd != '0) |-> $past(
@@ -151,7 +176,8 @@ module wf_fab_ingress_chk
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
     a_req_crd_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ({1'b0, queue_count[cls]} + {1'b0, queue_crd_owed[cls]}) <= (Q_CNT_W + 1)'(REQ_Q_DEPTH));
+        ({2'b0, queue_count[cls]} + {2'b0, granted_held_q[cls]} + {2'b0, queue_crd_owed[cls]}) <=
+        (Q_CNT_W + 2)'(REQ_Q_DEPTH));
   end
 
   // Retry path handshake
@@ -162,13 +188,20 @@ module wf_fab_ingress_chk
       home_fab_retry
   ));
 
-  // Admission
+  // Admission. The class head (ack_head_req) is the one that can be retried, beside a resend
+  // that takes the tracker port.
   a_granted_never_retried :
-  assert property (@(posedge clk) disable iff (!rst_n) head_retry_go |-> !head_req.msg.granted);
+  assert property (@(posedge clk) disable iff (!rst_n) head_retry_go |-> !ack_head_req.msg.granted);
 
   a_granted_always_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid && head_req.msg.granted && !head_fault |-> ing_trk_req_valid);
+
+  // A held resend has the tracker port, and no new request is admitted while it waits
+  a_granted_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_valid |-> head_valid && head_req.msg.granted &&
+      !(ing_trk_req_valid && !ing_trk_req.msg.granted));
 
   // A request with a bad opcode, or from an agent that may not use its class, never reaches the
   // tracker, which is what the directory decision proof assumes
@@ -200,12 +233,12 @@ module wf_fab_ingress_chk
 
   a_retry_without_admit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_retry_go |-> !trk_ing_admit[head_req.rpool]);
+      head_retry_go |-> !trk_ing_admit[ack_head_req.rpool]);
 
   a_retry_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_retry_valid == head_retry_go &&
-      (!ing_trk_retry_valid || ing_trk_retry_rpool == head_req.rpool));
+      (!ing_trk_retry_valid || ing_trk_retry_rpool == ack_head_req.rpool));
 
   a_grant_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,8 +249,8 @@ module wf_fab_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       head_retry_go |-> retry_in_msg.opcode == RTY_RETRY_ACK &&
       retry_in_msg.cls == retry_class_of(
-      rpool_of(head_req.msg.opcode, head_req.msg.src)
-  ) && retry_in_msg.tgt == head_req.msg.src);
+      rpool_of(ack_head_req.msg.opcode, ack_head_req.msg.src)
+  ) && retry_in_msg.tgt == ack_head_req.msg.src && retry_in_msg.txn == ack_head_req.msg.txn);
 
   a_grant_class :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,7 +292,32 @@ module wf_fab_ingress_chk
 
   a_retry_msg_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_retry_go |-> !ing_trk_grant_valid && !ing_trk_req_valid);
+      head_retry_go |-> !ing_trk_grant_valid && !(ing_trk_req_valid && !ing_trk_req.msg.granted));
+
+  // On the retry path a grant goes ahead of a RetryAck, which waits for at most RETRY_ACK_WAIT
+  // grants in a row
+  logic [$clog2(RETRY_ACK_WAIT+2)-1:0] ack_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_passed_q <= '0;
+    end else if (head_retry_go) begin
+      ack_passed_q <= '0;
+    end else if (ack_wanted && grant_go) begin
+      ack_passed_q <= ack_passed_q + 1'b1;
+    end
+  end
+
+  a_ack_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_passed_q <= ($clog2(
+      RETRY_ACK_WAIT + 2
+  ))'(RETRY_ACK_WAIT));
+
+  a_grant_before_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_retry_go && grant_ready |-> ack_passed_q == ($clog2(
+      RETRY_ACK_WAIT + 2
+  ))'(RETRY_ACK_WAIT));
 
   // Waiting and granted counts never wrap
   function automatic logic wrapped(wait_cnt_t now, wait_cnt_t prev);
@@ -373,6 +431,9 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .queue_in_ready      (u_req.queue_in_ready),
     .queue_count         (u_req.queue_count),
     .queue_crd_owed      (u_req.queue_crd_owed),
+    .granted_push        (u_req.granted_push),
+    .granted_pop         (u_req.granted_pop),
+    .granted_valid       (u_req.granted_valid),
     .home_fab_retry_valid(home_fab_retry_valid),
     .home_fab_retry      (home_fab_retry),
     .fab_home_retry_ready(fab_home_retry_ready),
@@ -391,7 +452,10 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .head_req            (u_req.head.req),
     .head_fault          (u_req.head_fault),
     .head_retry_go       (u_req.head_retry_go),
+    .ack_head_req        (u_req.cls_head.req),
+    .ack_wanted          (u_req.cls_retry),
     .grant_go            (u_req.grant_go),
+    .grant_ready         (u_req.pool_grant_valid),
     .grant_rpool         (u_req.grant_rpool),
     .retry_in_valid      (u_req.head_retry_go || u_req.grant_go),
     .retry_in_msg        (u_req.retry_msg),

@@ -1,9 +1,11 @@
 // Request side of the fabric ingress.
-// Requests are captured into one queue per class and one class head a cycle is offered to the
-// tracker. A new head is admitted while its retry pool has more unclaimed entries than grants
-// owed, and is otherwise answered with RetryAck and counted against its agent. Whenever a pool
-// that owes grants has room, CreditGrants go to its waiting agents in round-robin order. A
-// granted request that is refused gives its claimed entry back through the cancel output.
+// New requests are captured into one queue per class, and resends with a grant into a short queue
+// of their own whose head goes to the tracker ahead of the class heads, so a claimed entry is not
+// left idle behind requests that will be retried. A new class head is admitted while its retry
+// pool has more unclaimed entries than grants owed, and is otherwise answered with RetryAck, in
+// the same cycle as a resend if need be. Whenever a pool that owes grants has room, CreditGrants
+// go to its waiting agents in round-robin order, ahead of RetryAcks on the retry path. A granted
+// request that is refused gives its claimed entry back through the cancel output.
 module wf_ing_req
   import wf_pkg::*;
 (
@@ -45,6 +47,8 @@ module wf_ing_req
   localparam int unsigned Q_CNT_W = $clog2(REQ_Q_DEPTH + 1);
   localparam int unsigned LANE_W = $clog2(NUM_CACHE_AGENTS);
   localparam int unsigned OUT_Q_DEPTH = 2;
+  localparam int unsigned GRANTED_Q_DEPTH = 2;
+  localparam int unsigned ACK_WAIT_W = $clog2(RETRY_ACK_WAIT + 1);
 
   typedef struct packed {
     ing_req_t req;
@@ -128,21 +132,51 @@ module wf_ing_req
 
   // Bound checker reads the queue levels and owed credits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [              NUM_CLS-1:0] queue_in_ready;
-  logic       [              Q_CNT_W-1:0] queue_count      [NUM_CLS];
-  logic       [              Q_CNT_W-1:0] queue_crd_owed   [NUM_CLS];
-  logic       [$clog2(OUT_Q_DEPTH+1)-1:0] retry_count;
-  logic       [$clog2(OUT_Q_DEPTH+1)-1:0] err_count;
+  logic       [                  NUM_CLS-1:0] queue_in_ready;
+  logic       [                  Q_CNT_W-1:0] queue_count      [NUM_CLS];
+  logic       [                  Q_CNT_W-1:0] queue_crd_owed   [NUM_CLS];
+  logic       [    $clog2(OUT_Q_DEPTH+1)-1:0] retry_count;
+  logic       [    $clog2(OUT_Q_DEPTH+1)-1:0] err_count;
+  logic       [$clog2(GRANTED_Q_DEPTH+1)-1:0] granted_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Granted resends
+  // A resend that finds this queue full goes to its class queue, which its credit leaves room in
+  logic                                       granted_in_ready;
+  logic                                       granted_push;
+  logic                                       granted_valid;
+  logic                                       granted_pop;
+  req_entry_t                                 granted_head;
+
+  assign granted_push = fab_home_req_valid && fab_home_req.granted && granted_in_ready;
+
+  wf_fifo #(
+      .T    (req_entry_t),
+      .DEPTH(GRANTED_Q_DEPTH)
+  ) u_granted_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (granted_push),
+      .in_data  (port_entry),
+      .in_ready (granted_in_ready),
+      .out_valid(granted_valid),
+      .out_data (granted_head),
+      .out_ready(granted_pop),
+      .count    (granted_count)
+  );
+
   // Class queues and their credits
-  logic       [              NUM_CLS-1:0] queue_push;
-  logic       [              NUM_CLS-1:0] queue_head_valid;
-  logic       [              NUM_CLS-1:0] queue_pop;
-  req_entry_t                             queue_head       [NUM_CLS];
+  logic       [NUM_CLS-1:0] queue_push;
+  logic       [NUM_CLS-1:0] queue_head_valid;
+  logic       [NUM_CLS-1:0] queue_pop;
+  logic       [        1:0] queue_free       [NUM_CLS];
+  req_entry_t               queue_head       [NUM_CLS];
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
-    assign queue_push[cls] = fab_home_req_valid && (port_cls == req_class_e'(cls));
+    assign queue_push[cls] = fab_home_req_valid && !granted_push && (port_cls == req_class_e'(cls));
+    assign queue_free[cls] = {
+      queue_pop[cls], granted_pop && (granted_head.req.cls == req_class_e'(cls))
+    };
 
     wf_fifo #(
         .T    (req_entry_t),
@@ -160,21 +194,27 @@ module wf_ing_req
     );
 
     wf_ing_crd_ret #(
-        .DEPTH(REQ_Q_DEPTH)
+        .DEPTH(REQ_Q_DEPTH),
+        .FREES(2)
     ) u_crd (
         .clk       (clk),
         .rst_n     (rst_n),
         .enable    (crd_enable),
-        .entry_free(queue_pop[cls]),
+        .entry_free(queue_free[cls]),
         .credit    (home_fab_req_crd[cls]),
         .owed      (queue_crd_owed[cls])
     );
   end
 
-  // Class head selection
+  // Head selection
+  // The head takes the tracker port and the error queue, and is the held resend if there is one.
+  // The class head alone can be retried, so it can get its RetryAck beside a resend.
   logic       [NUM_CLS-1:0] cls_grant;
+  logic                     cls_head_valid;
+  logic                     cls_done;
   logic                     head_valid;
   logic                     head_done;
+  req_entry_t               cls_head;
   req_entry_t               head;
 
   wf_rr_arb #(
@@ -184,24 +224,29 @@ module wf_ing_req
       .rst_n      (rst_n),
       .req        (queue_head_valid),
       .grant      (cls_grant),
-      .grant_valid(head_valid),
-      .advance    (head_done)
+      .grant_valid(cls_head_valid),
+      .advance    (cls_done)
   );
 
   always_comb begin
-    head = '0;
+    cls_head = '0;
     for (int unsigned cls = 0; cls < NUM_CLS; cls++) begin
       if (cls_grant[cls]) begin
-        head = head | queue_head[cls];
+        cls_head = cls_head | queue_head[cls];
       end
     end
   end
 
-  assign queue_pop = cls_grant & {NUM_CLS{head_done}};
+  assign head_valid  = granted_valid || cls_head_valid;
+  assign head        = granted_valid ? granted_head : cls_head;
+  assign granted_pop = head_done && granted_valid;
+  assign queue_pop   = cls_grant & {NUM_CLS{cls_done}};
 
   // Waiting and granted counts per agent and pool
   req_pool_e                  head_rpool;
   lane_t                      head_lane;
+  req_pool_e                  cls_rpool;
+  lane_t                      cls_lane;
   logic                       head_retry_go;
   logic                       head_send;
   logic                       head_cancel;
@@ -214,14 +259,18 @@ module wf_ing_req
   logic      [NUM_RPOOLS-1:0] wait_any;
 
   // I/O writes have a pool per agent, I/O reads a lane per agent (agents 16 and 17 differ in bit 0)
-  always_comb begin
-    head_rpool = head.req.rpool;
-    case (head_rpool)
-      RPOOL_IO0, RPOOL_IO1: head_lane = '0;
-      RPOOL_IO_READ: head_lane = lane_t'(head.req.msg.src[0]);
-      default: head_lane = head.req.msg.src[LANE_W-1:0];
+  function automatic lane_t lane_of(req_pool_e rpool, lane_t src_low);
+    case (rpool)
+      RPOOL_IO0, RPOOL_IO1: return '0;
+      RPOOL_IO_READ: return lane_t'(src_low[0]);
+      default: return src_low;
     endcase
-  end
+  endfunction
+
+  assign head_rpool = head.req.rpool;
+  assign head_lane  = lane_of(head_rpool, head.req.msg.src[LANE_W-1:0]);
+  assign cls_rpool  = cls_head.req.rpool;
+  assign cls_lane   = lane_of(cls_rpool, cls_head.req.msg.src[LANE_W-1:0]);
 
   for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_pool
     localparam int unsigned LANES = pool_lanes(req_pool_e'(pool));
@@ -236,8 +285,8 @@ module wf_ing_req
     ) u_wait (
         .clk      (clk),
         .rst_n    (rst_n),
-        .inc_valid(head_retry_go && (head_rpool == req_pool_e'(pool))),
-        .inc_lane (POOL_LANE_W'(head_lane)),
+        .inc_valid(head_retry_go && (cls_rpool == req_pool_e'(pool))),
+        .inc_lane (POOL_LANE_W'(cls_lane)),
         .dec_valid(grant_go && (grant_rpool == req_pool_e'(pool))),
         .dec_lane (POOL_LANE_W'(grant_lane)),
         .nonzero  (wait_nz)
@@ -326,34 +375,45 @@ module wf_ing_req
 
   // Admission
   // A head admitted on its own and a grant both claim an entry, and the tracker updates room and
-  // admit only for the next cycle, so at most one of them is allowed per cycle.
-  logic retry_in_ready;
-  logic err_in_ready;
-  logic head_fault;
-  logic head_admit;
-  logic head_room;
-  logic head_retry;
-  logic head_wants_slot;
-  logic grant_wants;
-  logic head_slot_go;
-  logic head_err_go;
-  logic grant_first_q;
+  // admit only for the next cycle, so at most one of them is allowed per cycle and they take
+  // turns. A RetryAck and a grant share the retry path, where the grant goes first unless the
+  // class head has already waited for RETRY_ACK_WAIT grants.
+  logic                  retry_in_ready;
+  logic                  err_in_ready;
+  logic                  head_fault;
+  logic                  head_admit;
+  logic                  head_room;
+  logic                  cls_retry;
+  logic                  head_claims;
+  logic                  head_acks;
+  logic                  head_wants_slot;
+  logic                  grant_wants;
+  logic                  grant_over_head;
+  logic                  head_slot_go;
+  logic                  head_err_go;
+  logic                  grant_first_q;
+  logic [ACK_WAIT_W-1:0] ack_wait_q;
 
   assign head_fault = head.err_slice || head.err_proto ||
       (head.req.msg.granted && !grant_nonzero[head_rpool][head_lane]);
   assign head_admit = trk_ing_admit[head_rpool];
   assign head_room = !head_fault && !head.req.msg.granted && head_admit;
-  assign head_retry = !head_fault && !head.req.msg.granted && !head_admit;
+  assign cls_retry = cls_head_valid && !cls_head.err_slice && !cls_head.err_proto &&
+      !cls_head.req.msg.granted && !trk_ing_admit[cls_rpool];
 
-  assign head_wants_slot = head_valid && (head_room || (head_retry && retry_in_ready));
+  assign head_claims = head_valid && head_room;
+  assign head_acks = cls_retry && retry_in_ready;
+  assign head_wants_slot = head_claims || head_acks;
   assign grant_wants = pool_grant_valid && retry_in_ready;
-  assign grant_go = grant_wants && (!head_wants_slot || grant_first_q);
-  assign head_slot_go = head_wants_slot && (!grant_wants || !grant_first_q);
+  assign grant_over_head = head_claims ? grant_first_q : (ack_wait_q != ACK_WAIT_W'(RETRY_ACK_WAIT));
+  assign grant_go = grant_wants && (!head_wants_slot || grant_over_head);
+  assign head_slot_go = head_wants_slot && (!grant_wants || !grant_over_head);
 
   assign head_send = head_valid && !head_fault && (head.req.msg.granted || (head_room && head_slot_go));
-  assign head_retry_go = head_valid && head_retry && head_slot_go;
+  assign head_retry_go = head_acks && head_slot_go;
   assign head_err_go = head_valid && head_fault && err_in_ready;
-  assign head_done = head_send || head_retry_go || head_err_go;
+  assign head_done = head_send || head_err_go;
+  assign cls_done = (head_done && !granted_valid) || head_retry_go;
 
   // A refused request spends its grant only if the grant is its own agent's, because a source
   // that may not use the class shares a lane with one that may
@@ -361,19 +421,27 @@ module wf_ing_req
       grant_nonzero[head_rpool][head_lane];
   assign grant_spent = (head_send || head_cancel) && head.req.msg.granted;
 
-  // Head and grants take turns when both want the slot
+  // Turns of the claim and of the retry path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_first_q <= 1'b0;
-    end else if (head_wants_slot && grant_wants) begin
+    end else if (head_claims && grant_wants) begin
       grant_first_q <= !grant_first_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_wait_q <= '0;
+    end else if (head_acks) begin
+      ack_wait_q <= grant_go ? ack_wait_q + 1'b1 : '0;
     end
   end
 
   assign ing_trk_req_valid    = head_send;
   assign ing_trk_req          = head.req;
   assign ing_trk_retry_valid  = head_retry_go;
-  assign ing_trk_retry_rpool  = head_rpool;
+  assign ing_trk_retry_rpool  = cls_rpool;
   assign ing_trk_grant_valid  = grant_go;
   assign ing_trk_grant_rpool  = grant_rpool;
   assign ing_trk_cancel_valid = head_cancel;
@@ -390,9 +458,9 @@ module wf_ing_req
       retry_msg.cls    = grant_cls;
     end else begin
       retry_msg.opcode = RTY_RETRY_ACK;
-      retry_msg.tgt    = head.req.msg.src;
-      retry_msg.txn    = head.req.msg.txn;
-      retry_msg.cls    = retry_class_of(head_rpool);
+      retry_msg.tgt    = cls_head.req.msg.src;
+      retry_msg.txn    = cls_head.req.msg.txn;
+      retry_msg.cls    = retry_class_of(cls_rpool);
     end
   end
 

@@ -113,6 +113,9 @@ package wf_pkg;
   localparam int unsigned RSP_IN_DEPTH = 8;
   localparam int unsigned DAT_IN_DEPTH = 8;
   localparam int unsigned OUT_CRD_W = 6;
+
+  // Grants that may go ahead of a waiting RetryAck on the retry path
+  localparam int unsigned RETRY_ACK_WAIT = 2;
   localparam int unsigned ACK_CNT_W = 5;
   typedef logic [ACK_CNT_W-1:0] ack_cnt_t;
 

@@ -642,13 +642,15 @@ endtask
 
 //------------------------------------------------------------------------------------------------
 // Agents wait for grants while new requests of the same pool keep arriving, so in every cycle a
-// RetryAck and a CreditGrant both want the retry path. They must take turns: two RetryAcks are
-// never sent back to back while a grant is owed and the pool has room.
+// RetryAck and a CreditGrant both want the retry path. Grants go first, and a waiting RetryAck is
+// passed by at most RETRY_ACK_WAIT of them. While the sixteen first retries are still owed, every
+// RetryAck after the first follows exactly RETRY_ACK_WAIT grants, and two RetryAcks are never
+// sent back to back while a grant is owed and the pool has room.
 task automatic test_retry_turns();
   int back_to_back;
-  int grants_in_stream;
+  int grant_run;
+  int runs[$];
   int first;
-  int last_ack;
   int acks_in_stream;
 
   begin_test("retry_turns");
@@ -672,19 +674,21 @@ task automatic test_retry_turns();
     req_tx_q.push_back(
         mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
   end
-  // Heads are served every other cycle while grants are owed, so the queue drains slowly
+  // Heads get one cycle in RETRY_ACK_WAIT + 1 while grants are owed, so the queue drains slowly
   while (req_tx_q.size() != 0) wait_cycles(1);
-  wait_cycles(4 * REQ_Q_DEPTH);
+  wait_cycles((RETRY_ACK_WAIT + 2) * REQ_Q_DEPTH);
   room = '0;
 
-  last_ack = first;
-  foreach (retry_log[i]) if (retry_log[i].msg.opcode == RTY_RETRY_ACK) last_ack = i;
   back_to_back = 0;
-  grants_in_stream = 0;
   acks_in_stream = 0;
+  grant_run = 0;
   for (int i = first; i < retry_log.size(); i++) begin
-    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT && i < last_ack) grants_in_stream++;
-    if (retry_log[i].msg.opcode == RTY_RETRY_ACK) acks_in_stream++;
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) grant_run++;
+    if (retry_log[i].msg.opcode == RTY_RETRY_ACK) begin
+      acks_in_stream++;
+      runs.push_back(grant_run);
+      grant_run = 0;
+    end
     if (i > first && retry_log[i].msg.opcode == RTY_RETRY_ACK &&
         retry_log[i-1].msg.opcode == RTY_RETRY_ACK) begin
       back_to_back++;
@@ -697,8 +701,12 @@ task automatic test_retry_turns();
   check(acks_in_stream >= 30, $sformatf("only %0d newcomers met waiting agents", acks_in_stream));
   check(back_to_back == 0, $sformatf(
         "%0d RetryAcks followed another while grants were owed", back_to_back));
-  check(grants_in_stream >= acks_in_stream - 1, $sformatf(
-        "%0d grants between %0d RetryAcks", grants_in_stream, acks_in_stream));
+  for (int k = 1; k < runs.size(); k++) begin
+    check(runs[k] <= RETRY_ACK_WAIT, $sformatf("%0d grants passed RetryAck %0d", runs[k], k));
+    if (k <= 8)
+      check(runs[k] == RETRY_ACK_WAIT, $sformatf(
+            "RetryAck %0d followed %0d grants with grants owed", k, runs[k]));
+  end
   end_test();
 endtask
 
