@@ -51,7 +51,9 @@ Built and tested in the SF variant:
 - Fabric ingress with three request classes and four retry classes (I/O reads apart from I/O
   writes), per-agent-and-class retry counts and round-robin credit grants with the granted
   tracker entry reserved; a new request is admitted beside retried ones while its pool has more
-  unclaimed entries than grants owed, and an I/O agent's reserve serves its writes only;
+  unclaimed entries than grants owed, and an I/O agent's reserve serves its writes only; granted
+  resends are taken ahead of queued new requests, and grants go ahead of RETRY_ACKs on the
+  retry path;
   outbound credit counters on SNP, RSP and DAT; wrong-slice requests answered with an error and
   logged
 - Tracker of 128 entries with one allocation per cycle, line chains over unfinished entries,
@@ -240,8 +242,8 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.8% and 0.478 lines per cycle | 97.9% and 0.492 lines per cycle | `target_dat_busy_wb` |
-| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 97.4%, 0.495 lines read and 0.487 written per cycle | R 81.0% and W 82.3%, 0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle (missed) | `target_thrash_rate` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 99.0% and 0.484 lines per cycle | 98.8% and 0.491 lines per cycle | `target_dat_busy_wb` |
+| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.2%, 0.498 lines read and 0.489 written per cycle | R 81.5% and W 81.5%, 0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle (missed) | `target_thrash_rate` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 In `target_evict_unrelated` the REQ port carries one request in every cycle for 600 cycles. One in
@@ -284,21 +286,21 @@ the test list's seed 1.
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.485 and 0.482 per cycle | 0.491 and 0.488 per cycle |
-| RETRY_ACK, Victim and coherent class | 22 and 31 | 11 and 20 |
-| CREDIT_GRANT, Victim and coherent class | 22 and 31 | 11 and 20 |
-| Tracker shared pool in use | mean 99.7 of 104, max 104 | mean 101.0 of 104, max 104 |
-| Tracker entries held by reads and by Victims | mean 63.3 and 40.3 | mean 61.6 and 43.2 |
-| Directory pipeline passes | 0.971 per cycle | 0.992 per cycle |
-| Inbound DAT beats | 0.965 per cycle | 0.992 per cycle |
+| REQ accepted, Victim and coherent class | 0.490 and 0.489 per cycle | 0.492 and 0.492 per cycle |
+| RETRY_ACK, Victim and coherent class | 15 and 20 | 10 and 15 |
+| CREDIT_GRANT, Victim and coherent class | 15 and 20 | 10 and 15 |
+| Tracker shared pool in use | mean 101.6 of 104, max 104 | mean 101.2 of 104, max 104 |
+| Tracker entries held by reads and by Victims | mean 65.3 and 40.1 | mean 63.1 and 42.0 |
+| Directory pipeline passes | 0.980 per cycle | 0.996 per cycle |
+| Inbound DAT beats | 0.967 per cycle | 0.990 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 18 and 16 cycles | 9 and 9 cycles |
+| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 16 and 15 cycles | 10 and 10 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 5.6 (max 12) and mean 54.9 (max 64) | mean 8.0 (max 12) and mean 58.4 (max 64) |
+| Write queue and pending writes | mean 5.2 (max 10) and mean 55.0 (max 61) | mean 7.5 (max 12) and mean 57.9 (max 63) |
 | Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.5, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 0 cycles | 16 cycles |
-| AR, R beats, AW, W beats and B | 0.484, 0.977, 0.479, 0.957 and 0.478 per cycle | 0.488, 0.975, 0.494, 0.985 and 0.487 per cycle |
+| Tracker write requests waiting for the memory interface | 0 cycles | 0 cycles |
+| AR, R beats, AW, W beats and B | 0.491, 0.989, 0.483, 0.967 and 0.483 per cycle | 0.492, 0.984, 0.493, 0.982 and 0.488 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 Before the provisional install, MD reached 46.0% and 0.219 lines per cycle in this test. Every
@@ -306,7 +308,7 @@ read of a fresh line missed the directory cache and passed D0 twice, once at all
 when its metadata arrived, so the asked rate needed about 1.45 passes per cycle against the one
 that D0 takes. The pool's new requests were also retried whenever one of its requests waited for
 a grant, and retries outnumbered grants 1,242 to 680. Now a fresh-line read takes one pass and is
-confirmed by its metadata, the pipeline carries 0.992 passes per cycle, and 31 requests were
+confirmed by its metadata, the pipeline carries 0.996 passes per cycle, and 25 requests were
 retried in the window.
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
@@ -366,7 +368,7 @@ cut it, and neither costs a beat:
   sink's pick no longer drives the write mask, which fans out to every column of the register
   file. A read of the slot waits while its write is staged.
 
-With both, `target_dat_busy_wb` still passes in SF with 98.8% and 0.485 lines per cycle, and no
+With both, `target_dat_busy_wb` passes in SF with 99.0% and 0.484 lines per cycle, and no
 buffer write is refused.
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
@@ -544,7 +546,7 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.0% and W 82.3% busy against 95% (0.270 lines read and 0.273 written, 0.276 metadata-only reads and 0.269 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and at that rate the read slots and the tracker entries run out. A read holds its slot for 108 cycles at 100-cycle memory (58.7 of 64 slots in use on average, all 64 in 12.7% of cycles), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). A Victim holds its tracker entry for 210 cycles and a read for 129 (58.9 and 34.8 entries for 0.280 and 0.270 accepted per cycle), so 95% would need about 107 of the 108 entries that caching agents may use, and grants claim 10.5 more on average (6.0 not yet resent and 4.5 resent and waiting at the home). In the 2,000-cycle window 268 Victims and 287 reads got RETRY_ACK against 267 and 285 CREDIT_GRANT, and D0 took 0.87 passes per cycle (1.58 per accepted request, so about 1.0 per cycle at the target rate). SF carries the same stimulus at 100% R and 97.4% W.
+- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `.ci/run` took 33.9 minutes on eight cores on this tree, over its 30-minute limit, on a machine shared with a two-core run and layout and test builds, and its two-core time has not been measured on this tree (see CI time).
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
