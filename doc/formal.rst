@@ -241,8 +241,9 @@ of the directory pipeline sends requests that ingress would have refused, so
        owes at most 4,096 grants (16 agents with 256 transactions each). The tracker releases
        only entries in use, request entries on one port and eviction entries on the other.
      - ``wf_fab_ingress_chk`` (``a_admit_beyond_owed``, ``a_retry_without_admit``,
-       ``a_grant_needs_room``, ``a_one_room_user``), ``wf_trk_pool_chk`` (``a_grant_owed``,
-       ``a_alloc_claimed``, ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
+       ``a_grant_needs_room``, ``a_one_room_user``, ``a_retry_msg_matches``,
+       ``a_cancel_refused_grant``), ``wf_trk_pool_chk`` (``a_grant_owed``, ``a_alloc_claimed``,
+       ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
    * - ``wf_ing_req``
      - The fabric sends a request only with a credit of its class, so a resend that finds the
        granted queue full has room in its class queue. The queues are cut out, so each class
