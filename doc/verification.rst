@@ -33,7 +33,9 @@ Testbench
      - The fabric: the four channels with credits, the retry path, random delays, reordering
        where the channel allows it and backpressure. Requests wait in one queue per agent, the
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
-       an agent's granted resend goes ahead of its newer requests
+       an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
+       delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
+       wait up to ``fab_resend_max`` extra cycles.
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -225,11 +227,14 @@ from random values.
      - ``target_ar_latency``, ``target_fwd_latency``, ``target_dat_busy``,
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
        ``target_evict_rate``, ``target_evict_rate_dirty``, ``target_evict_rate_mixed``,
-       ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``
+       ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``,
+       ``target_thrash_retry``
      - The performance targets and the budget rows of the architecture, each measured and failed
        when missed (``make targets``). An eviction stream is measured on the inbound channel that
        bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
-       busier of AXI R and W
+       busier of AXI R and W. ``target_thrash_retry`` runs that stream with retry messages 1 to 4
+       cycles in the fabric and resends 0 to 6 cycles after their grants, and also fails when a
+       request is retried twice or never completes
    * - MD provisional install
      - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
        ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,

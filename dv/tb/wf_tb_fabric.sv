@@ -112,10 +112,27 @@ module wf_tb_fabric
     return 0;
   endfunction
 
+  function automatic int resend_delay(tb_msg_t m);
+    if (m.ch != CH_REQ || !m.req.granted || knob_fab_resend_max == 0) return 0;
+    return $urandom_range(knob_fab_resend_max);
+  endfunction
+
   function automatic longint pick_ready(int src, int dst, int ch, int extra);
     longint ready;
     int key;
-    ready = tb_cycle + 1 + $urandom_range(knob_fab_delay_max, knob_fab_delay_min) + extra;
+    int low;
+    int high;
+    low  = knob_fab_delay_min;
+    high = knob_fab_delay_max;
+    if (ch == int'(CH_REQ) && knob_fab_req_delay_max >= 0) begin
+      low  = knob_fab_req_delay_min;
+      high = knob_fab_req_delay_max;
+    end
+    if (ch == int'(CH_RETRY) && knob_fab_retry_delay_max >= 0) begin
+      low  = knob_fab_retry_delay_min;
+      high = knob_fab_retry_delay_max;
+    end
+    ready = tb_cycle + 1 + $urandom_range(high, low) + extra;
     key   = (src * 64 + dst) * 8 + ch;
     if (knob_fab_reorder == 0 && path_last.exists(key) && path_last[key] > ready)
       ready = path_last[key];
@@ -144,7 +161,8 @@ module wf_tb_fabric
         f.msg = m;
         f.src = a;
         f.dst = dst;
-        f.ready = pick_ready(a, dst, int'(m.ch), chan_hold(a, int'(m.ch)) + snp_resp_delay(m));
+        f.ready = pick_ready(a, dst, int'(m.ch),
+                             chan_hold(a, int'(m.ch)) + snp_resp_delay(m) + resend_delay(m));
         fab_inflight++;
         if (dst == int'(HOME_ID)) begin
           case (m.ch)

@@ -34,6 +34,9 @@ module wf_tb_md_install_tests
   localparam int THRASH_WINDOW = 2000;
   localparam int THRASH_READS_PER_AGENT = 5;
   localparam int THRASH_READS_ASKED_MIN = 48;
+  localparam int RETRY_VICTIMS_PER_AGENT = 128;
+  localparam int RETRY_FILLS = 4352;
+  localparam int RETRY_FILL_TAG = 16;
 
   `include "wf_tb_helpers.svh"
 
@@ -1219,11 +1222,183 @@ module wf_tb_md_install_tests
     tb_top.wait_axi_quiet();
   endtask
 
+  // The thrashing stream with the retry path's own timing: retry messages 1 to 4 cycles in the
+  // fabric and a granted request resent 0 to 6 cycles after its grant. Each agent holds 128 lines
+  // Modified, spread over every directory-cache set, and in MD 4,352 reads of other lines leave
+  // every set full of dirty entries first. The busier of R and W must be 95% busy, as in
+  // target_thrash_rate, every request must complete and none may be retried twice.
+  task automatic t_thrash_retry(string name, output string reason);
+    line_addr_t victims[$];
+    int owner_of[line_addr_t];
+    int written_back;
+    int first_rec;
+    int first_sent;
+    int first_sent_retried;
+    int not_done;
+    int retried_twice;
+    int next_victim;
+    int reads_asked_min;
+    longint start;
+    longint window_start;
+    longint window_end;
+    longint active_sum;
+    int active_max;
+    longint accepted;
+    longint retry_acks;
+    longint credit_grants;
+    real r_busy;
+    real w_busy;
+    real bound;
+    reason = "";
+
+    // victim lines Modified, every agent's lines spread over all sets
+    for (int i = 0; i < RETRY_VICTIMS_PER_AGENT * NUM_CACHE_AGENTS; i++) begin
+      line_addr_t l;
+      int a;
+      l = make_md_line(i % MD_SETS, i / MD_SETS);
+      a = i % NUM_CACHE_AGENTS;
+      victims.push_back(l);
+      owner_of[l] = a;
+      push_req(a, REQ_READ_UNIQUE, l, tb_cycle);
+      push_cmd(a, CMD_STORE, l, tb_cycle);
+    end
+    wait_idle();
+
+    // MD: reads of other lines push the victim lines' entries out and leave dirty ones
+    if (tb_variant_md != 0) begin
+      for (int j = 0; j < RETRY_FILLS; j++)
+      push_req((j + 3) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_md_line(
+               j % MD_SETS, RETRY_FILL_TAG + j / MD_SETS), tb_cycle);
+      wait_idle();
+      tb_top.wait_axi_quiet();
+      written_back = 0;
+      foreach (victims[i])
+      if (meta_is(victims[i], DIR_E, agents(owner_of[victims[i]]))) written_back++;
+      $display("MEASURE %s %0d of %0d victim lines written back before the stream", name,
+               written_back, victims.size());
+      tb_check(written_back == victims.size(), $sformatf(
+               "%s: only %0d of %0d victim lines had their entries written back",
+               name,
+               written_back,
+               victims.size()
+               ));
+    end
+    tb_top.wait_axi_quiet();
+
+    // Victims one every two cycles beside each agent's five reads
+    first_rec = req_log.size();
+    thrash_victims = victims;
+    thrash_owner = owner_of;
+    thrash_next_victim = 0;
+    thrash_next_read = 0;
+    thrash_start = tb_cycle + THRASH_LEAD;
+    thrash_feeding = 1;
+    start = thrash_start;
+
+    while (tb_cycle < start + THRASH_SETTLE) @(posedge clk);
+    window_start = tb_cycle;
+    reads_asked_min = 1000;
+    active_sum = 0;
+    active_max = 0;
+    tb_top.u_bw_counters.clear();
+    tb_top.u_bw_counters.counting = 1;
+    for (int c = 0; c < THRASH_WINDOW; c++) begin
+      int asked;
+      int active;
+      @(posedge clk);
+      asked = 0;
+      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      asked += agent_outstanding[a] - agent_victims_open[a];
+      if (asked < reads_asked_min) reads_asked_min = asked;
+      active = 0;
+      for (int i = 0; i < TRK_ENTRIES; i++) if (tb_top.u_dut.u_tracker.ent_valid[i]) active++;
+      active_sum += active;
+      if (active > active_max) active_max = active;
+    end
+    tb_top.u_bw_counters.counting = 0;
+    window_end = tb_cycle;
+    thrash_feeding = 0;
+    next_victim = thrash_next_victim;
+
+    r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
+    w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
+    bound = (r_busy > w_busy) ? r_busy : w_busy;
+    accepted = 0;
+    retry_acks = 0;
+    credit_grants = 0;
+    for (int c = 0; c < NUM_CLS; c++) accepted += tb_top.u_bw_counters.req_accepted[c];
+    for (int c = 0; c < NUM_RETRY_CLS; c++) begin
+      retry_acks += tb_top.u_bw_counters.retry_acks[c];
+      credit_grants += tb_top.u_bw_counters.credit_grants[c];
+    end
+    $display(
+        "MEASURE %s AXI R %0.1f%% and W %0.1f%% busy over %0d cycles, busier %0.1f%% (target 95%%)",
+        name, 100.0 * r_busy, 100.0 * w_busy, THRASH_WINDOW, 100.0 * bound);
+    $display("MEASURE %s %0.3f requests accepted per cycle, %0d RETRY_ACK and %0d CREDIT_GRANT",
+             name, real'(accepted) / real'(THRASH_WINDOW), retry_acks, credit_grants);
+    $display("MEASURE %s tracker entries in use: mean %0.1f, max %0d", name,
+             real'(active_sum) / real'(THRASH_WINDOW), active_max);
+    tb_top.u_bw_counters.report(name);
+
+    // the stimulus must offer more than AXI carries
+    tb_check(next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
+             "%s: only %0d Victims offered by the end of the window", name, next_victim));
+    tb_check(
+        reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
+        "%s: the agents asked for only %0d reads at one point of the window", name, reads_asked_min
+        ));
+
+    // every request of the stream completes, and none is retried twice
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    not_done = 0;
+    retried_twice = 0;
+    first_sent = 0;
+    first_sent_retried = 0;
+    for (int i = first_rec; i < req_log.size(); i++) begin
+      if (!req_log[i].done) not_done++;
+      if (req_log[i].retries > 1) begin
+        if (retried_twice == 0)
+          tb_error($sformatf(
+                   "%s: agent %0d %s line %h retried %0d times",
+                   name,
+                   req_log[i].agent,
+                   req_log[i].opcode.name(),
+                   req_log[i].line_addr,
+                   req_log[i].retries
+                   ));
+        retried_twice++;
+      end
+      if (req_log[i].first_send_cycle > window_start && req_log[i].first_send_cycle <= window_end &&
+          req_log[i].done) begin
+        first_sent++;
+        if (req_log[i].retries != 0) first_sent_retried++;
+      end
+    end
+    $display("MEASURE %s %0d of %0d requests first sent in the window were retried", name,
+             first_sent_retried, first_sent);
+    tb_check(not_done == 0, $sformatf(
+             "%s: %0d requests of the stream never completed", name, not_done));
+    tb_check(retried_twice == 0, $sformatf(
+             "%s: %0d requests retried more than once", name, retried_twice));
+
+    tb_check(bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * r_busy, 100.0 * w_busy));
+    if (bound < 0.95)
+      reason = $sformatf(
+          "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, target 95%%",
+          100.0 * r_busy,
+          100.0 * w_busy,
+          retry_acks
+      );
+  endtask
+
   function automatic bit owns(string name);
     return name inside {"md_prov_meta_shared", "md_prov_owner_dirty", "md_prov_meta_ue",
                         "md_prov_read_error", "md_prov_stale", "md_prov_read_not_taken",
                         "md_prov_early_meta", "md_prov_all_busy", "md_prov_degraded",
-                        "md_prov_io_read", "md_prov_stream", "target_thrash_rate"};
+                        "md_prov_io_read", "md_prov_stream", "target_thrash_rate",
+                        "target_thrash_retry"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1240,7 +1415,7 @@ module wf_tb_md_install_tests
         knob_fab_dat_depth = 63;
         knob_axi_fixed_lat = 100;
       end
-      "target_thrash_rate": begin
+      "target_thrash_rate", "target_thrash_retry": begin
         knob_en_victim = 1;
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
@@ -1251,6 +1426,14 @@ module wf_tb_md_install_tests
         knob_axi_b_lat = 100;
         knob_rnd_reqs = 0;
         knob_watchdog = 20000;
+        if (name == "target_thrash_retry") begin
+          knob_fab_delay_max = 2;
+          knob_fab_req_delay_min = 0;
+          knob_fab_req_delay_max = 0;
+          knob_fab_retry_delay_min = 1;
+          knob_fab_retry_delay_max = 4;
+          knob_fab_resend_max = 6;
+        end
       end
       default: ;
     endcase
@@ -1259,7 +1442,7 @@ module wf_tb_md_install_tests
 
   task automatic run(string name, output string reason);
     reason = "";
-    if (tb_variant_md == 0 && name != "target_thrash_rate") begin
+    if (tb_variant_md == 0 && !(name inside {"target_thrash_rate", "target_thrash_retry"})) begin
       reason = $sformatf("%s runs on the MD build only", name);
       return;
     end
@@ -1276,6 +1459,7 @@ module wf_tb_md_install_tests
       "md_prov_io_read": t_io_read(reason);
       "md_prov_stream": t_stream(reason);
       "target_thrash_rate": t_thrash_rate(name, reason);
+      "target_thrash_retry": t_thrash_retry(name, reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask

@@ -72,6 +72,13 @@ package wf_tb_pkg;
   int knob_fab_hold_chan = -1;
   int knob_fab_hold_start = 0;
   int knob_fab_hold_len = 0;
+  // REQ and retry-path hops of their own (a maximum of -1 takes the delays above), and extra
+  // cycles of 0 to knob_fab_resend_max between a grant and the resend of its request
+  int knob_fab_req_delay_min = 0;
+  int knob_fab_req_delay_max = -1;
+  int knob_fab_retry_delay_min = 0;
+  int knob_fab_retry_delay_max = -1;
+  int knob_fab_resend_max = 0;
 
   // AXI memory
   int knob_axi_lat_min = 4;
