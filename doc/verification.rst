@@ -35,7 +35,8 @@ Testbench
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
        an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
        delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
-       wait up to ``fab_resend_max`` extra cycles.
+       wait up to ``fab_resend_max`` extra cycles. A test can have an agent's WR_DATA beat 0 arrive
+       twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -196,10 +197,12 @@ from random values.
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
        ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``,
-       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``,
+       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``, ``ras_wr_data_repeat``,
        ``ras_pwt_meta_combine`` and ``ras_pwt_meta_writeback`` (MD only)
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
-       errors, poison, and the registers, logs and counters against what was seen at the ports
+       errors, poison, and the registers, logs and counters against what was seen at the ports.
+       A Victim's WR_DATA beat 0 repeated 1 to 4 cycles later with other bytes is logged and
+       dropped, and memory and the next reader keep the first beat
    * - Reset
      - ``reset_mid``, ``first_cycle``, ``random_init``
      - Reset under traffic, an access in the first cycle after reset, and a start from random

@@ -56,6 +56,13 @@ module wf_tb_fabric
   int comp_ack_pass;
   int req_hold_seq[NUM_AGENTS];
 
+  // A test can have the next WR_DATA beat 0 of agent repeat_agent reach the home twice. The
+  // repeat carries repeat_data and arrives repeat_after cycles after the beat, and the agent's
+  // beat 1 arrives one cycle after the repeat.
+  int repeat_agent;
+  int repeat_after;
+  beat_data_t repeat_data;
+
   int req_crd[NUM_CLS];
   int rsp_crd;
   int dat_crd;
@@ -304,10 +311,27 @@ module wf_tb_fabric
     return cands[$urandom_range(cands.size()-1)];
   endfunction
 
+  // The repeat and the held beat 1 of a beat 0 that reaches the home in cycle `at`
+  function automatic void repeat_beat(flit_t beat, longint at);
+    flit_t copy;
+    copy = beat;
+    copy.msg.dat.data = repeat_data;
+    copy.ready = at + repeat_after;
+    to_home[2].push_back(copy);
+    fab_inflight++;
+    foreach (to_home[2][i])
+    if (to_home[2][i].src == beat.src && to_home[2][i].msg.dat.opcode == DAT_WR_DATA &&
+        to_home[2][i].msg.dat.txn == beat.msg.dat.txn && to_home[2][i].msg.dat.beat == 1'b1 &&
+        to_home[2][i].ready <= copy.ready)
+      to_home[2][i].ready = copy.ready + 1;
+    repeat_agent = -1;
+  endfunction
+
   function automatic void clear_holds();
     comp_ack_hold = 0;
     comp_ack_pass = 0;
     foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
+    repeat_agent = -1;
   endfunction
 
   task automatic reset_model();
@@ -542,6 +566,9 @@ module wf_tb_fabric
         idx = pick_to_home(2);
         if (idx >= 0) begin
           if (to_home[2][idx].msg.dat.opcode == DAT_WR_DATA) note_wr_data(to_home[2][idx].msg.dat);
+          if (to_home[2][idx].src == repeat_agent &&
+              to_home[2][idx].msg.dat.opcode == DAT_WR_DATA && to_home[2][idx].msg.dat.beat == 1'b0)
+            repeat_beat(to_home[2][idx], tb_cycle + 1);
           fab_home_dat_valid <= 1'b1;
           fab_home_dat <= to_home[2][idx].msg.dat;
           dat_crd--;

@@ -55,6 +55,19 @@ module wf_tb_ras_tests
     end
   end
 
+  // WR_DATA beats of the watched agent as they reach the home
+  int repeat_watch = -1;
+  longint wr_beat_cycle[$];
+  logic wr_beat_index[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top.fab_home_dat_valid && int'(tb_top.fab_home_dat.src) == repeat_watch &&
+        tb_top.fab_home_dat.opcode == DAT_WR_DATA) begin
+      wr_beat_cycle.push_back(tb_cycle);
+      wr_beat_index.push_back(tb_top.fab_home_dat.beat);
+    end
+  end
+
   // Helpers
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -435,6 +448,11 @@ module wf_tb_ras_tests
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
       end
+      "ras_wr_data_repeat": begin
+        knob_fab_delay_min = 1;
+        knob_fab_delay_max = 1;
+        knob_fab_reorder = 0;
+      end
       "io_ninth_partial", "ras_buf_parity", "ras_evict_count", "ras_log_classes": ;
       "ras_clear_race": begin
         knob_fab_delay_min = 1;
@@ -467,6 +485,7 @@ module wf_tb_ras_tests
       "ras_snoop_dup_data": t_snoop_dup_data(reason);
       "ras_snoop_err_line": t_snoop_err_line(reason);
       "ras_ingress_line": t_ingress_err_line(reason);
+      "ras_wr_data_repeat": t_wr_data_repeat(reason);
       "ras_evict_count": t_evict_count(reason);
       "io_ninth_partial": t_io_ninth_partial(reason);
       "ras_buf_parity": t_buf_parity(reason);
@@ -548,6 +567,69 @@ module wf_tb_ras_tests
     expect_log(ERR_PROTO, 1, l, 1, 1, 0, "repeated snoop data beat");
     tb_top.u_tests.expect_state(1, l, GS_I, "repeated beat: agent 1 after its InvWb");
     watch_agent = -1;
+  endtask
+
+  // A pulled WR_DATA beat 0 that reaches the home again, with other bytes, 1 to 4 cycles after the
+  // first one and before beat 1. The repeat must be dropped and logged, memory must keep the
+  // Victim's line and the next reader must get it.
+  task automatic t_wr_data_repeat(output string reason);
+    line_addr_t l;
+    line_data_t line;
+    int word;
+    int idx;
+    string what;
+    reason = "";
+    for (int after = 1; after <= 4; after++) begin
+      what = $sformatf("WR_DATA beat 0 repeated %0d cycles later", after);
+      l = make_line(600 + after, 7);
+      do_req(1, REQ_READ_UNIQUE, l, idx);
+      tb_top.u_tests.u_ext.store_word(1, l, 64'h5900_0000_0000_0000 + 64'(after), word);
+      line = golden_read(l);
+
+      tb_top.u_fabric.repeat_data = ~line[DATA_W-1:0];
+      tb_top.u_fabric.repeat_after = after;
+      tb_top.u_fabric.repeat_agent = 1;
+      wr_beat_cycle.delete();
+      wr_beat_index.delete();
+      repeat_watch = 1;
+      push_cmd(1, CMD_EVICT, l, tb_cycle);
+      wait_idle();
+      tb_top.wait_axi_quiet();
+      wait_cycles(10);
+      repeat_watch = -1;
+
+      // the stimulus: beat 0, its repeat `after` cycles later, then beat 1
+      tb_check(wr_beat_cycle.size() == 3 && wr_beat_index[0] == 1'b0 && wr_beat_index[1] == 1'b0 &&
+                   wr_beat_index[2] == 1'b1 && wr_beat_cycle[1] - wr_beat_cycle[0] == after &&
+                   wr_beat_cycle[2] > wr_beat_cycle[1],
+               $sformatf("%s: the home saw %0d WR_DATA beats, not beat 0, its repeat and beat 1",
+                         what, wr_beat_cycle.size()));
+      if (wr_beat_cycle.size() == 3)
+        $display(
+            "MEASURE ras_wr_data_repeat line %h: beat 0 at cycle %0d, repeat at %0d, beat 1 at %0d",
+            l,
+            wr_beat_cycle[0],
+            wr_beat_cycle[1],
+            wr_beat_cycle[2]
+        );
+
+      expect_log(ERR_PROTO, 1, l, 1, after, 0, what);
+      tb_check(mem_read(l) == line, $sformatf(
+               "%s: line %h holds %h in memory, the Victim wrote %h", what, l, mem_read(l), line));
+      tb_top.u_tests.u_ext.reg_write(REG_IRQ_STATUS, 32'h2);
+
+      do_req(2, REQ_READ_SHARED, l, idx);
+      tb_top.u_tests.expect_grant(idx, GS_E, HOME, 0, what);
+      tb_check(agent_data[2].exists(l) && agent_data[2][l] == line, $sformatf(
+               "%s: the next reader of line %h got %h, the Victim wrote %h",
+               what,
+               l,
+               agent_data[2].exists(
+                   l
+               ) ? agent_data[2][l] : '0,
+               line
+               ));
+    end
   endtask
 
   // Protocol errors that the snoop engine finds carry the line of their entry, here SNP_RESPs
