@@ -35,8 +35,8 @@ Testbench
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
        an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
        delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
-       wait up to ``fab_resend_max`` extra cycles. A test can have an agent's WR_DATA beat 0 arrive
-       twice
+       wait up to ``fab_resend_max`` extra cycles. A test can hold agents' COMP_ACKs and Victims
+       and release each agent's pair in one cycle, or have an agent's WR_DATA beat 0 arrive twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -177,10 +177,12 @@ from random values.
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
-       ``evict_compare_pipe``, ``evict_full_tracker``, ``evict_stale_victim``
+       ``evict_compare_pipe``, ``evict_full_tracker``, ``evict_stale_victim``,
+       ``md_victim_compack_burst`` (MD only)
      - The corner cases of the requirements: a Victim crossing a forward, an Upgrade losing to an
        invalidation, a back-invalidation meeting a request for its line, and evictions with the
-       tracker full
+       tracker full. In ``md_victim_compack_burst`` twelve owners' VICTIM_CLEANs arrive one per
+       cycle, each with the COMP_ACK of its own grant of E
    * - Atomics
      - ``atomic_modified_add``, ``_swap``, ``_cas``, ``_smin``, ``_smax``, ``_umin``, ``_umax``,
        ``atomic_chain``, ``atomic_poison``, ``atomic_malformed``

@@ -56,6 +56,11 @@ module wf_tb_fabric
   int comp_ack_pass;
   int req_hold_seq[NUM_AGENTS];
 
+  // COMP_ACKs and Victims of the agents with pair_held set wait in the fabric. Each cycle the
+  // next agent of pair_order that has both ready, with a credit for each, sends them together.
+  bit pair_held[NUM_AGENTS];
+  int pair_order[$];
+
   // A test can have the next WR_DATA beat 0 of agent repeat_agent reach the home twice. The
   // repeat carries repeat_data and arrives repeat_after cycles after the beat, and the agent's
   // beat 1 arrives one cycle after the repeat.
@@ -251,7 +256,28 @@ module wf_tb_fabric
         cycle < rst_release + knob_fab_hold_start + knob_fab_hold_len;
   endfunction
 
+  function automatic bit pair_member(flit_t f);
+    if (f.msg.ch == CH_RSP) return f.msg.rsp.opcode == RSP_COMP_ACK;
+    return f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY};
+  endfunction
+
+  function automatic bit pair_ready(int agent);
+    bit ack;
+    bit victim;
+    ack = 0;
+    victim = 0;
+    foreach (to_home[1][i])
+    if (to_home[1][i].src == agent && pair_member(
+            to_home[1][i]
+        ) && to_home[1][i].ready <= tb_cycle + 1)
+      ack = 1;
+    foreach (req_q[agent][i])
+    if (pair_member(req_q[agent][i]) && req_q[agent][i].ready <= tb_cycle + 1) victim = 1;
+    return ack && victim && rsp_crd > 0 && req_crd[CLS_VICTIM] > 0;
+  endfunction
+
   function automatic bit held_by_test(flit_t f);
+    if (pair_held[f.src] && pair_member(f)) return 1;
     if (f.msg.ch == CH_RSP && f.msg.rsp.opcode == RSP_COMP_ACK)
       return comp_ack_hold && comp_ack_pass == 0;
     if (f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
@@ -331,6 +357,8 @@ module wf_tb_fabric
     comp_ack_hold = 0;
     comp_ack_pass = 0;
     foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
+    foreach (pair_held[a]) pair_held[a] = 0;
+    pair_order.delete();
     repeat_agent = -1;
   endfunction
 
@@ -537,6 +565,7 @@ module wf_tb_fabric
       end
 
       // Inbound messages to the home, one per channel per cycle
+      if (pair_order.size() > 0 && pair_ready(pair_order[0])) pair_held[pair_order.pop_front()] = 0;
       begin
         int idx;
         int agent;

@@ -157,6 +157,21 @@ module wf_tb_md_tests
     end
   end
 
+  // COMP_ACKs and first Victims at the home, by agent, for md_victim_compack_burst
+  longint burst_ack_cycle[int];
+  longint burst_victim_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top.fab_home_rsp_valid && tb_top.fab_home_rsp.opcode == RSP_COMP_ACK)
+      burst_ack_cycle[int'(tb_top.fab_home_rsp.src)] = tb_cycle;
+    if (rst_n && tb_top.fab_home_req_valid &&
+        tb_top.fab_home_req.opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY} &&
+        !burst_victim_cycle.exists(
+            int'(tb_top.fab_home_req.src)
+        ))
+      burst_victim_cycle[int'(tb_top.fab_home_req.src)] = tb_cycle;
+  end
+
   // The line of md_early_ended_read at the AXI port: each line read with its end, data and
   // metadata, its metadata writes with their B, and the COMP_DATA its reader gets
   line_addr_t early_line;
@@ -1702,13 +1717,100 @@ module wf_tb_md_tests
     wait_idle();
   endtask
 
+  // Agents 0 to 11 are granted E on fresh lines while the fabric holds their COMP_ACKs. The
+  // COMP_ACKs then reach the home one per cycle, each in the same cycle as its agent's
+  // VICTIM_CLEAN of the line. Every Victim must get VIC_ACK and leave I in memory with one
+  // metadata-only write.
+  task automatic t_victim_compack_burst(output string reason);
+    int burst;
+    int recs[int];
+    int first;
+    int idx;
+    int done;
+    int guard;
+    line_addr_t lines[int];
+    reason = "";
+    burst  = (POOL_SHARED_SIZE < 12) ? POOL_SHARED_SIZE : 12;
+
+    // the grants, with every COMP_ACK held
+    for (int a = 0; a < burst; a++) tb_top.u_fabric.pair_held[a] = 1;
+    first = req_log.size();
+    for (int a = 0; a < burst; a++) begin
+      lines[a] = make_md_line(360 + 5 * a, 40);
+      push_req(a, REQ_READ_UNIQUE, lines[a], tb_cycle);
+    end
+    done = 0;
+    guard = 0;
+    while (done < burst && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+      done = 0;
+      for (int a = 0; a < burst; a++) begin
+        idx = tb_top.u_tests.last_rec(a, lines[a], REQ_READ_UNIQUE, first);
+        if (idx >= 0 && req_log[idx].done) done++;
+      end
+    end
+    tb_check(done == burst, $sformatf("victim burst: %0d of %0d ReadUniques granted", done, burst));
+    for (int a = 0; a < burst; a++) tb_top.u_tests.expect_state(a, lines[a], GS_E, "victim burst");
+
+    // each owner's Victim, released with its COMP_ACK
+    for (int a = 0; a < burst; a++) push_cmd(a, CMD_EVICT, lines[a], tb_cycle);
+    wait_cycles(10);
+    burst_ack_cycle.delete();
+    burst_victim_cycle.delete();
+    for (int a = 0; a < burst; a++) tb_top.u_fabric.pair_order.push_back(a);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+
+    for (int a = 0; a < burst; a++) begin
+      tb_check(burst_ack_cycle.exists(a) && burst_victim_cycle.exists(a
+               ) && burst_ack_cycle[a] == burst_victim_cycle[a], $sformatf(
+               "victim burst: agent %0d's COMP_ACK at cycle %0d, its Victim at %0d",
+               a,
+               burst_ack_cycle.exists(
+                   a
+               ) ? burst_ack_cycle[a] : -1,
+               burst_victim_cycle.exists(
+                   a
+               ) ? burst_victim_cycle[a] : -1
+               ));
+      idx = tb_top.u_tests.last_rec(a, lines[a], REQ_VICTIM_CLEAN, first);
+      tb_check(idx >= 0 && req_log[idx].done && req_log[idx].data_src == HOME, $sformatf(
+               "victim burst: agent %0d's VICTIM_CLEAN of line %h got no VIC_ACK", a, lines[a]));
+      tb_check(meta_writes(lines[a]) == 1, $sformatf(
+               "victim burst: line %h had %0d metadata-only writes, expected one of I",
+               lines[a],
+               meta_writes(
+                   lines[a]
+               )
+               ));
+      tb_check(meta_store.exists(lines[a]) && meta_store[lines[a]] == meta_encode(DIR_I, '0),
+               $sformatf(
+               "victim burst: memory holds metadata %h for line %h, expected I",
+               meta_store.exists(
+                   lines[a]
+               ) ? meta_store[lines[a]] : '0,
+               lines[a]
+               ));
+    end
+    if (burst_ack_cycle.exists(0) && burst_ack_cycle.exists(burst - 1))
+      $display(
+          "MEASURE md_victim_compack_burst %0d COMP_ACK and Victim pairs from cycle %0d to %0d",
+          burst,
+          burst_ack_cycle[0],
+          burst_ack_cycle[burst-1]
+      );
+  endtask
+
   function automatic bit owns(string name);
     return name inside {"md_writeback_held", "md_writeback_race", "md_park_all_busy", "md_victim_miss",
                         "md_stream_one_read", "md_meta_read_error", "md_meta_ecc",
                         "md_meta_write_error", "md_reset_enable", "target_ar_latency_miss",
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
                         "random_md_mixed", "md_inject_meta", "md_early_ended_read",
-                        "md_bresp_victim", "md_bresp_atomic", "md_bresp_io_write"};
+                        "md_bresp_victim", "md_bresp_atomic", "md_bresp_io_write",
+                        "md_victim_compack_burst"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1808,6 +1910,7 @@ module wf_tb_md_tests
       "md_bresp_victim": t_bresp_sole_write("victim", reason);
       "md_bresp_atomic": t_bresp_sole_write("atomic", reason);
       "md_bresp_io_write": t_bresp_sole_write("io_write", reason);
+      "md_victim_compack_burst": t_victim_compack_burst(reason);
       "target_ar_latency_miss": t_target_ar_latency_miss(reason);
       "target_fwd_latency_miss": t_target_fwd_latency_miss(reason);
       "target_dat_busy_dirty": t_target_dat_busy_dirty(reason);
