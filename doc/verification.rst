@@ -33,7 +33,10 @@ Testbench
      - The fabric: the four channels with credits, the retry path, random delays, reordering
        where the channel allows it and backpressure. Requests wait in one queue per agent, the
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
-       an agent's granted resend goes ahead of its newer requests
+       an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
+       delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
+       wait up to ``fab_resend_max`` extra cycles. A test can hold agents' COMP_ACKs and Victims
+       and release each agent's pair in one cycle, or have an agent's WR_DATA beat 0 arrive twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -174,10 +177,12 @@ from random values.
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
-       ``evict_compare_pipe``, ``evict_full_tracker``, ``evict_stale_victim``
+       ``evict_compare_pipe``, ``evict_full_tracker``, ``evict_stale_victim``,
+       ``md_victim_compack_burst`` (MD only)
      - The corner cases of the requirements: a Victim crossing a forward, an Upgrade losing to an
        invalidation, a back-invalidation meeting a request for its line, and evictions with the
-       tracker full
+       tracker full. In ``md_victim_compack_burst`` twelve owners' VICTIM_CLEANs arrive one per
+       cycle, each with the COMP_ACK of its own grant of E
    * - Atomics
      - ``atomic_modified_add``, ``_swap``, ``_cas``, ``_smin``, ``_smax``, ``_umin``, ``_umax``,
        ``atomic_chain``, ``atomic_poison``, ``atomic_malformed``
@@ -197,10 +202,12 @@ from random values.
        ``dir_ue_hit``, ``axi_read_error``, ``poison_beats``, ``poison_slot_reuse``,
        ``registers``, ``ras_logs``, ``ras_counters``, ``ras_ingress_line``, ``ras_evict_count``,
        ``ras_log_classes``, ``ras_clear_race``, ``ras_park_parity``, ``ras_io_be_parity``,
-       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``,
+       ``ras_wq_be_parity``, ``ras_commit_parity``, ``ras_pwt_meta``, ``ras_wr_data_repeat``,
        ``ras_pwt_meta_combine`` and ``ras_pwt_meta_writeback`` (MD only)
      - Refused requests, corrected and uncorrectable directory errors in mid-transaction, AXI
-       errors, poison, and the registers, logs and counters against what was seen at the ports
+       errors, poison, and the registers, logs and counters against what was seen at the ports.
+       A Victim's WR_DATA beat 0 repeated 1 to 4 cycles later with other bytes is logged and
+       dropped, and memory and the next reader keep the first beat
    * - Reset
      - ``reset_mid``, ``first_cycle``, ``random_init``
      - Reset under traffic, an access in the first cycle after reset, and a start from random
@@ -228,11 +235,14 @@ from random values.
      - ``target_ar_latency``, ``target_fwd_latency``, ``target_dat_busy``,
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
        ``target_evict_rate``, ``target_evict_rate_dirty``, ``target_evict_rate_mixed``,
-       ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``
+       ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``,
+       ``target_thrash_retry``
      - The performance targets and the budget rows of the architecture, each measured and failed
        when missed (``make targets``). An eviction stream is measured on the inbound channel that
        bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
-       busier of AXI R and W
+       busier of AXI R and W. ``target_thrash_retry`` runs that stream with retry messages 1 to 4
+       cycles in the fabric and resends 0 to 6 cycles after their grants, and also fails when a
+       request is retried twice or never completes
    * - MD provisional install
      - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
        ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,

@@ -57,6 +57,18 @@ module wf_tb_fabric
   int req_hold_seq[NUM_AGENTS];
   bit wr_data_hold[NUM_AGENTS];
 
+  // COMP_ACKs and Victims of the agents with pair_held set wait in the fabric. Each cycle the
+  // next agent of pair_order that has both ready, with a credit for each, sends them together.
+  bit pair_held[NUM_AGENTS];
+  int pair_order[$];
+
+  // A test can have the next WR_DATA beat 0 of agent repeat_agent reach the home twice. The
+  // repeat carries repeat_data and arrives repeat_after cycles after the beat, and the agent's
+  // beat 1 arrives one cycle after the repeat.
+  int repeat_agent;
+  int repeat_after;
+  beat_data_t repeat_data;
+
   int req_crd[NUM_CLS];
   int rsp_crd;
   int dat_crd;
@@ -113,10 +125,27 @@ module wf_tb_fabric
     return 0;
   endfunction
 
+  function automatic int resend_delay(tb_msg_t m);
+    if (m.ch != CH_REQ || !m.req.granted || knob_fab_resend_max == 0) return 0;
+    return $urandom_range(knob_fab_resend_max);
+  endfunction
+
   function automatic longint pick_ready(int src, int dst, int ch, int extra);
     longint ready;
     int key;
-    ready = tb_cycle + 1 + $urandom_range(knob_fab_delay_max, knob_fab_delay_min) + extra;
+    int low;
+    int high;
+    low  = knob_fab_delay_min;
+    high = knob_fab_delay_max;
+    if (ch == int'(CH_REQ) && knob_fab_req_delay_max >= 0) begin
+      low  = knob_fab_req_delay_min;
+      high = knob_fab_req_delay_max;
+    end
+    if (ch == int'(CH_RETRY) && knob_fab_retry_delay_max >= 0) begin
+      low  = knob_fab_retry_delay_min;
+      high = knob_fab_retry_delay_max;
+    end
+    ready = tb_cycle + 1 + $urandom_range(high, low) + extra;
     key   = (src * 64 + dst) * 8 + ch;
     if (knob_fab_reorder == 0 && path_last.exists(key) && path_last[key] > ready)
       ready = path_last[key];
@@ -145,7 +174,8 @@ module wf_tb_fabric
         f.msg = m;
         f.src = a;
         f.dst = dst;
-        f.ready = pick_ready(a, dst, int'(m.ch), chan_hold(a, int'(m.ch)) + snp_resp_delay(m));
+        f.ready = pick_ready(a, dst, int'(m.ch),
+                             chan_hold(a, int'(m.ch)) + snp_resp_delay(m) + resend_delay(m));
         fab_inflight++;
         if (dst == int'(HOME_ID)) begin
           case (m.ch)
@@ -227,7 +257,28 @@ module wf_tb_fabric
         cycle < rst_release + knob_fab_hold_start + knob_fab_hold_len;
   endfunction
 
+  function automatic bit pair_member(flit_t f);
+    if (f.msg.ch == CH_RSP) return f.msg.rsp.opcode == RSP_COMP_ACK;
+    return f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_VICTIM_CLEAN, REQ_VICTIM_DIRTY};
+  endfunction
+
+  function automatic bit pair_ready(int agent);
+    bit ack;
+    bit victim;
+    ack = 0;
+    victim = 0;
+    foreach (to_home[1][i])
+    if (to_home[1][i].src == agent && pair_member(
+            to_home[1][i]
+        ) && to_home[1][i].ready <= tb_cycle + 1)
+      ack = 1;
+    foreach (req_q[agent][i])
+    if (pair_member(req_q[agent][i]) && req_q[agent][i].ready <= tb_cycle + 1) victim = 1;
+    return ack && victim && rsp_crd > 0 && req_crd[CLS_VICTIM] > 0;
+  endfunction
+
   function automatic bit held_by_test(flit_t f);
+    if (pair_held[f.src] && pair_member(f)) return 1;
     if (f.msg.ch == CH_RSP && f.msg.rsp.opcode == RSP_COMP_ACK)
       return comp_ack_hold && comp_ack_pass == 0;
     if (f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
@@ -288,11 +339,30 @@ module wf_tb_fabric
     return cands[$urandom_range(cands.size()-1)];
   endfunction
 
+  // The repeat and the held beat 1 of a beat 0 that reaches the home in cycle `at`
+  function automatic void repeat_beat(flit_t beat, longint at);
+    flit_t copy;
+    copy = beat;
+    copy.msg.dat.data = repeat_data;
+    copy.ready = at + repeat_after;
+    to_home[2].push_back(copy);
+    fab_inflight++;
+    foreach (to_home[2][i])
+    if (to_home[2][i].src == beat.src && to_home[2][i].msg.dat.opcode == DAT_WR_DATA &&
+        to_home[2][i].msg.dat.txn == beat.msg.dat.txn && to_home[2][i].msg.dat.beat == 1'b1 &&
+        to_home[2][i].ready <= copy.ready)
+      to_home[2][i].ready = copy.ready + 1;
+    repeat_agent = -1;
+  endfunction
+
   function automatic void clear_holds();
     comp_ack_hold = 0;
     comp_ack_pass = 0;
     foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
     foreach (wr_data_hold[a]) wr_data_hold[a] = 0;
+    foreach (pair_held[a]) pair_held[a] = 0;
+    pair_order.delete();
+    repeat_agent = -1;
   endfunction
 
   task automatic reset_model();
@@ -498,6 +568,7 @@ module wf_tb_fabric
       end
 
       // Inbound messages to the home, one per channel per cycle
+      if (pair_order.size() > 0 && pair_ready(pair_order[0])) pair_held[pair_order.pop_front()] = 0;
       begin
         int idx;
         int agent;
@@ -527,6 +598,9 @@ module wf_tb_fabric
         idx = pick_to_home(2);
         if (idx >= 0) begin
           if (to_home[2][idx].msg.dat.opcode == DAT_WR_DATA) note_wr_data(to_home[2][idx].msg.dat);
+          if (to_home[2][idx].src == repeat_agent &&
+              to_home[2][idx].msg.dat.opcode == DAT_WR_DATA && to_home[2][idx].msg.dat.beat == 1'b0)
+            repeat_beat(to_home[2][idx], tb_cycle + 1);
           fab_home_dat_valid <= 1'b1;
           fab_home_dat <= to_home[2][idx].msg.dat;
           dat_crd--;
