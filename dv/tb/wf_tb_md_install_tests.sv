@@ -35,6 +35,7 @@ module wf_tb_md_install_tests
   localparam int THRASH_READS_PER_AGENT = 5;
   localparam int THRASH_READS_ASKED_MIN = 48;
   localparam int RETRY_VICTIMS_PER_AGENT = 128;
+  localparam int RETRY_SETS = 256;
   localparam int RETRY_FILLS = 4352;
   localparam int RETRY_FILL_TAG = 16;
 
@@ -1251,11 +1252,11 @@ module wf_tb_md_install_tests
     real bound;
     reason = "";
 
-    // victim lines Modified, every agent's lines spread over all sets
+    // victim lines Modified, eight to a set in RETRY_SETS sets
     for (int i = 0; i < RETRY_VICTIMS_PER_AGENT * NUM_CACHE_AGENTS; i++) begin
       line_addr_t l;
       int a;
-      l = make_md_line(i % MD_SETS, i / MD_SETS);
+      l = make_md_line(i % RETRY_SETS, i / RETRY_SETS);
       a = i % NUM_CACHE_AGENTS;
       victims.push_back(l);
       owner_of[l] = a;
@@ -1264,11 +1265,11 @@ module wf_tb_md_install_tests
     end
     wait_idle();
 
-    // MD: reads of other lines push the victim lines' entries out and leave dirty ones
+    // MD: 17 reads of other lines per set push the victim lines' entries out and leave dirty ones
     if (tb_variant_md != 0) begin
       for (int j = 0; j < RETRY_FILLS; j++)
       push_req((j + 3) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_md_line(
-               j % MD_SETS, RETRY_FILL_TAG + j / MD_SETS), tb_cycle);
+               j % RETRY_SETS, RETRY_FILL_TAG + j / RETRY_SETS), tb_cycle);
       wait_idle();
       tb_top.wait_axi_quiet();
       written_back = 0;
