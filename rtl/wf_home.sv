@@ -294,6 +294,8 @@ module wf_home
   trk_id_t               io_trk_link_id;
   logic                  trk_io_link_ready;
   trk_vec_t              io_trk_turn;
+  logic                  trk_io_done_valid;
+  trk_id_t               trk_io_done_id;
   line_be_t              io_mem_wr_be;
   mem_wr_req_t           trk_mem_wr_be;
   logic                  io_mem_wr_hold;
@@ -498,6 +500,8 @@ module wf_home
       .io_trk_link_id        (io_trk_link_id),
       .trk_io_link_ready     (trk_io_link_ready),
       .io_trk_turn           (io_trk_turn),
+      .trk_io_done_valid     (trk_io_done_valid),
+      .trk_io_done_id        (trk_io_done_id),
       .trk_atm_alloc_valid   (trk_atm_alloc_valid),
       .trk_atm_alloc         (trk_atm_alloc),
       .atm_trk_room          (atm_trk_room),
@@ -889,8 +893,8 @@ module wf_home
       .io_trk_link_id     (io_trk_link_id),
       .trk_io_link_ready  (trk_io_link_ready),
       .io_trk_turn        (io_trk_turn),
-      .trk_io_done_valid  (trk_dir_cmpl_valid),
-      .trk_io_done_id     (trk_dir_cmpl_id),
+      .trk_io_done_valid  (trk_io_done_valid),
+      .trk_io_done_id     (trk_io_done_id),
       .ing_buf_wr_valid   (ing_buf_wr_valid),
       .ing_buf_wr         (ing_buf_wr),
       .ing_buf_wr_opcode  (ing_dat_done.opcode),

@@ -2,7 +2,8 @@
 // order. We keep eight places per agent indexed by the low bits of io_seq, a count of the next
 // write to link and of the next write to complete. A write that arrives in turn links at its
 // allocation, a later one waits and is offered to the tracker once its predecessor has linked.
-// The turn to hand data to memory, wake the chain and send COMP passes at each completion.
+// A write's place is freed and the turn to hand data to memory passes as its COMP leaves the
+// tracker, because the agent may reuse the place as soon as the COMP reaches it.
 // Byte enables of pulled beats are kept per data buffer slot in a register file, so every partial
 // write, ordered or not, is written with its own WSTRB unless a holder returned the line dirty.
 // Their row is full, so the parity of each beat's half is kept in flops beside it. A partial
@@ -212,7 +213,7 @@ module wf_io_order
   end
 
   // Byte enables of pulled beats, and whether a holder sent the line dirty
-  // A slot stops being partial once its write is taken or its entry completes. Both beats of a
+  // A slot stops being partial once its write is taken or its COMP leaves. Both beats of a
   // pull always arrive, a beat with no enabled byte included, so each beat writes its half of the
   // slot's row and the row needs no clearing.
   assign beat_fire = ing_buf_wr_valid && buf_ing_wr_ready;

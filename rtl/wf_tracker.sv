@@ -105,6 +105,8 @@ module wf_tracker
     input  trk_id_t    io_trk_link_id,
     output logic       trk_io_link_ready,
     input  trk_vec_t   io_trk_turn,
+    output logic       trk_io_done_valid,
+    output trk_id_t    trk_io_done_id,
 
     output logic       trk_atm_alloc_valid,
     output atm_alloc_t trk_atm_alloc,
@@ -525,6 +527,13 @@ module wf_tracker
   assign pull_vec = id_decode(
       ing_dat_done_valid && (ing_dat_done.opcode == DAT_WR_DATA), ing_dat_done.trk_id
   );
+
+  // An I/O write is done for its agent's order as its COMP goes to the egress. The completion
+  // pick can lag that by many cycles, and the agent may send its next write as soon as the COMP
+  // arrives.
+  assign trk_io_done_valid = trk_egr_rsp_valid && egr_trk_rsp_ready
+      && (trk_egr_rsp.opcode == RSP_COMP);
+  assign trk_io_done_id = rsp_out_id;
 
   // CompAck must come from the requester of an entry waiting for one
   assign ack_id = ing_trk_rsp.txn[TRK_ID_W-1:0];

@@ -154,6 +154,8 @@ module tb_wf_tracker;
   logic trk_egr_rsp_valid;
   rsp_msg_t trk_egr_rsp;
   logic egr_trk_rsp_ready;
+  logic trk_io_done_valid;
+  trk_id_t trk_io_done_id;
   logic [TRK_CNT_W-1:0] trk_ras_active;
   err_evt_t trk_ras_err;
   perf_vec_t trk_perf;
@@ -225,6 +227,8 @@ module tb_wf_tracker;
       .io_trk_link_id        ('0),
       .trk_io_link_ready     (),
       .io_trk_turn           ('0),
+      .trk_io_done_valid     (trk_io_done_valid),
+      .trk_io_done_id        (trk_io_done_id),
       .trk_atm_alloc_valid   (),
       .trk_atm_alloc         (),
       .atm_trk_room          (1'b1),
@@ -293,6 +297,7 @@ module tb_wf_tracker;
   int k_w_vic;
   int k_w_upg;
   int k_w_io;
+  int k_w_iow;
   int k_dir_ready_pct;
   int k_rd_ready_pct;
   int k_wr_ready_pct;
@@ -402,6 +407,8 @@ module tb_wf_tracker;
   int evc_free_next = -1;
   int n_evc_streak;
   int evc_streak;
+  int n_io_done;
+  int n_io_done_early;
 
   // Report
   string test_name;
@@ -455,6 +462,10 @@ module tb_wf_tracker;
     e.opcode = RSP_COMP_ACK;
     e.good = 1'b1;
     ack_q.push_back(e);
+  endfunction
+
+  function automatic bit is_io_write(req_opcode_e op);
+    return op == REQ_IO_WRITE || op == REQ_IO_WRITE_PARTIAL;
   endfunction
 
   function automatic bit is_read(req_opcode_e op);
@@ -654,6 +665,18 @@ module tb_wf_tracker;
           d.grant_state = GS_I;
         end
       end
+      // Every holder is written back and invalidated, and the pulled line goes to memory
+      REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL: begin
+        known = 1'b1;
+        take_way = (st != DIR_I);
+        d.invwb_vec = v;
+        d.pull = 1'b1;
+        d.mem_write = 1'b1;
+        d.rsp = 1'b1;
+        d.rsp_opcode = RSP_COMP;
+        d.next_state = DIR_I;
+        d.next_vec = '0;
+      end
       default: begin
       end
     endcase
@@ -798,7 +821,7 @@ module tb_wf_tracker;
     int agent;
     line_addr_t line;
     for (int tries = 0; tries < 8; tries++) begin
-      w = k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io;
+      w = k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io + k_w_iow;
       pick = urand(0, w - 1);
       if (k_seq_lines) begin
         line = (line_addr_t'(k_line_base) + line_addr_t'(seq_line)) << SLICE_W;
@@ -841,9 +864,12 @@ module tb_wf_tracker;
       end else if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg) begin
         r.op = REQ_UPGRADE;
         r.rpool = RPOOL_COH;
-      end else begin
+      end else if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io) begin
         r.op = REQ_IO_READ;
         r.rpool = RPOOL_IO_READ;
+      end else begin
+        r.op = chance(50) ? REQ_IO_WRITE : REQ_IO_WRITE_PARTIAL;
+        r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
       end
       enqueue(r, agent, line);
       seq_line++;
@@ -1537,6 +1563,18 @@ module tb_wf_tracker;
     return (q.cmpl_cyc >= 0 && q.cmpl_cyc <= c + 1) || (answered >= 0 && answered <= c);
   endfunction
 
+  // Answered requests still waiting for the completion pick
+  function automatic int completions_queued();
+    int count = 0;
+    foreach (occupant[i]) begin
+      if (occupant[i] != null && !occupant[i].evc && occupant[i].cmpl_cyc < 0) begin
+        int answered = answered_cyc(occupant[i]);
+        count += int'(answered >= 0 && answered < cyc);
+      end
+    end
+    return count;
+  endfunction
+
   task automatic on_completion();
     req_c r = occupant[trk_dir_cmpl_id];
     int   p = cyc;
@@ -1872,6 +1910,23 @@ module tb_wf_tracker;
         schedule_ack(r, 1, 1 + k_ack_delay);
       end
     end
+    // The I/O order counts a write done as its COMP leaves, whatever the completion pick does
+    begin
+      req_c r = null;
+      if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
+        r = occupant[trk_egr_rsp.home_txn];
+        if (r != null && !(is_io_write(r.op) && r.pull_cyc >= 0)) begin
+          r = null;
+        end
+      end
+      check(trk_io_done_valid == (r != null) && (r == null || trk_io_done_id == trk_id_t'(r.id)),
+            $sformatf("I/O write done %0d for entry %0d, expected %0d", trk_io_done_valid,
+                      trk_io_done_id, r != null));
+      if (r != null) begin
+        n_io_done++;
+        n_io_done_early += int'(completions_queued() > 0);
+      end
+    end
     if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
       on_rsp();
     end
@@ -1950,6 +2005,7 @@ module tb_wf_tracker;
     k_w_vic = 10;
     k_w_upg = 0;
     k_w_io = 10;
+    k_w_iow = 0;
     k_dir_ready_pct = 80;
     k_rd_ready_pct = 80;
     k_wr_ready_pct = 70;
@@ -2092,6 +2148,8 @@ module tb_wf_tracker;
     n_evc = 0;
     n_evc_streak = 0;
     n_rel_pair = 0;
+    n_io_done = 0;
+    n_io_done_early = 0;
     defaults();
   endtask
 
@@ -2327,6 +2385,41 @@ module tb_wf_tracker;
     check(egr_streak_max >= 64, $sformatf("longest run of data responses %0d of 64", egr_streak_max
           ));
     wait_idle(20000);
+    end_test();
+  endtask
+
+  // I/O writes among many reads, so that answered entries queue for the completion pick. Each
+  // write must count as done for its agent's order in the cycle its COMP leaves, which is when
+  // the agent may send the write that reuses its place.
+  task automatic t_io_done();
+    int io_writes;
+    start_test("io_done_at_comp");
+    k_lines = 200;
+    k_req_total = 1200;
+    k_req_pct = 100;
+    k_w_rs = 50;
+    k_w_ru = 10;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_w_iow = 40;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 100;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 2;
+    apply_reset(3);
+    wait_idle(100000);
+    io_writes = 0;
+    foreach (reqs[i]) begin
+      io_writes += int'(is_io_write(reqs[i].op));
+    end
+    check(io_writes > 0 && n_io_done == io_writes,
+          $sformatf("%0d I/O writes counted done, %0d sent", n_io_done, io_writes));
+    check(n_io_done_early > 0, "no I/O write answered while completions were queued");
+    $display("  I/O writes %0d, done with completions queued %0d", n_io_done, n_io_done_early);
     end_test();
   endtask
 
@@ -2770,6 +2863,7 @@ module tb_wf_tracker;
     t_pools();
     t_errors();
     t_egress_stream();
+    t_io_done();
     t_random(1);
     t_random(2);
     t_reset();
