@@ -1949,10 +1949,11 @@ When requests meet
        agent until that agent's COMP_ACK. A sharer with a ReadUnique in flight may get an INV
        first, acknowledges it and is later served from I
    * - I/O writes of one agent to one slice
-     - Complete in ``io_seq`` order whatever order they arrive in. Each write hands its data to
-       memory, lets its line's later requests go and sends COMP only after its predecessor has.
-       A write takes its place in its line's order only once the agent's preceding write has
-       taken its own, so writes of two agents to two lines cannot wait on each other
+     - Complete in ``io_seq`` order whatever order they arrive in. A write takes its place in
+       its line's order only once the agent's preceding write has taken its own, and looks up
+       the directory only once that write has committed, so no waits through line chains or
+       the ways of a set can close on themselves. Each write hands its data to memory, lets its
+       line's later requests go and sends COMP only after its predecessor has sent COMP
    * - ``io_seq``
      - Counted per I/O agent and per slice, from 0 after reset, one per IO_WRITE or
        IO_WRITE_PARTIAL to that slice, wrapping at 256. A retried write keeps its number.

@@ -772,10 +772,12 @@ always be accepted.
 An I/O write gets its tracker entry as soon as it arrives but is linked
 into its line's chain only after the same agent's preceding write (by
 io_seq) has been linked. A write that arrives early waits, unlinked, and is
-linked in a later cycle ahead of new requests. Once linked, a write
-proceeds like any chain head up to handing its data to the memory
-interface, but it hands over its data, wakes its chain successor and sends
-COMP only after its predecessor has done so.
+linked in a later cycle ahead of new requests. Once it heads its chain, a
+linked write enters the directory pipeline only after its predecessor has
+committed. It then proceeds like any chain head up to handing its data to
+the memory interface, which it does only after its predecessor has sent
+COMP. Its own COMP follows once its data is held, so an agent's writes
+commit, reach memory and send COMP in io_seq order, one at a time.
 
 Linking in sequence order is what keeps two I/O agents from deadlocking.
 Agents 16 and 17 each write lines A and B, 16 in the order A then B and 17
@@ -784,18 +786,39 @@ in the order B then A, and the writes arrive as 16.2 (B), 17.2 (A), 16.1
 and A's 17.2 then 16.1. Then 16.2 waits for 16.1, which waits behind 17.2,
 which waits for 17.1, which waits behind 16.2. With the rule, 16.2 and 17.2
 wait unlinked. 16.1 links as head of A and 16.2 then links as head of B.
-17.1 links behind 16.2 and 17.2 behind 16.1. Every wait now points at an
-entry linked earlier, so none can form a cycle, and the four writes
-complete as 16.1, 16.2, 17.1, 17.2.
+17.1 links behind 16.2 and 17.2 behind 16.1, and the four writes complete
+as 16.1, 16.2, 17.1, 17.2.
+
+Committing in sequence order does the same for the ways of a set. A write
+that hits commits in its way and holds it busy until it completes, which
+is after its predecessor. Suppose lines L1 to L12 fill an SF set and a
+READ_SHARED of L0, another line of the set, waits behind an atomic, with
+the next writes of agents 16 and 17 to L0 linked behind the read. If the
+agents' following writes to L1 to L12 could commit, they would hold all 12
+ways, the read would find no way when the atomic completes, and nothing
+would move again. With the rule they stay out of the pipeline until the
+writes to L0 have committed, which is after the read has taken its way.
+
+Every wait now points at an entry linked earlier or at a committed
+transaction. A request waits on the earlier entries of its chain, a write
+waits for its predecessor to link and to commit, and a lookup waits for
+ways and eviction resources that committed transactions hold. A committed
+transaction waits only for agents' messages, memory and, for an I/O write,
+the COMP of its committed predecessor. None of these can form a cycle.
+Note that only one write per agent is in the directory pipeline at a time,
+so in MD a write that misses the directory cache holds up the agent's next
+lookup for its metadata read.
 
 The home keeps eight places per agent, indexed by the low three bits of
-io_seq, with a count of the next write to link and of the next to
-complete. A write takes its turn to hand over data, wake its chain and send
-COMP when its predecessor completes, so one agent's writes reach memory one
-at a time. A write whose io_seq is eight or more ahead of the agent's
-oldest incomplete write, or whose place is taken, breaks the limit of
-eight. It is logged as ERR_PROTO and served without order: it links at
-once and completes on its own. The agent's counts do not move past it.
+io_seq, with counts of the next write to link, to commit and to complete.
+A write's place is freed, and the next write's turn to hand over its data
+begins, in the cycle its COMP goes to the egress. The agent may send a
+write that reuses the place as soon as that COMP reaches it, so the place
+must be free by then. A write whose io_seq is eight or more ahead of the
+agent's oldest write whose COMP has not been sent, or whose place is
+taken, breaks the limit of eight. It is logged as ERR_PROTO and served
+without order: it links and looks up at once and completes on its own.
+The agent's counts do not move past it.
 A partial one still keeps its byte enables, because they are held per data
 buffer slot rather than per place, so memory is written with them as for
 any other partial write.

@@ -293,6 +293,8 @@ module wf_home
   logic                  io_trk_link_valid;
   trk_id_t               io_trk_link_id;
   logic                  trk_io_link_ready;
+  logic                  io_trk_lookup_now;
+  trk_vec_t              io_trk_lookup;
   trk_vec_t              io_trk_turn;
   logic                  trk_io_done_valid;
   trk_id_t               trk_io_done_id;
@@ -499,6 +501,8 @@ module wf_home
       .io_trk_link_valid     (io_trk_link_valid),
       .io_trk_link_id        (io_trk_link_id),
       .trk_io_link_ready     (trk_io_link_ready),
+      .io_trk_lookup_now     (io_trk_lookup_now),
+      .io_trk_lookup         (io_trk_lookup),
       .io_trk_turn           (io_trk_turn),
       .trk_io_done_valid     (trk_io_done_valid),
       .trk_io_done_id        (trk_io_done_id),
@@ -892,6 +896,10 @@ module wf_home
       .io_trk_link_valid  (io_trk_link_valid),
       .io_trk_link_id     (io_trk_link_id),
       .trk_io_link_ready  (trk_io_link_ready),
+      .io_trk_lookup_now  (io_trk_lookup_now),
+      .io_trk_lookup      (io_trk_lookup),
+      .dir_io_commit_valid(dir_res_valid),
+      .dir_io_commit_id   (dir_res.trk_id),
       .io_trk_turn        (io_trk_turn),
       .trk_io_done_valid  (trk_io_done_valid),
       .trk_io_done_id     (trk_io_done_id),

@@ -1,9 +1,11 @@
 // I/O write ordering: each I/O agent's writes link into their line chains and complete in io_seq
-// order. We keep eight places per agent indexed by the low bits of io_seq, a count of the next
-// write to link and of the next write to complete. A write that arrives in turn links at its
+// order. We keep eight places per agent indexed by the low bits of io_seq, and counts of the
+// next write to link, to commit and to complete. A write that arrives in turn links at its
 // allocation, a later one waits and is offered to the tracker once its predecessor has linked.
-// A write's place is freed and the turn to hand data to memory passes as its COMP leaves the
-// tracker, because the agent may reuse the place as soon as the COMP reaches it.
+// A linked write looks up the directory only after its predecessor has committed, so it never
+// holds a way busy while an earlier write of its agent still waits in a line chain. A write's
+// place is freed and the turn to hand data to memory passes as its COMP leaves the tracker,
+// because the agent may reuse the place as soon as the COMP reaches it.
 // Byte enables of pulled beats are kept per data buffer slot in a register file, so every partial
 // write, ordered or not, is written with its own WSTRB unless a holder returned the line dirty.
 // Their row is full, so the parity of each beat's half is kept in flops beside it. A partial
@@ -25,6 +27,12 @@ module wf_io_order
     output logic    io_trk_link_valid,
     output trk_id_t io_trk_link_id,
     input  logic    trk_io_link_ready,
+
+    // Lookups, one write per agent once its predecessor has committed
+    output logic     io_trk_lookup_now,
+    output trk_vec_t io_trk_lookup,
+    input  logic     dir_io_commit_valid,
+    input  trk_id_t  dir_io_commit_id,
 
     // Completion turn
     output trk_vec_t io_trk_turn,
@@ -67,6 +75,7 @@ module wf_io_order
   place_vec_t                     place_linked_q      [NUM_IO_AGENTS];
   trk_id_t                        place_trk_q         [NUM_IO_AGENTS] [PLACES];
   io_seq_t                        link_next_q         [NUM_IO_AGENTS];
+  io_seq_t                        commit_next_q       [NUM_IO_AGENTS];
   io_seq_t                        done_next_q         [NUM_IO_AGENTS];
 
   // Arrival
@@ -84,6 +93,9 @@ module wf_io_order
   logic                           link_second_first_q;
   logic                           link_hold_q;
   io_agent_t                      link_hold_agent_q;
+  logic       [NUM_IO_AGENTS-1:0] lookup_valid;
+  trk_id_t                        lookup_trk          [NUM_IO_AGENTS];
+  logic       [NUM_IO_AGENTS-1:0] commit_hit;
   logic       [NUM_IO_AGENTS-1:0] turn_valid;
   trk_id_t                        turn_trk            [NUM_IO_AGENTS];
   logic       [NUM_IO_AGENTS-1:0] done_hit;
@@ -161,6 +173,25 @@ module wf_io_order
     end
   end
 
+  // Lookup: the oldest write of each agent that has not committed, once it has linked. A write
+  // that arrives as the next to commit may go to the directory with its allocation.
+  assign io_trk_lookup_now = !arrive_ok ||
+      (trk_io_arrive.seq == commit_next_q[trk_io_arrive.io_agent]);
+
+  always_comb begin
+    io_trk_lookup = '0;
+    for (int a = 0; a < NUM_IO_AGENTS; a++) begin
+      lookup_valid[a] = place_valid_q[a][commit_next_q[a][PLACE_W-1:0]] &&
+          place_linked_q[a][commit_next_q[a][PLACE_W-1:0]] &&
+          ((commit_next_q[a] - done_next_q[a]) < io_seq_t'(PLACES));
+      lookup_trk[a] = place_trk_q[a][commit_next_q[a][PLACE_W-1:0]];
+      commit_hit[a] = dir_io_commit_valid && lookup_valid[a] && (lookup_trk[a] == dir_io_commit_id);
+      if (lookup_valid[a]) begin
+        io_trk_lookup[lookup_trk[a]] = 1'b1;
+      end
+    end
+  end
+
   // Completion turn: the oldest write of each agent, once it has linked
   always_comb begin
     io_trk_turn = '0;
@@ -182,6 +213,7 @@ module wf_io_order
         place_valid_q[a]  <= '0;
         place_linked_q[a] <= '0;
         link_next_q[a]    <= '0;
+        commit_next_q[a]  <= '0;
         done_next_q[a]    <= '0;
       end
     end else begin
@@ -196,6 +228,9 @@ module wf_io_order
         if (link_fire && link_grant[a]) begin
           place_linked_q[a][link_next_q[a][PLACE_W-1:0]] <= 1'b1;
           link_next_q[a] <= link_next_q[a] + 1'b1;
+        end
+        if (commit_hit[a]) begin
+          commit_next_q[a] <= commit_next_q[a] + 1'b1;
         end
         if (done_hit[a]) begin
           place_valid_q[a][done_next_q[a][PLACE_W-1:0]] <= 1'b0;

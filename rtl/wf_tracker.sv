@@ -104,6 +104,8 @@ module wf_tracker
     input  logic       io_trk_link_valid,
     input  trk_id_t    io_trk_link_id,
     output logic       trk_io_link_ready,
+    input  logic       io_trk_lookup_now,
+    input  trk_vec_t   io_trk_lookup,
     input  trk_vec_t   io_trk_turn,
     output logic       trk_io_done_valid,
     output trk_id_t    trk_io_done_id,
@@ -227,6 +229,7 @@ module wf_tracker
   logic alloc_read;
   logic alloc_io_write;
   logic alloc_linked;
+  logic alloc_lk_ok;
 
   // Late links of I/O writes, on a search port of their own
   trk_vec_t ent_defer_match;
@@ -327,6 +330,7 @@ module wf_tracker
   assign alloc_io_write = (ing_trk_req.msg.opcode == REQ_IO_WRITE)
       || (ing_trk_req.msg.opcode == REQ_IO_WRITE_PARTIAL);
   assign alloc_linked = !alloc_io_write || io_trk_link_now;
+  assign alloc_lk_ok = !alloc_io_write || io_trk_lookup_now;
   assign trk_io_arrive_valid = ing_trk_req_valid && alloc_io_write;
   assign trk_io_arrive = '{
           trk_id: free_id_q,
@@ -596,6 +600,7 @@ module wf_tracker
         .defer_head    (defer_head),
         .defer_line    (defer_line),
         .defer_match   (ent_defer_match[i]),
+        .io_lookup     (io_trk_lookup[i]),
         .io_turn       (io_trk_turn[i]),
         .kill_valid    (evc_trk_kill_valid),
         .kill_line     (evc_trk_kill_line),
@@ -739,7 +744,7 @@ module wf_tracker
       .rst_n    (rst_n),
       .cand     (cand_lk),
       .cand_data(lk_data),
-      .byp_valid(ing_trk_req_valid && alloc_head),
+      .byp_valid(ing_trk_req_valid && alloc_head && alloc_lk_ok),
       .byp_data (alloc_lookup),
       .byp_id   (free_id_q),
       .take     (lk_take),

@@ -35,6 +35,7 @@ module wf_trk_entry
     input  logic       defer_head,
     input  line_addr_t defer_line,
     output logic       defer_match,
+    input  logic       io_lookup,
     input  logic       io_turn,
     input  logic       kill_valid,
     input  line_addr_t kill_line,
@@ -532,8 +533,9 @@ module wf_trk_entry
   assign atm_op = atm_op_q;
   assign atm_offset = atm_offset_q;
 
-  // Candidates. A drop picked in the cycle its read data lands is squashed by the tracker.
-  assign cand_lk = flags_q.lk_pend;
+  // Candidates. A drop picked in the cycle its read data lands is squashed by the tracker. An
+  // ordered I/O write looks up only once its agent's preceding write has committed.
+  assign cand_lk = flags_q.lk_pend && (!flags_q.io_ordered || io_lookup);
   assign cand_rd = flags_q.rd_pend;
   assign cand_drop = flags_q.drop_pend && flags_q.rd_acc && !flags_q.rd_seen;
   // An ordered I/O write hands its data over only in its agent's turn. An atomic writes memory

@@ -17,6 +17,8 @@ module tb_wf_io_order;
     int line;
     bit ordered;
     bit linked;
+    bit committed;
+    int commit_cycle;
     int ready_cycle;
     int arrive_cycle;
   } entry_t;
@@ -41,6 +43,10 @@ module tb_wf_io_order;
   logic io_trk_link_valid;
   trk_id_t io_trk_link_id;
   logic trk_io_link_ready;
+  logic io_trk_lookup_now;
+  trk_vec_t io_trk_lookup;
+  logic dir_io_commit_valid;
+  trk_id_t dir_io_commit_id;
   trk_vec_t io_trk_turn;
   logic trk_io_done_valid;
   trk_id_t trk_io_done_id;
@@ -70,6 +76,10 @@ module tb_wf_io_order;
       .io_trk_link_valid  (io_trk_link_valid),
       .io_trk_link_id     (io_trk_link_id),
       .trk_io_link_ready  (trk_io_link_ready),
+      .io_trk_lookup_now  (io_trk_lookup_now),
+      .io_trk_lookup      (io_trk_lookup),
+      .dir_io_commit_valid(dir_io_commit_valid),
+      .dir_io_commit_id   (dir_io_commit_id),
       .io_trk_turn        (io_trk_turn),
       .trk_io_done_valid  (trk_io_done_valid),
       .trk_io_done_id     (trk_io_done_id),
@@ -132,6 +142,7 @@ module tb_wf_io_order;
   entry_t ent[TRK_ENTRIES];
   int chain[LINES][$];
   io_seq_t model_link_next[NUM_IO_AGENTS];
+  io_seq_t model_commit_next[NUM_IO_AGENTS];
   io_seq_t model_done_next[NUM_IO_AGENTS];
   int outstanding[NUM_IO_AGENTS];
   io_seq_t issue_seq[NUM_IO_AGENTS];
@@ -156,6 +167,7 @@ module tb_wf_io_order;
     end
     for (int a = 0; a < NUM_IO_AGENTS; a++) begin
       model_link_next[a] = '0;
+      model_commit_next[a] = '0;
       model_done_next[a] = '0;
       outstanding[a] = 0;
       issue_seq[a] = '0;
@@ -190,6 +202,19 @@ module tb_wf_io_order;
     return -1;
   endfunction
 
+  // The write of each agent that may look up: linked, next to commit
+  function automatic trk_vec_t expected_lookup();
+    trk_vec_t lookup;
+    lookup = '0;
+    foreach (ent[i]) begin
+      if (ent[i].valid && ent[i].io && ent[i].ordered && ent[i].linked && !ent[i].committed &&
+          (ent[i].seq == model_commit_next[ent[i].agent])) begin
+        lookup[i] = 1'b1;
+      end
+    end
+    return lookup;
+  endfunction
+
   function automatic trk_vec_t expected_turn();
     trk_vec_t turn;
     turn = '0;
@@ -206,9 +231,12 @@ module tb_wf_io_order;
   always @(posedge clk) begin
     if (rst_n) begin
       trk_vec_t turn;
+      trk_vec_t lookup;
       int cand[NUM_IO_AGENTS];
       turn = expected_turn();
       check(io_trk_turn == turn, $sformatf("turn %h expected %h", io_trk_turn, turn));
+      lookup = expected_lookup();
+      check(io_trk_lookup == lookup, $sformatf("lookup %h expected %h", io_trk_lookup, lookup));
       for (int a = 0; a < NUM_IO_AGENTS; a++) begin
         cand[a] = link_candidate(a);
       end
@@ -238,6 +266,9 @@ module tb_wf_io_order;
         check(io_trk_link_now == (!in_order || (trk_io_arrive.seq == model_link_next[agent])),
               $sformatf("agent %0d seq %0d links at arrival: %0d", agent, trk_io_arrive.seq,
                         io_trk_link_now));
+        check(io_trk_lookup_now == (!in_order || (trk_io_arrive.seq == model_commit_next[agent])),
+              $sformatf("agent %0d seq %0d looks up at arrival: %0d", agent, trk_io_arrive.seq,
+                        io_trk_lookup_now));
         ent[id].ordered = io_trk_ordered;
         if (io_trk_link_now) begin
           model_link(id);
@@ -248,10 +279,23 @@ module tb_wf_io_order;
         model_link(io_trk_link_id);
       end
 
+      if (dir_io_commit_valid) begin
+        int id;
+        id = dir_io_commit_id;
+        ent[id].committed = 1;
+        ent[id].commit_cycle = cycle;
+        if (ent[id].io && ent[id].ordered) begin
+          check(ent[id].seq == model_commit_next[ent[id].agent],
+                $sformatf("agent %0d commits seq %0d in order", ent[id].agent, ent[id].seq));
+          model_commit_next[ent[id].agent]++;
+        end
+      end
+
       if (trk_io_done_valid) begin
         int id;
         int line;
         id = trk_io_done_id;
+        check(ent[id].committed && ent[id].commit_cycle < cycle, "done after the commit");
         line = ent[id].line;
         check(chain[line].size() > 0 && chain[line][0] == id, "completion at the chain head");
         void'(chain[line].pop_front());
@@ -286,6 +330,8 @@ module tb_wf_io_order;
   int arrive_percent = 50;
   int link_percent = 70;
   int done_percent = 70;
+  int commit_percent = 70;
+  int hold_commit_id = -1;
   bit issue_on = 1;
   bit allow_gap_hold = 0;
   io_seq_t held_seq;
@@ -310,6 +356,7 @@ module tb_wf_io_order;
     trk_io_arrive_valid = 1'b0;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
+    dir_io_commit_valid = 1'b0;
 
     // Agents issue while under their limit of eight
     for (int a = 0; a < NUM_IO_AGENTS; a++) begin
@@ -347,6 +394,8 @@ module tb_wf_io_order;
             line: in_fabric[pick].line,
             ordered: 0,
             linked: 0,
+            committed: 0,
+            commit_cycle: 0,
             ready_cycle: 0,
             arrive_cycle: cycle
         };
@@ -374,6 +423,8 @@ module tb_wf_io_order;
             line: $urandom_range(LINES - 1),
             ordered: 0,
             linked: 0,
+            committed: 0,
+            commit_cycle: 0,
             ready_cycle: 0,
             arrive_cycle: cycle
         };
@@ -384,14 +435,35 @@ module tb_wf_io_order;
       trk_io_link_ready = 1'b0;
     end
 
-    // One completion: a chain head whose work is done and, for an ordered write, whose turn it is
+    // One commit: a chain head that may look up. An ordered write waits for its agent's
+    // preceding write to commit.
+    if ($urandom_range(99) < commit_percent) begin
+      int heads[$];
+      for (int l = 0; l < LINES; l++) begin
+        if (chain[l].size() > 0) begin
+          int id;
+          id = chain[l][0];
+          if ((ent[id].ready_cycle <= cycle) && !ent[id].committed && (id != hold_commit_id) &&
+              (!ent[id].io || !ent[id].ordered || io_trk_lookup[id])) begin
+            heads.push_back(id);
+          end
+        end
+      end
+      if (heads.size() > 0) begin
+        dir_io_commit_valid = 1'b1;
+        dir_io_commit_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+      end
+    end
+
+    // One completion: a committed chain head whose work is done and, for an ordered write, whose
+    // turn it is
     if ($urandom_range(99) < done_percent) begin
       int heads[$];
       for (int l = 0; l < LINES; l++) begin
         if (chain[l].size() > 0) begin
           int id;
           id = chain[l][0];
-          if ((ent[id].ready_cycle <= cycle) &&
+          if ((ent[id].ready_cycle <= cycle) && ent[id].committed && (ent[id].commit_cycle < cycle) &&
               (!ent[id].io || !ent[id].ordered || io_trk_turn[id])) begin
             heads.push_back(id);
           end
@@ -421,6 +493,7 @@ module tb_wf_io_order;
     trk_io_arrive_valid = 1'b0;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
+    dir_io_commit_valid = 1'b0;
   endtask
 
   task automatic run_random(input int cycles, input string name);
@@ -443,6 +516,7 @@ module tb_wf_io_order;
     trk_io_arrive_valid = 1'b0;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
+    dir_io_commit_valid = 1'b0;
     model_reset();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -453,6 +527,7 @@ module tb_wf_io_order;
                         input bit partial = 0);
     @(negedge clk);
     trk_io_done_valid = 1'b0;
+    dir_io_commit_valid = 1'b0;
     trk_io_link_ready = 1'b1;
     while (io_trk_link_valid) begin
       @(negedge clk);
@@ -467,6 +542,8 @@ module tb_wf_io_order;
         line: line,
         ordered: 0,
         linked: 0,
+        committed: 0,
+        commit_cycle: 0,
         ready_cycle: 0,
         arrive_cycle: cycle
     };
@@ -520,6 +597,50 @@ module tb_wf_io_order;
     issue_seq[agent] = base + 8'd8;
     drain("eight in reverse order");
     idle();
+  endtask
+
+  // An agent's later write heads an idle line while its earlier write waits behind an
+  // uncommitted request. The later write must not look up, and so cannot hold a way busy, until
+  // the earlier one has committed.
+  task automatic later_write_waits(input int agent);
+    io_seq_t base;
+    int blocker;
+    int first;
+    int second;
+    base = issue_seq[agent];
+    issue_on = 0;
+    @(negedge clk);
+    blocker = free_entry();
+    ent[blocker] = '{
+        valid: 1,
+        io: 0,
+        agent: 0,
+        seq: '0,
+        line: 0,
+        ordered: 0,
+        linked: 0,
+        committed: 0,
+        commit_cycle: 0,
+        ready_cycle: 0,
+        arrive_cycle: cycle
+    };
+    model_link(blocker);
+    hold_commit_id = blocker;
+    arrive(agent, base, 0, first);
+    arrive(agent, base + 8'd1, 1, second);
+    repeat (40) begin
+      drive_cycle();
+      #1;
+      check(!io_trk_lookup[second] && !ent[second].committed,
+            "the later write waits for its predecessor's commit");
+    end
+    check(ent[first].linked && ent[second].linked && !ent[first].committed,
+          "both writes linked, the first held behind the uncommitted request");
+    hold_commit_id = -1;
+    issue_seq[agent] = base + 8'd2;
+    drain("later write waits for the commit");
+    idle();
+    check(ent[first].commit_cycle < ent[second].commit_cycle, "the two writes commit in order");
   endtask
 
   // A ninth write breaks the limit and is logged and served without order
@@ -723,11 +844,15 @@ module tb_wf_io_order;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
     trk_io_done_id = '0;
+    dir_io_commit_valid = 1'b0;
+    dir_io_commit_id = '0;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
     two_agents_two_lines();
+    later_write_waits(0);
+    later_write_waits(1);
     reverse_eight(0);
     reverse_eight(1);
     run_random(20000, "random");

@@ -74,6 +74,8 @@ module tb_wf_tracker;
     int evc_rel_cyc = -1;
     rsp_msg_t pull_msg;
     rsp_msg_t final_msg;
+    bit io_gated = 0;
+    int io_open_cyc = -1;
   endclass
 
   class ev_c;
@@ -156,6 +158,10 @@ module tb_wf_tracker;
   logic egr_trk_rsp_ready;
   logic trk_io_done_valid;
   trk_id_t trk_io_done_id;
+  logic io_trk_ordered;
+  logic io_trk_lookup_now;
+  trk_vec_t io_trk_lookup;
+  trk_vec_t io_trk_turn;
   logic [TRK_CNT_W-1:0] trk_ras_active;
   err_evt_t trk_ras_err;
   perf_vec_t trk_perf;
@@ -222,11 +228,13 @@ module tb_wf_tracker;
       .trk_io_arrive         (),
       .trk_io_arrive_line    (),
       .io_trk_link_now       (1'b1),
-      .io_trk_ordered        (1'b0),
+      .io_trk_ordered        (io_trk_ordered),
       .io_trk_link_valid     (1'b0),
       .io_trk_link_id        ('0),
       .trk_io_link_ready     (),
-      .io_trk_turn           ('0),
+      .io_trk_lookup_now     (io_trk_lookup_now),
+      .io_trk_lookup         (io_trk_lookup),
+      .io_trk_turn           (io_trk_turn),
       .trk_io_done_valid     (trk_io_done_valid),
       .trk_io_done_id        (trk_io_done_id),
       .trk_atm_alloc_valid   (),
@@ -298,6 +306,8 @@ module tb_wf_tracker;
   int k_w_upg;
   int k_w_io;
   int k_w_iow;
+  bit k_io_gate;
+  int k_io_open_pct;
   int k_dir_ready_pct;
   int k_rd_ready_pct;
   int k_wr_ready_pct;
@@ -409,6 +419,8 @@ module tb_wf_tracker;
   int evc_streak;
   int n_io_done;
   int n_io_done_early;
+  int n_io_open_alloc;
+  int n_io_open_late;
 
   // Report
   string test_name;
@@ -811,6 +823,38 @@ module tb_wf_tracker;
     egr_trk_dat_sent_valid = 1'b0;
     egr_trk_dat_sent_id = '0;
     egr_trk_rsp_ready = 1'b0;
+    io_trk_ordered = 1'b0;
+    io_trk_lookup_now = 1'b1;
+    io_trk_lookup = '0;
+    io_trk_turn = '0;
+  endtask
+
+  // I/O order stand-in: an ordered write may look up from the allocation or from a later cycle,
+  // and once allowed it stays allowed. Every write has its memory-write turn.
+  task automatic drive_io_gate();
+    io_trk_ordered = k_io_gate;
+    io_trk_lookup_now = 1'b1;
+    io_trk_turn = k_io_gate ? '1 : '0;
+    io_trk_lookup = '0;
+    for (int i = 0; i < N; i++) begin
+      req_c r = occupant[i];
+      if (r != null && r.io_gated) begin
+        if (r.io_open_cyc < 0 && chance(k_io_open_pct)) begin
+          r.io_open_cyc = cyc;
+        end
+        io_trk_lookup[i] = (r.io_open_cyc >= 0);
+      end
+    end
+    if (ing_trk_req_valid && k_io_gate && is_io_write(reqs[$].op)) begin
+      reqs[$].io_gated = 1'b1;
+      io_trk_lookup_now = chance(40);
+      if (io_trk_lookup_now) begin
+        reqs[$].io_open_cyc = cyc;
+        n_io_open_alloc++;
+      end else begin
+        n_io_open_late++;
+      end
+    end
   endtask
 
   // New request from a random agent to a random line of the test
@@ -1211,6 +1255,7 @@ module tb_wf_tracker;
       end
       drive_dir();
       drive_ingress();
+      drive_io_gate();
       drive_kill();
       drive_evict();
       drive_snoop();
@@ -1233,6 +1278,8 @@ module tb_wf_tracker;
           && r.txn == trk_dir_req.req_txn && r.line == trk_dir_req.line_addr,
         $sformatf("lookup fields of entry %0d", r.id));
     check(r.lk_cyc < 0, $sformatf("second lookup for request %0d", r.idx));
+    check(!r.io_gated || (r.io_open_cyc >= 0 && r.io_open_cyc < cyc),
+          $sformatf("lookup of ordered I/O write %0d before its agent's order allowed it", r.idx));
     foreach (line_hist[r.line][i]) begin
       req_c q = line_hist[r.line][i];
       if (q == r) begin
@@ -2006,6 +2053,8 @@ module tb_wf_tracker;
     k_w_upg = 0;
     k_w_io = 10;
     k_w_iow = 0;
+    k_io_gate = 1'b0;
+    k_io_open_pct = 5;
     k_dir_ready_pct = 80;
     k_rd_ready_pct = 80;
     k_wr_ready_pct = 70;
@@ -2150,6 +2199,8 @@ module tb_wf_tracker;
     n_rel_pair = 0;
     n_io_done = 0;
     n_io_done_early = 0;
+    n_io_open_alloc = 0;
+    n_io_open_late = 0;
     defaults();
   endtask
 
@@ -2420,6 +2471,29 @@ module tb_wf_tracker;
           $sformatf("%0d I/O writes counted done, %0d sent", n_io_done, io_writes));
     check(n_io_done_early > 0, "no I/O write answered while completions were queued");
     $display("  I/O writes %0d, done with completions queued %0d", n_io_done, n_io_done_early);
+    end_test();
+  endtask
+
+  // Ordered I/O writes, some allowed to look up at their allocation and some only later. None
+  // may reach the directory before it is allowed, and every one must once it is.
+  task automatic t_io_lookup_gate();
+    start_test("io_lookup_gate");
+    k_lines = 24;
+    k_req_total = 1200;
+    k_req_pct = 80;
+    k_w_rs = 30;
+    k_w_ru = 20;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_w_iow = 50;
+    k_io_gate = 1'b1;
+    k_dir_ready_pct = 70;
+    apply_reset(3);
+    wait_idle(200000);
+    check(n_io_open_alloc > 0 && n_io_open_late > 0, $sformatf(
+          "ordered writes allowed at allocation %0d, later %0d", n_io_open_alloc, n_io_open_late));
+    $display("  ordered I/O writes allowed at allocation %0d, later %0d", n_io_open_alloc,
+             n_io_open_late);
     end_test();
   endtask
 
@@ -2864,6 +2938,7 @@ module tb_wf_tracker;
     t_errors();
     t_egress_stream();
     t_io_done();
+    t_io_lookup_gate();
     t_random(1);
     t_random(2);
     t_reset();

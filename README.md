@@ -88,10 +88,11 @@ Built and tested in the SF variant:
 - Far atomics (add, swap, compare-and-swap, signed and unsigned min and max) on a 64-bit word,
   with an operand table of 16 rows and one operation started per cycle
 - I/O reads, and full and partial I/O writes completed in each agent's `io_seq` order, linked
-  into their line chains in that order so that two agents cannot deadlock; the byte enables of
-  pulled beats are kept per data buffer slot in a `fakeregfile_128x64`, so a write beyond the
-  agent's window of eight keeps them too, with a parity bit per beat in flops beside it, and a
-  partial write whose enables fail the check goes to memory with both W beats poisoned
+  into their line chains and committed in that order so that two agents cannot deadlock; the
+  byte enables of pulled beats are kept per data buffer slot in a `fakeregfile_128x64`, so a
+  write beyond the agent's window of eight keeps them too, with a parity bit per beat in flops
+  beside it, and a partial write whose enables fail the check goes to memory with both W beats
+  poisoned
 
 Built and tested in the MD variant (every request type, with directed and random top-level
 tests of the directory-cache writeback and the metadata errors):
