@@ -74,6 +74,8 @@ module tb_wf_tracker;
     int evc_rel_cyc = -1;
     rsp_msg_t pull_msg;
     rsp_msg_t final_msg;
+    bit io_gated = 0;
+    int io_open_cyc = -1;
   endclass
 
   class ev_c;
@@ -154,6 +156,12 @@ module tb_wf_tracker;
   logic trk_egr_rsp_valid;
   rsp_msg_t trk_egr_rsp;
   logic egr_trk_rsp_ready;
+  logic trk_io_done_valid;
+  trk_id_t trk_io_done_id;
+  logic io_trk_ordered;
+  logic io_trk_lookup_now;
+  trk_vec_t io_trk_lookup;
+  trk_vec_t io_trk_turn;
   logic [TRK_CNT_W-1:0] trk_ras_active;
   err_evt_t trk_ras_err;
   perf_vec_t trk_perf;
@@ -220,11 +228,15 @@ module tb_wf_tracker;
       .trk_io_arrive         (),
       .trk_io_arrive_line    (),
       .io_trk_link_now       (1'b1),
-      .io_trk_ordered        (1'b0),
+      .io_trk_ordered        (io_trk_ordered),
       .io_trk_link_valid     (1'b0),
       .io_trk_link_id        ('0),
       .trk_io_link_ready     (),
-      .io_trk_turn           ('0),
+      .io_trk_lookup_now     (io_trk_lookup_now),
+      .io_trk_lookup         (io_trk_lookup),
+      .io_trk_turn           (io_trk_turn),
+      .trk_io_done_valid     (trk_io_done_valid),
+      .trk_io_done_id        (trk_io_done_id),
       .trk_atm_alloc_valid   (),
       .trk_atm_alloc         (),
       .atm_trk_room          (1'b1),
@@ -293,6 +305,9 @@ module tb_wf_tracker;
   int k_w_vic;
   int k_w_upg;
   int k_w_io;
+  int k_w_iow;
+  bit k_io_gate;
+  int k_io_open_pct;
   int k_dir_ready_pct;
   int k_rd_ready_pct;
   int k_wr_ready_pct;
@@ -404,6 +419,10 @@ module tb_wf_tracker;
   int evc_free_next = -1;
   int n_evc_streak;
   int evc_streak;
+  int n_io_done;
+  int n_io_done_early;
+  int n_io_open_alloc;
+  int n_io_open_late;
 
   // Report
   string test_name;
@@ -457,6 +476,10 @@ module tb_wf_tracker;
     e.opcode = RSP_COMP_ACK;
     e.good = 1'b1;
     ack_q.push_back(e);
+  endfunction
+
+  function automatic bit is_io_write(req_opcode_e op);
+    return op == REQ_IO_WRITE || op == REQ_IO_WRITE_PARTIAL;
   endfunction
 
   function automatic bit is_read(req_opcode_e op);
@@ -656,6 +679,18 @@ module tb_wf_tracker;
           d.grant_state = GS_I;
         end
       end
+      // Every holder is written back and invalidated, and the pulled line goes to memory
+      REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL: begin
+        known = 1'b1;
+        take_way = (st != DIR_I);
+        d.invwb_vec = v;
+        d.pull = 1'b1;
+        d.mem_write = 1'b1;
+        d.rsp = 1'b1;
+        d.rsp_opcode = RSP_COMP;
+        d.next_state = DIR_I;
+        d.next_vec = '0;
+      end
       default: begin
       end
     endcase
@@ -790,6 +825,38 @@ module tb_wf_tracker;
     egr_trk_dat_sent_valid = 1'b0;
     egr_trk_dat_sent_id = '0;
     egr_trk_rsp_ready = 1'b0;
+    io_trk_ordered = 1'b0;
+    io_trk_lookup_now = 1'b1;
+    io_trk_lookup = '0;
+    io_trk_turn = '0;
+  endtask
+
+  // I/O order stand-in: an ordered write may look up from the allocation or from a later cycle,
+  // and once allowed it stays allowed. Every write has its memory-write turn.
+  task automatic drive_io_gate();
+    io_trk_ordered = k_io_gate;
+    io_trk_lookup_now = 1'b1;
+    io_trk_turn = k_io_gate ? '1 : '0;
+    io_trk_lookup = '0;
+    for (int i = 0; i < N; i++) begin
+      req_c r = occupant[i];
+      if (r != null && r.io_gated) begin
+        if (r.io_open_cyc < 0 && chance(k_io_open_pct)) begin
+          r.io_open_cyc = cyc;
+        end
+        io_trk_lookup[i] = (r.io_open_cyc >= 0);
+      end
+    end
+    if (ing_trk_req_valid && k_io_gate && is_io_write(reqs[$].op)) begin
+      reqs[$].io_gated = 1'b1;
+      io_trk_lookup_now = chance(40);
+      if (io_trk_lookup_now) begin
+        reqs[$].io_open_cyc = cyc;
+        n_io_open_alloc++;
+      end else begin
+        n_io_open_late++;
+      end
+    end
   endtask
 
   // New request from a random agent to a random line of the test
@@ -800,7 +867,7 @@ module tb_wf_tracker;
     int agent;
     line_addr_t line;
     for (int tries = 0; tries < 8; tries++) begin
-      w = k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io;
+      w = k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io + k_w_iow;
       pick = urand(0, w - 1);
       if (k_seq_lines) begin
         line = (line_addr_t'(k_line_base) + line_addr_t'(seq_line)) << SLICE_W;
@@ -843,9 +910,12 @@ module tb_wf_tracker;
       end else if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg) begin
         r.op = REQ_UPGRADE;
         r.rpool = RPOOL_COH;
-      end else begin
+      end else if (pick < k_w_rs + k_w_ru + k_w_vic + k_w_upg + k_w_io) begin
         r.op = REQ_IO_READ;
         r.rpool = RPOOL_IO_READ;
+      end else begin
+        r.op = chance(50) ? REQ_IO_WRITE : REQ_IO_WRITE_PARTIAL;
+        r.rpool = (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
       end
       enqueue(r, agent, line);
       seq_line++;
@@ -1209,6 +1279,7 @@ module tb_wf_tracker;
       end
       drive_dir();
       drive_ingress();
+      drive_io_gate();
       drive_kill();
       drive_evict();
       drive_snoop();
@@ -1231,6 +1302,8 @@ module tb_wf_tracker;
           && r.txn == trk_dir_req.req_txn && r.line == trk_dir_req.line_addr,
         $sformatf("lookup fields of entry %0d", r.id));
     check(r.lk_cyc < 0, $sformatf("second lookup for request %0d", r.idx));
+    check(!r.io_gated || (r.io_open_cyc >= 0 && r.io_open_cyc < cyc),
+          $sformatf("lookup of ordered I/O write %0d before its agent's order allowed it", r.idx));
     foreach (line_hist[r.line][i]) begin
       req_c q = line_hist[r.line][i];
       if (q == r) begin
@@ -1559,6 +1632,18 @@ module tb_wf_tracker;
   function automatic bit chain_done(req_c q, int c);
     int answered = answered_cyc(q);
     return (q.cmpl_cyc >= 0 && q.cmpl_cyc <= c + 1) || (answered >= 0 && answered <= c);
+  endfunction
+
+  // Answered requests still waiting for the completion pick
+  function automatic int completions_queued();
+    int count = 0;
+    foreach (occupant[i]) begin
+      if (occupant[i] != null && !occupant[i].evc && occupant[i].cmpl_cyc < 0) begin
+        int answered = answered_cyc(occupant[i]);
+        count += int'(answered >= 0 && answered < cyc);
+      end
+    end
+    return count;
   endfunction
 
   task automatic on_completion();
@@ -1902,6 +1987,23 @@ module tb_wf_tracker;
         schedule_ack(r, 1, 1 + k_ack_delay);
       end
     end
+    // The I/O order counts a write done as its COMP leaves, whatever the completion pick does
+    begin
+      req_c r = null;
+      if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
+        r = occupant[trk_egr_rsp.home_txn];
+        if (r != null && !(is_io_write(r.op) && r.pull_cyc >= 0)) begin
+          r = null;
+        end
+      end
+      check(trk_io_done_valid == (r != null) && (r == null || trk_io_done_id == trk_id_t'(r.id)),
+            $sformatf("I/O write done %0d for entry %0d, expected %0d", trk_io_done_valid,
+                      trk_io_done_id, r != null));
+      if (r != null) begin
+        n_io_done++;
+        n_io_done_early += int'(completions_queued() > 0);
+      end
+    end
     if (trk_egr_rsp_valid && egr_trk_rsp_ready) begin
       on_rsp();
     end
@@ -1980,6 +2082,9 @@ module tb_wf_tracker;
     k_w_vic = 10;
     k_w_upg = 0;
     k_w_io = 10;
+    k_w_iow = 0;
+    k_io_gate = 1'b0;
+    k_io_open_pct = 5;
     k_dir_ready_pct = 80;
     k_rd_ready_pct = 80;
     k_wr_ready_pct = 70;
@@ -2124,6 +2229,10 @@ module tb_wf_tracker;
     n_evc = 0;
     n_evc_streak = 0;
     n_rel_pair = 0;
+    n_io_done = 0;
+    n_io_done_early = 0;
+    n_io_open_alloc = 0;
+    n_io_open_late = 0;
     defaults();
   endtask
 
@@ -2390,6 +2499,64 @@ module tb_wf_tracker;
     check(egr_streak_max >= 64, $sformatf("longest run of data responses %0d of 64", egr_streak_max
           ));
     wait_idle(20000);
+    end_test();
+  endtask
+
+  // I/O writes among many reads, so that answered entries queue for the completion pick. Each
+  // write must count as done for its agent's order in the cycle its COMP leaves, which is when
+  // the agent may send the write that reuses its place.
+  task automatic t_io_done();
+    int io_writes;
+    start_test("io_done_at_comp");
+    k_lines = 200;
+    k_req_total = 1200;
+    k_req_pct = 100;
+    k_w_rs = 50;
+    k_w_ru = 10;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_w_iow = 40;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 100;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 2;
+    apply_reset(3);
+    wait_idle(100000);
+    io_writes = 0;
+    foreach (reqs[i]) begin
+      io_writes += int'(is_io_write(reqs[i].op));
+    end
+    check(io_writes > 0 && n_io_done == io_writes,
+          $sformatf("%0d I/O writes counted done, %0d sent", n_io_done, io_writes));
+    check(n_io_done_early > 0, "no I/O write answered while completions were queued");
+    $display("  I/O writes %0d, done with completions queued %0d", n_io_done, n_io_done_early);
+    end_test();
+  endtask
+
+  // Ordered I/O writes, some allowed to look up at their allocation and some only later. None
+  // may reach the directory before it is allowed, and every one must once it is.
+  task automatic t_io_lookup_gate();
+    start_test("io_lookup_gate");
+    k_lines = 24;
+    k_req_total = 1200;
+    k_req_pct = 80;
+    k_w_rs = 30;
+    k_w_ru = 20;
+    k_w_vic = 0;
+    k_w_io = 0;
+    k_w_iow = 50;
+    k_io_gate = 1'b1;
+    k_dir_ready_pct = 70;
+    apply_reset(3);
+    wait_idle(200000);
+    check(n_io_open_alloc > 0 && n_io_open_late > 0, $sformatf(
+          "ordered writes allowed at allocation %0d, later %0d", n_io_open_alloc, n_io_open_late));
+    $display("  ordered I/O writes allowed at allocation %0d, later %0d", n_io_open_alloc,
+             n_io_open_late);
     end_test();
   endtask
 
@@ -2834,6 +3001,8 @@ module tb_wf_tracker;
     t_pools();
     t_errors();
     t_egress_stream();
+    t_io_done();
+    t_io_lookup_gate();
     t_random(1);
     t_random(2);
     t_reset();
