@@ -7,7 +7,9 @@ the design (or why there is none) and the test or run that covers it. Severity S
 corruption, lost ownership, a hang or an unmet requirement, and M is minor. Unit tests are named
 by unit (``make unit-<name>``), top-level tests by the name ``make test`` runs them under, and
 ``make model`` runs the Murphi models of the protocol and of the directory pipeline. A test
-marked planned is not written yet, and the entry says what it must show.
+marked planned is not written yet, and the entry says what it must show. Rows 34 and 35 come from a review of two later
+changes by a reviewer who read the requirements, the architecture and the changed sections of
+the specifications.
 
 .. list-table::
    :header-rows: 1
@@ -430,3 +432,29 @@ and the grant made from it serves only that agent's writes.
      - ``admit_beside`` and ``admit_beside__md`` (admitted when the room exceeds what is owed,
        retried when it only covers it), ``make formal`` (``wf_trk_pool`` and ``wf_ing_req``),
        ``io_write_reserve`` at the small configuration (``make test-small``)
+   * - 34
+     - Later I/O writes of two agents hit lines of one full set, commit and hold every way busy,
+       while the agents' earlier writes wait in a line chain behind a miss of that set. The miss
+       waits for a way, the ways wait for the later writes, and those wait for the earlier ones.
+     - S
+     - An ordered I/O write looks up the directory only after the same agent's preceding write
+       has committed, so a way is only ever held by a write whose predecessors have committed.
+       Its place is freed as its COMP leaves. The review of this change found the per-line order
+       stated as allocation order (now chain order) and the cost in MD, where an agent's next
+       write waits for the metadata read of a write that misses (a known issue).
+     - ``io_write_set_held`` and ``io_write_set_held__md``, ``io_window_refill`` and
+       ``io_window_random`` (both variants), ``io_order`` (``later_write_waits``), ``tracker``
+       (``io_lookup_gate``, ``io_done_at_comp``)
+   * - 35
+     - Under overload every new request is retried, granted resends wait behind new requests
+       in their class queue, and grants take turns with RETRY_ACKs on the retry path, so claimed
+       entries sit idle and acceptance falls to the grant rate.
+     - S
+     - Granted resends enter a queue of two of their own, offered ahead of the class heads. A
+       grant goes ahead of a RETRY_ACK not yet queued for the port, and a RETRY_ACK lets at most
+       ``RETRY_ACK_WAIT`` grants pass. The review of this change found the REQ credit rule silent
+       on the granted queue and on two frees in one cycle, and the reserve rule silent on owed
+       entries; the interface document now states all three.
+     - ``target_thrash_retry`` and ``target_thrash_retry__md`` (MD misses the 95% target, see
+       the known issues), ``target_thrash_rate``, ``fabric`` (``retry_turns``), ``make formal``
+       (``wf_ing_req``, ``wf_trk_pool``)

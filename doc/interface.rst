@@ -582,7 +582,9 @@ Credits
      - Handed to the fabric as pulses on ``home_fab_req_crd[cls]``, at most one per class per
        cycle, only after the directory sweep after reset has finished (STATUS.INIT_DONE), and in
        MD only after software has set CONTROL.MD_ENABLE as well. After that one credit returns
-       each time a request leaves its class queue, whether it was accepted, retried or refused.
+       each time a request leaves its class queue or the queue of granted resends, whether it
+       was accepted, retried or refused. When two requests of one class leave in one cycle,
+       the second credit follows in a later cycle.
    * - Inbound RSP
      - 8 (``RSP_IN_DEPTH``)
      - Handed out after reset without waiting for the sweep, one pulse per cycle. One returns for
@@ -882,7 +884,7 @@ An I/O agent may have up to ``IO_WRITE_WINDOW`` writes in flight to one slice (8
 size), each from the cycle it is sent until its COMP arrives, and every configuration reserves
 at least that many entries for each I/O agent. The reserve serves only the agent's own writes and
 the grants made for them. A write is retried only when every entry of its agent's reserve is in
-use or claimed and no shared entry is unclaimed. The agent's other writes in flight hold or claim
+use, claimed or owed to the agent's earlier retried writes, and no shared entry is unclaimed. The agent's other writes in flight hold or claim
 fewer entries than the reserve has, so at least one reserved entry then belongs to a write that
 has already sent COMP and is still handing its data to memory. That entry frees without waiting
 for anything else, and the grant made from it can only be spent on a write of the same agent.
@@ -907,7 +909,10 @@ The admission and grant decisions use the counts at the start of the cycle. A ne
 on room and a grant both claim an entry, so they take turns when both are ready in one cycle. On
 the retry path a CREDIT_GRANT goes ahead of a RETRY_ACK, and a head that needs a RETRY_ACK waits
 for at most two grants (``RETRY_ACK_WAIT``) before it is sent. A class head can get its
-RETRY_ACK in the same cycle as a resend is accepted. Under overload every new request is retried
+RETRY_ACK in the same cycle as a resend is accepted. The choice is made as a message enters the
+home's queue of retry-path messages, so a message once offered on the port never changes, and
+while that queue is full no grant is made and the count of grants a waiting RETRY_ACK has
+let pass holds. Under overload every new request is retried
 and every entry is reached through a grant, so grants must keep pace with the freed entries while
 the stream of new requests continues.
 
@@ -1932,7 +1937,9 @@ When requests meet
    * - Case
      - Outcome
    * - Requests to one line
-     - Served one at a time in the order the home accepts them (tracker allocation). Requests
+     - Served one at a time in the order they join the line's chain, which is the order the
+       home accepts them (tracker allocation), except that an I/O write joins only once the
+       same agent's preceding write has joined. Requests
        in one class queue keep their REQ order. The order between classes, and of a retried
        request against others, is the order of acceptance and is otherwise free
    * - Requests to different lines

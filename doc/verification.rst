@@ -194,8 +194,8 @@ from random values.
      - Writes complete in each agent's order, partial writes merge into dirty lines, and I/O reads
        of modified lines are forwarded. An agent that sends its next write in the cycle a COMP
        arrives keeps its full window with no ERR_PROTO, while reads and upgrades reach the slice
-       nearly every cycle. Later writes that hold every way of a set do not stop a read of the set
-       that their agents' earlier writes wait behind
+       nearly every cycle. Later writes to the lines of a full set, issued while their agents'
+       earlier writes wait behind a read of the set, do not stop that read
    * - Errors and RAS
      - ``wrong_slice``, ``bad_opcode``, ``dir_single_bit_error``, ``dir_double_bit_error``,
        ``dir_ue_forward``, ``dir_ue_invalidate``, ``dir_ue_pull``, ``dir_ue_chain``,
