@@ -71,8 +71,9 @@ export PLACE_DENSITY    ?= 0.45
 # the 50 ps clock uncertainty.
 export HOLD_SLACK_MARGIN ?= 2
 
-# A 2 ps margin still left two wf_fab_egress paths 0.6 ps short at BC after extraction, so the
-# routed design is extracted, hold is repaired once more on those parasitics, and the detailed
-# router runs again. The second pass reroutes the whole unit and doubles the routing time.
+# A 2 ps margin still left wf_fab_egress paths short at BC after extraction, so the routed
+# design is extracted, hold is repaired once more on those parasitics, and the detailed router
+# runs again, up to three times while a hold check stays negative. Each pass reroutes the whole
+# unit and costs about as much as the first routing.
 export WF_ROUTE_HOLD_MARGIN  ?= $(HOLD_SLACK_MARGIN)
 export POST_DETAIL_ROUTE_TCL  = $(WF_ROOT)/syn/route_hold.tcl
