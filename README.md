@@ -438,15 +438,28 @@ The full SF slice (about 400,000 cells and 44 macros) is far larger than what ro
 our machines, so `make pnr` takes the slice unit by unit. Each unit of `PNR_UNITS` (the units of
 `make synth-units`, smallest first) is synthesized alone from `syn/config.mk` and
 `syn/wf_home.sdc`, the same files as `make synth`, and a unit under 40,000 cells then runs through
-the stock flow to `finish` at 2.5 ns. Every port but the clock has a maximum delay of 30% of
-the period. The minimum delay is 5% of the period, and in a unit run 150 ps more, because a
-unit's inputs come from flops of other units on the slice's clock tree, which see the clock one
-insertion delay after the edge (170 to 280 ps in the units laid out here). Without it, hold
-repair after clock-tree synthesis buffered every input bit of `wf_regs` and `wf_data_buf`
-against a launch at an ideal edge and stopped at the flow's buffer limit. A unit's `rst_n` is
-the output of the slice's reset
-synchronizer, so it keeps those delays and its recovery and removal checks; only in `wf_home`,
-where `rst_n` enters the synchronizer, is it a false path.
+the stock flow to `finish` at 2.5 ns.
+
+Every port but the clock has a maximum delay of 30% of the period and a minimum delay of 5% (125
+ps), the budgets of `wf_home` at the SoC boundary. A unit run keeps them on the pins that `wf_home`
+wires straight to its own ports: the fabric ports of `wf_fab_ingress` and `wf_fab_egress`, the AXI
+ports of `wf_mem_if`, the APB ports and `home_irq` of `wf_regs`, and `slice_id` of both
+`wf_fab_ingress` and `wf_regs`. `syn/wf_home.sdc` lists them by name pattern for each unit and stops
+with an error if a pattern matches no port or a port of the wrong direction, so a renamed port must
+be listed again there. Every other input of a unit comes from a flop of another unit on the slice's
+clock tree, which sees the clock one insertion delay after the edge (170 to 280 ps in the units laid
+out here), so its minimum input delay is 150 ps later, at 275 ps. Without that credit, hold repair
+after clock-tree synthesis buffered every input bit of `wf_regs` and `wf_data_buf` against a launch
+at an ideal edge and stopped at the flow's buffer limit.
+
+The credit is only sound if the driving unit delivers it, so every output that feeds another
+unit must arrive at least 275 ps after the edge. Its minimum output delay is -225 ps, because
+the hold check of an output adds the 50 ps clock uncertainty, and the receiving unit's check
+already carries the uncertainty for the same path. For example, `egr_snp_ready` of
+`wf_fab_egress` is held to 275 ps while `home_fab_snp_valid`, which leaves the slice, keeps the
+125 ps minimum output delay. A unit's `rst_n` is the output of the slice's reset synchronizer,
+so it is timed like any other unit-facing input and keeps its recovery and removal checks. Only
+in `wf_home`, where `rst_n` enters the synchronizer, is it a false path.
 
 `syn/pnr_check.tcl` then reads the final database with the flow's RC extraction and passes the
 unit only if every net with two or more pins is routed, the detailed router left no DRC
@@ -454,21 +467,26 @@ violation, every input has a delay and every endpoint is constrained, and setup,
 and removal slack are all at least zero at WC and at BC. Its figures go to
 `build/pnr/reports/asap7/<unit>_sf/base/pnr_summary.txt`, with the worst paths next to them.
 `make pnr PNR_UNITS=wf_fab_egress` runs one unit, and `NUM_CORES` (2 by default) sets the
-flow's threads. With two threads on a shared, busy machine `wf_fab_egress` took two hours, 1.7
-of them in detailed routing.
+flow's threads. With two threads on a shared, busy machine `wf_fab_egress` took 87 minutes
+to the sign-off check, 57 of them in detailed routing with one pass of the hold repair below.
 
 Hold is repaired to 2 ps above zero (`HOLD_SLACK_MARGIN`) after clock-tree synthesis and after
-global routing, both times on estimated parasitics. Extraction after detailed routing can take a
-few ps back. In `wf_fab_egress` it left two paths of the outbound credit counters (a counter
-bit's flop back to itself through one gate) 0.6 ps and 0.1 ps short at BC, and a larger margin
-does not help, because about a thousand register paths of that unit sit within 5 ps of zero
-under the 50 ps clock uncertainty and a 5 ps margin runs into the flow's limit on inserted
-buffers. The flow therefore runs `syn/route_hold.tcl` after detailed routing
-(`POST_DETAIL_ROUTE_TCL`). It extracts the routed unit with the same rules as the sign-off
-check, repairs hold again to `WF_ROUTE_HOLD_MARGIN` (2 ps), legalizes the new buffers with every
-other cell held in place, and runs the detailed router again. That second routing pass reroutes
-the whole unit and costs about as much time as the first. In `wf_fab_egress` the script found
-290 endpoints below 2 ps (worst -0.6 ps) and inserted 290 buffers, and the unit now passes.
+global routing, both times on estimated parasitics. A larger margin does not help, because about
+a thousand register paths of `wf_fab_egress` sit within 5 ps of zero under the 50 ps clock
+uncertainty, and a 5 ps margin runs into the flow's limit on inserted buffers. Extraction after
+detailed routing takes some of the margin back, most of all on the long hold-buffer chains that
+hold the outputs to other units at 275 ps. The flow therefore runs `syn/route_hold.tcl` after
+detailed routing (`POST_DETAIL_ROUTE_TCL`). It extracts the routed unit with the same rules as
+the sign-off check, repairs hold again to `WF_ROUTE_HOLD_MARGIN` (2 ps), legalizes the new
+buffers with every other cell held in place, and runs the detailed router again. The repair
+sees a net that one of its buffers splits with the parasitics of the whole net, which overstates
+its delay, so the script extracts again after each reroute and repeats, up to three passes,
+while any hold check is negative. Each pass reroutes the whole unit and costs about as much time
+as the first routing.
+
+In `wf_fab_egress` the first pass found 313 endpoints below 2 ps (worst -27.6 ps) and inserted
+290 buffers, and the reroute left three bits of `egr_buf_rd` 2.1, 1.3 and 0.1 ps short at BC.
+The row of `wf_fab_egress` below comes from that run, which had a single pass.
 
 A unit above 40,000 cells at the full size is synthesized again at the small configuration
 (`WF_CONFIG=small`, see Using it) and laid out at that size, under the name
@@ -477,40 +495,50 @@ still above the limit at the small size stops after synthesis and counts as fail
 tables that scale with the entries shrink; the directory RAMs, queues and other fixed structures
 keep their full size.
 
-Each routed row below comes from `make -f syn/pnr.mk pnr-one PNR_TOP=<unit>` (one unit of
-`make pnr`) with `NUM_CORES=2`, one unit per run, and its slacks are the worst at each corner
-after extraction. The rows of `wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs` and `wf_data_buf` were
-run on this tree's RTL with the minimum input delay above; the others are from earlier trees, as
-noted. The cells after synthesis at the small size come from `make synth WF_CONFIG=small`.
+Each laid-out row below comes from the target in its last column, with `NUM_CORES=2` and one
+unit per run, and its slacks are the worst at each corner after extraction. The rows of
+`wf_fab_egress`, `wf_evict` and `wf_regs` were run on this tree with the constraints above.
+`wf_io_order` awaits a run on them, and the `wf_data_buf` and `wf_atomic` rows come from runs
+with the earlier constraints (the 150 ps credit on every input and 125 ps on every output).
+The rows of the units taken at the small size give the cells after synthesis at both sizes.
 
-| Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | 7,498 | 7,864 of 7,864 | 0 | +646.8 ps | +54.7 ps | +841.6 ps | +1.8 ps | pass |
-| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | 6,894 | 7,040 of 7,040 | 0 | +164.2 ps | +54.8 ps | +563.6 ps | +1.9 ps | pass, 31 minutes |
-| `wf_evict` | 9,478 | whole | 9,717 | 9,832 of 9,832 | 0 | +271.3 ps | +54.7 ps | +638.0 ps | +1.9 ps | pass |
-| `wf_regs` | 21,632 in SF | whole | 25,083 | 26,225 of 26,225 | 0 | +882.4 ps | +47.1 ps | +1,331.2 ps | +1.4 ps | pass, 114 minutes |
-| `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | through clock-tree synthesis and global routing; detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) |
-| `wf_atomic` | 22,413 | whole | | | | | | | | through clock-tree synthesis and global routing; stopped in detailed routing to free memory (an earlier run was ended by the memory limit there) |
-| `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | not run |
-| `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | not run |
-| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | stopped in detailed routing to free memory (earlier tree) |
-| `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | not run |
-| `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | above the limit at the small size |
+| Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time | Result | Target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `wf_fab_egress` | 6,844 | whole | 7,826 | 8,192 of 8,192 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | -2.1 ps | 87 minutes | fail, three bits of `egr_buf_rd` short at BC after one pass of the hold repair (routing again with the repeated repair) | `make -f syn/pnr.mk pnr-one` |
+| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | | | | | | | | | awaits a run on these constraints | `make -f syn/pnr.mk pnr-one` |
+| `wf_evict` | 9,478 | whole | 11,809 | 11,923 of 11,923 | 0 | +85.9 ps | +32.4 ps | +590.7 ps | -3.8 ps | 133 minutes | fail, `evc_trk_rel_valid` and two bits of `evc_dir_free` short at BC after one pass of the hold repair (routing again with the repeated repair) | `make -f syn/pnr.mk pnr-one` |
+| `wf_regs` | 21,632 in SF | whole | | | | | | | | | through clock-tree synthesis (1,411 hold buffers) and global routing, in detailed routing | `make -f syn/pnr.mk pnr-one` |
+| `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
+| `wf_atomic` | 22,413 | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, stopped in detailed routing to free memory (an earlier run was ended by the memory limit there) | `make -f syn/pnr.mk pnr-one` |
+| `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
+| `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
 
-With the 150 ps added to the minimum input delay, clock-tree synthesis of `wf_regs` inserted
-1,238 hold buffers for 1,099 endpoints, where before it had reached the buffer limit with
--111.6 ps left on 4,793 buffers. `wf_data_buf` needs `CORE_UTILIZATION=25`, which
-`syn/config.mk` sets for it, because at 35% its 20 macros split the rows so finely that
-detailed placement found no site for four clock buffers. Its detailed router grows past 10 GB,
-and both runs on this tree were ended by the kernel while other layouts and test builds ran
-beside them, so it needs a run with the machine to itself. Clock-tree synthesis of `wf_data_buf` inserted
-4,053 hold buffers for 1,874 endpoints and closed hold. `wf_atomic` passed clock-tree synthesis
-(2,051 hold buffers for 2,071 endpoints) and global routing, and we stopped it in detailed
-routing to give its memory to the CI runs. The units marked not run have not been
-through layout. A 32-entry tracker (with the I/O reserves of the full size) gave 58,582 cells,
-still above the limit, so the small configuration has 16 entries.
+Clock-tree synthesis inserted 241 hold buffers for 25 endpoints in `wf_fab_egress`, 1,320 for
+151 endpoints in `wf_evict` and 1,411 for 1,171 endpoints in `wf_regs`. In `wf_fab_egress` and
+`wf_evict` the endpoints are almost all outputs to other units (376 bits in `wf_evict`), whose
+flops launch about 120 ps after the edge at BC, so each bit needs a chain of hold buffers to
+reach 275 ps. `wf_data_buf` needs `CORE_UTILIZATION=25`, which `syn/config.mk`
+sets for it, because at 35% its 20 macros split the rows so finely that detailed placement found
+no site for four clock buffers. Its detailed router grows past 10 GB, and both runs on this tree
+were ended by the kernel while other layouts and test builds ran beside them, so it needs a run
+with the machine to itself. We stopped `wf_atomic` in detailed routing to give its memory to
+the CI runs. The units marked not run have not been through layout. A 32-entry tracker (with the
+I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
+configuration has 16 entries.
 
-The history of `wf_fab_egress`, each from `make pnr PNR_UNITS=wf_fab_egress`:
+Before placement the three units meet 2.5 ns on these constraints
+(`make -f syn/synth.mk synth-one SYNTH_TOP=<unit> SYNTH_VARIANT=sf`):
+
+| Unit | Cells | Worst setup slack WC | Worst setup slack BC | Endpoints below zero WC |
+| --- | --- | --- | --- | --- |
+| `wf_fab_egress` | 6,844 | +739.3 ps | +845.5 ps | 0 |
+| `wf_evict` | 9,478 | +478.0 ps | +731.3 ps | 0 |
+| `wf_regs` | 21,632 | +992.0 ps | +1,359.4 ps | 0 |
+
+The history of `wf_fab_egress` on earlier constraints, each from `make pnr PNR_UNITS=wf_fab_egress`:
 
 | Figure | No hold margin | 2 ps hold margin | 2 ps, repaired again after routing |
 | --- | --- | --- | --- |
@@ -553,5 +581,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` has routed four units to a pass (egress, I/O ordering, eviction engine and register block, see Place and route). The data buffer passes clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs; the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory, after an earlier run was ended by the memory limit there; the snoop engine at the small size was stopped in detailed routing to free memory; the other units taken at the small size have not been laid out.
+- `make pnr` has no unit that passes on the present constraints yet. `wf_fab_egress` and `wf_evict` missed hold at BC by up to 2.1 and 3.8 ps on outputs to other units after one pass of the hold repair after routing, and their detailed routing is running again with the repeated repair. `wf_regs` is in its first detailed routing and `wf_io_order` awaits a run (see Place and route). On the earlier constraints the data buffer passed clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs, and the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory. The snoop engine at the small size was stopped in detailed routing to free memory, and the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
