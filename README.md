@@ -245,6 +245,7 @@ runs them and prints the measurements.
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 99.0% and 0.484 lines per cycle | 98.8% and 0.491 lines per cycle | `target_dat_busy_wb` |
 | Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.2%, 0.498 lines read and 0.489 written per cycle | R 81.5% and W 81.5%, 0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle (missed) | `target_thrash_rate` |
+| The same stream in 256 sets, with retry-path messages after 1 to 4 cycles and granted resends 0 to 6 cycles after their grant | R 100.0% and W 99.7%, 1.000 requests accepted per cycle, no retry | R 75.8% and W 66.8%, 0.522 requests accepted per cycle, 883 RETRY_ACK (missed) | `target_thrash_retry` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 The three eviction streams (`target_evict_rate`, `target_evict_rate_dirty` and
@@ -585,7 +586,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
-- `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` over 256 sets, with retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, misses the same 95% of AXI R or W for the same cause, the tracker entries (figures under Measured results).
+- `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on `target_thrash_rate__md` and `target_dat_busy_wb`. The collapse to about 42% with a third of the tracker in use, reported for a stream of this kind, has not been reproduced by this test.
 - In MD a lookup whose line is holders-unknown and that takes no way (an IO_READ, a stale Victim or a losing Upgrade) does not wait for its metadata, so after the broadcast it writes no I to memory, yet its commit clears the line from the holders-unknown table. Memory can then keep a stale owner, and a later read forwards to an agent that holds nothing and hangs. A directed simulation showed it after a dirty Victim's data write failed twice. No test of the suite covers it yet.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
