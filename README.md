@@ -511,16 +511,16 @@ keep their full size.
 Each laid-out row below comes from the target in its last column, with `NUM_CORES=2` and one
 unit per run, and its slacks are the worst at each corner after extraction. The rows of
 `wf_fab_egress`, `wf_evict` and `wf_regs` were run on this tree with the constraints above.
-`wf_io_order` awaits a run on them, and the `wf_data_buf` and `wf_atomic` rows come from runs
+`wf_io_order`, whose RTL changed, has no finished run on them, and the `wf_data_buf` and `wf_atomic` rows come from runs
 with the earlier constraints (the 150 ps credit on every input and 125 ps on every output).
 The rows of the units taken at the small size give the cells after synthesis at both sizes.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | 7,826 | 8,192 of 8,192 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | -2.1 ps | 87 minutes | fail, three bits of `egr_buf_rd` short at BC after one pass of the hold repair (routing again with the repeated repair) | `make -f syn/pnr.mk pnr-one` |
-| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | | | | | | | | | awaits a run on these constraints | `make -f syn/pnr.mk pnr-one` |
-| `wf_evict` | 9,478 | whole | 11,809 | 11,923 of 11,923 | 0 | +85.9 ps | +32.4 ps | +590.7 ps | -3.8 ps | 133 minutes | fail, `evc_trk_rel_valid` and two bits of `evc_dir_free` short at BC after one pass of the hold repair (routing again with the repeated repair) | `make -f syn/pnr.mk pnr-one` |
-| `wf_regs` | 21,632 in SF | whole | | | | | | | | | through clock-tree synthesis (1,411 hold buffers) and global routing, in detailed routing | `make -f syn/pnr.mk pnr-one` |
+| `wf_fab_egress` | 6,844 | whole | 7,826 | 8,192 of 8,192 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | -2.1 ps | 87 minutes | fail, three bits of `egr_buf_rd` short at BC after one pass of the hold repair (a second run with the repeated repair had not finished when this tree was committed) | `make -f syn/pnr.mk pnr-one` |
+| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | | | | | | | | | a run on this tree's RTL and constraints had not finished when this tree was committed | `make -f syn/pnr.mk pnr-one` |
+| `wf_evict` | 9,478 | whole | 11,809 | 11,923 of 11,923 | 0 | +85.9 ps | +32.4 ps | +590.7 ps | -3.8 ps | 133 minutes | fail, `evc_trk_rel_valid` and two bits of `evc_dir_free` short at BC after one pass of the hold repair (a second run with the repeated repair had not finished when this tree was committed) | `make -f syn/pnr.mk pnr-one` |
+| `wf_regs` | 21,632 in SF | whole | | | | | | | | | through clock-tree synthesis (1,411 hold buffers) and global routing, still in detailed routing when this tree was committed | `make -f syn/pnr.mk pnr-one` |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
 | `wf_atomic` | 22,413 | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, stopped in detailed routing to free memory (an earlier run was ended by the memory limit there) | `make -f syn/pnr.mk pnr-one` |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
@@ -597,5 +597,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` has no unit that passes on the present constraints yet. `wf_fab_egress` and `wf_evict` missed hold at BC by up to 2.1 and 3.8 ps on outputs to other units after one pass of the hold repair after routing, and their detailed routing is running again with the repeated repair. `wf_regs` is in its first detailed routing and `wf_io_order` awaits a run (see Place and route). On the earlier constraints the data buffer passed clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs, and the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory. The snoop engine at the small size was stopped in detailed routing to free memory, and the other units taken at the small size have not been laid out.
+- `make pnr` has no unit that passes on the present constraints yet. `wf_fab_egress` and `wf_evict` missed hold at BC by up to 2.1 and 3.8 ps on outputs to other units after one pass of the hold repair after routing, and their second runs with the repeated repair had not finished when this tree was committed. `wf_regs` was still in its first detailed routing and `wf_io_order` had no finished run (see Place and route). On the earlier constraints the data buffer passed clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs, and the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory. The snoop engine at the small size was stopped in detailed routing to free memory, and the other units taken at the small size have not been laid out.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
