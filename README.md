@@ -542,7 +542,8 @@ the CI runs. The units marked not run have not been through layout. A 32-entry t
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
 
-Before placement the three units meet 2.5 ns on these constraints
+Before placement these units meet 2.5 ns on these constraints, `wf_io_order` and `wf_fab_ingress`
+with this tree's RTL
 (`make -f syn/synth.mk synth-one SYNTH_TOP=<unit> SYNTH_VARIANT=sf`):
 
 | Unit | Cells | Worst setup slack WC | Worst setup slack BC | Endpoints below zero WC |
@@ -550,6 +551,8 @@ Before placement the three units meet 2.5 ns on these constraints
 | `wf_fab_egress` | 6,844 | +739.3 ps | +845.5 ps | 0 |
 | `wf_evict` | 9,478 | +478.0 ps | +731.3 ps | 0 |
 | `wf_regs` | 21,632 | +992.0 ps | +1,359.4 ps | 0 |
+| `wf_io_order` | 6,738 | +429.6 ps | +704.2 ps | 0 |
+| `wf_fab_ingress` | 42,403 | +413.6 ps | +690.6 ps | 0 |
 
 The history of `wf_fab_egress` on earlier constraints, each from `make pnr PNR_UNITS=wf_fab_egress`:
 
