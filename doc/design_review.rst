@@ -456,5 +456,5 @@ and the grant made from it serves only that agent's writes.
        on the granted queue and on two frees in one cycle, and the reserve rule silent on owed
        entries; the interface document now states all three.
      - ``target_thrash_retry`` and ``target_thrash_retry__md`` (MD misses the 95% target, see
-       the known issues), ``target_thrash_rate``, ``fabric`` (``retry_turns``), ``make formal``
-       (``wf_ing_req``, ``wf_trk_pool``)
+       the known issues), ``target_thrash_rate``, ``fabric`` (``retry_turns``,
+       ``admit_grant_turns``), ``make formal`` (``wf_ing_req``, ``wf_trk_pool``)

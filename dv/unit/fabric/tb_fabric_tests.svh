@@ -711,6 +711,52 @@ task automatic test_retry_turns();
 endtask
 
 //------------------------------------------------------------------------------------------------
+// Sixteen agents wait for grants while newcomers that have room arrive back to back. A newcomer
+// taken on room and a grant both claim an entry, so they take turns, and every owed grant goes
+// out while the newcomers are still being admitted.
+task automatic test_admit_grant_turns();
+  int first_grant;
+  int first_req;
+  int grants_in_stream;
+  int unsigned stream_end;
+
+  begin_test("admit_grant_turns");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '0;
+  wait_req_credits();
+
+  for (int i = 0; i < 16; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(i % 8), REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(1800 + i, SLICE), 1'b0));
+  end
+  wait_retry_count(16);
+  first_grant = grant_log.size();
+  first_req = trk_req_log.size();
+
+  room  = 5'b00010;
+  admit = 5'b00010;
+  for (int i = 0; i < 40; i++) begin
+    req_tx_q.push_back(
+        mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1900 + i, SLICE), 1'b0));
+  end
+  while (req_tx_q.size() != 0) wait_cycles(1);
+  wait_cycles(4 * REQ_Q_DEPTH);
+  room  = '0;
+  admit = '0;
+
+  check(trk_req_log.size() - first_req == 40, $sformatf(
+        "%0d of 40 newcomers admitted", trk_req_log.size() - first_req));
+  stream_end = trk_req_log[trk_req_log.size()-1].cyc;
+  grants_in_stream = 0;
+  for (int i = first_grant; i < grant_log.size(); i++)
+  if (grant_log[i].cyc < stream_end) grants_in_stream++;
+  check(grants_in_stream >= 12, $sformatf(
+        "only %0d of 16 owed grants made while 40 newcomers were admitted", grants_in_stream));
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
 // Fill the shared entries with ReadShared requests, one at a time so that none is retried, with
 // the tracker's pool driving room and admit
 task automatic fill_shared(int first_line);

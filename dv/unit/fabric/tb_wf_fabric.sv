@@ -1003,6 +1003,7 @@ module tb_wf_fabric;
     test_request_errors_same_cycle();
     test_grant_cancel();
     test_retry_turns();
+    test_admit_grant_turns();
     test_admit_beside_retried();
     test_io_read_class();
     test_inbound_rsp();

@@ -193,18 +193,17 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 ### CI time
 
-`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. On this tree the
-eight-core run (`HOME=$(mktemp -d) CI=true taskset -c 0-7 bash .ci/run` on a clean clone)
-passed in 2,034 s (33.9 minutes), over the 30-minute limit. For its first 27 minutes it shared
-the machine with a two-core run, and layout and test builds ran beside it throughout. The last
-check to finish was the MD cover task of the memory interface's read-ordering proof, which takes
-338 s alone. The run passed 308 top-level tests with 2 known misses, every unit testbench,
-coverage (lines 94.9%, branches 99.0%, 385 of 385 cover bins not excluded), 31 of 31 mutants
-and every formal task. The two-core run (`taskset -c 6,7`) was started on the tree before the
-last change to that proof's reference, failed that proof's MD tasks, and was stopped after 67
-minutes, so the two-core limit has not been measured on this tree. The last measured figures,
-on an earlier tree with 300 top-level tests and without that proof, are 947 s on eight cores and
-2,642 s on two.
+`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. The last eight-core run
+(`HOME=$(mktemp -d) CI=true bash .ci/run` on a clean clone) was made on this tree less the fabric
+test `admit_grant_turns`, while four unit layouts and a unit synthesis shared the machine, and
+took 2,612 s (43.5 minutes). It passed 326 top-level tests with 3 known misses, every unit
+testbench, the reference model's self-test, coverage (lines 94.4%, branches 99.0%, 385 of 385
+cover bins not excluded), 30 of 31 mutants and every formal task but one. The MD cover task of
+the memory interface's read-ordering proof, which takes 338 s alone, reached its 1,800 s
+time-out, and mutant M31 survived. `admit_grant_turns` was then added, passes and kills M31
+(`dv/mutants/run.sh fabric`: 6 of 6 killed), but `.ci/run` was not run again. The two-core
+time has not been measured on this tree. The last measured figures, on an earlier tree with 300
+top-level tests and without the read-ordering proof, are 947 s on eight cores and 2,642 s on two.
 
 ## Repository
 
@@ -593,7 +592,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - In MD a lookup whose line is holders-unknown and that takes no way (an IO_READ, a stale Victim or a losing Upgrade) does not wait for its metadata, so after the broadcast it writes no I to memory, yet its commit clears the line from the holders-unknown table. Memory can then keep a stale owner, and a later read forwards to an agent that holds nothing and hangs. A directed simulation showed it after a dirty Victim's data write failed twice. No test of the suite covers it yet.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `.ci/run` took 33.9 minutes on eight cores on this tree, over its 30-minute limit, on a machine shared with a two-core run and layout and test builds, and its two-core time has not been measured on this tree (see CI time).
+- `.ci/run` took 43.5 minutes on eight cores on a tree one test short of this one, over its 30-minute limit, on a machine shared with four layouts and a synthesis run. That run passed every test, coverage and every proof task but the MD cover task of the memory interface's read-ordering proof, which reached its 1,800 s time-out under that load, and mutant M31 survived. The fabric test `admit_grant_turns` was added for M31 and kills it, but `.ci/run` was not run again, and its two-core time has not been measured on this tree (see CI time).
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
