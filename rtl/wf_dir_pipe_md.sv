@@ -217,6 +217,8 @@ module wf_dir_pipe_md
   logic                            drop_d2;
   logic                            install_d2;
   logic                            own_wb_d2;
+  logic                            unknown_wb_d2;
+  logic                            record_d2;
   logic                            wb_push_d2;
   logic                            take_wb_d2;
   logic                            write_d2;
@@ -258,6 +260,7 @@ module wf_dir_pipe_md
   dir_lookup_t                     lookup_d3;
   logic                            commit_d3;
   logic                            meta_commit_d3;
+  logic                            record_d3;
 
   // Busy table, park table and writeback queue
   logic                            cmpl_hit;
@@ -628,10 +631,23 @@ module wf_dir_pipe_md
   // write wait for its B, holding a write-queue entry about 100 cycles.
   assign drop_d2 = took_way_d2 && (res_d2.next_state == DIR_I);
   assign install_d2 = took_way_d2 && !(drop_d2 && !hit_d2);
-  assign own_wb_d2 = drop_d2 && (prev_d2.state != DIR_I) && !res_d2.mem_write;
+  assign own_wb_d2 = (drop_d2 && (prev_d2.state != DIR_I) && !res_d2.mem_write) || unknown_wb_d2;
   assign evict_d2 = install_d2 && !hit_d2 && way_valid_d2[victim_way_d2] && victim_entry_d2.dirty;
   assign wb_push_d2 = evict_d2 || own_wb_d2;
   assign take_wb_d2 = took_way_d2 && wb_hit_d2;
+
+  // A broadcast that leaves its line in I without a data write sends I to memory even when it
+  // takes no way (an IO_READ, a stale Victim, a losing Upgrade) and found I, because memory can
+  // still hold the holders it has just invalidated. A degraded set is left out, as all its misses
+  // broadcast until reset.
+  assign unknown_wb_d2 = res_d2.holders_unknown && !degraded_d2 && !park_d2
+      && (res_d2.next_state == DIR_I) && !res_d2.mem_write;
+
+  // A commit clears its line from the holders-unknown table only when it leaves the line's state
+  // where later lookups find it. A lookup that took a failing writeback's state just before its
+  // B can otherwise commit after the line entered the table and take it out again.
+  assign record_d2 = state_hit_d2 || (install_d2 && !drop_d2) || own_wb_d2 || res_d2.mem_write
+      || (res_d2.holders_unknown && degraded_d2);
 
   // An entry is dirty when its state may differ from memory
   assign changed_d2 = (res_d2.next_state != prev_d2.state) || (res_d2.next_vec != prev_d2.vec);
@@ -722,6 +738,7 @@ module wf_dir_pipe_md
       '{state: victim_entry_d2.state, vec: victim_entry_d2.vec};
       take_wb_d3 <= take_wb_d2;
       take_idx_d3 <= wb_idx_d2;
+      record_d3 <= record_d2;
     end
   end
 
@@ -838,7 +855,7 @@ module wf_dir_pipe_md
       .look_unknown       (unknown_d1),
       .take_valid         (valid_d3 && take_wb_d3),
       .take_idx           (take_idx_d3),
-      .clear_valid        (commit_d3),
+      .clear_valid        (commit_d3 && record_d3),
       .clear_line         (res_d3.line_addr),
       .wb_mem_wr_valid    (wb_mem_wr_valid),
       .wb_mem_wr          (wb_mem_wr),

@@ -35,12 +35,16 @@ module wf_dir_pipe_md_chk
     input logic        meta_pend_valid,
     input logic        meta_replay_valid,
     input logic        meta_replay_held,
+    input logic        valid_d2,
+    input logic        degraded_d2,
     input logic        valid_d3,
     input logic        wait_d3,
     input logic        prov_d3,
     input logic        park_d3,
     input logic        evict_d3,
     input logic        took_way_d3,
+    input line_addr_t  evict_line_d3,
+    input md_meta_t    evict_meta_d3,
     input dir_result_t res_d3,
     input logic        dir_trk_rd_valid,
     input trk_id_t     dir_trk_rd_id,
@@ -54,7 +58,8 @@ module wf_dir_pipe_md_chk
     input logic [  TRK_ENTRIES-1:0] meta_wait,
     input logic [  TRK_ENTRIES-1:0] meta_asked,
     input logic [MD_WB_ENTRIES-1:0] wb_valid,
-    input logic [MD_WB_ENTRIES-1:0] wb_match
+    input logic [MD_WB_ENTRIES-1:0] wb_match,
+    input logic [MD_HU_ENTRIES-1:0] hu_clear
 );
 
   // Lookups taken from the tracker and not yet committed, and provisional results not yet
@@ -183,6 +188,30 @@ module wf_dir_pipe_md_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_mem_rd_valid |-> !meta_asked[dir_mem_rd.trk_id]);
 
+  // A broadcast outside a degraded set that leaves its line in I without a data write sends I for
+  // the line as it commits, and a line leaves the holders-unknown table only with a commit that
+  // leaves its state in the directory cache, the writeback queue or a data write
+  logic degraded_d3;
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      degraded_d3 <= degraded_d2;
+    end
+  end
+
+  a_unknown_writes_i :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_res_valid && dir_res.holders_unknown && !degraded_d3 && (dir_res.next_state == DIR_I)
+      && !dir_res.mem_write |-> evict_d3 && (evict_line_d3 == dir_res.line_addr)
+      && (evict_meta_d3.state == DIR_I) && (evict_meta_d3.vec == '0));
+
+  a_unknown_clear_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hu_clear != '0 |-> dir_res_valid && (dir_res.hit
+      || (took_way_d3 && (dir_res.next_state != DIR_I))
+      || (evict_d3 && (evict_line_d3 == dir_res.line_addr)) || dir_res.mem_write
+      || (dir_res.holders_unknown && degraded_d3)));
+
   // Writebacks always find room in the queue and in the memory interface
   a_wb_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) wb_mem_wr_valid |-> mem_wb_wr_ready);
@@ -225,12 +254,16 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .meta_pend_valid   (u_meta.pend_valid_q),
     .meta_replay_valid (meta_replay_valid),
     .meta_replay_held  (u_meta.replay_valid_q),
+    .valid_d2          (valid_d2),
+    .degraded_d2       (degraded_d2),
     .valid_d3          (valid_d3),
     .wait_d3           (wait_d3),
     .prov_d3           (prov_d3),
     .park_d3           (park_d3),
     .evict_d3          (evict_d3),
     .took_way_d3       (took_way_d3),
+    .evict_line_d3     (evict_line_d3),
+    .evict_meta_d3     (evict_meta_d3),
     .res_d3            (res_d3),
     .dir_trk_rd_valid  (dir_trk_rd_valid),
     .dir_trk_rd_id     (dir_trk_rd_id),
@@ -243,5 +276,6 @@ bind wf_dir_pipe_md wf_dir_pipe_md_chk u_wf_dir_pipe_md_chk (
     .meta_wait         (u_meta.wait_q),
     .meta_asked        (u_meta.asked_q),
     .wb_valid          (u_wb.valid_q),
-    .wb_match          (u_wb.match)
+    .wb_match          (u_wb.match),
+    .hu_clear          (u_wb.hu_clear)
 );

@@ -323,6 +323,7 @@ module tb_wf_md;
   int unsigned ar_meta_count[line_addr_t];
   int unsigned aw_meta_count[line_addr_t];
   int unsigned rresp_err_left[line_addr_t];
+  logic [23:0] rresp_err_ruser[line_addr_t];
   int unsigned bresp_err_left[line_addr_t];
   int unsigned read_latency = 20;
   int unsigned write_latency = 20;
@@ -410,7 +411,8 @@ module tb_wf_md;
         rid    <= rd_jobs[0].id;
         rresp  <= err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         rlast  <= (r_beat + 1 == rd_jobs[0].beats);
-        ruser  <= {1'b0, mem_meta_of(line)};
+        ruser  <= {1'b0, (err && rresp_err_ruser.exists(line)) ? rresp_err_ruser[line] :
+            mem_meta_of(line)};
       end else begin
         rvalid <= 1'b0;
       end
@@ -447,6 +449,9 @@ module tb_wf_md;
 
   ref_t ref_dir[line_addr_t];
   bit expect_unknown[line_addr_t];
+  // Lines whose next commit may go either way, because it races with the line's entry into the
+  // holders-unknown table
+  bit unknown_either[line_addr_t];
 
   function automatic ref_t ref_of(line_addr_t line);
     return ref_dir.exists(line) ? ref_dir[line] : '{state: DIR_I, vec: '0};
@@ -466,7 +471,24 @@ module tb_wf_md;
       if (e.next_vec == '0) e.next_state = DIR_I;
       return e;
     end
+    // I/O reads and Upgrades with unknown holders leave the line in I
+    if (unknown && (op inside {REQ_IO_READ, REQ_UPGRADE})) begin
+      e.next_state = DIR_I;
+      e.next_vec   = '0;
+      return e;
+    end
     if (unknown) return e;
+    // An Upgrade succeeds only for a listed sharer
+    if (op == REQ_UPGRADE) begin
+      e.next_state = prev.state;
+      e.next_vec   = prev.vec;
+      if ((prev.state == DIR_S) && ((prev.vec & me) != '0)) begin
+        e.next_state = DIR_E;
+        e.next_vec   = me;
+        e.inv_vec    = prev.vec & ~me;
+      end
+      return e;
+    end
     // I/O reads leave the state alone and forward once to an owner
     if (op == REQ_IO_READ) begin
       e.next_state = prev.state;
@@ -586,6 +608,10 @@ module tb_wf_md;
     bit      unknown;
     prev = ref_of(r.line_addr);
     unknown = expect_unknown.exists(r.line_addr) && expect_unknown[r.line_addr];
+    if (unknown_either.exists(r.line_addr) && unknown_either[r.line_addr]) begin
+      unknown = r.holders_unknown;
+      unknown_either[r.line_addr] = 0;
+    end
     e = ref_decide(r.opcode, r.req_agent, prev, unknown);
     check(r.holders_unknown == e.unknown, $sformatf(
           "line %h holders unknown %0d", r.line_addr, e.unknown));
@@ -925,9 +951,11 @@ module tb_wf_md;
     ar_meta_count.delete();
     aw_meta_count.delete();
     rresp_err_left.delete();
+    rresp_err_ruser.delete();
     bresp_err_left.delete();
     ref_dir.delete();
     expect_unknown.delete();
+    unknown_either.delete();
     lk_q.delete();
     rd_q.delete();
     wr_q.delete();
@@ -2257,6 +2285,225 @@ module tb_wf_md;
     quiesce();
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Broadcasts that take no way
+  // ---------------------------------------------------------------------------------------------
+
+  // A requester that holds nothing: agent 3, or the first I/O agent for an I/O read
+  task automatic issue_no_way(input req_opcode_e op, input line_addr_t line, output trk_id_t id);
+    if (op == REQ_IO_READ) issue(op, IO_AGENT_BASE, line, 1'b1, id);
+    else issue(op, 3, line, 1'b0, id);
+  endtask
+
+  // Memory holds E(5) for the line, and its holders become unknown through the holders-unknown
+  // table (source 0: agent 5's dirty Victim wrote I, and the write and its retry failed), an
+  // uncorrectable word that would read I (1), or a read error whose RUSER reads I (2)
+  task automatic make_unknown(input int unsigned source, input line_addr_t line);
+    trk_id_t id;
+    bit ok;
+    mem_meta[line] = meta_code(DIR_E, 16'h0020);
+    ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+    case (source)
+      0: begin
+        issue(REQ_VICTIM_DIRTY, 5, line, 1'b0, id);
+        wait_result(id, 2000, ok);
+        check(ok && results[id].mem_write && results[id].next_state == DIR_I, $sformatf(
+              "line %h: the owner's dirty Victim writes the line and leaves it in I", line));
+        bresp_err_left[line] = 2;
+        wr_q.push_back('{trk_id: id, line_addr: line, be: '1, meta_valid: 1'b0, meta_only: 1'b0,
+                       meta: '0});
+        while (wr_q.size() != 0 || u_mem.u_pwt.pend_cnt_q != 0) @(negedge clk);
+        quiesce();
+        check(meta_err_count == 1 && mem_meta_of(line) == meta_code(DIR_E, 16'h0020), $sformatf(
+              "line %h: the Victim's write failed twice and memory kept E(5)", line));
+      end
+      1: mem_meta[line] = meta_code(DIR_E, 16'h0020) ^ 24'h020020;
+      default: begin
+        rresp_err_left[line]  = 1;
+        rresp_err_ruser[line] = meta_code(DIR_I, '0);
+      end
+    endcase
+    expect_unknown[line] = 1;
+  endtask
+
+  // The broadcast leaves the line in I, so it writes I, and the next miss decides from that I
+  // instead of finding agent 5 or the bad word again
+  task automatic unknown_no_way_round(input req_opcode_e op, input int unsigned source);
+    line_addr_t  line;
+    trk_id_t     id;
+    bit          ok;
+    int unsigned writes;
+    dir_result_t res;
+    reset_all();
+    line = line_in_set(52 + source, 0);
+    make_unknown(source, line);
+    writes = count_of(aw_meta_count, line);
+
+    issue_no_way(op, line, id);
+    wait_result(id, 2000, ok);
+    check(ok && results[id].holders_unknown && results[id].invwb_vec == '1
+          && results[id].next_state == DIR_I, $sformatf(
+          "%s, source %0d: the request broadcasts and leaves the line in I", op.name(), source));
+    quiesce();
+    check(count_of(aw_meta_count, line) == writes + 1 && mem_meta_of(line) == meta_code(DIR_I, '0),
+          $sformatf("%s, source %0d: one metadata-only write of I, saw %0d", op.name(), source,
+                    count_of(aw_meta_count, line) - writes));
+    check(wb_meta_mismatch == 0, $sformatf("%s, source %0d: written-back words match", op.name(),
+                                           source));
+
+    lookup(REQ_READ_SHARED, 9, line, 1'b1, res);
+    check(!res.holders_unknown && res.prev_state == DIR_I && !res.fwd, $sformatf(
+          "%s, source %0d: the next miss decides from I", op.name(), source));
+    quiesce();
+  endtask
+
+  task automatic test_unknown_no_way();
+    req_opcode_e ops[3] = '{REQ_IO_READ, REQ_VICTIM_CLEAN, REQ_UPGRADE};
+    for (int unsigned source = 0; source < 3; source++) begin
+      foreach (ops[k]) unknown_no_way_round(ops[k], source);
+    end
+  endtask
+
+  // After the overflow every miss broadcasts, and one that takes no way still writes I
+  task automatic test_unknown_no_way_overflow();
+    req_opcode_e ops[3] = '{REQ_IO_READ, REQ_VICTIM_CLEAN, REQ_UPGRADE};
+    dir_result_t res;
+    line_addr_t  line;
+    trk_id_t     id;
+    bit          ok;
+    reset_all();
+    fill_set(13, 0);
+    for (int n = 0; n < 32; n++) bresp_err_left[line_in_set(13, n)] = 2;
+    for (int n = 8; n < 17; n++) begin
+      lookup(REQ_READ_SHARED, n % 16, line_in_set(13, n), 1'b1, res);
+      quiesce();
+    end
+    check(meta_err_count == 10, $sformatf("the table overflowed, %0d errors", meta_err_count));
+
+    foreach (ops[k]) begin
+      line = line_in_set(56 + k, 0);
+      mem_meta[line] = meta_code(DIR_E, 16'h0020);
+      ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+      expect_unknown[line] = 1;
+      issue_no_way(ops[k], line, id);
+      wait_result(id, 2000, ok);
+      check(ok && results[id].holders_unknown && results[id].next_state == DIR_I, $sformatf(
+            "%s after the overflow: the request broadcasts and leaves the line in I",
+            ops[k].name()));
+      quiesce();
+      check(count_of(aw_meta_count, line) == 1 && mem_meta_of(line) == meta_code(DIR_I, '0),
+            $sformatf("%s after the overflow: one metadata-only write of I, saw %0d",
+                      ops[k].name(), count_of(aw_meta_count, line)));
+    end
+  endtask
+
+  // A degraded set broadcasts on every miss until reset, so its broadcasts write no I
+  task automatic test_unknown_no_way_degraded();
+    req_opcode_e ops[3] = '{REQ_IO_READ, REQ_VICTIM_CLEAN, REQ_UPGRADE};
+    dir_result_t res;
+    line_addr_t  line;
+    trk_id_t     id;
+    bit          ok;
+    reset_all();
+
+    // The install's row drains with a double-bit error in its way
+    cfg.inject_ue = 1'b1;
+    @(negedge clk);
+    cfg.inject_ue = 1'b0;
+    lookup(REQ_READ_SHARED, 6, line_in_set(58, 0), 1'b1, res);
+    quiesce();
+
+    foreach (ops[k]) begin
+      line = line_in_set(58, k + 1);
+      mem_meta[line] = meta_code(DIR_E, 16'h0020);
+      ref_dir[line] = '{state: DIR_E, vec: 16'h0020};
+      expect_unknown[line] = 1;
+      issue_no_way(ops[k], line, id);
+      wait_result(id, 2000, ok);
+      check(ok && results[id].holders_unknown && results[id].next_state == DIR_I, $sformatf(
+            "%s in a degraded set: the request broadcasts and leaves the line in I",
+            ops[k].name()));
+      quiesce();
+      check(count_of(aw_meta_count, line) == 0 && mem_meta_of(line) == meta_code(DIR_E, 16'h0020),
+            $sformatf("%s in a degraded set: no write of I, saw %0d", ops[k].name(),
+                      count_of(aw_meta_count, line)));
+      expect_unknown[line] = 1;
+      lookup(REQ_READ_SHARED, 9, line, 1'b1, res);
+      check(res.holders_unknown, $sformatf("%s in a degraded set: the next miss broadcasts too",
+                                           ops[k].name()));
+      quiesce();
+    end
+  endtask
+
+  // An I/O read that takes a victim's state from the writeback queue just before the victim's
+  // write fails for the second time commits after the line entered the holders-unknown table. It
+  // records nothing, so the line must stay in the table and the next miss broadcast. A round
+  // with no read finds the victim and the cycle of its failure, measured from the eviction.
+  task automatic unknown_race_round(input int delay, inout line_addr_t victim,
+                                    output longint fail_at, output bit raced);
+    trk_id_t         evict_id;
+    trk_id_t         read_id;
+    dir_result_t     read_res;
+    dir_result_t     res;
+    longint unsigned start;
+    longint unsigned read_at;
+    bit              ok;
+    reset_all();
+    fill_set(16, 0);
+    for (int n = 0; n < 9; n++) bresp_err_left[line_in_set(16, n)] = 2;
+    start = cycle;
+    issue(REQ_READ_SHARED, 9, line_in_set(16, 8), 1'b1, evict_id);
+    read_at = 0;
+    ok = 0;
+    if (delay >= 0) begin
+      repeat (delay) @(negedge clk);
+      unknown_either[victim] = 1;
+      issue(REQ_IO_READ, IO_AGENT_BASE, victim, 1'b1, read_id);
+      wait_result(read_id, 2000, ok);
+      check(ok, $sformatf("delay %0d: the I/O read commits", delay));
+      read_res = results[read_id];
+      read_at  = res_cycle[read_id];
+    end
+    quiesce();
+    if (delay < 0) begin
+      foreach (aw_meta_count[line]) victim = line;
+    end
+    fail_at = -1;
+    foreach (meta_err_lines[i]) begin
+      if (meta_err_lines[i] == victim) fail_at = longint'(meta_err_cycles[i] - start);
+    end
+    raced = 0;
+    if (ok) begin
+      raced = !read_res.holders_unknown && (read_res.prev_state == DIR_E) && (fail_at >= 0)
+          && (read_at >= start + longint'(fail_at));
+      if (!read_res.holders_unknown) expect_unknown[victim] = 1;
+      lookup(REQ_READ_SHARED, 10, victim, 1'b1, res);
+      check(res.holders_unknown == !read_res.holders_unknown, $sformatf(
+            "delay %0d: the miss after the I/O read broadcasts only when the read did not",
+            delay));
+      quiesce();
+    end
+  endtask
+
+  task automatic test_unknown_clear_race();
+    line_addr_t victim;
+    longint     fail_at;
+    longint     unused_at;
+    bit         raced;
+    int         rounds_raced;
+    victim = '0;
+    unknown_race_round(-1, victim, fail_at, raced);
+    check(fail_at > 12, $sformatf("the victim's second failure came %0d cycles after the eviction",
+                                  fail_at));
+    rounds_raced = 0;
+    for (longint delay = fail_at - 12; delay <= fail_at + 2; delay++) begin
+      if (delay < 0) continue;
+      unknown_race_round(int'(delay), victim, unused_at, raced);
+      rounds_raced += int'(raced);
+    end
+    check(rounds_raced > 0, "no I/O read took the victim's state and committed after its failure");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     test_init();
@@ -2291,6 +2538,10 @@ module tb_wf_md;
     test_prov_bad_word();
     test_prov_victim_and_busy();
     test_prov_reissue();
+    test_unknown_no_way();
+    test_unknown_no_way_overflow();
+    test_unknown_no_way_degraded();
+    test_unknown_clear_race();
     $display("md: %0d passed, %0d failed", passed, failed);
     $finish;
   end
