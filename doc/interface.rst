@@ -1131,7 +1131,10 @@ Seen at the AXI port, the MD slice behaves as follows. Every rule applies to one
      - None
    * - Transaction that leaves the line in I without writing it (VictimClean from the owner,
        the Victim of the last sharer), when memory does not already hold I
-     - One metadata-only write of I, as for a dirty victim entry
+     - One metadata-only write of I, as for a dirty victim entry. In the broadcast flow the slice
+       writes I even when it takes no way (an IO_READ, a stale Victim, a losing Upgrade) and
+       its metadata read I, except in a degraded set, whose misses all broadcast until reset.
+       Reads of the line wait for the write's B
    * - Transaction that leaves the line in I and writes it (VictimDirty from the owner, an
        atomic, an I/O write)
      - Only its data write, with I on AWUSER
@@ -1923,9 +1926,10 @@ cached. An Upgrade or Victim in this flow is answered as on an invalid line (UPG
 VIC_ACK without a pull) after all 16 answers and after any dirty answer is held by the memory
 interface. In MD the same flow serves a state-supplying read with a read error or uncorrectable
 metadata, and a lookup of a line in the holders-unknown table. That table holds 8 lines whose
-metadata write failed twice. A line leaves it at its next lookup. If a ninth line must be
-entered, the table's sticky overflow flag is set (logged as ERR_META) and from then on, until
-reset, every directory-cache miss broadcasts.
+metadata write failed twice. A line leaves it with the commit of its next broadcast
+(*Coherence protocol*, section "Uncorrectable errors"). If a ninth line must be entered, the
+table's sticky overflow flag is set (logged as ERR_META) and from then on, until reset, every
+directory-cache miss broadcasts.
 
 When requests meet
 ------------------

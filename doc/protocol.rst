@@ -756,8 +756,7 @@ A miss treats its line's holders as unknown (see `Uncorrectable errors`_)
 when its state-supplying read had an RRESP error or uncorrectable metadata,
 when its line is in the holders-unknown table, or while the table's
 overflow flag is set. A single-bit metadata error is corrected and logged
-as a corrected error. A line leaves the holders-unknown table when a lookup
-of it commits.
+as a corrected error.
 
 I/O writes
 ----------
@@ -893,12 +892,29 @@ write). A data write's data has left its slot by then, so the second send
 is a metadata-only write of the same word. Reads and later writes of the
 line stay held until the retry's B. If the retry fails too, the line enters
 a holders-unknown table of 8 entries outside the writeback queue, compared
-by every lookup in D1. The entry is removed when a lookup of the line
-passes D3. If the table is full, a sticky overflow flag is set instead, and
-from then until reset every directory-cache miss treats its holders as
-unknown. Both events are logged. Any other MD data write is not sent again,
-because the directory cache still holds the line's entry dirty and writes
-it back when the entry is evicted.
+by every lookup in D1. If the table is full, a sticky overflow flag is set
+instead, and from then until reset every directory-cache miss treats its
+holders as unknown. Both events are logged. Any other MD data write is not
+sent again, because the directory cache still holds the line's entry dirty
+and writes it back when the entry is evicted.
+
+Memory may still name the holders that an MD broadcast has just
+invalidated, whatever made them unknown. So a broadcast that leaves its
+line in I without a data write sends a metadata-only write of I through the
+writeback queue at its D3, even when it takes no way (an IO_READ, a stale
+Victim, a losing Upgrade) and its metadata read I. Later lookups take I
+from the writeback queue, and reads of the line wait for the write's B as
+for any other pending write. A degraded set writes no I, because all its
+misses broadcast until reset.
+
+A line leaves the holders-unknown table at the D3 of a commit that leaves
+the line's state where later lookups find it, which is the directory cache,
+the writeback queue (the write of I above, issued in that cycle) or the
+transaction's own data write. A broadcast in a degraded set removes it too.
+Any other commit leaves the entry in place. Such a commit can be a lookup
+that took its state from a writeback just before that write failed for the
+second time, and that commits after the line has entered the table. If a
+write of I fails twice, its line enters the table again.
 
 For example, agent 1 holds A in M, and A's entry has been written back as
 E(1). Agent 1's VICTIM_DIRTY misses in the directory cache, the home pulls
@@ -907,6 +923,10 @@ E(1). The home sends a one-beat write of I for A, and agent 2's READ_SHARED
 of A, which arrives meanwhile, waits for that write's B, reads I and is
 granted E from memory. Had the write not been sent again, agent 2 would
 have found E(1) and been forwarded to agent 1, which no longer holds A.
+Had the retry failed too, A would be in the table with E(1) still in
+memory. An IO_READ of A would then broadcast, read memory after the 16
+answers and send a write of I for A as it commits, so agent 2's READ_SHARED
+would wait for that write's B and find I.
 
 Worked examples
 ---------------
