@@ -254,12 +254,13 @@ from random values.
        and no COMP_DATA leaves before its read's last R beat
    * - MD write errors
      - ``md_meta_write_error``, ``md_bresp_victim``, ``md_bresp_atomic``,
-       ``md_bresp_io_write`` (MD only)
+       ``md_bresp_io_write``, ``md_hu_io_read``, ``md_hu_victim``, ``md_hu_upgrade`` (MD only)
      - A metadata writeback, and the data write of a dirty Victim, an atomic or an I/O write,
        that fails once is sent again as one metadata-only beat, and memory then holds the
        reference model's state. One that fails twice is not sent a third time, its line is
        logged as ERR_META and its next miss broadcasts. The memory keeps the older metadata on
-       the failed data writes, and the line's next reader gets E with the last written data
+       the failed data writes, and the line's next reader gets E with the last written data.
+       A broadcast lookup that takes no way leaves memory holding I
 
 ``random_rw_mix`` sends reads (ReadShared, ReadUnique and I/O reads) and dirty Victims of six
 lines with no gap between requests, so that a read often arrives while a write of its line is
@@ -346,6 +347,17 @@ its bank) with its eight ways, because their SF lines fall into different MD set
 ``park_no_starve`` and ``ras_evict_count`` take an MD set and its eight ways in the MD build, and
 ``ras_evict_count`` then checks that EVT_COUNT(EVICT) counts the misses that replace a dirty
 directory-cache entry and not the write of a line that a Victim leaves in I.
+
+The ``md_hu_*`` tests look up a line of the holders-unknown table with a request that takes no
+way, while memory still holds E(1) from before the failed writes and agent 1 no longer holds the
+line. In ``md_hu_io_read`` the line gets there as in ``md_bresp_victim`` (agent 1's dirty Victim
+and its retry fail) and agent 16 reads it. A Victim or an Upgrade needs a holder, so in
+``md_hu_victim`` and ``md_hu_upgrade`` agents 3 and 4 share agent 1's clean copy and the shared
+entry's writeback fails twice instead. Agent 4's VICTIM_CLEAN is then made stale by its own
+broadcast, and agent 3's Upgrade loses to it. The test holds agent 3's reissued ReadUnique in the
+fabric for 4,000 cycles. Each test checks the broadcast, then that memory holds I, then that agent
+2's ReadShared is granted E from memory with the last written data and no forward to agent 1, and
+that memory holds E(2) once agent 2's entry is written back.
 
 ``md_inject_meta`` arms INJECT.META on an idle slice and checks each case of the injection (a
 miss, a hit that uses its read, a hit that drops it, an Upgrade's metadata-only read) against the

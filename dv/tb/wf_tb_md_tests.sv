@@ -27,6 +27,8 @@ module wf_tb_md_tests
   int aw_meta[line_addr_t];
   int aw_data[line_addr_t];
   int invwb_lines[line_addr_t];
+  // forwards by line and target
+  int fwd_lines[line_addr_t][int];
   longint aw_meta_total;
   longint ar_total;
   line_addr_t last_meta_line;
@@ -153,6 +155,15 @@ module wf_tb_md_tests
           invwb_lines[tb_top.home_fab_snp.line_addr] = 0;
         invwb_lines[tb_top.home_fab_snp.line_addr]++;
       end
+      if (tb_top.home_fab_snp_valid &&
+          tb_top.home_fab_snp.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_FWD_ONCE}) begin
+        line_addr_t l;
+        int t;
+        l = tb_top.home_fab_snp.line_addr;
+        t = int'(tb_top.home_fab_snp.tgt);
+        if (!fwd_lines.exists(l) || !fwd_lines[l].exists(t)) fwd_lines[l][t] = 0;
+        fwd_lines[l][t]++;
+      end
       if (tb_top.home_fab_dat_valid) dat_out_cycles++;
     end
   end
@@ -251,6 +262,11 @@ module wf_tb_md_tests
 
   function automatic int invwb_of(line_addr_t l);
     return invwb_lines.exists(l) ? invwb_lines[l] : 0;
+  endfunction
+
+  function automatic int forwards_to(line_addr_t l, int agent);
+    if (!fwd_lines.exists(l) || !fwd_lines[l].exists(agent)) return 0;
+    return fwd_lines[l][agent];
   endfunction
 
   // Helpers
@@ -1142,6 +1158,184 @@ module wf_tb_md_tests
     end
   endtask
 
+  // A line in the holders-unknown table meets a lookup that takes no way (kind io_read, victim or
+  // upgrade). Memory still holds the older E(1) and agent 1 no longer holds the line. The lookup
+  // broadcasts and leaves the line in I, which memory must then hold, so that agent 2's
+  // ReadShared is granted E from memory and nothing is forwarded to agent 1. A Victim or an
+  // Upgrade needs a holder, so in those two cases agents 3 and 4 share the line and the table
+  // entry comes from the failed writeback of that shared entry rather than from agent 1's Victim.
+  task automatic t_hu_no_way(string kind, output string reason);
+    localparam int REISSUE_HOLD = 4000;
+    int idx;
+    int first;
+    int next_k;
+    int word;
+    int prior;
+    int fwd_before;
+    int data_before;
+    int meta_before;
+    int wr_err_before;
+    int meta_err_before;
+    int wr_err_after;
+    int meta_err_after;
+    int meta_err_end;
+    int reissue;
+    longint written_back;
+    bit shared;
+    string what;
+    line_addr_t l;
+    line_addr_t logged[$];
+    logic [META_W-1:0] old_meta;
+    dir_state_e state;
+    agent_vec_t vec;
+    reason = "";
+    next_k = 100;
+    shared = kind != "io_read";
+    what = $sformatf("holders-unknown line looked up by %s", kind);
+    l = make_md_line(450, 0);
+
+    // agent 1 owns the line, its entry is written back as E(1)
+    do_req(1, REQ_READ_UNIQUE, l, idx);
+    if (!shared) tb_top.u_tests.u_ext.store_word(1, l, 64'h0DD_BA11_5EED_0001, word);
+    evict_line(l, next_k);
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    old_meta = meta_encode(DIR_E, agent_vec_t'(1) << 1);
+    tb_check(meta_store.exists(l) && meta_store[l] == old_meta, $sformatf(
+             "%s: memory metadata of line %h is %h, expected E(1) %h", what, l,
+             meta_store.exists(l) ? meta_store[l] : '0, old_meta));
+
+    // agents 3 and 4 join agent 1's clean copy, which leaves memory at E(1)
+    if (shared) begin
+      do_req(3, REQ_READ_SHARED, l, idx);
+      expect_grant(idx, GS_S, 1, 0, {what, ": first sharer"});
+      do_req(4, REQ_READ_SHARED, l, idx);
+      expect_grant(idx, GS_S, HOME, 0, {what, ": second sharer"});
+    end
+
+    // the write that records the line and its retry both fail, and memory keeps E(1)
+    tb_top.u_mem.berr_lines[l] = 1;
+    tb_top.u_mem.berr_repeat[l] = 1;
+    tb_top.u_mem.berr_keep_meta[l] = 1;
+    data_before = data_writes(l);
+    meta_before = meta_writes(l);
+    err_count(ERR_AXI_WR, wr_err_before);
+    err_count(ERR_META, meta_err_before);
+    first = req_log.size();
+    if (shared) begin
+      evict_line(l, next_k);
+    end else begin
+      push_cmd(1, CMD_EVICT, l, tb_cycle);
+      wait_idle();
+      idx = last_rec(1, l, REQ_VICTIM_DIRTY, first);
+      tb_check(idx >= 0 && req_log[idx].done, $sformatf("%s: dirty Victim not answered", what));
+    end
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    wait_cycles(10);
+    tb_top.u_mem.berr_keep_meta.delete(l);
+    tb_check(data_writes(l) - data_before == (shared ? 0 : 1) &&
+             meta_writes(l) - meta_before == (shared ? 2 : 1), $sformatf(
+             "%s: %0d data writes and %0d metadata-only writes of line %h, expected %0d and %0d",
+             what, data_writes(l) - data_before, meta_writes(l) - meta_before, l,
+             shared ? 0 : 1, shared ? 2 : 1));
+    err_count(ERR_AXI_WR, wr_err_after);
+    err_count(ERR_META, meta_err_after);
+    tb_check(wr_err_after - wr_err_before == 2 && meta_err_after - meta_err_before == 1,
+             $sformatf("%s: %0d ERR_AXI_WR and %0d ERR_META logged, expected 2 and 1", what,
+                       wr_err_after - wr_err_before, meta_err_after - meta_err_before));
+    logged.push_back(l);
+    expect_logged(ERR_META, logged, what);
+    tb_check(meta_store[l] == old_meta, $sformatf(
+             "%s: memory metadata %h after the failed writes, expected the older %h", what,
+             meta_store[l], old_meta));
+
+    // the lookup that takes no way
+    prior = invwb_of(l);
+    fwd_before = forwards_to(l, 1);
+    data_before = data_writes(l);
+    first = req_log.size();
+    case (kind)
+      "io_read": begin
+        tb_top.u_tests.u_ext.io_req(IO_AGENT_BASE, REQ_IO_READ, l, '0, '0, '0, idx);
+        tb_check(idx >= 0 && req_log[idx].done, $sformatf("%s: IoRead not answered", what));
+      end
+      "victim": begin
+        push_cmd(4, CMD_EVICT, l, tb_cycle);
+        idx = -1;
+        while (idx < 0 || !req_log[idx].done) begin
+          @(posedge clk);
+          idx = last_rec(4, l, REQ_VICTIM_CLEAN, first);
+        end
+      end
+      default: begin
+        // the ReadUnique that follows UPG_FAIL is held in the fabric until agent 2 is done
+        push_req(3, REQ_UPGRADE, l, tb_cycle);
+        idx = -1;
+        while (idx < 0 || agent_to_fab_q[3].size() != 0) begin
+          @(posedge clk);
+          idx = last_rec(3, l, REQ_UPGRADE, first);
+        end
+        fab_hold_next[3][CH_REQ] = REISSUE_HOLD;
+        while (!req_log[idx].done) @(posedge clk);
+        expect_grant(idx, GS_I, HOME, 0, {what, ": losing Upgrade"});
+      end
+    endcase
+    expect_broadcast(l, prior, what);
+    for (int a = 1; a <= 4; a++)
+      tb_check(copy_of(a, l) == GS_I, $sformatf(
+               "%s: agent %0d still holds line %h %s", what, a, l, copy_of(a, l).name()));
+    wait_cycles(10);
+    tb_top.wait_axi_quiet();
+    tb_top.u_mon.model.dir_of(l, state, vec);
+    tb_check(state == DIR_I, $sformatf("%s: the reference model holds %s", what, state.name()));
+    tb_check(data_writes(l) == data_before, $sformatf(
+             "%s: %0d data writes of line %h, which no agent held dirty", what,
+             data_writes(l) - data_before, l));
+    tb_check(meta_store[l] == meta_encode(state, vec), $sformatf(
+             "%s: memory metadata %h after the lookup, the reference model's state is %h", what,
+             meta_store[l], meta_encode(state, vec)));
+
+    // agent 2's ReadShared
+    prior = invwb_of(l);
+    do_req(2, REQ_READ_SHARED, l, idx);
+    expect_no_broadcast(l, prior, {what, ", then ReadShared"});
+    expect_grant(idx, GS_E, HOME, 0, {what, ", then ReadShared"});
+    tb_check(agent_data[2].exists(l) && agent_data[2][l] == golden_read(l), $sformatf(
+             "%s, then ReadShared: reader holds %h, last written %h", what,
+             agent_data[2].exists(l) ? agent_data[2][l] : '0, golden_read(l)));
+    evict_line(l, next_k);
+    tb_top.wait_axi_quiet();
+    written_back = tb_cycle;
+    tb_top.u_mon.model.dir_of(l, state, vec);
+    tb_check(state == DIR_E && vec == agent_vec_t'(1) << 2, $sformatf(
+             "%s: the reference model holds %s %b after the ReadShared", what, state.name(), vec));
+    tb_check(meta_store[l] == meta_encode(state, vec), $sformatf(
+             "%s: memory metadata %h once written back, the reference model's state is %h", what,
+             meta_store[l], meta_encode(state, vec)));
+
+    // the reissued ReadUnique finds E(2)
+    if (kind == "upgrade") begin
+      reissue = -1;
+      while (reissue < 0 || !req_log[reissue].done) begin
+        @(posedge clk);
+        reissue = last_rec(3, l, REQ_READ_UNIQUE, first);
+      end
+      tb_check(req_log[reissue].commit_cycle > written_back, $sformatf(
+               "%s: the reissued ReadUnique committed at %0d, before the write-back at %0d",
+               what, req_log[reissue].commit_cycle, written_back));
+      expect_grant(reissue, GS_E, 2, 0, {what, ": reissued ReadUnique"});
+    end
+    wait_idle();
+    tb_check(forwards_to(l, 1) == fwd_before, $sformatf(
+             "%s: %0d forwards of line %h to agent 1, which no longer holds it", what,
+             forwards_to(l, 1) - fwd_before, l));
+    err_count(ERR_META, meta_err_end);
+    tb_check(meta_err_end == meta_err_after, $sformatf(
+             "%s: %0d more ERR_META after the line entered the table", what,
+             meta_err_end - meta_err_after));
+  endtask
+
   // INJECT.META arms one uncorrectable word for the next read that returns directory state. The
   // reference model is told at the same write, and it expects the broadcast of the lookup that
   // decides from that word.
@@ -1810,7 +2004,8 @@ module wf_tb_md_tests
                         "target_fwd_latency_miss", "target_dat_busy_dirty", "random_md_writeback",
                         "random_md_mixed", "md_inject_meta", "md_early_ended_read",
                         "md_bresp_victim", "md_bresp_atomic", "md_bresp_io_write",
-                        "md_victim_compack_burst"};
+                        "md_victim_compack_burst", "md_hu_io_read", "md_hu_victim",
+                        "md_hu_upgrade"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1911,6 +2106,9 @@ module wf_tb_md_tests
       "md_bresp_atomic": t_bresp_sole_write("atomic", reason);
       "md_bresp_io_write": t_bresp_sole_write("io_write", reason);
       "md_victim_compack_burst": t_victim_compack_burst(reason);
+      "md_hu_io_read": t_hu_no_way("io_read", reason);
+      "md_hu_victim": t_hu_no_way("victim", reason);
+      "md_hu_upgrade": t_hu_no_way("upgrade", reason);
       "target_ar_latency_miss": t_target_ar_latency_miss(reason);
       "target_fwd_latency_miss": t_target_fwd_latency_miss(reason);
       "target_dat_busy_dirty": t_target_dat_busy_dirty(reason);
