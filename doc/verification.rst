@@ -354,8 +354,8 @@ line. In ``md_hu_io_read`` the line gets there as in ``md_bresp_victim`` (agent 
 and its retry fail) and agent 16 reads it. A Victim or an Upgrade needs a holder, so in
 ``md_hu_victim`` and ``md_hu_upgrade`` agents 3 and 4 share agent 1's clean copy and the shared
 entry's writeback fails twice instead. Agent 4's VICTIM_CLEAN is then made stale by its own
-broadcast, and agent 3's Upgrade loses to it. The test holds agent 3's reissued ReadUnique in the
-fabric for 4,000 cycles. Each test checks the broadcast, then that memory holds I, then that agent
+broadcast, and agent 3's Upgrade loses to it. Agent 3's reissued ReadUnique is held in the fabric
+for 4,000 cycles, so that agent 2's ReadShared and its write-back come first. Each test checks the broadcast, then that memory holds I, then that agent
 2's ReadShared is granted E from memory with the last written data and no forward to agent 1, and
 that memory holds E(2) once agent 2's entry is written back.
 
