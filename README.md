@@ -589,7 +589,6 @@ Every item is one line and its reason. A top-level test named here may fail with
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
 - `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on `target_thrash_rate__md` and `target_dat_busy_wb`. The collapse to about 42% with a third of the tracker in use, reported for a stream of this kind, has not been reproduced by this test.
-- In MD a lookup whose line is holders-unknown and that takes no way (an IO_READ, a stale Victim or a losing Upgrade) does not wait for its metadata, so after the broadcast it writes no I to memory, yet its commit clears the line from the holders-unknown table. Memory can then keep a stale owner, and a later read forwards to an agent that holds nothing and hangs. A directed simulation showed it after a dirty Victim's data write failed twice. No test of the suite covers it yet.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `.ci/run` took 43.5 minutes on eight cores on a tree one test short of this one, over its 30-minute limit, on a machine shared with four layouts and a synthesis run. That run passed every test, coverage and every proof task but the MD cover task of the memory interface's read-ordering proof, which reached its 1,800 s time-out under that load, and mutant M31 survived. The fabric test `admit_grant_turns` was added for M31 and kills it, but `.ci/run` was not run again, and its two-core time has not been measured on this tree (see CI time).
