@@ -2148,6 +2148,25 @@ module tb_wf_tracker;
     k_dir_ready_pct = 100;
   endtask
 
+  // Every port ready but the response port, with short memory latency and quick CompAcks, so
+  // answers bunch up while the completion pick takes one entry per cycle
+  task automatic knobs_answer_burst();
+    k_req_total = 800;
+    k_req_pct = 100;
+    k_w_rs = 40;
+    k_w_ru = 30;
+    k_w_vic = 30;
+    k_w_io = 0;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 70;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 10;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -2202,6 +2221,15 @@ module tb_wf_tracker;
             ));
     end
     check(trk_ing_room == '1, "room after the slice drained");
+  endtask
+
+  // Traffic over 16 lines, then twice as many each further round, from a reset each time
+  task automatic line_rounds(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      k_lines = 16 << round;
+      apply_reset(3);
+      wait_idle(100000);
+    end
   endtask
 
   task automatic start_test(string name);
@@ -2283,25 +2311,8 @@ module tb_wf_tracker;
   // request behind an entry that has every answer starts a new chain without waiting for the pick.
   task automatic t_answered_heads();
     start_test("answered_heads");
-    k_req_total = 800;
-    k_req_pct = 100;
-    k_w_rs = 40;
-    k_w_ru = 30;
-    k_w_vic = 30;
-    k_w_io = 0;
-    k_dir_ready_pct = 100;
-    k_rd_ready_pct = 100;
-    k_wr_ready_pct = 100;
-    k_dat_ready_pct = 100;
-    k_rsp_ready_pct = 70;
-    k_mem_lat_min = 4;
-    k_mem_lat_max = 12;
-    k_ack_delay = 10;
-    for (int round = 0; round < 3; round++) begin
-      k_lines = 16 << round;
-      apply_reset(3);
-      wait_idle(100000);
-    end
+    knobs_answer_burst();
+    line_rounds(3);
     check(n_answered_head > 0, "no request started a chain behind an answered entry");
     end_test();
   endtask
@@ -2404,27 +2415,10 @@ module tb_wf_tracker;
   // in answered_heads, so several entries wait for the pick at once.
   task automatic t_kill_answered();
     start_test("kill_answered");
-    k_req_total = 800;
-    k_req_pct = 100;
-    k_w_rs = 40;
-    k_w_ru = 30;
-    k_w_vic = 30;
-    k_w_io = 0;
-    k_dir_ready_pct = 100;
-    k_rd_ready_pct = 100;
-    k_wr_ready_pct = 100;
-    k_dat_ready_pct = 100;
-    k_rsp_ready_pct = 70;
-    k_mem_lat_min = 4;
-    k_mem_lat_max = 12;
-    k_ack_delay = 10;
+    knobs_answer_burst();
     k_kill_answered_pct = 30;
     k_kill_pct = 2;
-    for (int round = 0; round < 2; round++) begin
-      k_lines = 16 << round;
-      apply_reset(3);
-      wait_idle(100000);
-    end
+    line_rounds(2);
     check(n_kill_answered > 0, "no kill named the line of an entry waiting for its pick");
     end_test();
     $display("  kills of a line with an answered entry %0d", n_kill_answered);
