@@ -505,6 +505,15 @@ module tb_wf_tracker;
     return null;
   endfunction
 
+  // The entry of an event due now, left as it was when none is due
+  function automatic bit pop_due_id(ref ev_c q[$], ref trk_id_t id);
+    ev_c e = pop_due(q, cyc);
+    if (e != null) begin
+      id = trk_id_t'(e.r.id);
+    end
+    return e != null;
+  endfunction
+
   // Pool model: own reserve of each request pool
   function automatic int model_own_pool(int rp);
     case (rp)
@@ -1043,9 +1052,7 @@ module tb_wf_tracker;
 
   // Eviction engine model: D3 takes the held entry it is shown, the engine releases it later
   task automatic drive_evict();
-    ev_c e;
     dir_trk_evc_valid = 1'b0;
-    evc_trk_rel_valid = 1'b0;
     if (trk_dir_evc_held != '0 && sent_count < k_req_total && chance(k_evc_pct)) begin
       dir_trk_evc_valid = 1'b1;
       dir_trk_evc = '0;
@@ -1055,11 +1062,7 @@ module tb_wf_tracker;
       dir_trk_evc.state = DIR_E;
       dir_trk_evc.vec = agent_vec_t'(1) << urand(0, NUM_CACHE_AGENTS - 1);
     end
-    e = pop_due(evc_rel_q, cyc);
-    if (e != null) begin
-      evc_trk_rel_valid = 1'b1;
-      evc_trk_rel_id = trk_id_t'(e.r.id);
-    end
+    evc_trk_rel_valid = pop_due_id(evc_rel_q, evc_trk_rel_id);
   endtask
 
   // Directory pipeline model: result three cycles after the lookup is taken
@@ -1127,7 +1130,6 @@ module tb_wf_tracker;
 
   // Memory model: one read return and one write event of each kind per cycle
   task automatic drive_memory();
-    ev_c e;
     mem_trk_rd_ready = chance(k_rd_ready_pct);
     mem_trk_wr_ready = chance(k_wr_ready_pct);
     mem_trk_rdata_valid = 1'b0;
@@ -1162,30 +1164,14 @@ module tb_wf_tracker;
         end
       end
     end
-    mem_trk_wr_held_valid = 1'b0;
-    e = pop_due(held_q, cyc);
-    if (e != null) begin
-      mem_trk_wr_held_valid = 1'b1;
-      mem_trk_wr_held_id = trk_id_t'(e.r.id);
-    end
-    mem_trk_wr_free_valid = 1'b0;
-    e = pop_due(free_q, cyc);
-    if (e != null) begin
-      mem_trk_wr_free_valid = 1'b1;
-      mem_trk_wr_free_id = trk_id_t'(e.r.id);
-    end
+    mem_trk_wr_held_valid = pop_due_id(held_q, mem_trk_wr_held_id);
+    mem_trk_wr_free_valid = pop_due_id(free_q, mem_trk_wr_free_id);
   endtask
 
   task automatic drive_egress();
-    ev_c e;
     egr_trk_dat_ready = !k_hold && chance(k_dat_ready_pct);
     egr_trk_rsp_ready = !k_hold && chance(k_rsp_ready_pct);
-    egr_trk_dat_sent_valid = 1'b0;
-    e = pop_due(sent_q, cyc);
-    if (e != null) begin
-      egr_trk_dat_sent_valid = 1'b1;
-      egr_trk_dat_sent_id = trk_id_t'(e.r.id);
-    end
+    egr_trk_dat_sent_valid = pop_due_id(sent_q, egr_trk_dat_sent_id);
   endtask
 
   // Expected state of one entry as an agent sees it at the start of this cycle
