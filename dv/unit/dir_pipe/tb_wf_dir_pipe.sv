@@ -342,7 +342,6 @@ module tb_wf_dir_pipe;
   longint      order_last_accept = -1;
   bit          miss_order_ok = 1'b1;
   int unsigned cmpl_delay_max = 20;
-  bit          in_reset = 1'b1;
 
   function automatic void clear_model();
     ref_dir.delete();
@@ -1022,8 +1021,7 @@ module tb_wf_dir_pipe;
   task automatic do_reset(input bit random_ram);
     @(negedge clk);
     rst_n = 1'b0;
-    in_reset = 1'b1;
-    cfg = '0;
+    cfg   = '0;
     clear_model();
     repeat (3) @(negedge clk);
     if (random_ram) begin
@@ -1037,7 +1035,6 @@ module tb_wf_dir_pipe;
     end
     sweep_cycles = 0;
     rst_n = 1'b1;
-    in_reset = 1'b0;
     reset_release = cycle;
     while (!dir_ing_init_done) begin
       tick();
@@ -2201,7 +2198,7 @@ module tb_wf_dir_pipe;
       void'($urandom(seed));
     end
     rst_n = 1'b0;
-    cfg = '0;
+    cfg   = '0;
     trk_dir_req_valid = 1'b0;
     trk_dir_req = '0;
     trk_dir_cmpl_valid = 1'b0;
