@@ -1018,21 +1018,19 @@ module tb_wf_dir_pipe;
     tick(12);
   endtask
 
-  task automatic do_reset(input bit random_ram);
-    @(negedge clk);
-    rst_n = 1'b0;
-    cfg   = '0;
-    clear_model();
-    repeat (3) @(negedge clk);
-    if (random_ram) begin
-      for (int unsigned set = 0; set < SF_SETS; set++) begin
-        logic [SF_ROW_W-1:0] data;
-        for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
-          data[word*32+:32] = $urandom;
-        end
-        ram_write(sf_set_t'(set), data);
+  // Random contents in every row, as a RAM powers up
+  task automatic randomize_ram();
+    for (int unsigned set = 0; set < SF_SETS; set++) begin
+      logic [SF_ROW_W-1:0] data;
+      for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
+        data[word*32+:32] = $urandom;
       end
+      ram_write(sf_set_t'(set), data);
     end
+  endtask
+
+  // Out of reset, then wait for the init sweep and check its length
+  task automatic release_reset();
     sweep_cycles = 0;
     rst_n = 1'b1;
     reset_release = cycle;
@@ -1040,6 +1038,18 @@ module tb_wf_dir_pipe;
       tick();
     end
     check(sweep_cycles == SweepCycles, $sformatf("init sweep took %0d cycles", sweep_cycles));
+  endtask
+
+  task automatic do_reset(input bit random_ram);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cfg   = '0;
+    clear_model();
+    repeat (3) @(negedge clk);
+    if (random_ram) begin
+      randomize_ram();
+    end
+    release_reset();
   endtask
 
   // Rows of every set the reference knows, compared after the write queue has drained
@@ -1104,22 +1114,10 @@ module tb_wf_dir_pipe;
     rst_n = 1'b0;
     clear_model();
     repeat (2) @(negedge clk);
-    for (int unsigned set = 0; set < SF_SETS; set++) begin
-      logic [SF_ROW_W-1:0] data;
-      for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
-        data[word*32+:32] = $urandom;
-      end
-      ram_write(sf_set_t'(set), data);
-    end
+    randomize_ram();
     line = make_line(sf_set_t'($urandom), sf_tag_t'($urandom));
-    id = issue(line, 5'd3, REQ_READ_UNIQUE);
-    sweep_cycles = 0;
-    rst_n = 1'b1;
-    reset_release = cycle;
-    while (!dir_ing_init_done) begin
-      tick();
-    end
-    check(sweep_cycles == SweepCycles, $sformatf("init sweep took %0d cycles", sweep_cycles));
+    id   = issue(line, 5'd3, REQ_READ_UNIQUE);
+    release_reset();
     begin
       bit all_zero = 1'b1;
       for (int unsigned set = 0; set < SF_SETS; set++) begin
