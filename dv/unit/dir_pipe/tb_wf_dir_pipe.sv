@@ -1090,6 +1090,18 @@ module tb_wf_dir_pipe;
     end
   endfunction
 
+  // Every way of a random set installed by a read of its own agent, with extra lines of the set
+  // made for the lookups that follow. The tracker entries are kept for later completions.
+  task automatic install_set(output sf_set_t set, ref line_addr_t lines[$], output int ids[SF_WAYS],
+                             input int unsigned extra, input req_opcode_e opcode);
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS + extra, lines);
+    for (int unsigned index = 0; index < SF_WAYS; index++) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), opcode);
+    end
+    settle();
+  endtask
+
   // Flip bits of a row as it sits in the RAM
   task automatic flip_ram(input sf_set_t set, input int unsigned first, input int unsigned second);
     logic [SF_ROW_W-1:0] row;
@@ -1187,12 +1199,7 @@ module tb_wf_dir_pipe;
     $display("test_busy_in_flight gap %0d", gap);
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle(0);
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     // Complete one, so exactly one way of the set is not busy
     send_cmpl(ids[7], cycle);
     tick(4);
@@ -1371,12 +1378,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     id = issue(lines[SF_WAYS], 5'd1, REQ_READ_SHARED);
     tick(10);
     id = issue(lines[SF_WAYS+1], 5'd2, REQ_READ_SHARED);
@@ -1409,12 +1411,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 1, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 1, REQ_READ_SHARED);
     start = cycle;
     id = issue(lines[SF_WAYS], 5'd4, REQ_READ_SHARED);
     send_cmpl(ids[3], start + offset);
@@ -1464,12 +1461,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     errs = park_err_count;
     reissues = reissue_count;
     if (injected) begin
@@ -1516,12 +1508,7 @@ module tb_wf_dir_pipe;
     $display("test_park_release");
     held_limit = 0;
     do_reset(1'b0);
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     first = issue(lines[SF_WAYS], 5'd1, REQ_READ_SHARED);
     tick(8);
     second = issue(lines[SF_WAYS+1], 5'd2, REQ_READ_UNIQUE);
@@ -1665,12 +1652,7 @@ module tb_wf_dir_pipe;
     auto_cmpl = 1'b0;
     snoop_delay_min = 20;
     snoop_delay_max = 30;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_UNIQUE);
     // Only the way of line 4 is not busy, so it is the victim
     victim = lines[4];
     send_cmpl(ids[4], cycle);
@@ -1722,12 +1704,7 @@ module tb_wf_dir_pipe;
     snoop_delay_min = delay;
     snoop_delay_max = delay;
     dirty_percent = 0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_UNIQUE);
     victim = lines[7];
     send_cmpl(ids[7], cycle);
     tick(4);
@@ -1771,12 +1748,7 @@ module tb_wf_dir_pipe;
     $display("test_park_starvation");
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     auto_cmpl = 1'b1;
     cmpl_delay_max = 40;
     order_watch = 1'b1;
@@ -1879,12 +1851,7 @@ module tb_wf_dir_pipe;
     $display("test_replay_yield gap %0d", gap);
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     parked = issue(make_line(set, sf_tag_t'($urandom)), 5'd5, REQ_READ_SHARED);
     tick(10);
     check(park_count == 1, "miss in a busy set parked");
