@@ -176,6 +176,25 @@ module tb_wf_io_order;
     completion_log.delete();
   endfunction
 
+  // An entry as it arrives this cycle, before any link or commit
+  function automatic entry_t new_entry(bit io, int agent, io_seq_t seq, int line);
+    entry_t entry;
+    entry = '{
+        valid: 1,
+        io: io,
+        agent: agent,
+        seq: seq,
+        line: line,
+        ordered: 0,
+        linked: 0,
+        committed: 0,
+        commit_cycle: 0,
+        ready_cycle: 0,
+        arrive_cycle: cycle
+    };
+    return entry;
+  endfunction
+
   function automatic void model_link(int id);
     ent[id].linked = 1;
     if (chain[ent[id].line].size() == 0) begin
@@ -386,19 +405,7 @@ module tb_wf_io_order;
       end
       id = free_entry();
       if (pick >= 0 && id >= 0) begin
-        ent[id] = '{
-            valid: 1,
-            io: 1,
-            agent: in_fabric[pick].agent,
-            seq: in_fabric[pick].seq,
-            line: in_fabric[pick].line,
-            ordered: 0,
-            linked: 0,
-            committed: 0,
-            commit_cycle: 0,
-            ready_cycle: 0,
-            arrive_cycle: cycle
-        };
+        ent[id] = new_entry(1, in_fabric[pick].agent, in_fabric[pick].seq, in_fabric[pick].line);
         trk_io_arrive_valid = 1'b1;
         trk_io_arrive = '{
             trk_id: trk_id_t'(id),
@@ -415,19 +422,7 @@ module tb_wf_io_order;
       int id;
       id = free_entry();
       if (id >= 0) begin
-        ent[id] = '{
-            valid: 1,
-            io: 0,
-            agent: 0,
-            seq: '0,
-            line: $urandom_range(LINES - 1),
-            ordered: 0,
-            linked: 0,
-            committed: 0,
-            commit_cycle: 0,
-            ready_cycle: 0,
-            arrive_cycle: cycle
-        };
+        ent[id] = new_entry(0, 0, '0, $urandom_range(LINES - 1));
         model_link(id);
       end
     end
@@ -534,19 +529,7 @@ module tb_wf_io_order;
     end
     trk_io_link_ready = 1'b0;
     id = free_entry();
-    ent[id] = '{
-        valid: 1,
-        io: 1,
-        agent: agent,
-        seq: seq,
-        line: line,
-        ordered: 0,
-        linked: 0,
-        committed: 0,
-        commit_cycle: 0,
-        ready_cycle: 0,
-        arrive_cycle: cycle
-    };
+    ent[id] = new_entry(1, agent, seq, line);
     outstanding[agent]++;
     trk_io_arrive_valid = 1'b1;
     trk_io_arrive = '{trk_id: trk_id_t'(id), io_agent: io_agent_t'(agent), seq: seq, partial: partial};
@@ -611,19 +594,7 @@ module tb_wf_io_order;
     issue_on = 0;
     @(negedge clk);
     blocker = free_entry();
-    ent[blocker] = '{
-        valid: 1,
-        io: 0,
-        agent: 0,
-        seq: '0,
-        line: 0,
-        ordered: 0,
-        linked: 0,
-        committed: 0,
-        commit_cycle: 0,
-        ready_cycle: 0,
-        arrive_cycle: cycle
-    };
+    ent[blocker] = new_entry(0, 0, '0, 0);
     model_link(blocker);
     hold_commit_id = blocker;
     arrive(agent, base, 0, first);
