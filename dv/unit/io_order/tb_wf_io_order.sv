@@ -369,13 +369,18 @@ module tb_wf_io_order;
     return free_ids[$urandom_range(free_ids.size() - 1)];
   endfunction
 
-  task automatic drive_cycle();
-    int coherent_live;
+  // Next falling edge, with the tracker and directory strobes low
+  task automatic idle();
     @(negedge clk);
     trk_io_arrive_valid = 1'b0;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
     dir_io_commit_valid = 1'b0;
+  endtask
+
+  task automatic drive_cycle();
+    int coherent_live;
+    idle();
 
     // Agents issue while under their limit of eight
     for (int a = 0; a < NUM_IO_AGENTS; a++) begin
@@ -483,14 +488,6 @@ module tb_wf_io_order;
     issue_on = 1;
   endtask
 
-  task automatic idle();
-    @(negedge clk);
-    trk_io_arrive_valid = 1'b0;
-    trk_io_link_ready = 1'b0;
-    trk_io_done_valid = 1'b0;
-    dir_io_commit_valid = 1'b0;
-  endtask
-
   task automatic run_random(input int cycles, input string name);
     last_progress = cycle;
     repeat (cycles) begin
@@ -506,12 +503,8 @@ module tb_wf_io_order;
   endtask
 
   task automatic do_reset();
-    @(negedge clk);
+    idle();
     rst_n = 1'b0;
-    trk_io_arrive_valid = 1'b0;
-    trk_io_link_ready = 1'b0;
-    trk_io_done_valid = 1'b0;
-    dir_io_commit_valid = 1'b0;
     model_reset();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
