@@ -369,6 +369,34 @@ module tb_wf_io_order;
     return free_ids[$urandom_range(free_ids.size() - 1)];
   endfunction
 
+  function automatic bit may_commit(int id);
+    return (ent[id].ready_cycle <= cycle) && !ent[id].committed && (id != hold_commit_id) &&
+        (!ent[id].io || !ent[id].ordered || io_trk_lookup[id]);
+  endfunction
+
+  function automatic bit may_complete(int id);
+    return (ent[id].ready_cycle <= cycle) && ent[id].committed && (ent[id].commit_cycle < cycle) &&
+        (!ent[id].io || !ent[id].ordered || io_trk_turn[id]);
+  endfunction
+
+  // A random chain head that may commit, or complete, this cycle, or -1 when there is none
+  function automatic int random_head(bit complete);
+    int heads[$];
+    for (int l = 0; l < LINES; l++) begin
+      if (chain[l].size() > 0) begin
+        int id;
+        id = chain[l][0];
+        if (complete ? may_complete(id) : may_commit(id)) begin
+          heads.push_back(id);
+        end
+      end
+    end
+    if (heads.size() == 0) begin
+      return -1;
+    end
+    return heads[$urandom_range(heads.size() - 1)];
+  endfunction
+
   // Next falling edge, with the tracker and directory strobes low
   task automatic idle();
     @(negedge clk);
@@ -438,40 +466,22 @@ module tb_wf_io_order;
     // One commit: a chain head that may look up. An ordered write waits for its agent's
     // preceding write to commit.
     if ($urandom_range(99) < commit_percent) begin
-      int heads[$];
-      for (int l = 0; l < LINES; l++) begin
-        if (chain[l].size() > 0) begin
-          int id;
-          id = chain[l][0];
-          if ((ent[id].ready_cycle <= cycle) && !ent[id].committed && (id != hold_commit_id) &&
-              (!ent[id].io || !ent[id].ordered || io_trk_lookup[id])) begin
-            heads.push_back(id);
-          end
-        end
-      end
-      if (heads.size() > 0) begin
+      int id;
+      id = random_head(0);
+      if (id >= 0) begin
         dir_io_commit_valid = 1'b1;
-        dir_io_commit_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+        dir_io_commit_id = trk_id_t'(id);
       end
     end
 
     // One completion: a committed chain head whose work is done and, for an ordered write, whose
     // turn it is
     if ($urandom_range(99) < done_percent) begin
-      int heads[$];
-      for (int l = 0; l < LINES; l++) begin
-        if (chain[l].size() > 0) begin
-          int id;
-          id = chain[l][0];
-          if ((ent[id].ready_cycle <= cycle) && ent[id].committed && (ent[id].commit_cycle < cycle) &&
-              (!ent[id].io || !ent[id].ordered || io_trk_turn[id])) begin
-            heads.push_back(id);
-          end
-        end
-      end
-      if (heads.size() > 0) begin
+      int id;
+      id = random_head(1);
+      if (id >= 0) begin
         trk_io_done_valid = 1'b1;
-        trk_io_done_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+        trk_io_done_id = trk_id_t'(id);
       end
     end
   endtask
