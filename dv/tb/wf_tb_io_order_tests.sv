@@ -369,6 +369,20 @@ module wf_tb_io_order_tests
              (rec < 0 || !req_log[rec].done) ? -1 : req_log[rec].complete_cycle));
   endfunction
 
+  // Once the slice is idle, the COMP order, the logs and every written line against its expected
+  // value. The test's reason takes the first failure of the order or the logs.
+  task automatic close_writes(string what, int first, line_data_t expected[line_addr_t],
+                              string expected_text, inout string reason);
+    wait_idle();
+    watching = 0;
+    order_report(what, first, reason);
+    check_logs(what, first, reason);
+    tb_top.wait_axi_quiet();
+    foreach (expected[l])
+      tb_check(mem_read(l) == expected[l], $sformatf(
+               "%s: line %h holds %h, %s %h", what, l, mem_read(l), expected_text, expected[l]));
+  endtask
+
   // Writes kept at the window beside caching agents' traffic. In the directed test agent 16
   // writes REFILL_LINES lines in turn, and in the random test both I/O agents write lines of their
   // own at random, some of them partially. A caching agent with nothing in flight reads a fresh
@@ -459,14 +473,7 @@ module wf_tb_io_order_tests
     end
 
     // the I/O agents take their last COMPs and the reads drain
-    wait_idle();
-    watching = 0;
-    order_report(what, first, reason);
-    check_logs(what, first, reason);
-    tb_top.wait_axi_quiet();
-    foreach (expected[l])
-      tb_check(mem_read(l) == expected[l], $sformatf(
-               "%s: line %h holds %h, the last writes left %h", what, l, mem_read(l), expected[l]));
+    close_writes(what, first, expected, "the last writes left", reason);
     foreach (expected[l])
       if (mem_read(l) != expected[l] && reason == "")
         reason = $sformatf("line %h does not hold its last write", l);
@@ -606,14 +613,7 @@ module wf_tb_io_order_tests
     end
 
     // COMP order, logs and memory
-    wait_idle();
-    watching = 0;
-    order_report(what, first, reason);
-    check_logs(what, first, reason);
-    tb_top.wait_axi_quiet();
-    foreach (data[l])
-      tb_check(mem_read(l) == data[l], $sformatf(
-               "%s: line %h holds %h, written %h", what, l, mem_read(l), data[l]));
+    close_writes(what, first, data, "written", reason);
     begin
       int last;
       last = (pull_of(1, 0) > pull_of(0, 0)) ? 1 : 0;
