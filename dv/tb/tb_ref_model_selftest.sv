@@ -308,11 +308,9 @@ module tb_ref_model_selftest;
     if (!skip_ack) rsp_in(1, RSP_COMP_ACK, ack_agent_txn ? 5 : 9);
   endfunction
 
-  // Build S{1,2} on LINE_A: agent 1 reads (E), agent 2 reads and agent 1 is forwarded to
-  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp,
-                                       logic [1:0] owner_poison = '0);
+  // Agent 2's ReadShared of LINE_A at cycle 40, committed as entry 10 and forwarded to owner 1
+  function automatic wf_ref_read read_forwarded(bit owner_dirty);
     wf_ref_read rd;
-    read_shared_miss(0, 0, 0);
     at(40);
     req(2, REQ_READ_SHARED, LINE_A, 6);
     at(43);
@@ -321,6 +319,15 @@ module tb_ref_model_selftest;
     commit_fwd_shared(10, 2, 6, 1, owner_dirty);
     at(46);
     snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    return rd;
+  endfunction
+
+  // Build S{1,2} on LINE_A: agent 1 reads (E), agent 2 reads and agent 1 is forwarded to
+  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp,
+                                       logic [1:0] owner_poison = '0);
+    wf_ref_read rd;
+    read_shared_miss(0, 0, 0);
+    rd = read_forwarded(owner_dirty);
     at(50);
     if (!skip_owner_resp) begin
       if (owner_dirty) data_in(1, DAT_SNP_RESP_DATA, 10, DATA_DIRTY, '1, owner_poison);
@@ -390,14 +397,7 @@ module tb_ref_model_selftest;
   function automatic void commit_while_busy();
     wf_ref_read rd;
     read_shared_miss(0, 0, 1);
-    at(40);
-    req(2, REQ_READ_SHARED, LINE_A, 6);
-    at(43);
-    rd = ar(LINE_A);
-    at(45);
-    commit_fwd_shared(10, 2, 6, 1, 0);
-    at(46);
-    snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    rd = read_forwarded(0);
     at(50);
     rsp_in(1, RSP_SNP_RESP, 10);
     rsp_in(1, RSP_COMP_ACK, 9);
@@ -993,14 +993,7 @@ module tb_ref_model_selftest;
     at(30);
     rsp_in(1, RSP_COMP_ACK, 9);
 
-    at(40);
-    req(2, REQ_READ_SHARED, LINE_A, 6);
-    at(43);
-    rd = ar(LINE_A);
-    at(45);
-    commit_fwd_shared(10, 2, 6, 1, 0);
-    at(46);
-    snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    rd = read_forwarded(0);
     at(50);
     rsp_in(1, RSP_SNP_RESP, 10);
     at(52);
