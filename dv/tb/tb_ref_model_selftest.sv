@@ -142,6 +142,48 @@ module tb_ref_model_selftest;
                     ));
   endfunction
 
+  // ReadUnique of LINE_A from S{1,2}, invalidating the other sharers
+  function automatic void commit_unique_from_shared(trk_id_t trk, agent_id_t agent, agent_txn_t txn,
+                                                    ack_cnt_t ack, agent_vec_t inv);
+    model.on_commit(result(
+                    trk,
+                    REQ_READ_UNIQUE,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_S,
+                    16'h0006,
+                    DIR_E,
+                    agent_bit(agent),
+                    .mem_data(1),
+                    .grant(GS_E),
+                    .ack(ack),
+                    .inv(inv),
+                    .data_rsp(1),
+                    .compack(1)
+                    ));
+  endfunction
+
+  // ReadShared of LINE_A with its holders unknown: every caching agent is written back, then E
+  function automatic void commit_unknown_holders(trk_id_t trk, agent_id_t agent, agent_txn_t txn);
+    model.on_commit(result(
+                    trk,
+                    REQ_READ_SHARED,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_I,
+                    '0,
+                    DIR_E,
+                    agent_bit(agent),
+                    .grant(GS_E),
+                    .invwb(16'hffff),
+                    .data_rsp(1),
+                    .compack(1),
+                    .holders_unknown(1)
+                    ));
+  endfunction
+
   function automatic void commit_io_write(trk_id_t trk, agent_txn_t txn, line_addr_t line);
     model.on_commit(result(
                     trk,
@@ -349,23 +391,7 @@ module tb_ref_model_selftest;
     at(73);
     rd = ar(LINE_A);
     at(75);
-    model.on_commit(result(
-                    11,
-                    REQ_READ_UNIQUE,
-                    3,
-                    7,
-                    LINE_A,
-                    DIR_S,
-                    16'h0006,
-                    DIR_E,
-                    16'h0008,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .ack(2),
-                    .inv(16'h0006),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_unique_from_shared(11, 3, 7, 2, 16'h0006);
     at(76);
     snp(1, SNP_INV, LINE_A, 11, 3, 7);
     at(77);
@@ -471,23 +497,7 @@ module tb_ref_model_selftest;
     at(73);
     rd = ar(LINE_A);
     at(75);
-    model.on_commit(result(
-                    11,
-                    REQ_READ_UNIQUE,
-                    2,
-                    7,
-                    LINE_A,
-                    DIR_S,
-                    16'h0006,
-                    DIR_E,
-                    16'h0004,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .ack(1),
-                    .inv(16'h0002),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_unique_from_shared(11, 2, 7, 1, 16'h0002);
     at(76);
     snp(1, SNP_INV, LINE_A, 11, 2, 7);
     at(90);
@@ -846,22 +856,7 @@ module tb_ref_model_selftest;
     at(43);
     rd = ar(LINE_A);
     at(45);
-    model.on_commit(result(
-                    10,
-                    REQ_READ_SHARED,
-                    2,
-                    6,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0004,
-                    .grant(GS_E),
-                    .invwb(16'hffff),
-                    .data_rsp(1),
-                    .compack(1),
-                    .holders_unknown(1)
-                    ));
+    commit_unknown_holders(10, 2, 6);
     broadcast(10, 2, 6, 46, 70);
     at(60);
     model.on_axi_r(rd, DATA_MEM, '0);
@@ -903,22 +898,7 @@ module tb_ref_model_selftest;
     at(20);
     model.on_axi_r(rd, DATA_MEM, '0);
     at(22);
-    model.on_commit(result(
-                    9,
-                    REQ_READ_SHARED,
-                    1,
-                    5,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0002,
-                    .grant(GS_E),
-                    .invwb(16'hffff),
-                    .data_rsp(1),
-                    .compack(1),
-                    .holders_unknown(1)
-                    ));
+    commit_unknown_holders(9, 1, 5);
     broadcast(9, 1, 5, 23, 50);
     at(70);
     rd2 = ar(LINE_A);
