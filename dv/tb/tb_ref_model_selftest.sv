@@ -142,6 +142,48 @@ module tb_ref_model_selftest;
                     ));
   endfunction
 
+  // ReadUnique of LINE_A from S{1,2}, invalidating the other sharers
+  function automatic void commit_unique_from_shared(trk_id_t trk, agent_id_t agent, agent_txn_t txn,
+                                                    ack_cnt_t ack, agent_vec_t inv);
+    model.on_commit(result(
+                    trk,
+                    REQ_READ_UNIQUE,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_S,
+                    16'h0006,
+                    DIR_E,
+                    agent_bit(agent),
+                    .mem_data(1),
+                    .grant(GS_E),
+                    .ack(ack),
+                    .inv(inv),
+                    .data_rsp(1),
+                    .compack(1)
+                    ));
+  endfunction
+
+  // ReadShared of LINE_A with its holders unknown: every caching agent is written back, then E
+  function automatic void commit_unknown_holders(trk_id_t trk, agent_id_t agent, agent_txn_t txn);
+    model.on_commit(result(
+                    trk,
+                    REQ_READ_SHARED,
+                    agent,
+                    txn,
+                    LINE_A,
+                    DIR_I,
+                    '0,
+                    DIR_E,
+                    agent_bit(agent),
+                    .grant(GS_E),
+                    .invwb(16'hffff),
+                    .data_rsp(1),
+                    .compack(1),
+                    .holders_unknown(1)
+                    ));
+  endfunction
+
   function automatic void commit_io_write(trk_id_t trk, agent_txn_t txn, line_addr_t line);
     model.on_commit(result(
                     trk,
@@ -308,11 +350,9 @@ module tb_ref_model_selftest;
     if (!skip_ack) rsp_in(1, RSP_COMP_ACK, ack_agent_txn ? 5 : 9);
   endfunction
 
-  // Build S{1,2} on LINE_A: agent 1 reads (E), agent 2 reads and agent 1 is forwarded to
-  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp,
-                                       logic [1:0] owner_poison = '0);
+  // Agent 2's ReadShared of LINE_A at cycle 40, committed as entry 10 and forwarded to owner 1
+  function automatic wf_ref_read read_forwarded(bit owner_dirty);
     wf_ref_read rd;
-    read_shared_miss(0, 0, 0);
     at(40);
     req(2, REQ_READ_SHARED, LINE_A, 6);
     at(43);
@@ -321,6 +361,15 @@ module tb_ref_model_selftest;
     commit_fwd_shared(10, 2, 6, 1, owner_dirty);
     at(46);
     snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    return rd;
+  endfunction
+
+  // Build S{1,2} on LINE_A: agent 1 reads (E), agent 2 reads and agent 1 is forwarded to
+  function automatic void build_shared(bit owner_dirty, bit skip_owner_resp,
+                                       logic [1:0] owner_poison = '0);
+    wf_ref_read rd;
+    read_shared_miss(0, 0, 0);
+    rd = read_forwarded(owner_dirty);
     at(50);
     if (!skip_owner_resp) begin
       if (owner_dirty) data_in(1, DAT_SNP_RESP_DATA, 10, DATA_DIRTY, '1, owner_poison);
@@ -342,23 +391,7 @@ module tb_ref_model_selftest;
     at(73);
     rd = ar(LINE_A);
     at(75);
-    model.on_commit(result(
-                    11,
-                    REQ_READ_UNIQUE,
-                    3,
-                    7,
-                    LINE_A,
-                    DIR_S,
-                    16'h0006,
-                    DIR_E,
-                    16'h0008,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .ack(2),
-                    .inv(16'h0006),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_unique_from_shared(11, 3, 7, 2, 16'h0006);
     at(76);
     snp(1, SNP_INV, LINE_A, 11, 3, 7);
     at(77);
@@ -390,14 +423,7 @@ module tb_ref_model_selftest;
   function automatic void commit_while_busy();
     wf_ref_read rd;
     read_shared_miss(0, 0, 1);
-    at(40);
-    req(2, REQ_READ_SHARED, LINE_A, 6);
-    at(43);
-    rd = ar(LINE_A);
-    at(45);
-    commit_fwd_shared(10, 2, 6, 1, 0);
-    at(46);
-    snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    rd = read_forwarded(0);
     at(50);
     rsp_in(1, RSP_SNP_RESP, 10);
     rsp_in(1, RSP_COMP_ACK, 9);
@@ -471,23 +497,7 @@ module tb_ref_model_selftest;
     at(73);
     rd = ar(LINE_A);
     at(75);
-    model.on_commit(result(
-                    11,
-                    REQ_READ_UNIQUE,
-                    2,
-                    7,
-                    LINE_A,
-                    DIR_S,
-                    16'h0006,
-                    DIR_E,
-                    16'h0004,
-                    .mem_data(1),
-                    .grant(GS_E),
-                    .ack(1),
-                    .inv(16'h0002),
-                    .data_rsp(1),
-                    .compack(1)
-                    ));
+    commit_unique_from_shared(11, 2, 7, 1, 16'h0002);
     at(76);
     snp(1, SNP_INV, LINE_A, 11, 2, 7);
     at(90);
@@ -846,22 +856,7 @@ module tb_ref_model_selftest;
     at(43);
     rd = ar(LINE_A);
     at(45);
-    model.on_commit(result(
-                    10,
-                    REQ_READ_SHARED,
-                    2,
-                    6,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0004,
-                    .grant(GS_E),
-                    .invwb(16'hffff),
-                    .data_rsp(1),
-                    .compack(1),
-                    .holders_unknown(1)
-                    ));
+    commit_unknown_holders(10, 2, 6);
     broadcast(10, 2, 6, 46, 70);
     at(60);
     model.on_axi_r(rd, DATA_MEM, '0);
@@ -903,22 +898,7 @@ module tb_ref_model_selftest;
     at(20);
     model.on_axi_r(rd, DATA_MEM, '0);
     at(22);
-    model.on_commit(result(
-                    9,
-                    REQ_READ_SHARED,
-                    1,
-                    5,
-                    LINE_A,
-                    DIR_I,
-                    '0,
-                    DIR_E,
-                    16'h0002,
-                    .grant(GS_E),
-                    .invwb(16'hffff),
-                    .data_rsp(1),
-                    .compack(1),
-                    .holders_unknown(1)
-                    ));
+    commit_unknown_holders(9, 1, 5);
     broadcast(9, 1, 5, 23, 50);
     at(70);
     rd2 = ar(LINE_A);
@@ -993,14 +973,7 @@ module tb_ref_model_selftest;
     at(30);
     rsp_in(1, RSP_COMP_ACK, 9);
 
-    at(40);
-    req(2, REQ_READ_SHARED, LINE_A, 6);
-    at(43);
-    rd = ar(LINE_A);
-    at(45);
-    commit_fwd_shared(10, 2, 6, 1, 0);
-    at(46);
-    snp(1, SNP_FWD_SHARED, LINE_A, 10, 2, 6, GS_S, 0);
+    rd = read_forwarded(0);
     at(50);
     rsp_in(1, RSP_SNP_RESP, 10);
     at(52);

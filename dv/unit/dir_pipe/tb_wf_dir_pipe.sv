@@ -342,7 +342,6 @@ module tb_wf_dir_pipe;
   longint      order_last_accept = -1;
   bit          miss_order_ok = 1'b1;
   int unsigned cmpl_delay_max = 20;
-  bit          in_reset = 1'b1;
 
   function automatic void clear_model();
     ref_dir.delete();
@@ -1019,30 +1018,38 @@ module tb_wf_dir_pipe;
     tick(12);
   endtask
 
-  task automatic do_reset(input bit random_ram);
-    @(negedge clk);
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    cfg = '0;
-    clear_model();
-    repeat (3) @(negedge clk);
-    if (random_ram) begin
-      for (int unsigned set = 0; set < SF_SETS; set++) begin
-        logic [SF_ROW_W-1:0] data;
-        for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
-          data[word*32+:32] = $urandom;
-        end
-        ram_write(sf_set_t'(set), data);
+  // Random contents in every row, as a RAM powers up
+  task automatic randomize_ram();
+    for (int unsigned set = 0; set < SF_SETS; set++) begin
+      logic [SF_ROW_W-1:0] data;
+      for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
+        data[word*32+:32] = $urandom;
       end
+      ram_write(sf_set_t'(set), data);
     end
+  endtask
+
+  // Out of reset, then wait for the init sweep and check its length
+  task automatic release_reset();
     sweep_cycles = 0;
     rst_n = 1'b1;
-    in_reset = 1'b0;
     reset_release = cycle;
     while (!dir_ing_init_done) begin
       tick();
     end
     check(sweep_cycles == SweepCycles, $sformatf("init sweep took %0d cycles", sweep_cycles));
+  endtask
+
+  task automatic do_reset(input bit random_ram);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cfg   = '0;
+    clear_model();
+    repeat (3) @(negedge clk);
+    if (random_ram) begin
+      randomize_ram();
+    end
+    release_reset();
   endtask
 
   // Rows of every set the reference knows, compared after the write queue has drained
@@ -1083,6 +1090,18 @@ module tb_wf_dir_pipe;
     end
   endfunction
 
+  // Every way of a random set installed by a read of its own agent, with extra lines of the set
+  // made for the lookups that follow. The tracker entries are kept for later completions.
+  task automatic install_set(output sf_set_t set, ref line_addr_t lines[$], output int ids[SF_WAYS],
+                             input int unsigned extra, input req_opcode_e opcode);
+    set = sf_set_t'($urandom);
+    make_set_lines(set, SF_WAYS + extra, lines);
+    for (int unsigned index = 0; index < SF_WAYS; index++) begin
+      ids[index] = issue(lines[index], agent_id_t'(index), opcode);
+    end
+    settle();
+  endtask
+
   // Flip bits of a row as it sits in the RAM
   task automatic flip_ram(input sf_set_t set, input int unsigned first, input int unsigned second);
     logic [SF_ROW_W-1:0] row;
@@ -1107,22 +1126,10 @@ module tb_wf_dir_pipe;
     rst_n = 1'b0;
     clear_model();
     repeat (2) @(negedge clk);
-    for (int unsigned set = 0; set < SF_SETS; set++) begin
-      logic [SF_ROW_W-1:0] data;
-      for (int unsigned word = 0; word < SF_ROW_W / 32; word++) begin
-        data[word*32+:32] = $urandom;
-      end
-      ram_write(sf_set_t'(set), data);
-    end
+    randomize_ram();
     line = make_line(sf_set_t'($urandom), sf_tag_t'($urandom));
-    id = issue(line, 5'd3, REQ_READ_UNIQUE);
-    sweep_cycles = 0;
-    rst_n = 1'b1;
-    reset_release = cycle;
-    while (!dir_ing_init_done) begin
-      tick();
-    end
-    check(sweep_cycles == SweepCycles, $sformatf("init sweep took %0d cycles", sweep_cycles));
+    id   = issue(line, 5'd3, REQ_READ_UNIQUE);
+    release_reset();
     begin
       bit all_zero = 1'b1;
       for (int unsigned set = 0; set < SF_SETS; set++) begin
@@ -1192,12 +1199,7 @@ module tb_wf_dir_pipe;
     $display("test_busy_in_flight gap %0d", gap);
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle(0);
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     // Complete one, so exactly one way of the set is not busy
     send_cmpl(ids[7], cycle);
     tick(4);
@@ -1376,12 +1378,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     id = issue(lines[SF_WAYS], 5'd1, REQ_READ_SHARED);
     tick(10);
     id = issue(lines[SF_WAYS+1], 5'd2, REQ_READ_SHARED);
@@ -1414,12 +1411,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 1, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 1, REQ_READ_SHARED);
     start = cycle;
     id = issue(lines[SF_WAYS], 5'd4, REQ_READ_SHARED);
     send_cmpl(ids[3], start + offset);
@@ -1469,12 +1461,7 @@ module tb_wf_dir_pipe;
     held_limit = 0;
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     errs = park_err_count;
     reissues = reissue_count;
     if (injected) begin
@@ -1521,12 +1508,7 @@ module tb_wf_dir_pipe;
     $display("test_park_release");
     held_limit = 0;
     do_reset(1'b0);
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS + 2, lines);
-    for (int unsigned index = 0; index < SF_WAYS; index++) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 2, REQ_READ_SHARED);
     first = issue(lines[SF_WAYS], 5'd1, REQ_READ_SHARED);
     tick(8);
     second = issue(lines[SF_WAYS+1], 5'd2, REQ_READ_UNIQUE);
@@ -1670,12 +1652,7 @@ module tb_wf_dir_pipe;
     auto_cmpl = 1'b0;
     snoop_delay_min = 20;
     snoop_delay_max = 30;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_UNIQUE);
     // Only the way of line 4 is not busy, so it is the victim
     victim = lines[4];
     send_cmpl(ids[4], cycle);
@@ -1727,12 +1704,7 @@ module tb_wf_dir_pipe;
     snoop_delay_min = delay;
     snoop_delay_max = delay;
     dirty_percent = 0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_UNIQUE);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_UNIQUE);
     victim = lines[7];
     send_cmpl(ids[7], cycle);
     tick(4);
@@ -1776,12 +1748,7 @@ module tb_wf_dir_pipe;
     $display("test_park_starvation");
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     auto_cmpl = 1'b1;
     cmpl_delay_max = 40;
     order_watch = 1'b1;
@@ -1884,12 +1851,7 @@ module tb_wf_dir_pipe;
     $display("test_replay_yield gap %0d", gap);
     do_reset(1'b0);
     auto_cmpl = 1'b0;
-    set = sf_set_t'($urandom);
-    make_set_lines(set, SF_WAYS, lines);
-    foreach (lines[index]) begin
-      ids[index] = issue(lines[index], agent_id_t'(index), REQ_READ_SHARED);
-    end
-    settle();
+    install_set(set, lines, ids, 0, REQ_READ_SHARED);
     parked = issue(make_line(set, sf_tag_t'($urandom)), 5'd5, REQ_READ_SHARED);
     tick(10);
     check(park_count == 1, "miss in a busy set parked");
@@ -2201,7 +2163,7 @@ module tb_wf_dir_pipe;
       void'($urandom(seed));
     end
     rst_n = 1'b0;
-    cfg = '0;
+    cfg   = '0;
     trk_dir_req_valid = 1'b0;
     trk_dir_req = '0;
     trk_dir_cmpl_valid = 1'b0;

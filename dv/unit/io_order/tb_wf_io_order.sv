@@ -176,6 +176,25 @@ module tb_wf_io_order;
     completion_log.delete();
   endfunction
 
+  // An entry as it arrives this cycle, before any link or commit
+  function automatic entry_t new_entry(bit io, int agent, io_seq_t seq, int line);
+    entry_t entry;
+    entry = '{
+        valid: 1,
+        io: io,
+        agent: agent,
+        seq: seq,
+        line: line,
+        ordered: 0,
+        linked: 0,
+        committed: 0,
+        commit_cycle: 0,
+        ready_cycle: 0,
+        arrive_cycle: cycle
+    };
+    return entry;
+  endfunction
+
   function automatic void model_link(int id);
     ent[id].linked = 1;
     if (chain[ent[id].line].size() == 0) begin
@@ -350,13 +369,46 @@ module tb_wf_io_order;
     return free_ids[$urandom_range(free_ids.size() - 1)];
   endfunction
 
-  task automatic drive_cycle();
-    int coherent_live;
+  function automatic bit may_commit(int id);
+    return (ent[id].ready_cycle <= cycle) && !ent[id].committed && (id != hold_commit_id) &&
+        (!ent[id].io || !ent[id].ordered || io_trk_lookup[id]);
+  endfunction
+
+  function automatic bit may_complete(int id);
+    return (ent[id].ready_cycle <= cycle) && ent[id].committed && (ent[id].commit_cycle < cycle) &&
+        (!ent[id].io || !ent[id].ordered || io_trk_turn[id]);
+  endfunction
+
+  // A random chain head that may commit, or complete, this cycle, or -1 when there is none
+  function automatic int random_head(bit complete);
+    int heads[$];
+    for (int l = 0; l < LINES; l++) begin
+      if (chain[l].size() > 0) begin
+        int id;
+        id = chain[l][0];
+        if (complete ? may_complete(id) : may_commit(id)) begin
+          heads.push_back(id);
+        end
+      end
+    end
+    if (heads.size() == 0) begin
+      return -1;
+    end
+    return heads[$urandom_range(heads.size() - 1)];
+  endfunction
+
+  // Next falling edge, with the tracker and directory strobes low
+  task automatic idle();
     @(negedge clk);
     trk_io_arrive_valid = 1'b0;
     trk_io_link_ready = 1'b0;
     trk_io_done_valid = 1'b0;
     dir_io_commit_valid = 1'b0;
+  endtask
+
+  task automatic drive_cycle();
+    int coherent_live;
+    idle();
 
     // Agents issue while under their limit of eight
     for (int a = 0; a < NUM_IO_AGENTS; a++) begin
@@ -386,19 +438,7 @@ module tb_wf_io_order;
       end
       id = free_entry();
       if (pick >= 0 && id >= 0) begin
-        ent[id] = '{
-            valid: 1,
-            io: 1,
-            agent: in_fabric[pick].agent,
-            seq: in_fabric[pick].seq,
-            line: in_fabric[pick].line,
-            ordered: 0,
-            linked: 0,
-            committed: 0,
-            commit_cycle: 0,
-            ready_cycle: 0,
-            arrive_cycle: cycle
-        };
+        ent[id] = new_entry(1, in_fabric[pick].agent, in_fabric[pick].seq, in_fabric[pick].line);
         trk_io_arrive_valid = 1'b1;
         trk_io_arrive = '{
             trk_id: trk_id_t'(id),
@@ -415,19 +455,7 @@ module tb_wf_io_order;
       int id;
       id = free_entry();
       if (id >= 0) begin
-        ent[id] = '{
-            valid: 1,
-            io: 0,
-            agent: 0,
-            seq: '0,
-            line: $urandom_range(LINES - 1),
-            ordered: 0,
-            linked: 0,
-            committed: 0,
-            commit_cycle: 0,
-            ready_cycle: 0,
-            arrive_cycle: cycle
-        };
+        ent[id] = new_entry(0, 0, '0, $urandom_range(LINES - 1));
         model_link(id);
       end
     end
@@ -438,40 +466,22 @@ module tb_wf_io_order;
     // One commit: a chain head that may look up. An ordered write waits for its agent's
     // preceding write to commit.
     if ($urandom_range(99) < commit_percent) begin
-      int heads[$];
-      for (int l = 0; l < LINES; l++) begin
-        if (chain[l].size() > 0) begin
-          int id;
-          id = chain[l][0];
-          if ((ent[id].ready_cycle <= cycle) && !ent[id].committed && (id != hold_commit_id) &&
-              (!ent[id].io || !ent[id].ordered || io_trk_lookup[id])) begin
-            heads.push_back(id);
-          end
-        end
-      end
-      if (heads.size() > 0) begin
+      int id;
+      id = random_head(0);
+      if (id >= 0) begin
         dir_io_commit_valid = 1'b1;
-        dir_io_commit_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+        dir_io_commit_id = trk_id_t'(id);
       end
     end
 
     // One completion: a committed chain head whose work is done and, for an ordered write, whose
     // turn it is
     if ($urandom_range(99) < done_percent) begin
-      int heads[$];
-      for (int l = 0; l < LINES; l++) begin
-        if (chain[l].size() > 0) begin
-          int id;
-          id = chain[l][0];
-          if ((ent[id].ready_cycle <= cycle) && ent[id].committed && (ent[id].commit_cycle < cycle) &&
-              (!ent[id].io || !ent[id].ordered || io_trk_turn[id])) begin
-            heads.push_back(id);
-          end
-        end
-      end
-      if (heads.size() > 0) begin
+      int id;
+      id = random_head(1);
+      if (id >= 0) begin
         trk_io_done_valid = 1'b1;
-        trk_io_done_id = trk_id_t'(heads[$urandom_range(heads.size() - 1)]);
+        trk_io_done_id = trk_id_t'(id);
       end
     end
   endtask
@@ -486,14 +496,6 @@ module tb_wf_io_order;
     check(outstanding[0] + outstanding[1] == 0,
           $sformatf("%s: every write completes (%0d left)", name, outstanding[0] + outstanding[1]));
     issue_on = 1;
-  endtask
-
-  task automatic idle();
-    @(negedge clk);
-    trk_io_arrive_valid = 1'b0;
-    trk_io_link_ready = 1'b0;
-    trk_io_done_valid = 1'b0;
-    dir_io_commit_valid = 1'b0;
   endtask
 
   task automatic run_random(input int cycles, input string name);
@@ -511,12 +513,8 @@ module tb_wf_io_order;
   endtask
 
   task automatic do_reset();
-    @(negedge clk);
+    idle();
     rst_n = 1'b0;
-    trk_io_arrive_valid = 1'b0;
-    trk_io_link_ready = 1'b0;
-    trk_io_done_valid = 1'b0;
-    dir_io_commit_valid = 1'b0;
     model_reset();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -534,19 +532,7 @@ module tb_wf_io_order;
     end
     trk_io_link_ready = 1'b0;
     id = free_entry();
-    ent[id] = '{
-        valid: 1,
-        io: 1,
-        agent: agent,
-        seq: seq,
-        line: line,
-        ordered: 0,
-        linked: 0,
-        committed: 0,
-        commit_cycle: 0,
-        ready_cycle: 0,
-        arrive_cycle: cycle
-    };
+    ent[id] = new_entry(1, agent, seq, line);
     outstanding[agent]++;
     trk_io_arrive_valid = 1'b1;
     trk_io_arrive = '{trk_id: trk_id_t'(id), io_agent: io_agent_t'(agent), seq: seq, partial: partial};
@@ -611,19 +597,7 @@ module tb_wf_io_order;
     issue_on = 0;
     @(negedge clk);
     blocker = free_entry();
-    ent[blocker] = '{
-        valid: 1,
-        io: 0,
-        agent: 0,
-        seq: '0,
-        line: 0,
-        ordered: 0,
-        linked: 0,
-        committed: 0,
-        commit_cycle: 0,
-        ready_cycle: 0,
-        arrive_cycle: cycle
-    };
+    ent[blocker] = new_entry(0, 0, '0, 0);
     model_link(blocker);
     hold_commit_id = blocker;
     arrive(agent, base, 0, first);

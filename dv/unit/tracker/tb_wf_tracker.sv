@@ -505,6 +505,15 @@ module tb_wf_tracker;
     return null;
   endfunction
 
+  // The entry of an event due now, left as it was when none is due
+  function automatic bit pop_due_id(ref ev_c q[$], ref trk_id_t id);
+    ev_c e = pop_due(q, cyc);
+    if (e != null) begin
+      id = trk_id_t'(e.r.id);
+    end
+    return e != null;
+  endfunction
+
   // Pool model: own reserve of each request pool
   function automatic int model_own_pool(int rp);
     case (rp)
@@ -1043,9 +1052,7 @@ module tb_wf_tracker;
 
   // Eviction engine model: D3 takes the held entry it is shown, the engine releases it later
   task automatic drive_evict();
-    ev_c e;
     dir_trk_evc_valid = 1'b0;
-    evc_trk_rel_valid = 1'b0;
     if (trk_dir_evc_held != '0 && sent_count < k_req_total && chance(k_evc_pct)) begin
       dir_trk_evc_valid = 1'b1;
       dir_trk_evc = '0;
@@ -1055,11 +1062,7 @@ module tb_wf_tracker;
       dir_trk_evc.state = DIR_E;
       dir_trk_evc.vec = agent_vec_t'(1) << urand(0, NUM_CACHE_AGENTS - 1);
     end
-    e = pop_due(evc_rel_q, cyc);
-    if (e != null) begin
-      evc_trk_rel_valid = 1'b1;
-      evc_trk_rel_id = trk_id_t'(e.r.id);
-    end
+    evc_trk_rel_valid = pop_due_id(evc_rel_q, evc_trk_rel_id);
   endtask
 
   // Directory pipeline model: result three cycles after the lookup is taken
@@ -1127,7 +1130,6 @@ module tb_wf_tracker;
 
   // Memory model: one read return and one write event of each kind per cycle
   task automatic drive_memory();
-    ev_c e;
     mem_trk_rd_ready = chance(k_rd_ready_pct);
     mem_trk_wr_ready = chance(k_wr_ready_pct);
     mem_trk_rdata_valid = 1'b0;
@@ -1162,30 +1164,14 @@ module tb_wf_tracker;
         end
       end
     end
-    mem_trk_wr_held_valid = 1'b0;
-    e = pop_due(held_q, cyc);
-    if (e != null) begin
-      mem_trk_wr_held_valid = 1'b1;
-      mem_trk_wr_held_id = trk_id_t'(e.r.id);
-    end
-    mem_trk_wr_free_valid = 1'b0;
-    e = pop_due(free_q, cyc);
-    if (e != null) begin
-      mem_trk_wr_free_valid = 1'b1;
-      mem_trk_wr_free_id = trk_id_t'(e.r.id);
-    end
+    mem_trk_wr_held_valid = pop_due_id(held_q, mem_trk_wr_held_id);
+    mem_trk_wr_free_valid = pop_due_id(free_q, mem_trk_wr_free_id);
   endtask
 
   task automatic drive_egress();
-    ev_c e;
     egr_trk_dat_ready = !k_hold && chance(k_dat_ready_pct);
     egr_trk_rsp_ready = !k_hold && chance(k_rsp_ready_pct);
-    egr_trk_dat_sent_valid = 1'b0;
-    e = pop_due(sent_q, cyc);
-    if (e != null) begin
-      egr_trk_dat_sent_valid = 1'b1;
-      egr_trk_dat_sent_id = trk_id_t'(e.r.id);
-    end
+    egr_trk_dat_sent_valid = pop_due_id(sent_q, egr_trk_dat_sent_id);
   endtask
 
   // Expected state of one entry as an agent sees it at the start of this cycle
@@ -2148,6 +2134,25 @@ module tb_wf_tracker;
     k_dir_ready_pct = 100;
   endtask
 
+  // Every port ready but the response port, with short memory latency and quick CompAcks, so
+  // answers bunch up while the completion pick takes one entry per cycle
+  task automatic knobs_answer_burst();
+    k_req_total = 800;
+    k_req_pct = 100;
+    k_w_rs = 40;
+    k_w_ru = 30;
+    k_w_vic = 30;
+    k_w_io = 0;
+    k_dir_ready_pct = 100;
+    k_rd_ready_pct = 100;
+    k_wr_ready_pct = 100;
+    k_dat_ready_pct = 100;
+    k_rsp_ready_pct = 70;
+    k_mem_lat_min = 4;
+    k_mem_lat_max = 12;
+    k_ack_delay = 10;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -2202,6 +2207,15 @@ module tb_wf_tracker;
             ));
     end
     check(trk_ing_room == '1, "room after the slice drained");
+  endtask
+
+  // Traffic over 16 lines, then twice as many each further round, from a reset each time
+  task automatic line_rounds(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      k_lines = 16 << round;
+      apply_reset(3);
+      wait_idle(100000);
+    end
   endtask
 
   task automatic start_test(string name);
@@ -2283,25 +2297,8 @@ module tb_wf_tracker;
   // request behind an entry that has every answer starts a new chain without waiting for the pick.
   task automatic t_answered_heads();
     start_test("answered_heads");
-    k_req_total = 800;
-    k_req_pct = 100;
-    k_w_rs = 40;
-    k_w_ru = 30;
-    k_w_vic = 30;
-    k_w_io = 0;
-    k_dir_ready_pct = 100;
-    k_rd_ready_pct = 100;
-    k_wr_ready_pct = 100;
-    k_dat_ready_pct = 100;
-    k_rsp_ready_pct = 70;
-    k_mem_lat_min = 4;
-    k_mem_lat_max = 12;
-    k_ack_delay = 10;
-    for (int round = 0; round < 3; round++) begin
-      k_lines = 16 << round;
-      apply_reset(3);
-      wait_idle(100000);
-    end
+    knobs_answer_burst();
+    line_rounds(3);
     check(n_answered_head > 0, "no request started a chain behind an answered entry");
     end_test();
   endtask
@@ -2404,27 +2401,10 @@ module tb_wf_tracker;
   // in answered_heads, so several entries wait for the pick at once.
   task automatic t_kill_answered();
     start_test("kill_answered");
-    k_req_total = 800;
-    k_req_pct = 100;
-    k_w_rs = 40;
-    k_w_ru = 30;
-    k_w_vic = 30;
-    k_w_io = 0;
-    k_dir_ready_pct = 100;
-    k_rd_ready_pct = 100;
-    k_wr_ready_pct = 100;
-    k_dat_ready_pct = 100;
-    k_rsp_ready_pct = 70;
-    k_mem_lat_min = 4;
-    k_mem_lat_max = 12;
-    k_ack_delay = 10;
+    knobs_answer_burst();
     k_kill_answered_pct = 30;
     k_kill_pct = 2;
-    for (int round = 0; round < 2; round++) begin
-      k_lines = 16 << round;
-      apply_reset(3);
-      wait_idle(100000);
-    end
+    line_rounds(2);
     check(n_kill_answered > 0, "no kill named the line of an entry waiting for its pick");
     end_test();
     $display("  kills of a line with an answered entry %0d", n_kill_answered);
