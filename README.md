@@ -343,26 +343,22 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 place.
 
 Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, run
-whole (every unit, the glue and the join) on this tree before its last two RTL changes, in
-about 80 minutes of wall time with three unit runs at a time (`SYNTH_JOBS=3 NUM_CORES=2`).
-That tree already had D0 taking chain heads ahead of parked replays. The two later changes, the
-MD retry of a failed data write that leaves its line in I and the failed-twice report to the
-directory cache's holders-unknown table, were synthesized as units alone
-(`make -f syn/synth.mk synth-one SYNTH_TOP=<unit> SYNTH_VARIANT=md`): `wf_mem_if` has
-160,230 cells and +359.6 ps at WC, and `wf_dir_pipe_md` 99,309 cells and +58.4 ps at WC, with
-the ports at their 30% budgets and no endpoint below zero.
+whole (every unit, the glue and the join) in about 90 minutes of wall time with three unit runs
+at a time (`SYNTH_JOBS=3 NUM_CORES=1`) beside four layouts. The run was made on a tree that
+differs from this one only in the request side of the fabric ingress (`wf_ing_req`, a change of
+the admission and grant flow that this tree does not have), so every other unit, the MD
+directory pipeline's write of I for unknown holders included, is this tree's. This tree's
+`wf_fab_ingress` was synthesized alone with 42,403 cells and +413.6 ps (see Place and route).
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 634,079 | 70,316 | 48 | +287.7 ps | 0 | +1,359.4 ps | -51.9 ps |
-| `wf_home`, MD | 665,141 | 76,481 | 44 | +245.9 ps | 0 | +1,305.9 ps | -51.9 ps |
+| `wf_home`, SF | 642,946 | 71,089 | 48 | +255.3 ps | 0 | +1,359.4 ps | -51.9 ps |
+| `wf_home`, MD | 674,220 | 77,384 | 44 | +242.7 ps | 0 | +1,305.9 ps | -51.9 ps |
 
-Both variants meet 2.5 ns at the slow corner before placement, with the admission compare, the
-MD provisional install, the pending-write check stage and the new D0 order in. The worst paths run from the
-ingress's request queue into the tracker's staged release pick and, in MD, the tracker entries'
-read flags (+245.9 ps in MD, +287.7 ps in SF), and 3 endpoints of MD and none of SF are within
-250 ps. Hold is repaired after clock-tree synthesis; the -51.9 ps paths end at register-file
-macro pins with ideal clocks.
+Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the
+ingress's request queue into the tracker's staged release pick (+242.7 ps in MD, +255.3 ps in
+SF), and one endpoint of MD and none of SF are within 250 ps. Hold is repaired after clock-tree
+synthesis; the -51.9 ps paths end at register-file macro pins with ideal clocks.
 
 The previous synthesis missed by 1,126 ps (SF) and 1,090 ps (MD) on 9,487 endpoints, all on one
 chain. The memory interface's R FIFO decided which data buffer bank R took in the cycle, the
@@ -380,6 +376,8 @@ cut it, and neither costs a beat:
 
 With both, `target_dat_busy_wb` passes in SF with 99.0% and 0.484 lines per cycle, and no
 buffer write is refused.
+
+The unit counts below come from the previous whole run, on an earlier tree.
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -496,9 +494,11 @@ its delay, so the script extracts again after each reroute and repeats, up to th
 while any hold check is negative. Each pass reroutes the whole unit and costs about as much time
 as the first routing.
 
-In `wf_fab_egress` the first pass found 313 endpoints below 2 ps (worst -27.6 ps) and inserted
-290 buffers, and the reroute left three bits of `egr_buf_rd` 2.1, 1.3 and 0.1 ps short at BC.
-The row of `wf_fab_egress` below comes from that run, which had a single pass.
+Three passes were enough for `wf_fab_egress`, `wf_io_order` and `wf_regs`. In `wf_fab_egress`
+the first pass found 313 endpoints below 2 ps (worst -27.6 ps) and inserted 367 buffers, the
+second found -2.1 ps after the reroute and inserted 9, and the third extraction found no
+negative hold slack. `wf_evict` came out of its third pass at -0.9 ps on one output, 0.9 ps short
+(see the known issues).
 
 A unit above 40,000 cells at the full size is synthesized again at the small configuration
 (`WF_CONFIG=small`, see Using it) and laid out at that size, under the name
@@ -508,36 +508,37 @@ tables that scale with the entries shrink; the directory RAMs, queues and other 
 keep their full size.
 
 Each laid-out row below comes from the target in its last column, with `NUM_CORES=2` and one
-unit per run, and its slacks are the worst at each corner after extraction. The rows of
-`wf_fab_egress`, `wf_evict` and `wf_regs` were run on this tree with the constraints above.
-`wf_io_order`, whose RTL changed, has no finished run on them, and the `wf_data_buf` and `wf_atomic` rows come from runs
-with the earlier constraints (the 150 ps credit on every input and 125 ps on every output).
-The rows of the units taken at the small size give the cells after synthesis at both sizes.
+unit per run, four runs at a time on a machine shared with test builds and a synthesis run, and
+its slacks are the worst at each corner after extraction. The rows of `wf_fab_egress`,
+`wf_io_order`, `wf_evict` and `wf_regs` were run on this tree's RTL with the constraints above.
+The `wf_data_buf` and `wf_atomic` rows come from runs with the earlier constraints (the 150 ps
+credit on every input and 125 ps on every output). The rows of the units taken at the small
+size give the cells after synthesis at both sizes.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_fab_egress` | 6,844 | whole | 7,826 | 8,192 of 8,192 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | -2.1 ps | 87 minutes | fail, three bits of `egr_buf_rd` short at BC after one pass of the hold repair (a second run with the repeated repair had not finished when this tree was committed) | `make -f syn/pnr.mk pnr-one` |
-| `wf_io_order` | 5,967 (one `fakeregfile_128x64`) | whole | | | | | | | | | a run on this tree's RTL and constraints had not finished when this tree was committed | `make -f syn/pnr.mk pnr-one` |
-| `wf_evict` | 9,478 | whole | 11,809 | 11,923 of 11,923 | 0 | +85.9 ps | +32.4 ps | +590.7 ps | -3.8 ps | 133 minutes | fail, `evc_trk_rel_valid` and two bits of `evc_dir_free` short at BC after one pass of the hold repair (a second run with the repeated repair had not finished when this tree was committed) | `make -f syn/pnr.mk pnr-one` |
-| `wf_regs` | 21,632 in SF | whole | | | | | | | | | through clock-tree synthesis (1,411 hold buffers) and global routing, still in detailed routing when this tree was committed | `make -f syn/pnr.mk pnr-one` |
+| `wf_fab_egress` | 6,844 | whole | 7,835 | 8,201 of 8,201 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | +0.8 ps | 147 minutes | pass | `make -f syn/pnr.mk pnr-one` |
+| `wf_io_order` | 6,739 (one `fakeregfile_128x64`) | whole | 8,901 | 9,049 of 9,049 | 0 | +99.7 ps | +54.7 ps | +530.0 ps | +1.6 ps | 182 minutes | pass | `make -f syn/pnr.mk pnr-one` |
+| `wf_evict` | 9,478 | whole | 11,825 | 11,939 of 11,939 | 0 | +85.1 ps | +32.4 ps | +591.0 ps | -0.9 ps | 242 minutes | fail, `evc_dir_free[1]` 0.9 ps short at BC after three passes of the hold repair | `make -f syn/pnr.mk pnr-one` |
+| `wf_regs` | 21,632 in SF | whole | 25,334 | 26,476 of 26,476 | 0 | +860.6 ps | +47.6 ps | +1,328.4 ps | +2.0 ps | 329 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
-| `wf_atomic` | 22,413 | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, stopped in detailed routing to free memory (an earlier run was ended by the memory limit there) | `make -f syn/pnr.mk pnr-one` |
+| `wf_atomic` | 22,413 | whole | | | | | | | | | on the present constraints through clock-tree synthesis and global routing, stopped in detailed routing at 6.9 GB to free memory for the other layouts (earlier runs ended the same way) | `make -f syn/pnr.mk pnr-one` |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
 | `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
 
-Clock-tree synthesis inserted 241 hold buffers for 25 endpoints in `wf_fab_egress`, 1,320 for
-151 endpoints in `wf_evict` and 1,411 for 1,171 endpoints in `wf_regs`. In `wf_fab_egress` and
+Clock-tree synthesis inserted 241 hold buffers in `wf_fab_egress`, 1,004 in `wf_io_order`,
+1,320 in `wf_evict` and 1,411 in `wf_regs`. In `wf_fab_egress` and
 `wf_evict` the endpoints are almost all outputs to other units (376 bits in `wf_evict`), whose
 flops launch about 120 ps after the edge at BC, so each bit needs a chain of hold buffers to
 reach 275 ps. `wf_data_buf` needs `CORE_UTILIZATION=25`, which `syn/config.mk`
 sets for it, because at 35% its 20 macros split the rows so finely that detailed placement found
-no site for four clock buffers. Its detailed router grows past 10 GB, and both runs on this tree
-were ended by the kernel while other layouts and test builds ran beside them, so it needs a run
-with the machine to itself. We stopped `wf_atomic` in detailed routing to give its memory to
-the CI runs. The units marked not run have not been through layout. A 32-entry tracker (with the
+no site for four clock buffers. Its detailed router grows past 10 GB, and both runs on an
+earlier tree were ended by the kernel while other layouts and test builds ran beside them, so it
+needs a run with the machine to itself, and it has not been run on the present constraints.
+`wf_atomic` needs about 7 GB in detailed routing and was stopped there again. The units marked not run have not been through layout. A 32-entry tracker (with the
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
 
@@ -552,6 +553,12 @@ with this tree's RTL
 | `wf_regs` | 21,632 | +992.0 ps | +1,359.4 ps | 0 |
 | `wf_io_order` | 6,738 | +429.6 ps | +704.2 ps | 0 |
 | `wf_fab_ingress` | 42,403 | +413.6 ps | +690.6 ps | 0 |
+
+`wf_tracker` alone (222,115 cells, the same command) misses by 490.7 ps at WC on 64 endpoints,
+all on the path from the input `atm_trk_room` through the allocation pick to the output
+`trk_atm_alloc`. A unit run gives that path only 1,000 ps, because its input and output each
+take 30% of the period, while in `wf_home` the path starts at the flop behind `atm_trk_room` in
+`wf_atomic` and ends at that unit's row flops, and the joined timing above meets 2.5 ns.
 
 The history of `wf_fab_egress` on earlier constraints, each from `make pnr PNR_UNITS=wf_fab_egress`:
 
@@ -588,7 +595,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 `make test`.
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
-- `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on `target_thrash_rate__md` and `target_dat_busy_wb`. The collapse to about 42% with a third of the tracker in use, reported for a stream of this kind, has not been reproduced by this test.
+- `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on the plain thrashing stream and on the stream of 64 reads beside dirty Victims. A fabric that lets new requests take the class credits ahead of granted resends, which the fabric of this testbench does not do, brings the same stream on this RTL down to R 42.2% and W 29.2% with 37.1 tracker entries in use on average and 1,350 RETRY_ACK against 538 CREDIT_GRANT: a granted resend needs an ordinary credit of its class, which new requests about to be retried take first, so claimed entries sit idle while admission stays closed.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `.ci/run` took 43.5 minutes on eight cores on a tree one test short of this one, over its 30-minute limit, on a machine shared with four layouts and a synthesis run. That run passed every test, coverage and every proof task but the MD cover task of the memory interface's read-ordering proof, which reached its 1,800 s time-out under that load, and mutant M31 survived. The fabric test `admit_grant_turns` was added for M31 and kills it, but `.ci/run` was not run again, and its two-core time has not been measured on this tree (see CI time).
@@ -598,5 +605,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` has no unit that passes on the present constraints yet. `wf_fab_egress` and `wf_evict` missed hold at BC by up to 2.1 and 3.8 ps on outputs to other units after one pass of the hold repair after routing, and their second runs with the repeated repair had not finished when this tree was committed. `wf_regs` was still in its first detailed routing and `wf_io_order` had no finished run (see Place and route). On the earlier constraints the data buffer passed clock-tree synthesis and global routing, but its detailed router, at over 10 GB, was ended twice by the memory limit beside other runs, and the atomics unit passed clock-tree synthesis and global routing and was stopped in detailed routing to free memory. The snoop engine at the small size was stopped in detailed routing to free memory, and the other units taken at the small size have not been laid out.
+- `make pnr` lays out `wf_fab_egress`, `wf_io_order` and `wf_regs` to sign-off on the present constraints, but `wf_evict` misses hold at BC by 0.9 ps on `evc_dir_free[1]` after the three passes of the hold repair after routing, the atomics unit was stopped in detailed routing at about 7 GB to free memory, the data buffer (over 10 GB in detailed routing) has not been run on the present constraints, and the units taken at the small size have not been laid out (see Place and route).
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
