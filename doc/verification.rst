@@ -760,7 +760,7 @@ the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, 
 machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
 average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
 from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests
-(``make top-tests`` now runs 326, of which 149 are SF and 177 MD), on two cores that nothing else
+(``make top-tests`` now runs 329, of which 149 are SF and 180 MD), on two cores that nothing else
 used, and have not been measured again.
 
 .. list-table::

@@ -197,7 +197,7 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 (`HOME=$(mktemp -d) bash .ci/run` on a clean clone) was made on this tree with a hold ECO
 script of the layout flow that has since been taken out, which no CI step uses, while two test
 builds of 2 and 3 jobs shared the machine. It took 2,220 s (37.0 minutes) of wall time and 191
-minutes of user time. It passed 326 top-level tests with 3 known misses, every unit testbench,
+minutes of user time. It ran 329 top-level tests (326 passed, 3 known misses), passed every unit testbench,
 the reference model's self-test, coverage (lines 94.4%, branches 99.0%, 385 of 385 cover bins
 not excluded), all 31 mutants (eqy proves one more equivalent) and every formal task. The
 top-level tests ended after 27 minutes, and the four tasks of the memory interface's
