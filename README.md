@@ -195,10 +195,10 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 `.ci/run` has to finish within 30 minutes on eight cores and 90 on two. The last eight-core run
 (`HOME=$(mktemp -d) bash .ci/run` on a clean clone) was made on this tree with a hold ECO
-script of the layout flow that has since been taken out, which no CI step uses, while two test
-builds of 2 and 3 jobs shared the machine. It took 2,220 s (37.0 minutes) of wall time and 191
-minutes of user time. It ran 329 top-level tests (326 passed, 3 known misses), passed every unit testbench,
-the reference model's self-test, coverage (lines 94.4%, branches 99.0%, 385 of 385 cover bins
+script of the layout flow that has since been taken out, which no CI step uses, with no other
+build, layout or synthesis running. It took 2,220 s (37.0 minutes) of wall time and 191 minutes
+of user time. It ran 329 top-level tests (326 passed, 3 known misses), passed every unit
+testbench, the reference model's self-test, coverage (lines 94.4%, branches 99.0%, 385 of 385 cover bins
 not excluded), all 31 mutants (eqy proves one more equivalent) and every formal task. The
 top-level tests ended after 27 minutes, and the four tasks of the memory interface's
 read-ordering proof, which `sby` runs one after another, ended last, 7 minutes later. The
@@ -598,7 +598,7 @@ Every item is one line and its reason. A top-level test named here may fail with
 - `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on the plain thrashing stream and on the stream of 64 reads beside dirty Victims. A fabric that lets new requests take the class credits ahead of granted resends, which the fabric of this testbench does not do, brings the same stream on this RTL down to R 42.2% and W 29.2% with 37.1 tracker entries in use on average and 1,350 RETRY_ACK against 538 CREDIT_GRANT: a granted resend needs an ordinary credit of its class, which new requests about to be retried take first, so claimed entries sit idle while admission stays closed.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `.ci/run` takes longer than its limits: 37.0 minutes on eight cores on this tree with two test builds beside it, against 30, and 191 minutes of user time, which is 96 minutes on two cores against 90 (see CI time). The read-ordering proof's four tasks run one after another at the end of the eight-core run.
+- `.ci/run` takes longer than its limits: 37.0 minutes on eight cores on this tree with nothing else running, against 30, and 191 minutes of user time, which is 96 minutes on two cores against 90 (see CI time). The read-ordering proof's four tasks run one after another at the end of the eight-core run.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
