@@ -73,7 +73,12 @@ export HOLD_SLACK_MARGIN ?= 2
 
 # A 2 ps margin still left wf_fab_egress paths short at BC after extraction, so the routed
 # design is extracted, hold is repaired once more on those parasitics, and the detailed router
-# runs again, up to three times while a hold check stays negative. Each pass reroutes the whole
-# unit and costs about as much as the first routing.
-export WF_ROUTE_HOLD_MARGIN  ?= $(HOLD_SLACK_MARGIN)
+# runs again, up to WF_ROUTE_HOLD_PASSES times while a hold check stays negative. Each pass
+# reroutes the whole unit and costs about as much as the first routing. In wf_evict each reroute
+# took back about the margin on the output evc_dir_free, and three passes at 2 ps ended 0.9 ps
+# short at BC, so that unit repairs to 5 ps on up to four passes.
+WF_ROUTE_HOLD_MARGIN_wf_evict = 5
+WF_ROUTE_HOLD_PASSES_wf_evict = 4
+export WF_ROUTE_HOLD_MARGIN  ?= $(or $(WF_ROUTE_HOLD_MARGIN_$(DESIGN_NAME)),$(HOLD_SLACK_MARGIN))
+export WF_ROUTE_HOLD_PASSES  ?= $(or $(WF_ROUTE_HOLD_PASSES_$(DESIGN_NAME)),3)
 export POST_DETAIL_ROUTE_TCL  = $(WF_ROOT)/syn/route_hold.tcl

@@ -10,7 +10,7 @@ set block [ord::get_db_block]
 # split, which overstates their delay. In wf_fab_egress the long buffer chains on the outputs to
 # other units came back 4 ps short after rerouting, so we extract again after each reroute and
 # repeat the repair while any hold check is still negative.
-set max_passes 3
+set max_passes $::env(WF_ROUTE_HOLD_PASSES)
 for {set pass 1} {$pass <= $max_passes} {incr pass} {
   # Extraction, as in the flow's final report
   extract_parasitics -ext_model_file $::env(RCX_RULES)
