@@ -7,6 +7,9 @@ package wf_cfg_pkg;
   localparam int unsigned RSV_IO = 8;
   localparam int unsigned RSV_EVICT = 4;
 
+  // Grants a retry pool may hold unspent
+  localparam int unsigned GRANT_CAP = 4;
+
   // I/O writes an I/O agent may have in flight, at most RSV_IO
   localparam int unsigned IO_WRITE_WINDOW = 8;
 

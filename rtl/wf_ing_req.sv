@@ -1,11 +1,11 @@
 // Request side of the fabric ingress.
 // New requests are captured into one queue per class, and resends with a grant into a short queue
-// of their own whose head goes to the tracker ahead of the class heads, so a claimed entry is not
-// left idle behind requests that will be retried. A new class head is admitted while its retry
-// pool has more unclaimed entries than grants owed, and is otherwise answered with RetryAck, in
-// the same cycle as a resend if need be. Whenever a pool that owes grants has room, CreditGrants
-// go to its waiting agents in round-robin order, ahead of RetryAcks on the retry path. A granted
-// request that is refused gives its claimed entry back through the cancel output.
+// of their own whose head goes to the tracker ahead of the class heads. A new class head is
+// admitted while its retry pool has more unclaimed entries than grants it can still make. A Victim
+// or coherent head without an entry waits RETRY_HOLD cycles before its RetryAck, and an I/O head
+// is retried at once. CreditGrants go round robin to the waiting agents of pools with room and
+// fewer than GRANT_CAP grants unspent, ahead of RetryAcks on the retry path. A granted request
+// that is refused gives its claimed entry back through the cancel output.
 module wf_ing_req
   import wf_pkg::*;
 (
@@ -49,6 +49,8 @@ module wf_ing_req
   localparam int unsigned OUT_Q_DEPTH = 2;
   localparam int unsigned GRANTED_Q_DEPTH = 2;
   localparam int unsigned ACK_WAIT_W = $clog2(RETRY_ACK_WAIT + 1);
+  localparam int unsigned HOLD_W = $clog2(RETRY_HOLD + 1);
+  localparam int unsigned CAP_W = $clog2(GRANT_CAP + 1);
 
   typedef struct packed {
     ing_req_t req;
@@ -206,6 +208,39 @@ module wf_ing_req
     );
   end
 
+  // Hold before RetryAck
+  // Under overload a Victim or coherent head waits here for an entry, so requests take entries as
+  // they free instead of each costing a RetryAck, a grant and a resend on the REQ port. The IO
+  // queue carries both I/O agents' writes and reads, and a write waiting for its own agent's
+  // reserve would hold up the other agent, so an I/O head is not held.
+  logic [NUM_CLS-1:0] hold_done;
+  logic [NUM_CLS-1:0] head_ready;
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_hold
+    if (req_class_e'(cls) == CLS_IO) begin : g_io
+      assign hold_done[cls] = 1'b1;
+    end else begin : g_count
+      logic [HOLD_W-1:0] hold_q;
+
+      assign hold_done[cls] = (hold_q == HOLD_W'(RETRY_HOLD));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q <= '0;
+        end else if (queue_pop[cls] || !queue_head_valid[cls]) begin
+          hold_q <= '0;
+        end else if (!hold_done[cls]) begin
+          hold_q <= hold_q + 1'b1;
+        end
+      end
+    end
+
+    // Offered to the tracker when it can go, be retried or be refused
+    assign head_ready[cls] = queue_head_valid[cls] && (hold_done[cls] ||
+        queue_head[cls].err_slice || queue_head[cls].err_proto || queue_head[cls].req.msg.granted ||
+        trk_ing_admit[queue_head[cls].req.rpool]);
+  end
+
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.
   // The class head alone can be retried, so it can get its RetryAck beside a resend.
@@ -222,7 +257,7 @@ module wf_ing_req
   ) u_cls_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (queue_head_valid),
+      .req        (head_ready),
       .grant      (cls_grant),
       .grant_valid(cls_head_valid),
       .advance    (cls_done)
@@ -328,7 +363,30 @@ module wf_ing_req
     end
   end
 
-  // Grant candidate: a pool with room and waiting agents
+  // Unspent grants per pool
+  // A grant claims its entry until the resend arrives, and the fabric may send new requests
+  // ahead of resends, so the cap bounds the entries that can sit claimed and idle
+  logic [NUM_RPOOLS-1:0] below_cap;
+
+  for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_cap
+    logic [CAP_W-1:0] unspent_q;
+    logic             unspent_inc;
+    logic             unspent_dec;
+
+    assign unspent_inc = grant_go && (grant_rpool == req_pool_e'(pool));
+    assign unspent_dec = grant_spent && (head_rpool == req_pool_e'(pool));
+    assign below_cap[pool] = (unspent_q < CAP_W'(GRANT_CAP));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unspent_q <= '0;
+      end else if (unspent_inc != unspent_dec) begin
+        unspent_q <= unspent_inc ? unspent_q + 1'b1 : unspent_q - 1'b1;
+      end
+    end
+  end
+
+  // Grant candidate: a pool with room, waiting agents and fewer grants unspent than its cap
   logic       [NUM_RPOOLS-1:0] pool_grant;
   logic                        pool_grant_valid;
   agent_id_t                   grant_agent;
@@ -339,7 +397,7 @@ module wf_ing_req
   ) u_pool_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (trk_ing_room & wait_any),
+      .req        (trk_ing_room & wait_any & below_cap),
       .grant      (pool_grant),
       .grant_valid(pool_grant_valid),
       .advance    (grant_go)

@@ -54,6 +54,7 @@ package wf_pkg;
   localparam int unsigned RSV_VICTIM = wf_cfg_pkg::RSV_VICTIM;
   localparam int unsigned RSV_IO = wf_cfg_pkg::RSV_IO;
   localparam int unsigned RSV_EVICT = wf_cfg_pkg::RSV_EVICT;
+  localparam int unsigned GRANT_CAP = wf_cfg_pkg::GRANT_CAP;
   localparam int unsigned POOL_SHARED_SIZE = TRK_ENTRIES - RSV_VICTIM - 2 * RSV_IO - RSV_EVICT;
 
   // Request classes, each with its own REQ credits and queue. I/O reads share the IO queue but
@@ -116,6 +117,9 @@ package wf_pkg;
 
   // Grants that may go ahead of a waiting RetryAck on the retry path
   localparam int unsigned RETRY_ACK_WAIT = 2;
+
+  // Cycles a Victim or coherent class head waits for an entry before its RetryAck
+  localparam int unsigned RETRY_HOLD = 32;
   localparam int unsigned ACK_CNT_W = 5;
   typedef logic [ACK_CNT_W-1:0] ack_cnt_t;
 

@@ -4,10 +4,10 @@
 // shared pool otherwise. A grant claims an entry the same way when it is given, and the granted
 // request later takes the claim over, or the ingress cancels the claim when it refuses the request.
 // Room (an unclaimed entry the retry pool may use, for grants) and admit (more such entries than
-// grants owed, for new requests) are registered and count claims, not just entries in use. The
-// ingress makes at most one new claim per cycle (an admission or a grant), so neither holds an
-// entry back. Eviction entries come back on a release port of their own, registered, beside the
-// one request release per cycle.
+// the grants the pool can still make, for new requests) are registered and count claims, not just
+// entries in use. The ingress makes at most one new claim per cycle (an admission or a grant), so
+// neither holds an entry back. Eviction entries come back on a release port of their own,
+// registered, beside the one request release per cycle.
 module wf_trk_pool
   import wf_pkg::*;
 (
@@ -52,7 +52,7 @@ module wf_trk_pool
   localparam int unsigned OWED_W = AGENT_TXN_W + $clog2(NUM_CACHE_AGENTS) + 1;
   localparam int unsigned MARGIN_W = OWED_W + 2;
   localparam int ADMIT_BIAS = 2 * STEP_BIAS;
-  localparam int unsigned ADMIT_STEPS = 12;
+  localparam int unsigned ADMIT_STEPS = 14;
   localparam int unsigned ADMIT_STEP_W = 4;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
@@ -67,6 +67,7 @@ module wf_trk_pool
   logic [NUM_RPOOLS-1:0] admit_n;
   logic [OWED_W-1:0] owed_q[NUM_RPOOLS];
   logic [OWED_W-1:0] owed_n[NUM_RPOOLS];
+  logic [OWED_W-1:0] can_grant_q[NUM_RPOOLS];
   logic signed [MARGIN_W-1:0] margin_q[NUM_RPOOLS];
   logic [ADMIT_STEPS-1:0] admit_above[NUM_RPOOLS];
   logic [ADMIT_STEP_W-1:0] admit_step[NUM_RPOOLS];
@@ -137,11 +138,21 @@ module wf_trk_pool
     end
   end
 
-  // Admission margin: unclaimed entries the retry pool may use, less the grants it owes. A
-  // pool without a reserve of its own counts only shared entries.
+  // Admission margin: unclaimed entries the retry pool may use, less the grants it can still
+  // make, which are those it owes up to the cap on unspent grants. A pool at its cap takes no
+  // grant, so new requests may use what frees meanwhile. A pool without a reserve of its own
+  // counts only shared entries.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
-      margin_q[p] = MARGIN_W'(POOL_SHARED_SIZE) - MARGIN_W'(shared_claim_q) - MARGIN_W'(owed_q[p]);
+      can_grant_q[p] = OWED_W'(GRANT_CAP) - OWED_W'(rsv_q[p]) - OWED_W'(shr_q[p]);
+      if (TRK_CNT_W'(rsv_q[p] + shr_q[p]) >= TRK_CNT_W'(GRANT_CAP)) begin
+        can_grant_q[p] = '0;
+      end
+      if (owed_q[p] < can_grant_q[p]) begin
+        can_grant_q[p] = owed_q[p];
+      end
+      margin_q[p] = MARGIN_W'(POOL_SHARED_SIZE) - MARGIN_W'(shared_claim_q) -
+          MARGIN_W'(can_grant_q[p]);
       if (own_size(req_pool_e'(p)) != '0) begin
         margin_q[p] = margin_q[p] + MARGIN_W'(own_size(req_pool_e'(p))) - MARGIN_W'(own_claim_q[p]);
       end
@@ -200,14 +211,17 @@ module wf_trk_pool
     end
   end
 
-  // Admission for the next cycle. A grant takes one claim and one owed grant of its own pool, so
-  // it leaves that pool's margin as it was, and takes one more shared entry from every other pool
-  // when it claims a shared one.
+  // Admission for the next cycle. A grant takes one claim and one grant it could make of its own
+  // pool, so it leaves that pool's margin as it was, and takes one more shared entry from every
+  // other pool when it claims a shared one. A retry, a granted allocation and a cancel can each
+  // add one grant the pool can make.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
       grant_to_other[p] = grant_to_shr && (grant_rpool != req_pool_e'(p));
       admit_step[p] = ADMIT_STEP_W'(own_step[p]) + ADMIT_STEP_W'(shared_step)
-          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)));
+          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
+          + ADMIT_STEP_W'(alloc_valid && alloc_granted && (alloc_rpool == req_pool_e'(p)))
+          + ADMIT_STEP_W'(cancel_valid && (cancel_rpool == req_pool_e'(p)));
       admit_n[p] = grant_to_other[p] ? admit_above[p][admit_step[p]+1] : admit_above[p][admit_step[p]];
       owed_n[p] = owed_q[p] + OWED_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
           - OWED_W'(grant_valid && (grant_rpool == req_pool_e'(p)));
