@@ -214,15 +214,19 @@ module wf_ing_req
   // queue carries both I/O agents' writes and reads, and a write waiting for its own agent's
   // reserve would hold up the other agent, so an I/O head is not held.
   logic [NUM_CLS-1:0] hold_done;
+  logic [NUM_CLS-1:0] head_waited;
   logic [NUM_CLS-1:0] head_ready;
+  logic               coh_first;
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_hold
     if (req_class_e'(cls) == CLS_IO) begin : g_io
-      assign hold_done[cls] = 1'b1;
+      assign hold_done[cls]   = 1'b1;
+      assign head_waited[cls] = 1'b0;
     end else begin : g_count
       logic [HOLD_W-1:0] hold_q;
 
-      assign hold_done[cls] = (hold_q == HOLD_W'(RETRY_HOLD));
+      assign hold_done[cls]   = (hold_q == HOLD_W'(RETRY_HOLD));
+      assign head_waited[cls] = (hold_q != '0);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -241,6 +245,12 @@ module wf_ing_req
         trk_ing_admit[queue_head[cls].req.rpool]);
   end
 
+  // A coherent head that has waited goes ahead of a Victim head still in its hold. Reads are few
+  // per agent and wait for their data, while a Victim's entry mostly waits for the memory write
+  // path, so under overload freed entries go to reads first. The hold and the grants bound the
+  // Victim's wait.
+  assign coh_first = head_ready[CLS_COH] && head_waited[CLS_COH] && !hold_done[CLS_VICTIM];
+
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.
   // The class head alone can be retried, so it can get its RetryAck beside a resend.
@@ -257,7 +267,7 @@ module wf_ing_req
   ) u_cls_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (head_ready),
+      .req        (head_ready & ~(NUM_CLS'(coh_first) << CLS_VICTIM)),
       .grant      (cls_grant),
       .grant_valid(cls_head_valid),
       .advance    (cls_done)
