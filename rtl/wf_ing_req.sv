@@ -214,19 +214,21 @@ module wf_ing_req
   // queue carries both I/O agents' writes and reads, and a write waiting for its own agent's
   // reserve would hold up the other agent, so an I/O head is not held.
   logic [NUM_CLS-1:0] hold_done;
-  logic [NUM_CLS-1:0] head_waited;
+  logic               coh_waited;
   logic [NUM_CLS-1:0] head_ready;
   logic               coh_first;
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_hold
     if (req_class_e'(cls) == CLS_IO) begin : g_io
-      assign hold_done[cls]   = 1'b1;
-      assign head_waited[cls] = 1'b0;
+      assign hold_done[cls] = 1'b1;
     end else begin : g_count
       logic [HOLD_W-1:0] hold_q;
 
-      assign hold_done[cls]   = (hold_q == HOLD_W'(RETRY_HOLD));
-      assign head_waited[cls] = (hold_q != '0);
+      assign hold_done[cls] = (hold_q == HOLD_W'(RETRY_HOLD));
+
+      if (req_class_e'(cls) == CLS_COH) begin : g_waited
+        assign coh_waited = (hold_q != '0);
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -249,7 +251,7 @@ module wf_ing_req
   // per agent and wait for their data, while a Victim's entry mostly waits for the memory write
   // path, so under overload freed entries go to reads first. The hold and the grants bound the
   // Victim's wait.
-  assign coh_first = head_ready[CLS_COH] && head_waited[CLS_COH] && !hold_done[CLS_VICTIM];
+  assign coh_first = head_ready[CLS_COH] && coh_waited && !hold_done[CLS_VICTIM];
 
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.
