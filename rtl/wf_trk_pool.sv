@@ -52,7 +52,7 @@ module wf_trk_pool
   localparam int unsigned OWED_W = AGENT_TXN_W + $clog2(NUM_CACHE_AGENTS) + 1;
   localparam int unsigned MARGIN_W = OWED_W + 2;
   localparam int ADMIT_BIAS = 2 * STEP_BIAS;
-  localparam int unsigned ADMIT_STEPS = 14;
+  localparam int unsigned ADMIT_STEPS = 12;
   localparam int unsigned ADMIT_STEP_W = 4;
 
   logic [TRK_CNT_W-1:0] used_q[NUM_POOLS];
@@ -68,6 +68,11 @@ module wf_trk_pool
   logic [OWED_W-1:0] owed_q[NUM_RPOOLS];
   logic [OWED_W-1:0] owed_n[NUM_RPOOLS];
   logic [OWED_W-1:0] can_grant_q[NUM_RPOOLS];
+  logic [OWED_W-1:0] cap_left_q[NUM_RPOOLS];
+  logic [NUM_RPOOLS-1:0] owed_below_cap;
+  logic [NUM_RPOOLS-1:0] owed_at_cap;
+  logic [NUM_RPOOLS-1:0] spend;
+  logic [NUM_RPOOLS-1:0] can_grant_up;
   logic signed [MARGIN_W-1:0] margin_q[NUM_RPOOLS];
   logic [ADMIT_STEPS-1:0] admit_above[NUM_RPOOLS];
   logic [ADMIT_STEP_W-1:0] admit_step[NUM_RPOOLS];
@@ -144,13 +149,10 @@ module wf_trk_pool
   // counts only shared entries.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
-      can_grant_q[p] = OWED_W'(GRANT_CAP) - OWED_W'(rsv_q[p]) - OWED_W'(shr_q[p]);
-      if (TRK_CNT_W'(rsv_q[p] + shr_q[p]) >= TRK_CNT_W'(GRANT_CAP)) begin
-        can_grant_q[p] = '0;
-      end
-      if (owed_q[p] < can_grant_q[p]) begin
-        can_grant_q[p] = owed_q[p];
-      end
+      cap_left_q[p] = OWED_W'(GRANT_CAP) - OWED_W'(rsv_q[p]) - OWED_W'(shr_q[p]);
+      owed_below_cap[p] = (owed_q[p] < cap_left_q[p]);
+      owed_at_cap[p] = (owed_q[p] == cap_left_q[p]);
+      can_grant_q[p] = owed_below_cap[p] ? owed_q[p] : cap_left_q[p];
       margin_q[p] = MARGIN_W'(POOL_SHARED_SIZE) - MARGIN_W'(shared_claim_q) -
           MARGIN_W'(can_grant_q[p]);
       if (own_size(req_pool_e'(p)) != '0) begin
@@ -213,15 +215,18 @@ module wf_trk_pool
 
   // Admission for the next cycle. A grant takes one claim and one grant it could make of its own
   // pool, so it leaves that pool's margin as it was, and takes one more shared entry from every
-  // other pool when it claims a shared one. A retry, a granted allocation and a cancel can each
-  // add one grant the pool can make.
+  // other pool when it claims a shared one. The grants a pool can make are the lesser of those
+  // owed and the room under its cap, so a retry adds one while fewer are owed, a spent or
+  // cancelled grant adds one while more are owed, and both together add one when they are equal.
   always_comb begin
     for (int p = 0; p < NUM_RPOOLS; p++) begin
+      spend[p] = (alloc_valid && alloc_granted && (alloc_rpool == req_pool_e'(p))) ||
+          (cancel_valid && (cancel_rpool == req_pool_e'(p)));
+      can_grant_up[p] = owed_below_cap[p] ? (retry_valid && (retry_rpool == req_pool_e'(p))) :
+          owed_at_cap[p] ? (retry_valid && (retry_rpool == req_pool_e'(p)) && spend[p]) : spend[p];
       grant_to_other[p] = grant_to_shr && (grant_rpool != req_pool_e'(p));
       admit_step[p] = ADMIT_STEP_W'(own_step[p]) + ADMIT_STEP_W'(shared_step)
-          + ADMIT_STEP_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
-          + ADMIT_STEP_W'(alloc_valid && alloc_granted && (alloc_rpool == req_pool_e'(p)))
-          + ADMIT_STEP_W'(cancel_valid && (cancel_rpool == req_pool_e'(p)));
+          + ADMIT_STEP_W'(can_grant_up[p]);
       admit_n[p] = grant_to_other[p] ? admit_above[p][admit_step[p]+1] : admit_above[p][admit_step[p]];
       owed_n[p] = owed_q[p] + OWED_W'(retry_valid && (retry_rpool == req_pool_e'(p)))
           - OWED_W'(grant_valid && (grant_rpool == req_pool_e'(p)));

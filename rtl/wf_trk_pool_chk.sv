@@ -73,6 +73,8 @@ module wf_trk_pool_chk
   cnt_t shr_taken;
   cnt_t own_free   [NUM_RPOOLS];
   cnt_t usable     [NUM_RPOOLS];
+  cnt_t claims     [NUM_RPOOLS];
+  cnt_t can_grant  [NUM_RPOOLS];
 
   always_comb begin
     shr_taken = used_q[POOL_SHARED];
@@ -84,6 +86,11 @@ module wf_trk_pool_chk
           ((own_cap[pool] != '0) ? used_q[own_at[pool]] : '0) -
           own_claim_q[pool];
       usable[pool] = own_free[pool] + cnt_t'(POOL_SHARED_SIZE) - shr_taken;
+      claims[pool] = own_claim_q[pool] + shr_claim_q[pool];
+      can_grant[pool] = (claims[pool] >= cnt_t'(GRANT_CAP)) ? '0 : cnt_t'(GRANT_CAP) - claims[pool];
+      if (owed_q[pool] < can_grant[pool]) begin
+        can_grant[pool] = owed_q[pool];
+      end
     end
   end
 
@@ -157,17 +164,17 @@ module wf_trk_pool_chk
     end
   end
 
-  // Admission exactly beyond the grants owed, grants only for an owed retry and an unclaimed
-  // entry, and a granted request only on a claim
+  // Admission exactly beyond the grants the pool can make, grants only for an owed retry, an
+  // unclaimed entry and room under the cap, and a granted request only on a claim
   a_admit_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_granted |-> usable[alloc_rpool] > owed_q[alloc_rpool]);
+      alloc_valid && !alloc_granted |-> usable[alloc_rpool] > can_grant[alloc_rpool]);
   a_retry_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_valid |-> usable[retry_rpool] <= owed_q[retry_rpool]);
+      retry_valid |-> usable[retry_rpool] <= can_grant[retry_rpool]);
   a_grant_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> owed_q[grant_rpool] != '0 && usable[grant_rpool] != '0);
+      grant_valid |-> can_grant[grant_rpool] != '0 && usable[grant_rpool] != '0);
   a_alloc_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && alloc_granted |-> own_claim_q[alloc_rpool] + shr_claim_q[alloc_rpool] != '0);
@@ -194,7 +201,9 @@ module wf_trk_pool_chk
     assert property (@(posedge clk) disable iff (!rst_n) room[pool] == (usable[pool] != '0));
     a_admit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        admit[pool] == (usable[pool] > owed_q[pool]));
+        admit[pool] == (usable[pool] > can_grant[pool]));
+    a_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) claims[pool] <= cnt_t'(GRANT_CAP));
     a_claims :
     assert property (@(posedge clk) disable iff (!rst_n)
         cnt_t'(grant_rsv[pool]) == own_claim_q[pool] && cnt_t'(grant_shr[pool]) == shr_claim_q[pool]);
