@@ -33,10 +33,14 @@ Testbench
      - The fabric: the four channels with credits, the retry path, random delays, reordering
        where the channel allows it and backpressure. Requests wait in one queue per agent, the
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
-       an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
-       delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
-       wait up to ``fab_resend_max`` extra cycles. A test can hold agents' COMP_ACKs and Victims
-       and release each agent's pair in one cycle, or have an agent's WR_DATA beat 0 arrive twice
+       an agent's granted resend goes ahead of its newer requests. ``fab_req_order`` selects one
+       of the two other orders that the interface allows: 1 sends the oldest ready request of any
+       agent first, so new requests made before a grant spend the class credits ahead of its
+       resend, and 2 sends a ready granted resend ahead of every new request. REQ and the retry
+       path can have delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and an
+       agent queues a granted resend up to ``fab_resend_max`` cycles after its grant.
+       A test can hold agents' COMP_ACKs and Victims and release each agent's pair in one cycle,
+       or have an agent's WR_DATA beat 0 arrive twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B

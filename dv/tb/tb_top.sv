@@ -201,6 +201,7 @@ module tb_top
     `WF_TB_KNOB(fab_retry_delay_min)
     `WF_TB_KNOB(fab_retry_delay_max)
     `WF_TB_KNOB(fab_resend_max)
+    `WF_TB_KNOB(fab_req_order)
     `WF_TB_KNOB(axi_lat_min)
     `WF_TB_KNOB(axi_lat_max)
     `WF_TB_KNOB(axi_fixed_lat)

@@ -34,6 +34,7 @@ module wf_tb_fabric
     tb_msg_t msg;
     int      src;
     int      dst;
+    longint  made;
     longint  ready;
   } flit_t;
 
@@ -163,19 +164,22 @@ module wf_tb_fabric
     endcase
   endfunction
 
+  // A granted resend counts as made when its agent queues it, after the resend delay
   function automatic void take_from_agents();
     tb_msg_t m;
     flit_t f;
     int dst;
+    int resend;
     for (int a = 0; a < NUM_AGENTS; a++) begin
       while (agent_to_fab_q[a].size() > 0) begin
         m = agent_to_fab_q[a].pop_front();
         dst = msg_dst(m);
+        resend = resend_delay(m);
         f.msg = m;
         f.src = a;
         f.dst = dst;
-        f.ready = pick_ready(a, dst, int'(m.ch),
-                             chan_hold(a, int'(m.ch)) + snp_resp_delay(m) + resend_delay(m));
+        f.made = tb_cycle + resend;
+        f.ready = pick_ready(a, dst, int'(m.ch), chan_hold(a, int'(m.ch)) + snp_resp_delay(m) + resend);
         fab_inflight++;
         if (dst == int'(HOME_ID)) begin
           case (m.ch)
@@ -209,6 +213,7 @@ module wf_tb_fabric
     f.msg = m;
     f.src = int'(HOME_ID);
     f.dst = dst;
+    f.made = tb_cycle;
     f.ready = pick_ready(int'(HOME_ID), dst, int'(m.ch),
                          (m.ch == CH_SNP) ? chan_hold(dst, CH_SNP) : hold_to(dst, int'(m.ch)));
     fab_inflight++;
@@ -287,14 +292,18 @@ module wf_tb_fabric
     return 0;
   endfunction
 
+  function automatic bit req_sendable(flit_t f);
+    if (f.ready > tb_cycle + 1) return 0;
+    if (held_by_test(f)) return 0;
+    return req_crd[class_of(f.msg.req.opcode)] != 0;
+  endfunction
+
   // One agent's next request, a granted resend ahead of the agent's newer ones
   function automatic int pick_agent_req(int agent);
     int cands[$];
     int granted[$];
     for (int i = 0; i < req_q[agent].size(); i++) begin
-      if (req_q[agent][i].ready > tb_cycle + 1) continue;
-      if (held_by_test(req_q[agent][i])) continue;
-      if (req_crd[class_of(req_q[agent][i].msg.req.opcode)] == 0) continue;
+      if (!req_sendable(req_q[agent][i])) continue;
       if (req_q[agent][i].msg.req.granted) granted.push_back(i);
       else cands.push_back(i);
     end
@@ -304,20 +313,43 @@ module wf_tb_fabric
     return cands[$urandom_range(cands.size()-1)];
   endfunction
 
-  // Round robin over the agents with a request ready and a credit for it
+  // Of the requests ready with a credit, the one made first over every agent, or the first of the
+  // granted resends only. Ties go to the agent next in round-robin order.
+  function automatic int pick_oldest(bit resends_only, output int agent);
+    int a;
+    int idx;
+    idx = -1;
+    for (int k = 0; k < NUM_AGENTS; k++) begin
+      a = (req_next_agent + k) % NUM_AGENTS;
+      for (int i = 0; i < req_q[a].size(); i++) begin
+        if (resends_only && !req_q[a][i].msg.req.granted) continue;
+        if (!req_sendable(req_q[a][i])) continue;
+        if (idx < 0 || req_q[a][i].made < req_q[agent][idx].made) begin
+          agent = a;
+          idx = i;
+        end
+      end
+    end
+    return idx;
+  endfunction
+
+  // The agents with a request ready and a credit for it take the port in the order of
+  // knob_fab_req_order
   function automatic int pick_req(output int agent);
     int a;
     int idx;
-    for (int k = 0; k < NUM_AGENTS; k++) begin
+    idx = -1;
+    if (knob_fab_req_order == FAB_ORDER_OLDEST) idx = pick_oldest(0, agent);
+    else if (knob_fab_req_order == FAB_ORDER_RESENDS) idx = pick_oldest(1, agent);
+    for (int k = 0; k < NUM_AGENTS && idx < 0; k++) begin
       a = (req_next_agent + k) % NUM_AGENTS;
       idx = pick_agent_req(a);
-      if (idx < 0) continue;
-      if (knob_fab_idle_pct > 0 && $urandom_range(99) < knob_fab_idle_pct) return -1;
-      agent = a;
-      req_next_agent = (a + 1) % NUM_AGENTS;
-      return idx;
+      if (idx >= 0) agent = a;
     end
-    return -1;
+    if (idx < 0) return -1;
+    if (knob_fab_idle_pct > 0 && $urandom_range(99) < knob_fab_idle_pct) return -1;
+    req_next_agent = (agent + 1) % NUM_AGENTS;
+    return idx;
   endfunction
 
   // Pick one RSP or DAT flit ready for the home, honouring its credits

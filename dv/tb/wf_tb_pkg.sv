@@ -79,6 +79,11 @@ package wf_tb_pkg;
   int knob_fab_retry_delay_min = 0;
   int knob_fab_retry_delay_max = -1;
   int knob_fab_resend_max = 0;
+  // Order in which the fabric spends REQ credits (fab_req_order)
+  localparam int FAB_ORDER_ROUND_ROBIN = 0;
+  localparam int FAB_ORDER_OLDEST = 1;
+  localparam int FAB_ORDER_RESENDS = 2;
+  int knob_fab_req_order = FAB_ORDER_ROUND_ROBIN;
 
   // AXI memory
   int knob_axi_lat_min = 4;
