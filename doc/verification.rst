@@ -113,6 +113,15 @@ expects for the line's state at that moment, and fails the test when any field d
 then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
 or write) and refuses any message that is not owed, sent twice or sent to the wrong agent.
 
+Two checks of the monitor time the retry path against the admission rules (*Wainfleet-HN
+interface*, section "Retry and credit grants"), in every test. A RETRY_ACK of class VICTIM or COH
+must not be offered on the retry path earlier than ``RETRY_HOLD`` cycles after its request
+arrived at the REQ port. For each retry pool, the CREDIT_GRANTs offered minus the granted resends
+that reached the REQ port must never exceed ``GRANT_CAP``. The model's count of grants each agent
+holds gives the second figure, so a resend from an agent that holds no grant of its class
+spends none. Until
+``wf_pkg`` carries the two limits, ``wf_tb_pkg`` defines them (32 and 4).
+
 The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which feeds it
 hand-written message sequences, some correct and some with one fault each, and expects the
 model to report exactly the faults. ``make test`` builds and runs it before the top-level tests

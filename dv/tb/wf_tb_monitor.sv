@@ -226,6 +226,9 @@ module wf_tb_monitor
   dir_result_t prov_res[TRK_ENTRIES];
   bit prov_held[TRK_ENTRIES];
 
+  // Unspent grants per retry pool at the end of the last cycle
+  int unspent_last[NUM_RPOOLS];
+
   // Held handshakes, for stability
   bit ar_held;
   bit aw_held;
@@ -276,6 +279,7 @@ module wf_tb_monitor
     w_held = 0;
     retry_held = 0;
     foreach (prov_held[i]) prov_held[i] = 0;
+    foreach (unspent_last[p]) unspent_last[p] = 0;
   endfunction
 
   function automatic void mon_error(string msg);
@@ -337,6 +341,8 @@ module wf_tb_monitor
       mon_check(out_credit[2] > 0, "DAT sent without a credit");
       out_credit[2]--;
     end
+
+    if (home_fab_retry_valid && !retry_held) check_retry_hold(home_fab_retry);
 
     // valid/ready channels hold their payload until taken
     if (retry_held)
@@ -539,6 +545,53 @@ module wf_tb_monitor
         $sformatf(
         "%s for line %h has len %0d size %0d burst %0d", channel, axi_line(addr), len, size, burst
         ));
+  endfunction
+
+  // A VICTIM or COH request is retried only after RETRY_HOLD cycles without an entry, counted
+  // from its arrival at the REQ port to the first cycle its RETRY_ACK is offered
+  function automatic void check_retry_hold(retry_msg_t msg);
+    int key;
+    longint waited;
+    if (msg.opcode != RTY_RETRY_ACK || !(msg.cls inside {CLS_VICTIM, CLS_COH})) return;
+    key = model.key_of(msg.tgt, msg.txn);
+    if (!model.by_key.exists(key) || model.by_key[key].status != TS_ARRIVED) return;
+    waited = cycle - model.by_key[key].arrive_cycle;
+    mon_check(waited >= longint'(wf_tb_pkg::RETRY_HOLD), $sformatf(
+              "RETRY_ACK for %s offered %0d cycles after its arrival, before the hold of %0d",
+              model.by_key[key].name(), waited, wf_tb_pkg::RETRY_HOLD));
+  endfunction
+
+  function automatic req_pool_e pool_of_grant(int agent, int cls);
+    case (req_class_e'(cls))
+      CLS_VICTIM: return RPOOL_VICTIM;
+      CLS_COH: return RPOOL_COH;
+      CLS_IO_READ: return RPOOL_IO_READ;
+      default: return (agent == IO_AGENT_BASE) ? RPOOL_IO0 : RPOOL_IO1;
+    endcase
+  endfunction
+
+  // Grants sent and not yet spent by a resend at the REQ port, per retry pool, never above
+  // GRANT_CAP. A CREDIT_GRANT counts from the first cycle it is offered.
+  function automatic void check_grant_cap();
+    int unspent[NUM_RPOOLS];
+    req_pool_e pool;
+    foreach (unspent[p]) unspent[p] = 0;
+    for (int a = 0; a < NUM_AGENTS; a++)
+    for (int c = 0; c < NUM_RETRY_CLS; c++)
+    if (!(req_class_e'(c) == CLS_IO && a < IO_AGENT_BASE))
+      unspent[pool_of_grant(a, c)] += model.grants_avail[a][c];
+    if (home_fab_retry_valid && !fab_home_retry_ready && home_fab_retry.opcode == RTY_CREDIT_GRANT &&
+        int'(home_fab_retry.tgt) < NUM_AGENTS &&
+        !(home_fab_retry.cls == CLS_IO && int'(home_fab_retry.tgt) < IO_AGENT_BASE))
+      unspent[pool_of_grant(int'(home_fab_retry.tgt), int'(home_fab_retry.cls))]++;
+    foreach (unspent[p]) begin
+      pool = req_pool_e'(p);
+      if (unspent[p] > unspent_last[p])
+        mon_check(unspent[p] <= wf_tb_pkg::GRANT_CAP, $sformatf(
+                  "retry pool %s has %0d grants unspent, more than %0d",
+                  pool.name(), unspent[p], wf_tb_pkg::GRANT_CAP));
+      unspent_last[p] = unspent[p];
+    end
   endfunction
 
   // Memory writes are judged once address and both data beats are in
@@ -909,6 +962,7 @@ module wf_tb_monitor
       watch_apb();
       collect_events();
       while (events.size() != 0) apply_event(events.pop_front());
+      check_grant_cap();
       while (model.idle_lines.size() != 0) check_holders(model.idle_lines.pop_front(), 1'b0);
       prune_victim_exemptions();
       drain_model();
