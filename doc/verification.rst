@@ -249,13 +249,14 @@ from random values.
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
        ``target_evict_rate``, ``target_evict_rate_dirty``, ``target_evict_rate_mixed``,
        ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``,
-       ``target_thrash_retry``
+       ``target_thrash_retry``, ``target_thrash_newfirst``, ``target_thrash_resendfirst``
      - The performance targets and the budget rows of the architecture, each measured and failed
        when missed (``make targets``). An eviction stream is measured on the inbound channel that
        bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
        busier of AXI R and W. ``target_thrash_retry`` runs that stream with retry messages 1 to 4
        cycles in the fabric and resends 0 to 6 cycles after their grants, and also fails when a
-       request is retried twice or never completes
+       request is retried twice or never completes. ``target_thrash_newfirst`` and
+       ``target_thrash_resendfirst`` run it in the fabric's other two REQ orders (below)
    * - MD provisional install
      - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
        ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,
@@ -298,6 +299,21 @@ refused or malformed request gets RSP_ERR and every other one is served, ERR_SLI
 count what the reference model counts, STATUS.ACTIVE reads 0 after each wave, and a last burst
 of 128 reads and 16 I/O reads raises STATUS.ACTIVE to exactly 120 (the 104 shared entries and
 both I/O reserves) with no read retried twice.
+
+``target_thrash_newfirst`` and ``target_thrash_resendfirst`` send the stream of
+``target_thrash_retry``: every caching agent takes 128 lines Modified, in MD 4,352 ReadShared
+requests of other lines leave the directory cache full of dirty entries, and then for a
+2,000-cycle window each agent keeps five ReadShared requests of fresh lines in 160 sets open
+while a VICTIM_DIRTY goes out every second cycle. Memory answers R and B 100 cycles after AR and
+the last W beat, and an agent queues a granted resend 0 to 6 cycles after its grant. In
+``target_thrash_newfirst`` the fabric spends REQ credits oldest first (``fab_req_order=1``), REQ
+arrives in the cycle it is sent, the retry path takes 1 to 4 cycles and every other channel 1 or
+2. In ``target_thrash_resendfirst`` granted resends go first (``fab_req_order=2``) and every
+message takes 2 cycles. Both fail unless AXI R and W are each at least 81.5% busy in the window,
+the figure that ``target_thrash_rate__md`` reaches (``make targets``), every request completes
+and none is retried twice. They print the measures of ``target_thrash_rate``, the 95%
+comparison of the requirement, RETRY_ACK and CREDIT_GRANT per retry class, the REQ messages of
+the window, the tracker entries in use and the grants whose resend has not yet reached the home.
 
 ``ras_park_parity`` holds every way of one set with reads whose CompAck the fabric keeps back,
 so that a miss to the set parks with INJECT.PARK armed, and checks ERR_DIR_CE with the miss's
@@ -773,7 +789,7 @@ the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, 
 machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
 average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
 from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests
-(``make top-tests`` now runs 329, of which 149 are SF and 180 MD), on two cores that nothing else
+(``make top-tests`` now runs 333, of which 151 are SF and 182 MD), on two cores that nothing else
 used, and have not been measured again.
 
 .. list-table::

@@ -38,6 +38,8 @@ module wf_tb_md_install_tests
   localparam int RETRY_SETS = 256;
   localparam int RETRY_FILLS = 4352;
   localparam int RETRY_FILL_TAG = 16;
+  // R and W each as busy as target_thrash_rate__md keeps them, whatever order the fabric takes
+  localparam real THRASH_ORDER_BUSY = 0.815;
 
   `include "wf_tb_helpers.svh"
 
@@ -1228,29 +1230,11 @@ module wf_tb_md_install_tests
   // Modified, spread over every directory-cache set, and in MD 4,352 reads of other lines leave
   // every set full of dirty entries first. The busier of R and W must be 95% busy, as in
   // target_thrash_rate, every request must complete and none may be retried twice.
-  task automatic t_thrash_retry(string name, output string reason);
-    line_addr_t victims[$];
-    int owner_of[line_addr_t];
+  // Set-up of the stream in RETRY_SETS sets: every victim line Modified, and in MD the fills that
+  // push their entries out
+  task automatic thrash_retry_setup(string name, output line_addr_t victims[$],
+                                    output int owner_of[line_addr_t]);
     int written_back;
-    int first_rec;
-    int first_sent;
-    int first_sent_retried;
-    int not_done;
-    int retried_twice;
-    int next_victim;
-    int reads_asked_min;
-    longint start;
-    longint window_start;
-    longint window_end;
-    longint active_sum;
-    int active_max;
-    longint accepted;
-    longint retry_acks;
-    longint credit_grants;
-    real r_busy;
-    real w_busy;
-    real bound;
-    reason = "";
 
     // victim lines Modified, eight to a set in RETRY_SETS sets
     for (int i = 0; i < RETRY_VICTIMS_PER_AGENT * NUM_CACHE_AGENTS; i++) begin
@@ -1285,6 +1269,31 @@ module wf_tb_md_install_tests
                ));
     end
     tb_top.wait_axi_quiet();
+  endtask
+
+  task automatic t_thrash_retry(string name, output string reason);
+    line_addr_t victims[$];
+    int owner_of[line_addr_t];
+    int first_rec;
+    int first_sent;
+    int first_sent_retried;
+    int not_done;
+    int retried_twice;
+    int next_victim;
+    int reads_asked_min;
+    longint start;
+    longint window_start;
+    longint window_end;
+    longint active_sum;
+    int active_max;
+    longint accepted;
+    longint retry_acks;
+    longint credit_grants;
+    real r_busy;
+    real w_busy;
+    real bound;
+    reason = "";
+    thrash_retry_setup(name, victims, owner_of);
 
     // Victims one every two cycles beside each agent's five reads
     first_rec = req_log.size();
@@ -1394,12 +1403,200 @@ module wf_tb_md_install_tests
       );
   endtask
 
+  // The stream of target_thrash_retry with the fabric spending REQ credits in another order:
+  // oldest message first (target_thrash_newfirst), so new requests made before a grant take the
+  // class credits ahead of its resend, or granted resends ahead of every new request
+  // (target_thrash_resendfirst). AXI R and W must each stay as busy as the plain stream keeps
+  // them, every request must complete and none may be retried twice.
+  task automatic t_thrash_order(string name, output string reason);
+    line_addr_t victims[$];
+    int owner_of[line_addr_t];
+    int first_rec;
+    int first_sent;
+    int first_sent_retried;
+    int not_done;
+    int retried_twice;
+    int next_victim;
+    int reads_asked_min;
+    int victims_in;
+    longint start;
+    longint window_start;
+    longint window_end;
+    longint active_sum;
+    int active_max;
+    longint passes0;
+    longint passes1;
+    longint line_reads0;
+    longint meta_reads0;
+    longint line_writes0;
+    longint meta_writes0;
+    longint line_reads_win;
+    longint meta_reads_win;
+    longint line_writes_win;
+    longint meta_writes_win;
+    longint accepted;
+    longint offered;
+    real r_busy;
+    real w_busy;
+    real bound;
+    reason = "";
+    thrash_retry_setup(name, victims, owner_of);
+
+    // Victims one every two cycles beside each agent's five reads
+    first_rec = req_log.size();
+    thrash_victims = victims;
+    thrash_owner = owner_of;
+    thrash_next_victim = 0;
+    thrash_next_read = 0;
+    thrash_start = tb_cycle + THRASH_LEAD;
+    thrash_feeding = 1;
+    start = thrash_start;
+
+    while (tb_cycle < start + THRASH_SETTLE) @(posedge clk);
+    dir_passes(passes0);
+    window_start = tb_cycle;
+    line_reads0 = line_reads_total;
+    meta_reads0 = meta_reads_total;
+    line_writes0 = line_writes_total;
+    meta_writes0 = meta_writes_total;
+    reads_asked_min = 1000;
+    active_sum = 0;
+    active_max = 0;
+    tb_top.u_bw_counters.clear();
+    tb_top.u_bw_counters.counting = 1;
+    for (int c = 0; c < THRASH_WINDOW; c++) begin
+      int asked;
+      int active;
+      @(posedge clk);
+      asked = 0;
+      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      asked += agent_outstanding[a] - agent_victims_open[a];
+      if (asked < reads_asked_min) reads_asked_min = asked;
+      active = 0;
+      for (int i = 0; i < TRK_ENTRIES; i++) if (tb_top.u_dut.u_tracker.ent_valid[i]) active++;
+      active_sum += active;
+      if (active > active_max) active_max = active;
+    end
+    tb_top.u_bw_counters.counting = 0;
+    window_end = tb_cycle;
+    victims_in = int'(tb_top.u_bw_counters.req_accepted[CLS_VICTIM]);
+    line_reads_win = line_reads_total - line_reads0;
+    meta_reads_win = meta_reads_total - meta_reads0;
+    line_writes_win = line_writes_total - line_writes0;
+    meta_writes_win = meta_writes_total - meta_writes0;
+    dir_passes(passes1);
+    thrash_feeding = 0;
+    next_victim = thrash_next_victim;
+
+    // the measures of target_thrash_rate
+    r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
+    w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
+    bound = (r_busy > w_busy) ? r_busy : w_busy;
+    $display(
+        "MEASURE %s %0.3f lines read and %0.3f lines written per cycle, %0.3f directory passes (DIR_PASS) per cycle over %0d cycles",
+        name, real'(line_reads_win) / real'(THRASH_WINDOW),
+        real'(line_writes_win) / real'(THRASH_WINDOW),
+        real'(passes1 - passes0) / real'(window_end - window_start), THRASH_WINDOW);
+    $display(
+        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d Victims accepted",
+        name, real'(meta_reads_win) / real'(THRASH_WINDOW),
+        real'(meta_writes_win) / real'(THRASH_WINDOW), victims_in);
+    $display(
+        "MEASURE %s AXI occupancy: AR %0.3f, R %0.3f, AW %0.3f, W %0.3f, B %0.3f per cycle, busier of R and W %0.1f%% (target 95%%)",
+        name, real'(tb_top.u_bw_counters.ar_fires) / real'(THRASH_WINDOW), r_busy,
+        real'(tb_top.u_bw_counters.aw_fires) / real'(THRASH_WINDOW), w_busy,
+        real'(tb_top.u_bw_counters.b_fires) / real'(THRASH_WINDOW), 100.0 * bound);
+    $display("MEASURE %s AXI R %0.1f%% and W %0.1f%% busy, each must reach %0.1f%%", name,
+             100.0 * r_busy, 100.0 * w_busy, 100.0 * THRASH_ORDER_BUSY);
+
+    // and those of the retry path
+    accepted = 0;
+    offered = 0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      accepted += tb_top.u_bw_counters.req_accepted[c];
+      offered += tb_top.u_bw_counters.req_offered[c];
+    end
+    $display(
+        "MEASURE %s %0d REQ messages in the window (Victim %0d, coherent %0d, I/O %0d), %0.3f requests accepted per cycle",
+        name, offered, tb_top.u_bw_counters.req_offered[CLS_VICTIM],
+        tb_top.u_bw_counters.req_offered[CLS_COH], tb_top.u_bw_counters.req_offered[CLS_IO],
+        real'(accepted) / real'(THRASH_WINDOW));
+    $display(
+        "MEASURE %s RETRY_ACK Victim %0d, coherent %0d, I/O write %0d, I/O read %0d; CREDIT_GRANT Victim %0d, coherent %0d, I/O write %0d, I/O read %0d",
+        name, tb_top.u_bw_counters.retry_acks[CLS_VICTIM], tb_top.u_bw_counters.retry_acks[CLS_COH],
+        tb_top.u_bw_counters.retry_acks[CLS_IO], tb_top.u_bw_counters.retry_acks[CLS_IO_READ],
+        tb_top.u_bw_counters.credit_grants[CLS_VICTIM],
+        tb_top.u_bw_counters.credit_grants[CLS_COH], tb_top.u_bw_counters.credit_grants[CLS_IO],
+        tb_top.u_bw_counters.credit_grants[CLS_IO_READ]);
+    $display("MEASURE %s tracker entries in use: mean %0.1f, max %0d", name,
+             real'(active_sum) / real'(THRASH_WINDOW), active_max);
+    $display("MEASURE %s grants whose resend has not reached the home: mean %0.2f, max %0d", name,
+             real'(tb_top.u_bw_counters.grants_unsent_sum) / real'(tb_top.u_bw_counters.cycles),
+             tb_top.u_bw_counters.grants_unsent_max);
+    tb_top.u_bw_counters.report(name);
+
+    // the stimulus must offer more than AXI carries
+    tb_check(next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
+             "%s: only %0d Victims offered by the end of the window", name, next_victim));
+    tb_check(
+        reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
+        "%s: the agents asked for only %0d reads at one point of the window", name, reads_asked_min
+        ));
+
+    // every request of the stream completes, and none is retried twice
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    not_done = 0;
+    retried_twice = 0;
+    first_sent = 0;
+    first_sent_retried = 0;
+    for (int i = first_rec; i < req_log.size(); i++) begin
+      if (!req_log[i].done) not_done++;
+      if (req_log[i].retries > 1) begin
+        if (retried_twice == 0)
+          tb_error($sformatf(
+                   "%s: agent %0d %s line %h retried %0d times",
+                   name,
+                   req_log[i].agent,
+                   req_log[i].opcode.name(),
+                   req_log[i].line_addr,
+                   req_log[i].retries
+                   ));
+        retried_twice++;
+      end
+      if (req_log[i].first_send_cycle > window_start && req_log[i].first_send_cycle <= window_end &&
+          req_log[i].done) begin
+        first_sent++;
+        if (req_log[i].retries != 0) first_sent_retried++;
+      end
+    end
+    $display("MEASURE %s %0d of %0d requests first sent in the window were retried", name,
+             first_sent_retried, first_sent);
+    tb_check(not_done == 0, $sformatf(
+             "%s: %0d requests of the stream never completed", name, not_done));
+    tb_check(retried_twice == 0, $sformatf(
+             "%s: %0d requests retried more than once", name, retried_twice));
+
+    tb_check(r_busy >= THRASH_ORDER_BUSY && w_busy >= THRASH_ORDER_BUSY, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy, each must reach %0.1f%%", name,
+             100.0 * r_busy, 100.0 * w_busy, 100.0 * THRASH_ORDER_BUSY));
+    if (r_busy < THRASH_ORDER_BUSY || w_busy < THRASH_ORDER_BUSY)
+      reason = $sformatf(
+          "AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, each must reach %0.1f%%",
+          100.0 * r_busy,
+          100.0 * w_busy,
+          tb_top.u_bw_counters.retry_acks[CLS_VICTIM] + tb_top.u_bw_counters.retry_acks[CLS_COH],
+          100.0 * THRASH_ORDER_BUSY
+      );
+  endtask
+
   function automatic bit owns(string name);
     return name inside {"md_prov_meta_shared", "md_prov_owner_dirty", "md_prov_meta_ue",
                         "md_prov_read_error", "md_prov_stale", "md_prov_read_not_taken",
                         "md_prov_early_meta", "md_prov_all_busy", "md_prov_degraded",
                         "md_prov_io_read", "md_prov_stream", "target_thrash_rate",
-                        "target_thrash_retry"};
+                        "target_thrash_retry", "target_thrash_newfirst",
+                        "target_thrash_resendfirst"};
   endfunction
 
   function automatic bit configure(string name);
@@ -1416,7 +1613,8 @@ module wf_tb_md_install_tests
         knob_fab_dat_depth = 63;
         knob_axi_fixed_lat = 100;
       end
-      "target_thrash_rate", "target_thrash_retry": begin
+      "target_thrash_rate", "target_thrash_retry", "target_thrash_newfirst",
+          "target_thrash_resendfirst": begin
         knob_en_victim = 1;
         knob_fab_delay_min = 1;
         knob_fab_delay_max = 1;
@@ -1435,6 +1633,21 @@ module wf_tb_md_install_tests
           knob_fab_retry_delay_max = 4;
           knob_fab_resend_max = 6;
         end
+        if (name == "target_thrash_newfirst") begin
+          knob_fab_req_order = FAB_ORDER_OLDEST;
+          knob_fab_delay_max = 2;
+          knob_fab_req_delay_min = 0;
+          knob_fab_req_delay_max = 0;
+          knob_fab_retry_delay_min = 1;
+          knob_fab_retry_delay_max = 4;
+          knob_fab_resend_max = 6;
+        end
+        if (name == "target_thrash_resendfirst") begin
+          knob_fab_req_order = FAB_ORDER_RESENDS;
+          knob_fab_delay_min = 2;
+          knob_fab_delay_max = 2;
+          knob_fab_resend_max = 6;
+        end
       end
       default: ;
     endcase
@@ -1443,7 +1656,9 @@ module wf_tb_md_install_tests
 
   task automatic run(string name, output string reason);
     reason = "";
-    if (tb_variant_md == 0 && !(name inside {"target_thrash_rate", "target_thrash_retry"})) begin
+    if (tb_variant_md == 0 && !(name inside {"target_thrash_rate", "target_thrash_retry",
+                                               "target_thrash_newfirst",
+                                               "target_thrash_resendfirst"})) begin
       reason = $sformatf("%s runs on the MD build only", name);
       return;
     end
@@ -1461,6 +1676,7 @@ module wf_tb_md_install_tests
       "md_prov_stream": t_stream(reason);
       "target_thrash_rate": t_thrash_rate(name, reason);
       "target_thrash_retry": t_thrash_retry(name, reason);
+      "target_thrash_newfirst", "target_thrash_resendfirst": t_thrash_order(name, reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask
