@@ -40,7 +40,7 @@ Testbench
        path can have delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and an
        agent queues a granted resend up to ``fab_resend_max`` cycles after its grant.
        A test can hold agents' COMP_ACKs and Victims and release each agent's pair in one cycle,
-       or have an agent's WR_DATA beat 0 arrive twice
+       hold the granted resends of a class, or have an agent's WR_DATA beat 0 arrive twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -181,12 +181,14 @@ from random values.
      - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
        ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``,
-       ``retry_window_io``
+       ``retry_window_io``, ``retry_hold``, ``retry_hold_victim``, ``grant_cap``
      - Requests to one line are served in arrival order, a retried agent is granted in turn and
        its reserved entry is not lost, and no channel sends without a credit. A new request is
        admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
        owed, and an I/O agent's first write is accepted while its reads and later writes wait.
-       The window counters count each retry class as its agents took it
+       The window counters count each retry class as its agents took it. A ReadShared or a
+       VICTIM_DIRTY that finds an entry within ``RETRY_HOLD`` cycles is not retried, and a pool
+       at ``GRANT_CAP`` grants unspent makes no grant and admits new requests
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
@@ -314,6 +316,20 @@ the figure that ``target_thrash_rate__md`` reaches (``make targets``), every req
 and none is retried twice. They print the measures of ``target_thrash_rate``, the 95%
 comparison of the requirement, RETRY_ACK and CREDIT_GRANT per retry class, the REQ messages of
 the window, the tracker entries in use and the grants whose resend has not yet reached the home.
+
+``retry_hold`` holds every shared tracker entry with caching agents' reads whose COMP_ACKs the
+fabric keeps back. One COMP_ACK is let through 2 cycles after a ReadShared arrives, and the
+ReadShared must take the freed entry with no RETRY_ACK. A second ReadShared then finds no entry
+for 128 cycles and must get its RETRY_ACK no earlier than ``RETRY_HOLD`` cycles after it arrived,
+then a CREDIT_GRANT once the next COMP_ACK goes, and complete. ``retry_hold_victim`` does the same
+with VICTIM_DIRTY requests, with the Victim reserve held as well by four dirty Victims whose
+WR_DATA the fabric keeps back. ``grant_cap`` has 12 ReadShared requests retried while the fabric
+holds every granted COH resend, then lets 10 COMP_ACKs through. Exactly ``GRANT_CAP`` grants may
+go out in the next 1,000 cycles, and six new ReadShared requests sent in that time must be
+accepted without a retry. Once the resends and the COMP_ACKs go, every request completes, each
+retried one after one grant. We hold the entries with COMP_ACKs rather than with slow memory,
+because the 104 shared entries outnumber the 64 read slots, and a request admitted while slow
+reads hold every slot could not issue its own read.
 
 ``ras_park_parity`` holds every way of one set with reads whose CompAck the fabric keeps back,
 so that a miss to the set parks with INJECT.PARK armed, and checks ERR_DIR_CE with the miss's
@@ -789,7 +805,7 @@ the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, 
 machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
 average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
 from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests
-(``make top-tests`` now runs 333, of which 151 are SF and 182 MD), on two cores that nothing else
+(``make top-tests`` now runs 339, of which 154 are SF and 185 MD), on two cores that nothing else
 used, and have not been measured again.
 
 .. list-table::

@@ -527,6 +527,342 @@ module wf_tb_admit_tests
     tb_top.g_io[0].u_agent.hold_pull_seq   = -1;
   endfunction
 
+  // Retry hold and grant cap
+  localparam int FREE_AFTER = 2;
+  localparam int FREE_WAIT = 100;
+  localparam int HOLD_LONG = 4 * RETRY_HOLD;
+  localparam int CAP_RETRIED = 12;
+  localparam int CAP_NEW = 6;
+  localparam int CAP_HELD = 1000;
+
+  function automatic int done_of(int recs[$]);
+    int n;
+    n = 0;
+    foreach (recs[i]) if (req_log[recs[i]].done) n++;
+    return n;
+  endfunction
+
+  function automatic int retries_since(int recs[$]);
+    int n;
+    n = 0;
+    foreach (recs[i]) n += req_log[recs[i]].retries;
+    return n;
+  endfunction
+
+  function automatic int grants_of(req_class_e cls, int agent = -1, longint after = -1);
+    int n;
+    n = 0;
+    foreach (retry_seen[i])
+    if (retry_seen[i].msg.opcode == RTY_CREDIT_GRANT && retry_seen[i].msg.cls == cls &&
+        (agent < 0 || int'(retry_seen[i].msg.tgt) == agent) && retry_seen[i].cycle > after)
+      n++;
+    return n;
+  endfunction
+
+  // Cycle of the first RETRY_ACK of a request, or -1
+  function automatic longint retry_ack_cycle(int rec);
+    foreach (retry_seen[i])
+    if (retry_seen[i].msg.opcode == RTY_RETRY_ACK &&
+        int'(retry_seen[i].msg.tgt) == req_log[rec].agent &&
+        retry_seen[i].msg.txn == req_log[rec].txn &&
+        retry_seen[i].cycle >= req_log[rec].first_send_cycle)
+      return retry_seen[i].cycle;
+    return -1;
+  endfunction
+
+  // Issue a request (a Victim for CMD_EVICT) and wait until it reaches the REQ port
+  task automatic send_one(int agent, tb_cmd_e kind, line_addr_t line_addr, output int rec);
+    int first;
+    first = req_log.size();
+    if (kind == CMD_EVICT) push_cmd(agent, CMD_EVICT, line_addr, tb_cycle);
+    else push_req(agent, REQ_READ_SHARED, line_addr, tb_cycle);
+    wait_rec(agent, line_addr, first, rec);
+    if (rec < 0) return;
+    for (int c = 0; c < ISSUE_WAIT && req_log[rec].sends == 0; c++) @(posedge clk);
+    tb_check(req_log[rec].sends != 0, $sformatf(
+             "agent %0d %s line %h never reached the home", agent, req_log[rec].opcode.name(),
+             line_addr));
+    if (req_log[rec].sends == 0) rec = -1;
+  endtask
+
+  // Let n held COMP_ACKs reach the home; freed is the cycle the last one arrives
+  task automatic free_entries(int n, output longint freed);
+    tb_top.u_fabric.comp_ack_pass = n;
+    for (int c = 0; c < FREE_WAIT && tb_top.u_fabric.comp_ack_pass > 0; c++) @(posedge clk);
+    tb_check(tb_top.u_fabric.comp_ack_pass == 0, $sformatf(
+             "%0d of %0d held COMP_ACKs did not reach the home", tb_top.u_fabric.comp_ack_pass, n));
+    freed = tb_cycle + 1;
+  endtask
+
+  task automatic expect_active(int expected, string what);
+    int active;
+    tb_top.u_tests.u_ext.u_ras.read_active(active);
+    tb_check(active == expected, $sformatf("%s: STATUS.ACTIVE reads %0d, expected %0d", what,
+                                           active, expected));
+  endtask
+
+  function automatic void release_holds();
+    tb_top.u_fabric.comp_ack_hold = 0;
+    tb_top.u_fabric.comp_ack_pass = 0;
+    foreach (tb_top.u_fabric.wr_data_hold[a]) tb_top.u_fabric.wr_data_hold[a] = 0;
+    foreach (tb_top.u_fabric.resend_hold[c]) tb_top.u_fabric.resend_hold[c] = 0;
+  endfunction
+
+  // A VICTIM or COH head that finds no entry waits RETRY_HOLD cycles for one. Every entry that
+  // caching agents may use is held: the shared ones by reads whose COMP_ACKs the fabric keeps
+  // back and, for the Victims, the reserve by dirty Victims whose WR_DATA it keeps back. The first
+  // request (a ReadShared, or a VICTIM_DIRTY in retry_hold_victim) finds an entry freed by one
+  // COMP_ACK let through FREE_AFTER cycles after its arrival, and must be accepted with no
+  // RETRY_ACK. The second finds none for HOLD_LONG cycles and must get its RETRY_ACK no earlier
+  // than RETRY_HOLD cycles after arrival, then a grant once the next COMP_ACK goes, and complete.
+  task automatic t_retry_hold(string name, bit victim, output string reason);
+    int held[$];
+    int recs[2];
+    int agents[2];
+    line_addr_t lines[2];
+    tb_cmd_e kind;
+    int first;
+    int idx;
+    int plug;
+    longint arrived;
+    longint freed;
+    longint retried_at;
+    bit ok;
+    reason = "";
+    kind = victim ? CMD_EVICT : CMD_REQ;
+    for (int k = 0; k < 2; k++) begin
+      agents[k] = victim ? int'(RSV_VICTIM) + k : k;
+      lines[k] = make_line(victim ? 1600 + int'(RSV_VICTIM) + k : 1700 + k, 6);
+    end
+
+    // Victims: the reserve held by dirty Victims that wait for their data
+    if (victim) begin
+      for (int a = 0; a < int'(RSV_VICTIM) + 2; a++) begin
+        do_req(a, REQ_READ_UNIQUE, make_line(1600 + a, 6), idx);
+        store_now(a, make_line(1600 + a, 6));
+      end
+      first = req_log.size();
+      for (int a = 0; a < int'(RSV_VICTIM); a++) begin
+        tb_top.u_fabric.wr_data_hold[a] = 1;
+        push_cmd(a, CMD_EVICT, make_line(1600 + a, 6), tb_cycle);
+      end
+      for (int a = 0; a < int'(RSV_VICTIM); a++) begin
+        wait_rec(a, make_line(1600 + a, 6), first, idx);
+        if (idx < 0) begin
+          reason = "a Victim of the reserve was not issued";
+          release_holds();
+          return;
+        end
+        held.push_back(idx);
+      end
+      wait_cycles(100);
+      foreach (held[i])
+        tb_check(req_log[held[i]].sends == 1 && req_log[held[i]].retries == 0 &&
+                 !req_log[held[i]].done, $sformatf(
+                 "%s: Victim of agent %0d for the reserve sent %0d times, retried %0d, done %0d",
+                 name, req_log[held[i]].agent, req_log[held[i]].sends, req_log[held[i]].retries,
+                 req_log[held[i]].done));
+    end
+
+    fill_shared(300, ok);
+    if (!ok) begin
+      reason = "the shared entries did not fill";
+      release_holds();
+      return;
+    end
+    expect_active(int'(POOL_SHARED_SIZE) + (victim ? int'(RSV_VICTIM) : 0),
+                  {name, ", every entry of the caching agents held"});
+
+    // an entry frees FREE_AFTER cycles after the first request arrives
+    send_one(agents[0], kind, lines[0], recs[0]);
+    if (recs[0] < 0) begin
+      reason = "the first request was not sent";
+      release_holds();
+      return;
+    end
+    arrived = req_log[recs[0]].first_send_cycle;
+    while (tb_cycle < arrived + FREE_AFTER) @(posedge clk);
+    free_entries(1, freed);
+    $display("MEASURE %s COMP_ACK that frees an entry reached the home %0d cycles after the %s",
+             name, freed - arrived, req_log[recs[0]].opcode.name());
+    tb_check(freed < arrived + RETRY_HOLD, $sformatf(
+             "%s: the entry was freed %0d cycles after the arrival, not within the hold of %0d",
+             name, freed - arrived, RETRY_HOLD));
+    for (int c = 0; c < HOLD_LONG + ADMIT_WAIT && !req_log[recs[0]].done; c++) @(posedge clk);
+    tb_check(req_log[recs[0]].done && req_log[recs[0]].retries == 0 && req_log[recs[0]].sends == 1,
+             $sformatf(
+             "%s: %s of agent %0d, with an entry freed %0d cycles after its arrival, sent %0d times, retried %0d, done %0d",
+             name, req_log[recs[0]].opcode.name(), agents[0], freed - arrived,
+             req_log[recs[0]].sends, req_log[recs[0]].retries, req_log[recs[0]].done));
+    if (req_log[recs[0]].retries != 0)
+      reason = $sformatf("%s retried although an entry freed %0d cycles after its arrival",
+                         req_log[recs[0]].opcode.name(), freed - arrived);
+    wait_cycles(20);
+
+    // A Victim gives its entry back once done, so a read whose COMP_ACK stays held takes it again
+    if (victim) begin
+      send_one(FILLER, CMD_REQ, make_line(1690, 6), plug);
+      for (int c = 0; c < ADMIT_WAIT && plug >= 0 && !req_log[plug].done; c++) @(posedge clk);
+      tb_check(plug >= 0 && req_log[plug].done && req_log[plug].retries == 0, $sformatf(
+               "%s: the read that takes the first Victim's entry was not accepted at once", name));
+      wait_cycles(20);
+    end
+    expect_active(int'(POOL_SHARED_SIZE) + (victim ? int'(RSV_VICTIM) : 0),
+                  {name, ", after the first request"});
+
+    // no entry frees for HOLD_LONG cycles after the second request arrives
+    send_one(agents[1], kind, lines[1], recs[1]);
+    if (recs[1] < 0) begin
+      reason = "the second request was not sent";
+      release_holds();
+      return;
+    end
+    arrived = req_log[recs[1]].first_send_cycle;
+    while (tb_cycle < arrived + HOLD_LONG) @(posedge clk);
+    retried_at = retry_ack_cycle(recs[1]);
+    $display("MEASURE %s RETRY_ACK %0d cycles after the %s arrived (hold %0d)", name,
+             (retried_at < 0) ? -1 : retried_at - arrived, req_log[recs[1]].opcode.name(),
+             RETRY_HOLD);
+    tb_check(retried_at >= arrived + RETRY_HOLD && req_log[recs[1]].retries == 1 &&
+             !req_log[recs[1]].done, $sformatf(
+             "%s: %s of agent %0d with no entry free got RETRY_ACK %0d cycles after its arrival (at least %0d), retried %0d, done %0d",
+             name, req_log[recs[1]].opcode.name(), agents[1],
+             (retried_at < 0) ? -1 : retried_at - arrived, RETRY_HOLD, req_log[recs[1]].retries,
+             req_log[recs[1]].done));
+    if (reason == "" && retried_at < 0)
+      reason = $sformatf("no RETRY_ACK within %0d cycles with no entry free", HOLD_LONG);
+    else if (reason == "" && retried_at < arrived + RETRY_HOLD)
+      reason = $sformatf("RETRY_ACK %0d cycles after arrival, hold %0d", retried_at - arrived,
+                         RETRY_HOLD);
+
+    // the next entry that frees is granted to it
+    free_entries(1, freed);
+    for (int c = 0; c < ADMIT_WAIT && !req_log[recs[1]].done; c++) @(posedge clk);
+    tb_check(req_log[recs[1]].done && req_log[recs[1]].retries == 1 &&
+             req_log[recs[1]].sends == 2 &&
+             grants_of(class_of(req_log[recs[1]].opcode), agents[1], retried_at) == 1, $sformatf(
+             "%s: retried %s of agent %0d sent %0d times, %0d grants, done %0d once an entry freed",
+             name, req_log[recs[1]].opcode.name(), agents[1], req_log[recs[1]].sends,
+             grants_of(class_of(req_log[recs[1]].opcode), agents[1], retried_at),
+             req_log[recs[1]].done));
+
+    release_holds();
+    wait_idle();
+  endtask
+
+  // A retry pool keeps at most GRANT_CAP grants unspent. With the shared entries held by reads
+  // whose COMP_ACKs the fabric keeps back, CAP_RETRIED ReadShared requests are retried, and the
+  // fabric holds back every granted COH resend. GRANT_CAP + CAP_NEW entries are then freed:
+  // exactly GRANT_CAP grants may go out, CAP_NEW new ReadShared requests must be accepted into the
+  // entries left, and no further grant may go out for CAP_HELD cycles. Once the resends and the
+  // COMP_ACKs go, every request completes, each retried one after one grant.
+  task automatic t_grant_cap(output string reason);
+    int retried[$];
+    int fresh[$];
+    int first;
+    int rec;
+    int grants;
+    int waited;
+    longint freed;
+    bit all_retried;
+    bit ok;
+    reason = "";
+
+    fill_shared(300, ok);
+    if (!ok) begin
+      reason = "the shared entries did not fill";
+      release_holds();
+      return;
+    end
+
+    // ReadShared requests beyond the shared entries, each retried and owed a grant
+    tb_top.u_fabric.resend_hold[CLS_COH] = 1;
+    first = req_log.size();
+    for (int i = 0; i < CAP_RETRIED; i++)
+      push_req(i, REQ_READ_SHARED, make_line(800 + i, 6), tb_cycle);
+    for (int i = 0; i < CAP_RETRIED; i++) begin
+      wait_rec(i, make_line(800 + i, 6), first, rec);
+      if (rec < 0) begin
+        reason = "a retried read was not issued";
+        release_holds();
+        return;
+      end
+      retried.push_back(rec);
+    end
+    all_retried = 0;
+    waited = 0;
+    while (!all_retried && waited < CAP_RETRIED * (RETRY_HOLD + 16) + ADMIT_WAIT) begin
+      @(posedge clk);
+      waited++;
+      all_retried = 1;
+      foreach (retried[i]) if (req_log[retried[i]].retries == 0) all_retried = 0;
+    end
+    foreach (retried[i])
+      tb_check(req_log[retried[i]].retries == 1 && !req_log[retried[i]].done, $sformatf(
+               "grant_cap: ReadShared of agent %0d retried %0d times, done %0d with the shared entries held",
+               req_log[retried[i]].agent, req_log[retried[i]].retries, req_log[retried[i]].done));
+    tb_check(grants_of(CLS_COH) == 0, $sformatf(
+             "grant_cap: %0d COH grants with the shared entries held", grants_of(CLS_COH)));
+
+    // entries free: GRANT_CAP of them are granted, and the rest stay unclaimed
+    free_entries(GRANT_CAP + CAP_NEW, freed);
+    wait_cycles(200);
+    grants = grants_of(CLS_COH);
+    $display("MEASURE grant_cap %0d COH grants with %0d owed, %0d entries freed and the resends held (cap %0d)",
+             grants, CAP_RETRIED, GRANT_CAP + CAP_NEW, GRANT_CAP);
+    tb_check(grants == GRANT_CAP, $sformatf(
+             "grant_cap: %0d COH grants with the resends held and %0d entries freed, expected the cap of %0d",
+             grants, GRANT_CAP + CAP_NEW, GRANT_CAP));
+    if (grants > GRANT_CAP) reason = $sformatf("%0d COH grants unspent, cap %0d", grants, GRANT_CAP);
+
+    // new ReadShared requests take the entries that the capped pool leaves unclaimed
+    first = req_log.size();
+    for (int n = 0; n < CAP_NEW; n++)
+      push_req(CAP_RETRIED + n % (NUM_CACHE_AGENTS - CAP_RETRIED), REQ_READ_SHARED,
+               make_line(820 + n, 6), tb_cycle);
+    for (int n = 0; n < CAP_NEW; n++) begin
+      wait_rec(CAP_RETRIED + n % (NUM_CACHE_AGENTS - CAP_RETRIED), make_line(820 + n, 6), first,
+               rec);
+      if (rec < 0) begin
+        reason = "a new read was not issued";
+        release_holds();
+        return;
+      end
+      fresh.push_back(rec);
+    end
+    for (int c = 0; c < ADMIT_WAIT && done_of(fresh) < CAP_NEW; c++) @(posedge clk);
+    foreach (fresh[i])
+      tb_check(req_log[fresh[i]].done && req_log[fresh[i]].retries == 0, $sformatf(
+               "grant_cap: new ReadShared of agent %0d with the COH pool at its cap and entries unclaimed retried %0d times, done %0d",
+               req_log[fresh[i]].agent, req_log[fresh[i]].retries, req_log[fresh[i]].done));
+    $display("MEASURE grant_cap %0d of %0d new ReadShared accepted without a retry at the cap",
+             CAP_NEW - retries_since(fresh), CAP_NEW);
+    if (reason == "" && (done_of(fresh) < CAP_NEW || retries_since(fresh) != 0))
+      reason = $sformatf("%0d of %0d new reads retried with the COH pool at its cap",
+                         retries_since(fresh), CAP_NEW);
+
+    // still no grant beyond the cap while the resends are held
+    while (tb_cycle < freed + CAP_HELD) @(posedge clk);
+    tb_check(grants_of(CLS_COH) == GRANT_CAP, $sformatf(
+             "grant_cap: %0d COH grants %0d cycles after the entries freed with the resends held, expected %0d",
+             grants_of(CLS_COH), CAP_HELD, GRANT_CAP));
+
+    // the resends go, then every COMP_ACK
+    tb_top.u_fabric.resend_hold[CLS_COH] = 0;
+    wait_cycles(100);
+    release_holds();
+    wait_idle();
+    foreach (retried[i])
+      tb_check(req_log[retried[i]].done && req_log[retried[i]].retries == 1 &&
+               req_log[retried[i]].sends == 2, $sformatf(
+               "grant_cap: retried ReadShared of agent %0d sent %0d times after %0d retries, done %0d",
+               req_log[retried[i]].agent, req_log[retried[i]].sends, req_log[retried[i]].retries,
+               req_log[retried[i]].done));
+    tb_check(grants_of(CLS_COH) == CAP_RETRIED + retries_since(fresh), $sformatf(
+             "grant_cap: %0d COH grants for %0d retried requests", grants_of(CLS_COH),
+             CAP_RETRIED + retries_since(fresh)));
+  endtask
+
   // MD pending-write metadata
   localparam logic [31:0] INJECT_PWT_META = 32'h400;
   localparam logic [META_W-1:0] PWT_META_FLIP = 24'h00_0003;
@@ -807,7 +1143,8 @@ module wf_tb_admit_tests
 
   function automatic bit owns(string name);
     return name inside {"admit_beside", "io_write_reserve", "retry_window_io", "ras_pwt_meta",
-                        "ras_pwt_meta_combine", "ras_pwt_meta_writeback"};
+                        "ras_pwt_meta_combine", "ras_pwt_meta_writeback", "retry_hold",
+                        "retry_hold_victim", "grant_cap"};
   endfunction
 
   function automatic bit configure(string full_name);
@@ -816,6 +1153,10 @@ module wf_tb_admit_tests
     if (!owns(name)) return 0;
     knob_fab_delay_max = 4;
     knob_watchdog = 20000;
+    if (name inside {"retry_hold", "retry_hold_victim", "grant_cap"}) begin
+      knob_fab_delay_min = 1;
+      knob_fab_delay_max = 1;
+    end
     return 1;
   endfunction
 
@@ -828,6 +1169,9 @@ module wf_tb_admit_tests
       "ras_pwt_meta": t_ras_pwt_meta(reason);
       "ras_pwt_meta_combine": t_ras_pwt_meta_combine(reason);
       "ras_pwt_meta_writeback": t_ras_pwt_meta_writeback(reason);
+      "retry_hold": t_retry_hold(name, 0, reason);
+      "retry_hold_victim": t_retry_hold(name, 1, reason);
+      "grant_cap": t_grant_cap(reason);
       default: reason = $sformatf("unknown test %s", name);
     endcase
   endtask

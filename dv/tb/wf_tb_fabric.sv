@@ -52,11 +52,13 @@ module wf_tb_fabric
 
   // Holds set by a test. COMP_ACKs to the home wait while comp_ack_hold is set, except for the
   // next comp_ack_pass of them, an I/O write waits while its agent's req_hold_seq names its
-  // io_seq, and an agent's WR_DATA beats wait while its wr_data_hold is set.
+  // io_seq, an agent's WR_DATA beats wait while its wr_data_hold is set, and granted resends of a
+  // REQ class wait while its resend_hold is set.
   bit comp_ack_hold;
   int comp_ack_pass;
   int req_hold_seq[NUM_AGENTS];
   bit wr_data_hold[NUM_AGENTS];
+  bit resend_hold[NUM_CLS];
 
   // COMP_ACKs and Victims of the agents with pair_held set wait in the fabric. Each cycle the
   // next agent of pair_order that has both ready, with a credit for each, sends them together.
@@ -286,6 +288,8 @@ module wf_tb_fabric
     if (pair_held[f.src] && pair_member(f)) return 1;
     if (f.msg.ch == CH_RSP && f.msg.rsp.opcode == RSP_COMP_ACK)
       return comp_ack_hold && comp_ack_pass == 0;
+    if (f.msg.ch == CH_REQ && f.msg.req.granted && resend_hold[class_of(f.msg.req.opcode)])
+      return 1;
     if (f.msg.ch == CH_REQ && f.msg.req.opcode inside {REQ_IO_WRITE, REQ_IO_WRITE_PARTIAL})
       return req_hold_seq[f.src] == int'(f.msg.req.io_seq);
     if (f.msg.ch == CH_DAT && f.msg.dat.opcode == DAT_WR_DATA) return wr_data_hold[f.src];
@@ -392,6 +396,7 @@ module wf_tb_fabric
     comp_ack_pass = 0;
     foreach (req_hold_seq[a]) req_hold_seq[a] = -1;
     foreach (wr_data_hold[a]) wr_data_hold[a] = 0;
+    foreach (resend_hold[c]) resend_hold[c] = 0;
     foreach (pair_held[a]) pair_held[a] = 0;
     pair_order.delete();
     repeat_agent = -1;
