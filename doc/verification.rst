@@ -33,10 +33,14 @@ Testbench
      - The fabric: the four channels with credits, the retry path, random delays, reordering
        where the channel allows it and backpressure. Requests wait in one queue per agent, the
        agents with a request ready and a credit for it take the REQ port in round-robin order, and
-       an agent's granted resend goes ahead of its newer requests. REQ and the retry path can have
-       delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and a granted resend can
-       wait up to ``fab_resend_max`` extra cycles. A test can hold agents' COMP_ACKs and Victims
-       and release each agent's pair in one cycle, or have an agent's WR_DATA beat 0 arrive twice
+       an agent's granted resend goes ahead of its newer requests. ``fab_req_order`` selects one
+       of the two other orders that the interface allows: 1 sends the oldest ready request of any
+       agent first, so new requests made before a grant spend the class credits ahead of its
+       resend, and 2 sends a ready granted resend ahead of every new request. REQ and the retry
+       path can have delays of their own (``fab_req_delay_*``, ``fab_retry_delay_*``), and an
+       agent queues a granted resend up to ``fab_resend_max`` cycles after its grant.
+       A test can hold agents' COMP_ACKs and Victims and release each agent's pair in one cycle,
+       hold the granted resends of a class, or have an agent's WR_DATA beat 0 arrive twice
    * - ``wf_tb_axi_mem.sv``
      - An AXI4 memory with random latency, backpressure, read and write errors and the metadata
        on the user bits in MD. A test can set the latency of the next read of a line, hold the B
@@ -109,6 +113,15 @@ expects for the line's state at that moment, and fails the test when any field d
 then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
 or write) and refuses any message that is not owed, sent twice or sent to the wrong agent.
 
+Two checks of the monitor time the retry path against the admission rules (*Wainfleet-HN
+interface*, section "Retry and credit grants"), in every test. A RETRY_ACK of class VICTIM or COH
+must not be offered on the retry path earlier than ``RETRY_HOLD`` cycles after its request
+arrived at the REQ port. For each retry pool, the CREDIT_GRANTs offered minus the granted resends
+that reached the REQ port must never exceed ``GRANT_CAP``. The model's count of grants each agent
+holds gives the second figure, so a resend from an agent that holds no grant of its class
+spends none. Until
+``wf_pkg`` carries the two limits, ``wf_tb_pkg`` defines them (32 and 4).
+
 The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which feeds it
 hand-written message sequences, some correct and some with one fault each, and expects the
 model to report exactly the faults. ``make test`` builds and runs it before the top-level tests
@@ -168,12 +181,14 @@ from random values.
      - ``chain_order``, ``retry_grant``, ``credit_zero_snp``, ``credit_zero_rsp``,
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
        ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``,
-       ``retry_window_io``
+       ``retry_window_io``, ``retry_hold``, ``retry_hold_victim``, ``grant_cap``
      - Requests to one line are served in arrival order, a retried agent is granted in turn and
        its reserved entry is not lost, and no channel sends without a credit. A new request is
        admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
        owed, and an I/O agent's first write is accepted while its reads and later writes wait.
-       The window counters count each retry class as its agents took it
+       The window counters count each retry class as its agents took it. A ReadShared or a
+       VICTIM_DIRTY that finds an entry within ``RETRY_HOLD`` cycles is not retried, and a pool
+       at ``GRANT_CAP`` grants unspent makes no grant and admits new requests
    * - Races
      - ``upgrade_ack_before_fwd``, ``upgrade_loses``, ``victim_fwd_shared``,
        ``victim_fwd_unique``, ``case_victim_behind_fwd_unique``, ``evict_collide``,
@@ -236,13 +251,14 @@ from random values.
        ``target_contention``, ``target_contention_retry``, ``target_ar_latency_evict``,
        ``target_evict_rate``, ``target_evict_rate_dirty``, ``target_evict_rate_mixed``,
        ``target_evict_unrelated``, ``target_dat_busy_wb``, ``target_thrash_rate``,
-       ``target_thrash_retry``
+       ``target_thrash_retry``, ``target_thrash_newfirst``, ``target_thrash_resendfirst``
      - The performance targets and the budget rows of the architecture, each measured and failed
        when missed (``make targets``). An eviction stream is measured on the inbound channel that
        bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
        busier of AXI R and W. ``target_thrash_retry`` runs that stream with retry messages 1 to 4
        cycles in the fabric and resends 0 to 6 cycles after their grants, and also fails when a
-       request is retried twice or never completes
+       request is retried twice or never completes. ``target_thrash_newfirst`` and
+       ``target_thrash_resendfirst`` run it in the fabric's other two REQ orders (below)
    * - MD provisional install
      - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
        ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,
@@ -285,6 +301,35 @@ refused or malformed request gets RSP_ERR and every other one is served, ERR_SLI
 count what the reference model counts, STATUS.ACTIVE reads 0 after each wave, and a last burst
 of 128 reads and 16 I/O reads raises STATUS.ACTIVE to exactly 120 (the 104 shared entries and
 both I/O reserves) with no read retried twice.
+
+``target_thrash_newfirst`` and ``target_thrash_resendfirst`` send the stream of
+``target_thrash_retry``: every caching agent takes 128 lines Modified, in MD 4,352 ReadShared
+requests of other lines leave the directory cache full of dirty entries, and then for a
+2,000-cycle window each agent keeps five ReadShared requests of fresh lines in 160 sets open
+while a VICTIM_DIRTY goes out every second cycle. Memory answers R and B 100 cycles after AR and
+the last W beat, and an agent queues a granted resend 0 to 6 cycles after its grant. In
+``target_thrash_newfirst`` the fabric spends REQ credits oldest first (``fab_req_order=1``), REQ
+arrives in the cycle it is sent, the retry path takes 1 to 4 cycles and every other channel 1 or
+2. In ``target_thrash_resendfirst`` granted resends go first (``fab_req_order=2``) and every
+message takes 2 cycles. Both fail unless AXI R and W are each at least 81.5% busy in the window,
+the figure that ``target_thrash_rate__md`` reaches (``make targets``), every request completes
+and none is retried twice. They print the measures of ``target_thrash_rate``, the 95%
+comparison of the requirement, RETRY_ACK and CREDIT_GRANT per retry class, the REQ messages of
+the window, the tracker entries in use and the grants whose resend has not yet reached the home.
+
+``retry_hold`` holds every shared tracker entry with caching agents' reads whose COMP_ACKs the
+fabric keeps back. One COMP_ACK is let through 2 cycles after a ReadShared arrives, and the
+ReadShared must take the freed entry with no RETRY_ACK. A second ReadShared then finds no entry
+for 128 cycles and must get its RETRY_ACK no earlier than ``RETRY_HOLD`` cycles after it arrived,
+then a CREDIT_GRANT once the next COMP_ACK goes, and complete. ``retry_hold_victim`` does the same
+with VICTIM_DIRTY requests, with the Victim reserve held as well by four dirty Victims whose
+WR_DATA the fabric keeps back. ``grant_cap`` has 12 ReadShared requests retried while the fabric
+holds every granted COH resend, then lets 10 COMP_ACKs through. Exactly ``GRANT_CAP`` grants may
+go out in the next 1,000 cycles, and six new ReadShared requests sent in that time must be
+accepted without a retry. Once the resends and the COMP_ACKs go, every request completes, each
+retried one after one grant. We hold the entries with COMP_ACKs rather than with slow memory,
+because the 104 shared entries outnumber the 64 read slots, and a request admitted while slow
+reads hold every slot could not issue its own read.
 
 ``ras_park_parity`` holds every way of one set with reads whose CompAck the fabric keeps back,
 so that a miss to the set parks with INJECT.PARK armed, and checks ERR_DIR_CE with the miss's
@@ -760,7 +805,7 @@ the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, 
 machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
 average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
 from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests
-(``make top-tests`` now runs 329, of which 149 are SF and 180 MD), on two cores that nothing else
+(``make top-tests`` now runs 339, of which 154 are SF and 185 MD), on two cores that nothing else
 used, and have not been measured again.
 
 .. list-table::
