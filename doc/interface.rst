@@ -848,22 +848,41 @@ is neither in use nor held for a CREDIT_GRANT that has not been spent yet.
 
 New requests wait in their class queue, and the home offers one head to the tracker per cycle. A
 request with ``granted`` set is placed in a queue of two entries of its own instead, whose head
-is offered ahead of every class head, because its entry is already claimed and would sit idle
-behind new requests that are about to be retried. When that queue is full, the resend goes to
-its class queue, where its credit guarantees room. A request gets an entry if ``granted`` is
-set, or if the entries it may use hold more unclaimed entries than its retry pool has retried
-requests still owed a grant. A request that gets no entry is answered with RETRY_ACK (agent,
-txn, retry class) on the retry path, and the home adds one to that agent's count of grants owed
-in the retry class. Admission therefore takes only entries beyond those owed, so a new request
-never passes over a retried one of its pool, and retries never take the request port from
-requests that have room.
+is offered ahead of every class head, because its entry is already claimed. When that queue is
+full, the resend goes to its class queue, where its credit guarantees room. A request gets an
+entry if ``granted`` is set, or if the entries it may use hold more unclaimed entries than the
+grants its retry pool can still make. Those are the grants the pool owes, but no more than
+``GRANT_CAP`` less the grants it holds unspent (see below).
+
+A VICTIM or COH head that gets no entry stays at the head of its queue while other heads go past
+it to the tracker, and it is answered with RETRY_ACK only once it has been head for
+``RETRY_HOLD`` (32) cycles without an entry. An IO head that gets no entry is answered at once,
+because the IO queue carries both I/O agents' writes and reads, and a write waiting for its own
+agent's reserve would hold up the other agent. RETRY_ACK carries the agent, txn and retry class,
+and the home adds one to that agent's count of grants owed in the retry class. When a COH head
+and a VICTIM head can both take an entry, the COH head goes first if it has waited at least one
+cycle and the VICTIM head is still within its hold. Reads are few per agent and each waits for
+its data, while a Victim's entry mostly waits for the memory write path, so under overload
+freed entries serve reads first. The hold, and the grants that follow it, bound the Victim's
+wait.
+
+Admission takes only entries beyond the grants the pool can make, so a new request passes over
+a retried one of its pool only while the pool holds ``GRANT_CAP`` grants unspent, and then only
+on entries that no grant could take. Retries never take the request port from requests that have
+room.
 
 For example, with 40 shared entries in use, none claimed, and three ReadShared requests owed a
 grant, a new ReadUnique is accepted (104 - 40 = 64 is more than 3). With 101 shared entries in
-use it is retried (3 is not more than 3), and it is owed the fourth grant.
+use it waits at the head of the COH queue (3 is not more than 3). If a shared entry frees within
+its hold it still waits, because the three owed grants come first, and after 32 cycles it is
+retried and owed the fourth grant. Had the COH pool held four grants unspent, nothing would be
+kept for grants, and the ReadUnique would take the first shared entry that frees.
 
-A retry pool can take a grant when it is owed one and at least one entry it may use is
-unclaimed. The home then claims an entry for it, from the pool's own reserve while that has an
+A retry pool can take a grant when it is owed one, holds fewer than ``GRANT_CAP`` (4, and 2 in
+the small configuration) grants unspent, and at least one entry it may use is unclaimed. A grant
+is unspent from the cycle it is made until its resend is accepted or refused. The agent may
+spend its REQ credits on new requests ahead of its resends, so without the cap the claimed
+entries could sit idle in large numbers while new requests were retried. The home then claims an entry for it, from the pool's own reserve while that has an
 unclaimed entry and from the shared entries otherwise, and sends CREDIT_GRANT (agent, retry
 class) to the next agent of the pool in round-robin order. At most one grant is made per cycle,
 and the retry pools that can take one are served in round-robin order, so a freed shared entry
@@ -881,15 +900,16 @@ only on an IO write of the same agent and a grant of class 3 only on an IO read,
 taken from an agent's write reserve never serves a read.
 
 An I/O agent may have up to ``IO_WRITE_WINDOW`` writes in flight to one slice (8 at the full
-size), each from the cycle it is sent until its COMP arrives, and every configuration reserves
-at least that many entries for each I/O agent. The reserve serves only the agent's own writes and
-the grants made for them. A write is retried only when every entry of its agent's reserve is in
-use, claimed or owed to the agent's earlier retried writes, and no shared entry is unclaimed. The agent's other writes in flight hold or claim
-fewer entries than the reserve has, so at least one reserved entry then belongs to a write that
-has already sent COMP and is still handing its data to memory. That entry frees without waiting
-for anything else, and the grant made from it can only be spent on a write of the same agent.
-Every write of the window therefore gets an entry, and the agent's oldest write can always be
-accepted, whatever its later writes and its reads hold.
+size), each from the cycle it is sent until its COMP arrives, and every configuration reserves at
+least that many entries for each I/O agent. The reserve serves only the agent's own writes and the
+grants made for them. A write is retried only when every entry of its agent's reserve is in use,
+claimed or kept for grants to the agent's earlier retried writes, and no shared entry is
+unclaimed. The agent's other writes in flight hold or claim fewer entries than the reserve has, so
+at least one reserved entry then belongs to a write that has already sent COMP and is still
+handing its data to memory. That entry frees without waiting for anything else, and the grant made
+from it can only be spent on a write of the same agent. Every write of the window therefore gets
+an entry, and the agent's oldest write can always be accepted, whatever its later writes and its
+reads hold.
 
 For example, let the shared entries be full of caching agents' reads, an IO read of agent 16 be
 retried, its writes w6 to w12 hold seven reserved entries, and w5 be delayed in the fabric. When
@@ -912,9 +932,10 @@ for at most two grants (``RETRY_ACK_WAIT``) before it is sent. A class head can 
 RETRY_ACK in the same cycle as a resend is accepted. The choice is made as a message enters the
 home's queue of retry-path messages, so a message once offered on the port never changes, and
 while that queue is full no grant is made and the count of grants a waiting RETRY_ACK has
-let pass holds. Under overload every new request is retried
-and every entry is reached through a grant, so grants must keep pace with the freed entries while
-the stream of new requests continues.
+let pass holds. Under overload the class queues stay full, new requests wait in the fabric for
+their REQ credits, and each freed entry goes to a waiting head or, in turn, to a grant. Few
+requests are retried, so the REQ port carries about one message per request served, whichever
+order the agents spend their credits in.
 
 For example, let the COH pool owe grants, with new READ_SHAREDs queued in COH and each of them
 to be retried. When a shared entry frees, the grant goes out in the next cycle even though a

@@ -556,9 +556,9 @@ module wf_tb_monitor
     key = model.key_of(msg.tgt, msg.txn);
     if (!model.by_key.exists(key) || model.by_key[key].status != TS_ARRIVED) return;
     waited = cycle - model.by_key[key].arrive_cycle;
-    mon_check(waited >= longint'(wf_tb_pkg::RETRY_HOLD), $sformatf(
+    mon_check(waited >= longint'(wf_pkg::RETRY_HOLD), $sformatf(
               "RETRY_ACK for %s offered %0d cycles after its arrival, before the hold of %0d",
-              model.by_key[key].name(), waited, wf_tb_pkg::RETRY_HOLD));
+              model.by_key[key].name(), waited, wf_pkg::RETRY_HOLD));
   endfunction
 
   function automatic req_pool_e pool_of_grant(int agent, int cls);
@@ -587,9 +587,9 @@ module wf_tb_monitor
     foreach (unspent[p]) begin
       pool = req_pool_e'(p);
       if (unspent[p] > unspent_last[p])
-        mon_check(unspent[p] <= wf_tb_pkg::GRANT_CAP, $sformatf(
+        mon_check(unspent[p] <= wf_pkg::GRANT_CAP, $sformatf(
                   "retry pool %s has %0d grants unspent, more than %0d",
-                  pool.name(), unspent[p], wf_tb_pkg::GRANT_CAP));
+                  pool.name(), unspent[p], wf_pkg::GRANT_CAP));
       unspent_last[p] = unspent[p];
     end
   endfunction

@@ -7,12 +7,6 @@ package wf_tb_pkg;
   // Retry classes: the request classes and I/O reads
   localparam int NUM_RETRY_CLS = 4;
 
-  // Admission and grant limits of the retry path, until wf_pkg carries them. A VICTIM or COH head
-  // is retried after RETRY_HOLD cycles without an entry, and a retry pool holds at most GRANT_CAP
-  // grants unspent.
-  localparam int RETRY_HOLD = 32;
-  localparam int GRANT_CAP = 4;
-
   // Pass and fail bookkeeping
   int tb_error_count = 0;
   int tb_check_count = 0;
