@@ -487,18 +487,19 @@ uncertainty, and a 5 ps margin runs into the flow's limit on inserted buffers. E
 detailed routing takes some of the margin back, most of all on the long hold-buffer chains that
 hold the outputs to other units at 275 ps. The flow therefore runs `syn/route_hold.tcl` after
 detailed routing (`POST_DETAIL_ROUTE_TCL`). It extracts the routed unit with the same rules as
-the sign-off check, repairs hold again to `WF_ROUTE_HOLD_MARGIN` (2 ps), legalizes the new
-buffers with every other cell held in place, and runs the detailed router again. The repair
-sees a net that one of its buffers splits with the parasitics of the whole net, which overstates
-its delay, so the script extracts again after each reroute and repeats, up to three passes,
-while any hold check is negative. Each pass reroutes the whole unit and costs about as much time
-as the first routing.
+the sign-off check, repairs hold again to `WF_ROUTE_HOLD_MARGIN` (2 ps, 5 ps in `wf_evict`),
+legalizes the new buffers with every other cell held in place, and runs the detailed router
+again. The repair sees a net that one of its buffers splits with the parasitics of the whole
+net, which overstates its delay, so the script extracts again after each reroute and repeats,
+up to `WF_ROUTE_HOLD_PASSES` passes (three, four in `wf_evict`), while any hold check is
+negative. Each pass reroutes the whole unit and costs about as much time as the first routing.
 
 Three passes were enough for `wf_fab_egress`, `wf_io_order` and `wf_regs`. In `wf_fab_egress`
 the first pass found 313 endpoints below 2 ps (worst -27.6 ps) and inserted 367 buffers, the
 second found -2.1 ps after the reroute and inserted 9, and the third extraction found no
-negative hold slack. `wf_evict` came out of its third pass at -0.9 ps on one output, 0.9 ps short
-(see the known issues).
+negative hold slack. At a 2 ps margin `wf_evict` came out of its third pass at -0.9 ps on the
+output `evc_dir_free[1]`, so it repairs to 5 ps. Its first pass then found -28.7 ps and inserted
+934 buffers, the second found -4.5 ps and inserted 32, and the third found no negative slack.
 
 A unit above 40,000 cells at the full size is synthesized again at the small configuration
 (`WF_CONFIG=small`, see Using it) and laid out at that size, under the name
@@ -519,7 +520,7 @@ size give the cells after synthesis at both sizes.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `wf_fab_egress` | 6,844 | whole | 7,835 | 8,201 of 8,201 | 0 | +481.6 ps | +31.8 ps | +744.4 ps | +0.8 ps | 147 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_io_order` | 6,739 (one `fakeregfile_128x64`) | whole | 8,901 | 9,049 of 9,049 | 0 | +99.7 ps | +54.7 ps | +530.0 ps | +1.6 ps | 182 minutes | pass | `make -f syn/pnr.mk pnr-one` |
-| `wf_evict` | 9,478 | whole | 11,825 | 11,939 of 11,939 | 0 | +85.1 ps | +32.4 ps | +591.0 ps | -0.9 ps | 242 minutes | fail, `evc_dir_free[1]` 0.9 ps short at BC after three passes of the hold repair | `make -f syn/pnr.mk pnr-one` |
+| `wf_evict` | 9,478 | whole | 12,061 | 12,175 of 12,175 | 0 | +84.7 ps | +32.4 ps | +591.8 ps | +5.0 ps | 66 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_regs` | 21,632 in SF | whole | 25,334 | 26,476 of 26,476 | 0 | +860.6 ps | +47.6 ps | +1,328.4 ps | +2.0 ps | 329 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
 | `wf_atomic` | 22,413 | whole | | | | | | | | | on the present constraints through clock-tree synthesis and global routing, stopped in detailed routing at 6.9 GB to free memory for the other layouts (earlier runs ended the same way) | `make -f syn/pnr.mk pnr-one` |
