@@ -861,10 +861,10 @@ because the IO queue carries both I/O agents' writes and reads, and a write wait
 agent's reserve would hold up the other agent. RETRY_ACK carries the agent, txn and retry class,
 and the home adds one to that agent's count of grants owed in the retry class. When a COH head
 and a VICTIM head can both take an entry, the COH head goes first if it has waited at least one
-cycle and the VICTIM head is still within its hold. Reads are few per agent and each waits for
-its data, while a Victim's entry mostly waits for the memory write path, so under overload
-freed entries serve reads first. The hold, and the grants that follow it, bound the Victim's
-wait.
+cycle and the VICTIM head has waited fewer than ``VICTIM_YIELD`` (4) cycles. Otherwise the class
+heads take turns. Reads are few per agent and each waits for its data, while a Victim's entry
+mostly waits for the memory write path, so freed entries serve waiting reads first, and a Victim
+that has waited longer takes its turn again and keeps the write stream going.
 
 Admission takes only entries beyond the grants the pool can make, so a new request passes over
 a retried one of its pool only while the pool holds ``GRANT_CAP`` grants unspent, and then only

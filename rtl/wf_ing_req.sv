@@ -215,6 +215,7 @@ module wf_ing_req
   // reserve would hold up the other agent, so an I/O head is not held.
   logic [NUM_CLS-1:0] hold_done;
   logic               coh_waited;
+  logic               victim_yields;
   logic [NUM_CLS-1:0] head_ready;
   logic               coh_first;
 
@@ -228,6 +229,8 @@ module wf_ing_req
 
       if (req_class_e'(cls) == CLS_COH) begin : g_waited
         assign coh_waited = (hold_q != '0);
+      end else begin : g_yield
+        assign victim_yields = (hold_q < HOLD_W'(VICTIM_YIELD));
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -247,11 +250,11 @@ module wf_ing_req
         trk_ing_admit[queue_head[cls].req.rpool]);
   end
 
-  // A coherent head that has waited goes ahead of a Victim head still in its hold. Reads are few
-  // per agent and wait for their data, while a Victim's entry mostly waits for the memory write
-  // path, so under overload freed entries go to reads first. The hold and the grants bound the
-  // Victim's wait.
-  assign coh_first = head_ready[CLS_COH] && coh_waited && !hold_done[CLS_VICTIM];
+  // A coherent head that has waited goes ahead of a Victim head in the first VICTIM_YIELD cycles
+  // of its wait. Reads are few per agent and each waits for its data, while a Victim's entry
+  // mostly waits for the memory write path, so reads get freed entries first, but a Victim that
+  // has waited longer takes its turn again and keeps the write stream going.
+  assign coh_first = head_ready[CLS_COH] && coh_waited && victim_yields;
 
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.

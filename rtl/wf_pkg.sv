@@ -118,8 +118,10 @@ package wf_pkg;
   // Grants that may go ahead of a waiting RetryAck on the retry path
   localparam int unsigned RETRY_ACK_WAIT = 2;
 
-  // Cycles a Victim or coherent class head waits for an entry before its RetryAck
+  // Cycles a Victim or coherent class head waits for an entry before its RetryAck, and the first
+  // cycles of that wait in which a Victim head gives way to a coherent head that is waiting too
   localparam int unsigned RETRY_HOLD = 32;
+  localparam int unsigned VICTIM_YIELD = 4;
   localparam int unsigned ACK_CNT_W = 5;
   typedef logic [ACK_CNT_W-1:0] ack_cnt_t;
 
