@@ -25,6 +25,10 @@ module wf_fab_ingress_chk
     input logic                   granted_push,
     input logic                   granted_pop,
     input logic                   granted_valid,
+    input logic     [NUM_CLS-1:0] queue_head_valid,
+    input logic     [NUM_CLS-1:0] queue_pop,
+    input ing_req_t [NUM_CLS-1:0] queue_head_req,
+    input logic     [NUM_CLS-1:0] queue_head_err,
 
     input logic       home_fab_retry_valid,
     input retry_msg_t home_fab_retry,
@@ -46,6 +50,7 @@ module wf_fab_ingress_chk
     input ing_req_t   head_req,
     input logic       head_fault,
     input logic       head_retry_go,
+    input logic       head_err_go,
     input ing_req_t   ack_head_req,
     input logic       ack_wanted,
     input logic       grant_go,
@@ -53,6 +58,8 @@ module wf_fab_ingress_chk
     input req_pool_e  grant_rpool,
     input logic       retry_in_valid,
     input retry_msg_t retry_in_msg,
+    input logic       retry_in_ready,
+    input logic       err_in_ready,
 
     input logic [WAIT_CNT_W-1:0] wait_vic_cnt[NUM_CACHE_AGENTS],
     input logic [WAIT_CNT_W-1:0] wait_coh_cnt[NUM_CACHE_AGENTS],
@@ -223,7 +230,8 @@ module wf_fab_ingress_chk
       ing_trk_req.msg.opcode, ing_trk_req.msg.src
   ));
 
-  // A new request passes retried ones only on entries beyond those owed
+  // A new request passes retried ones only on its pool's admit, which keeps back the entries for
+  // the grants the pool can still make
   a_admit_beyond_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_req_valid && !ing_trk_req.msg.granted |-> trk_ing_admit[ing_trk_req.rpool]);
@@ -318,6 +326,106 @@ module wf_fab_ingress_chk
       head_retry_go && grant_ready |-> ack_passed_q == ($clog2(
       RETRY_ACK_WAIT + 2
   ))'(RETRY_ACK_WAIT));
+
+  // Hold before RetryAck
+  // Cycles each class queue has had its head, counted up to RETRY_HOLD
+  localparam int unsigned AGE_W = $clog2(RETRY_HOLD + 1);
+
+  logic [AGE_W-1:0] head_age_q[NUM_CLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_age_q <= '{default: '0};
+    end else begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        if (queue_pop[cls] || !queue_head_valid[cls]) begin
+          head_age_q[cls] <= '0;
+        end else if (head_age_q[cls] != AGE_W'(RETRY_HOLD)) begin
+          head_age_q[cls] <= head_age_q[cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ack_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_retry_go && (ack_head_req.cls != CLS_IO) |->
+      head_age_q[ack_head_req.cls] == AGE_W'(RETRY_HOLD));
+
+  // A class head can take an entry, or go at once to be retried (I/O, or after its hold) or
+  // refused
+  logic [NUM_CLS-1:0] head_claims;
+  logic [NUM_CLS-1:0] head_can_go;
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_head
+    assign head_claims[cls] = queue_head_valid[cls] && !queue_head_err[cls] &&
+        !queue_head_req[cls].msg.granted && trk_ing_admit[queue_head_req[cls].rpool];
+    assign head_can_go[cls] = queue_head_valid[cls] && (head_claims[cls] || queue_head_err[cls] ||
+        queue_head_req[cls].msg.granted || (cls == int'(CLS_IO)) ||
+        (head_age_q[cls] == AGE_W'(RETRY_HOLD)));
+  end
+
+  // While the retry path and the error queue have room and no grant takes the cycle, a head that
+  // can go is not left waiting: a request goes to the tracker, or the head served in its place is
+  // retried or refused. An I/O head is never held.
+  a_no_idle_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_can_go != '0) && retry_in_ready && err_in_ready && !grant_go |->
+      ing_trk_req_valid || head_retry_go || head_err_go);
+
+  a_io_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_head_valid[CLS_IO] && retry_in_ready && err_in_ready && !grant_go |->
+      ing_trk_req_valid || head_retry_go || head_err_go);
+
+  // No Victim head takes an entry in a cycle where a coherent head that has waited could, while
+  // the Victim has waited fewer than VICTIM_YIELD cycles
+  a_victim_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_req_valid && !ing_trk_req.msg.granted && (ing_trk_req.cls == CLS_VICTIM) |->
+      !(head_claims[CLS_COH] && (head_age_q[CLS_COH] != '0) &&
+        (head_age_q[CLS_VICTIM] < AGE_W'(VICTIM_YIELD))));
+
+  // Unspent grants per retry pool, from the grant until its resend is accepted or cancelled
+  typedef logic [WAIT_CNT_W+4:0] sum_t;
+
+  sum_t unspent_q  [NUM_RPOOLS];
+  sum_t lane_grants[NUM_RPOOLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unspent_q <= '{default: '0};
+    end else begin
+      for (int pool = 0; pool < NUM_RPOOLS; pool++) begin
+        unspent_q[pool] <= unspent_q[pool] +
+            sum_t'(ing_trk_grant_valid && (ing_trk_grant_rpool == req_pool_e'(pool))) -
+            sum_t'(ing_trk_req_valid && ing_trk_req.msg.granted &&
+                   (ing_trk_req.rpool == req_pool_e'(pool))) -
+            sum_t'(ing_trk_cancel_valid && (ing_trk_cancel_rpool == req_pool_e'(pool)));
+      end
+    end
+  end
+
+  always_comb begin
+    lane_grants = '{default: '0};
+    for (int pool = 0; pool < NUM_RPOOLS; pool++) begin
+      for (int lane = 0; lane < NUM_CACHE_AGENTS; lane++) begin
+        lane_grants[pool] = lane_grants[pool] + sum_t'(grant_cnt[pool][lane]);
+      end
+    end
+  end
+
+  a_grant_below_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_grant_valid |-> unspent_q[ing_trk_grant_rpool] < sum_t'(GRANT_CAP));
+
+  for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_cap
+    a_unspent_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) unspent_q[pool] <= sum_t'(GRANT_CAP));
+
+    a_unspent_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_grants[pool] == unspent_q[pool]);
+  end
 
   // Waiting and granted counts never wrap
   function automatic logic wrapped(wait_cnt_t now, wait_cnt_t prev);
@@ -434,6 +542,14 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .granted_push        (u_req.granted_push),
     .granted_pop         (u_req.granted_pop),
     .granted_valid       (u_req.granted_valid),
+    .queue_head_valid    (u_req.queue_head_valid),
+    .queue_pop           (u_req.queue_pop),
+    .queue_head_req      ({u_req.queue_head[2].req, u_req.queue_head[1].req, u_req.queue_head[0].req}),
+    .queue_head_err      ({
+      u_req.queue_head[2].err_slice || u_req.queue_head[2].err_proto,
+      u_req.queue_head[1].err_slice || u_req.queue_head[1].err_proto,
+      u_req.queue_head[0].err_slice || u_req.queue_head[0].err_proto
+    }),
     .home_fab_retry_valid(home_fab_retry_valid),
     .home_fab_retry      (home_fab_retry),
     .fab_home_retry_ready(fab_home_retry_ready),
@@ -452,6 +568,7 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .head_req            (u_req.head.req),
     .head_fault          (u_req.head_fault),
     .head_retry_go       (u_req.head_retry_go),
+    .head_err_go         (u_req.head_err_go),
     .ack_head_req        (u_req.cls_head.req),
     .ack_wanted          (u_req.cls_retry),
     .grant_go            (u_req.grant_go),
@@ -459,6 +576,8 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .grant_rpool         (u_req.grant_rpool),
     .retry_in_valid      (u_req.head_retry_go || u_req.grant_go),
     .retry_in_msg        (u_req.retry_msg),
+    .retry_in_ready      (u_req.retry_in_ready),
+    .err_in_ready        (u_req.err_in_ready),
     .wait_vic_cnt        (u_req.g_pool[0].u_wait.count_q),
     .wait_coh_cnt        (u_req.g_pool[1].u_wait.count_q),
     .wait_io0_cnt        (u_req.g_pool[2].u_wait.count_q),
