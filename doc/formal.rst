@@ -14,7 +14,7 @@ what the proof tools accept. The module's bound checker states it as concurrent 
 Verilator checks in every unit and top-level test that builds the module. The checkers are
 ``wf_fifo_chk``, ``wf_rr_arb_chk``, ``wf_credit_cnt_chk``, ``wf_dir_decide_chk``,
 ``wf_dir_wq_chk`` and ``wf_dir_park_chk``, bound to every instance of their module, the
-answer-counting block of ``wf_snoop_chk``, the admission and grant assertions of
+answer-counting block of ``wf_snoop_chk``, the admission, hold, grant and cap assertions of
 ``wf_fab_ingress_chk``, the read-after-write assertion of ``wf_mem_if_chk``, and
 ``wf_trk_pool_chk``, which only the top-level testbench builds, because the unit benches drive
 the pool's inputs outside the ingress rules.
@@ -90,19 +90,28 @@ processor time.
      - small configuration (16 entries: 2 for Victims, 2 per I/O agent, 2 for evictions,
        8 shared)
      - Room for a retry pool is up exactly while an entry it may use is unclaimed, and admit is
-       up exactly while it has more such entries than grants owed. Every request, grant and
-       eviction hold is charged to the pool the specification names, and no pool, reserve or
-       claim count goes past its size, so a granted request always finds its entry.
+       up exactly while it has more such entries than grants it can still make: those it owes,
+       but at most ``GRANT_CAP`` less its claims. Admit is registered, so this shows that its
+       step is exact when a retry, a spent or cancelled grant, or both move the grants the pool
+       can make. No pool holds more than ``GRANT_CAP`` claims. Every request, grant and eviction
+       hold is charged to the pool the specification names, and no pool, reserve or claim count
+       goes past its size, so a granted request always finds its entry.
      - smtbmc bitwuzla, k-induction depth 1
      - 1.5 min
    * - ``wf_ing_req``
-     - small configuration, one agent lane chosen by the solver
+     - small configuration (``GRANT_CAP`` 2, ``RETRY_HOLD`` 32 as in the slice), one agent
+       lane chosen by the solver
      - A new request goes to the tracker only on its pool's admit and is retried only without
-       it, and a request sent with its grant is never retried. A grant is made only on room,
-       and never in a cycle that admits a new request. No new request is admitted while a
-       resend waits in the granted queue. A RetryAck goes out while a grant is ready only after
-       ``RETRY_ACK_WAIT`` grants have passed it. The watched lane gets a grant only while it is
-       owed one for a retry and spends only a grant it holds.
+       it, and a request sent with its grant is never retried. A Victim or coherent head is
+       retried only after ``RETRY_HOLD`` cycles as head. While the retry path and the error
+       queue have room and no grant takes the cycle, a head that can go (an I/O head always
+       can) is accepted, retried or refused, or another head is. No Victim head takes an entry
+       while a coherent head that has waited could and the Victim has waited fewer than
+       ``VICTIM_YIELD`` cycles. A grant is made only on room, below the cap, and never in a cycle
+       that admits a new request, and no pool holds more than ``GRANT_CAP`` grants unspent. No
+       new request is admitted while a resend waits in the granted queue. A RetryAck goes out
+       while a grant is ready only after ``RETRY_ACK_WAIT`` grants have passed it. The watched
+       lane gets a grant only while it is owed one for a retry and spends only a grant it holds.
      - smtbmc bitwuzla, k-induction depth 1
      - 16 s
    * - ``wf_dir_park``
@@ -145,15 +154,26 @@ single proof states it.
 
 The pool and ingress proofs together cover the admission rule of the specification's retry and
 credit grants. The pool proof assumes that the ingress admits a new request only on the pool's
-admit, retries one only without it, grants only on room and makes at most one new claim per
-cycle, and the ingress proof shows exactly that, with the pool's room and admit left free. The
+admit, retries one only without it, grants only on room and below the cap, and makes at most one
+new claim per cycle, and the ingress proof shows exactly that, with the pool's room and admit
+left free. The ingress counts a pool's unspent grants from the same events that move the pool's
+claims (a grant, a granted request taken, a cancel), so its cap is the pool's cap on claims. The
 ingress proof also shows that an agent lane is granted only for a retry and spends only a grant
-it holds. Grants, granted requests and cancels move the lanes' held grants and the pool's claims
-together, so a pool holds a claim whenever one of its lanes holds a grant, which is what the pool
-proof assumes of a granted request and a cancel. With this, a new request takes only entries
-beyond those owed, so a retried request is never passed over, and the entry claimed for a grant
-is still there when the granted request comes back, so no request is retried twice. Both proofs
-read the small package, whose shared part (8 entries) fills in a few cycles.
+it holds, and that a pool's unspent grants are the sum of its lanes' held grants. So a pool holds
+a claim whenever one of its lanes holds a grant, which is what the pool proof assumes of a
+granted request and a cancel. With this, a new request takes only entries beyond those the pool
+can still grant, so a retried request is passed over only while its pool sits at the cap, and
+the entry claimed for a grant is still there when the granted request comes back, so no request
+is retried twice. Both proofs read the small package, whose shared part (8 entries) fills in a
+few cycles and whose cap is 2. The hold and the yield are counts of the package itself (32 and
+4 cycles) and are not scaled.
+
+The hold, the yield and the port's use are stated against a count of the cycles each class
+queue has had its head, kept by the harness, so they say nothing of which request is at the
+head. The queue data is cut loose, so the head may change under a count that keeps running. A
+fault that ended the hold a cycle early, let a pool take a grant at its cap, dropped the yield
+or held an I/O head, each planted in a copy of the RTL, ends the induction undecided on the hold
+count, the cap, the yield or the port assertions.
 
 The memory interface proof (``wf_mem_order.sby``) follows one line and one read slot. Its
 reference lists the pending-write table entries that hold the line's writes and its
@@ -235,14 +255,15 @@ of the directory pipeline sends requests that ingress would have refused, so
        before it compares a drained row.
    * - ``wf_trk_pool``
      - The ingress admits a new request only on admit and retries one only without it, grants
-       only on room to a pool that owes a grant, claims at most one entry per cycle, and sends
+       only on room to a pool that owes a grant and holds fewer than ``GRANT_CAP`` claims,
+       claims at most one entry per cycle, and sends
        a granted request or a cancel only for a pool holding a claim. A retry may come in the
        same cycle as a granted request or a cancel, never beside an admission. A retry pool
        owes at most 4,096 grants (16 agents with 256 transactions each). The tracker releases
        only entries in use, request entries on one port and eviction entries on the other.
      - ``wf_fab_ingress_chk`` (``a_admit_beyond_owed``, ``a_retry_without_admit``,
-       ``a_grant_needs_room``, ``a_one_room_user``, ``a_retry_msg_matches``,
-       ``a_cancel_refused_grant``), ``wf_trk_pool_chk`` (``a_grant_owed``, ``a_alloc_claimed``,
+       ``a_grant_needs_room``, ``a_grant_below_cap``, ``a_one_room_user``,
+       ``a_retry_msg_matches``, ``a_cancel_refused_grant``), ``wf_trk_pool_chk`` (``a_grant_owed``, ``a_alloc_claimed``,
        ``a_cancel_claimed``), ``wf_tracker_chk`` (``a_pool_total``)
    * - ``wf_ing_req``
      - The fabric sends a request only with a credit of its class, so a resend that finds the
@@ -272,9 +293,13 @@ of the directory pipeline sends requests that ingress would have refused, so
 Every harness also has a cover task that must reach a named case within a few cycles: a full
 FIFO refilled after its pointers wrapped, a full credit counter, the longest arbiter wait, a
 ReadUnique with two acks, a dirty done after a FwdShared, a duplicate answer dropped, a
-lookup that picks the newest of three queued rows, an admission beside grants owed, grants from
-a reserve and from the shared entries, an eviction hold in the shared entries, a grant spent by
-the agent it was made for, a lookup woken as
+lookup that picks the newest of three queued rows, an admission beside grants owed, also with
+the pool at its cap, a retry and a spent grant in one cycle of a pool that owes exactly what its
+cap leaves, grants from a reserve and from the shared entries, an eviction hold in the shared
+entries, a grant spent by the agent it was made for, a Victim and a coherent head retried after
+their hold, a coherent head admitted within it, an I/O head retried while a coherent head waits,
+a coherent head admitted ahead of a Victim that gives way, a pool at its cap of unspent grants,
+a lookup woken as
 the older one of its set leaves, a replay that parks again, a dropped replay, a head woken by
 eviction resources, a drop in the cycle a new lookup of its set parks, an urgent replay
 taken, and reads sent to AR
@@ -283,7 +308,7 @@ placeholder was taken over by a write (SF) and after being held behind a metadat
 sent a second time (MD). An assumption that ruled out real traffic would fail these tasks, so
 a proof cannot pass vacuously. The memory interface's cover tasks send every request to one
 line, which only narrows what the proof allows and keeps their search of up to 22 cycles to a
-few minutes.
+few minutes. The ingress cover task needs 34 cycles for the RetryAcks after the hold.
 
 Running
 -------
@@ -292,8 +317,9 @@ Running
 the result line of every task. ``make -j2 formal`` runs two jobs at a time. The
 answer-counting proof and the memory interface job take most of the time, the first because it
 holds all 128 entries of the tracker and the second because its cover tasks search up to 22
-cycles. The memory interface job writes its traces by simulation (``vcd_sim``), because the
-solver's own trace writer took minutes per trace on a design of this size.
+cycles. The memory interface and ingress jobs write their traces by simulation (``vcd_sim``),
+because the solver's own trace writer took minutes per trace on a design of this size, and ten
+minutes for one 34-cycle trace of the ingress.
 A failing proof leaves its counterexample as ``trace.vcd`` under the task's engine folder.
 
 A value the solver picks once, such as the watched entry, is a flop with no reset and no

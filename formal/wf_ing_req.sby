@@ -1,4 +1,4 @@
-# wf_ing_req admits, retries and grants by the pool's admit and room, resends and grants go first, and a lane's grants balance
+# wf_ing_req admits, retries and grants by the pool's admit and room, holds Victim and coherent heads before RetryAck, caps unspent grants, resends and grants go first, and a lane's grants balance
 [tasks]
 prove
 cover
@@ -7,8 +7,9 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 10
+cover: depth 38
 timeout 900
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

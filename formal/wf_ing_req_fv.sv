@@ -1,6 +1,7 @@
-// Formal harness for wf_ing_req: admission and retries follow the pool's admit, grants follow its
-// room and go ahead of RetryAcks for a bounded time, held resends go ahead of new requests, and
-// one watched agent lane gets a grant only for a retry and spends only a grant it holds
+// Formal harness for wf_ing_req: admission and retries follow the pool's admit, Victim and coherent
+// heads are retried only after their hold, grants follow room and the cap and go ahead of
+// RetryAcks for a bounded time, held resends go ahead of new requests, and one watched agent lane
+// gets a grant only for a retry and spends only a grant it holds
 module wf_ing_req_fv
   import wf_pkg::*;
 (
@@ -296,12 +297,135 @@ module wf_ing_req_fv
     a_lane_load : assert (owed_q + held_q <= cnt_t'(LANE_MAX));
   end
 
-  // Reached: a grant to the watched lane spent by its granted request, and a RetryAck sent
-  // after it waited for grants
+  // Cycles each class queue has had its head, up to RETRY_HOLD
+  localparam int unsigned AGE_W = $clog2(RETRY_HOLD + 1);
+
+  logic [AGE_W-1:0] age_q[NUM_CLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '{default: '0};
+    end else begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        if (u_req.queue_pop[cls] || !u_req.queue_head_valid[cls]) begin
+          age_q[cls] <= '0;
+        end else if (age_q[cls] != AGE_W'(RETRY_HOLD)) begin
+          age_q[cls] <= age_q[cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // What each class head may do: take an entry, or be retried once it has waited out its hold
+  // (an I/O head at once), or be refused
+  logic [NUM_CLS-1:0] head_claims;
+  logic [NUM_CLS-1:0] head_can_go;
+  logic               err_go;
+  logic               coh_yield;
+
+  for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_can
+    assign head_claims[cls] = u_req.queue_head_valid[cls] && !u_req.queue_head[cls].err_slice &&
+        !u_req.queue_head[cls].err_proto && !u_req.queue_head[cls].req.msg.granted &&
+        trk_ing_admit[u_req.queue_head[cls].req.rpool];
+    assign head_can_go[cls] = u_req.queue_head_valid[cls] && (head_claims[cls] ||
+        (cls == int'(CLS_IO)) || (age_q[cls] == AGE_W'(RETRY_HOLD)) ||
+        u_req.queue_head[cls].err_slice || u_req.queue_head[cls].err_proto ||
+        u_req.queue_head[cls].req.msg.granted);
+  end
+
+  assign err_go = (req_err.hit != '0);
+  assign coh_yield = head_claims[CLS_COH] && (age_q[CLS_COH] != '0) &&
+      (age_q[CLS_VICTIM] < AGE_W'(VICTIM_YIELD));
+
+  // Unspent grants per retry pool, and the lanes' granted counts summed per pool
+  localparam int unsigned CAP_CNT_W = 14;
+
+  typedef logic [CAP_CNT_W-1:0] cap_cnt_t;
+
+  cap_cnt_t unspent_q   [NUM_RPOOLS];
+  cap_cnt_t lane_grants [NUM_RPOOLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unspent_q <= '{default: '0};
+    end else begin
+      for (int pool = 0; pool < NUM_RPOOLS; pool++) begin
+        unspent_q[pool] <= unspent_q[pool] +
+            cap_cnt_t'(grant && (ing_trk_grant_rpool == req_pool_e'(pool))) -
+            cap_cnt_t'(alloc_granted && (head_rpool == req_pool_e'(pool))) -
+            cap_cnt_t'(cancel && (ing_trk_cancel_rpool == req_pool_e'(pool)));
+      end
+    end
+  end
+
+  always_comb begin
+    lane_grants = '{default: '0};
+    for (int lane = 0; lane < NUM_CACHE_AGENTS; lane++) begin
+      lane_grants[RPOOL_VICTIM] = lane_grants[RPOOL_VICTIM] +
+          cap_cnt_t'(u_req.g_pool[0].u_grant.count_q[lane]);
+      lane_grants[RPOOL_COH] = lane_grants[RPOOL_COH] +
+          cap_cnt_t'(u_req.g_pool[1].u_grant.count_q[lane]);
+    end
+    lane_grants[RPOOL_IO0] = cap_cnt_t'(u_req.g_pool[2].u_grant.count_q[0]);
+    lane_grants[RPOOL_IO1] = cap_cnt_t'(u_req.g_pool[3].u_grant.count_q[0]);
+    lane_grants[RPOOL_IO_READ] = cap_cnt_t'(u_req.g_pool[4].u_grant.count_q[0]) +
+        cap_cnt_t'(u_req.g_pool[4].u_grant.count_q[1]);
+  end
+
+  always_comb begin
+    // A Victim or coherent head is retried only once it has been head for RETRY_HOLD cycles
+    a_hold :
+    assert (!retry || (u_req.cls_head.req.cls == CLS_IO) ||
+            (age_q[u_req.cls_head.req.cls] == AGE_W'(RETRY_HOLD)));
+
+    // A head that can go is never left waiting while the tracker port, the retry path and the
+    // error queue are free and no grant takes the cycle. An I/O head always can.
+    a_head_served :
+    assert (!((head_can_go != '0) && u_req.retry_in_ready && u_req.err_in_ready && !grant) ||
+            ing_trk_req_valid || retry || err_go);
+    a_io_not_held :
+    assert (!(u_req.queue_head_valid[CLS_IO] && u_req.retry_in_ready && u_req.err_in_ready &&
+              !grant) || ing_trk_req_valid || retry || err_go);
+
+    // No Victim head takes an entry while a coherent head that has waited could, in the first
+    // VICTIM_YIELD cycles of the Victim's wait
+    a_yield : assert (!(alloc_new && (ing_trk_req.cls == CLS_VICTIM)) || !coh_yield);
+
+    // A pool at GRANT_CAP unspent grants takes none
+    a_grant_cap : assert (!grant || (unspent_q[ing_trk_grant_rpool] < cap_cnt_t'(GRANT_CAP)));
+
+    // The hold and unspent counts follow the reference. These carry the induction.
+    a_hold_count :
+    assert ((AGE_W'(u_req.g_hold[CLS_VICTIM].g_count.hold_q) == age_q[CLS_VICTIM]) &&
+            (AGE_W'(u_req.g_hold[CLS_COH].g_count.hold_q) == age_q[CLS_COH]));
+  end
+
+  for (genvar pool = 0; pool < NUM_RPOOLS; pool++) begin : g_cap
+    always_comb begin
+      a_cap : assert (unspent_q[pool] <= cap_cnt_t'(GRANT_CAP));
+      a_unspent_count : assert (cap_cnt_t'(u_req.g_cap[pool].unspent_q) == unspent_q[pool]);
+      a_unspent_lanes : assert (lane_grants[pool] == unspent_q[pool]);
+    end
+  end
+
+  // Reached: a grant to the watched lane spent by its granted request, a RetryAck sent after it
+  // waited for grants, a Victim and a coherent head retried after their hold, heads admitted
+  // within it, an I/O head retried while a coherent head waits, a Victim head that gives way, and
+  // a pool at its cap
   always_comb begin
     c_spent : cover (alloc_granted && head_watch && (held_q == cnt_t'(1)));
     c_ack_waited : cover (retry && u_req.pool_grant_valid);
     c_ack_beside_resend : cover (retry && alloc_granted);
+    c_retry_victim_held : cover (retry && (u_req.cls_head.req.cls == CLS_VICTIM));
+    c_retry_coh_held : cover (retry && (u_req.cls_head.req.cls == CLS_COH));
+    c_admit_in_hold :
+    cover (alloc_new && (ing_trk_req.cls == CLS_COH) && (age_q[CLS_COH] > AGE_W'(2)));
+    c_io_past_held :
+    cover (retry && (u_req.cls_head.req.cls == CLS_IO) && (age_q[CLS_COH] != '0));
+    c_yield :
+    cover (alloc_new && (ing_trk_req.cls == CLS_COH) && head_claims[CLS_VICTIM] && coh_yield &&
+           (age_q[CLS_VICTIM] != '0));
+    c_pool_at_cap : cover (unspent_q[RPOOL_IO_READ] == cap_cnt_t'(GRANT_CAP));
   end
 
 endmodule

@@ -1,4 +1,4 @@
-# wf_trk_pool gives room and admission by unclaimed entries and grants owed, 16 entries
+# wf_trk_pool gives room and admission by unclaimed entries and the grants each pool can make under its cap, 16 entries
 [tasks]
 prove
 cover

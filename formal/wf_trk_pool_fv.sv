@@ -1,5 +1,5 @@
 // Formal harness for wf_trk_pool: room and admission follow the unclaimed entries and the grants
-// owed, and no pool is over-allocated, for any ingress that keeps to them
+// each pool can still make, and no pool is over-allocated, for any ingress that keeps to them
 module wf_trk_pool_fv
   import wf_pkg::*;
 (
@@ -113,6 +113,8 @@ module wf_trk_pool_fv
   cnt_t shr_taken;
   cnt_t own_free   [NUM_RPOOLS];
   cnt_t usable     [NUM_RPOOLS];
+  cnt_t claims     [NUM_RPOOLS];
+  cnt_t can_grant  [NUM_RPOOLS];
 
   always_comb begin
     shr_taken = used_q[POOL_SHARED];
@@ -127,9 +129,21 @@ module wf_trk_pool_fv
     end
   end
 
+  // Grants a pool can still make: those it owes, up to the cap less its unspent grants
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_RPOOLS; pool++) begin
+      claims[pool] = own_claim_q[pool] + shr_claim_q[pool];
+      can_grant[pool] = (claims[pool] >= cnt_t'(GRANT_CAP)) ? '0 : cnt_t'(GRANT_CAP) - claims[pool];
+      if (owed_q[pool] < can_grant[pool]) begin
+        can_grant[pool] = owed_q[pool];
+      end
+    end
+  end
+
   // The ingress: one new claim a cycle (an admission or a grant), an admission only on admit, a
-  // retry only without it, a grant only on room for a pool that owes one, and a granted request
-  // or a cancel only on a claim, never both in one cycle. A retry of the class head may come
+  // retry only without it, a grant only on room for a pool that owes one and holds fewer than
+  // GRANT_CAP grants unspent, and a granted request or a cancel only on a claim, never both in one
+  // cycle. A retry of the class head may come
   // beside a granted request or a cancel, but not beside an admission. Retry pools are the five
   // defined.
   always_comb begin
@@ -141,7 +155,9 @@ module wf_trk_pool_fv
     assume (!(alloc_valid && cancel_valid) && !(alloc_valid && !alloc_granted && retry_valid));
     m_admit : assume (!(alloc_valid && !alloc_granted) || admit[alloc_rpool]);
     m_retry : assume (!retry_valid || !admit[retry_rpool]);
-    m_grant : assume (!grant_valid || (room[grant_rpool] && (owed_q[grant_rpool] != '0)));
+    m_grant :
+    assume (!grant_valid || (room[grant_rpool] && (owed_q[grant_rpool] != '0) &&
+                             (claims[grant_rpool] < cnt_t'(GRANT_CAP))));
     m_claimed :
     assume (!(alloc_valid && alloc_granted) || (grant_rsv[alloc_rpool] + grant_shr[alloc_rpool] != '0));
     m_cancel : assume (!cancel_valid || (grant_rsv[cancel_rpool] + grant_shr[cancel_rpool] != '0));
@@ -237,8 +253,8 @@ module wf_trk_pool_fv
     end
   end
 
-  // Admission exactly beyond the grants owed, room exactly while an entry the pool may use is
-  // unclaimed, and every request charged where the reference charges it
+  // Admission exactly beyond the grants the pool can make, room exactly while an entry the pool
+  // may use is unclaimed, and every request charged where the reference charges it
   always_comb begin
     a_alloc_pool :
     assert (!(alloc_valid && !alloc_granted) ||
@@ -259,7 +275,8 @@ module wf_trk_pool_fv
 
     always_comb begin
       a_room : assert (room[pool] == (usable[pool] != '0));
-      a_admit : assert (admit[pool] == (usable[pool] > owed_q[pool]));
+      a_admit : assert (admit[pool] == (usable[pool] > can_grant[pool]));
+      a_cap : assert (claims[pool] <= cnt_t'(GRANT_CAP));
       a_own_fits :
       assert ((own_cap[RPOOL] == '0) ? (own_claim_q[pool] == '0) :
               (used_q[own_at[RPOOL]] + own_claim_q[pool] <= own_cap[RPOOL]));
@@ -268,6 +285,7 @@ module wf_trk_pool_fv
       a_claim_own : assert (cnt_t'(grant_rsv[pool]) == own_claim_q[pool]);
       a_claim_shr : assert (cnt_t'(grant_shr[pool]) == shr_claim_q[pool]);
       a_owed : assert (cnt_t'(u_pool.owed_q[pool]) == owed_q[pool]);
+      a_can_grant : assert (cnt_t'(u_pool.can_grant_q[pool]) == can_grant[pool]);
       a_owed_max : assert (owed_q[pool] <= cnt_t'(OWED_MAX));
     end
   end
@@ -278,10 +296,17 @@ module wf_trk_pool_fv
     end
   end
 
-  // Reached: an admission beside grants owed, a grant from a reserve and one from the shared
-  // entries, and an eviction hold taken from the shared entries
+  // Reached: an admission beside grants owed, also with the pool at its cap, a retry and a spent
+  // grant in one cycle of a pool that owes exactly what its cap leaves, a grant from a reserve
+  // and one from the shared entries, and an eviction hold taken from the shared entries
   always_comb begin
     c_admit_beside : cover (alloc_valid && !alloc_granted && (owed_q[alloc_rpool] != '0));
+    c_admit_at_cap :
+    cover (alloc_valid && !alloc_granted && (owed_q[alloc_rpool] != '0) &&
+           (claims[alloc_rpool] == cnt_t'(GRANT_CAP)));
+    c_retry_spend_at_cap :
+    cover (retry_valid && alloc_valid && alloc_granted && (alloc_rpool == retry_rpool) &&
+           (owed_q[retry_rpool] != '0) && (owed_q[retry_rpool] + claims[retry_rpool] == cnt_t'(GRANT_CAP)));
     c_grant_own :
     cover (grant_valid && (own_cap[grant_rpool] != '0) && (own_claim_n[grant_rpool] != own_claim_q[grant_rpool]));
     c_grant_shared :
