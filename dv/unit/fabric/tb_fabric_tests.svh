@@ -24,10 +24,12 @@ task automatic drive_res_seq(dir_result_t res[$]);
   dir_res_valid = 1'b0;
 endtask
 
+// A Victim or coherent head waits out its hold before its RetryAck, so each of them may take
+// RETRY_HOLD cycles more
 task automatic wait_retry_count(int target);
   int guard;
   guard = 0;
-  while (retry_log.size() < target && guard < 500) begin
+  while (retry_log.size() < target && guard < 500 + target * (RETRY_HOLD + 2)) begin
     @(negedge clk);
     guard++;
   end
@@ -641,17 +643,123 @@ task automatic test_grant_cancel();
 endtask
 
 //------------------------------------------------------------------------------------------------
-// Agents wait for grants while new requests of the same pool keep arriving, so in every cycle a
-// RetryAck and a CreditGrant both want the retry path. Grants go first, and a waiting RetryAck is
-// passed by at most RETRY_ACK_WAIT of them. While the sixteen first retries are still owed, every
-// RetryAck after the first follows exactly RETRY_ACK_WAIT grants, and two RetryAcks are never
-// sent back to back while a grant is owed and the pool has room.
+// Turns on the retry path and on new claims, replayed from cyc_log. The reference follows each
+// retry pool's grants owed and unspent, the new requests and resends waiting at the home, and
+// room and admit. It needs a retry path with room in every cycle (port always ready), new
+// requests waiting in one class queue only, and resends that never find the granted queue full.
+typedef struct {
+  int acks;
+  int acks_ready;
+  int acks_over;
+  int acks_short;
+  int contests;
+  int contest_grants;
+  int contest_repeats;
+  int contest_lost;
+  int cap_over;
+} turn_stats_t;
+
+function automatic turn_stats_t turn_stats(int unsigned from_cyc);
+  turn_stats_t st;
+  int owed[NUM_RPOOLS];
+  int unspent[NUM_RPOOLS];
+  int new_waiting[NUM_RPOOLS];
+  int resend_waiting;
+  int passed;
+  int last_winner;
+  bit grant_ready;
+  bit head_claims;
+  bit head_acks;
+
+  st = '{default: 0};
+  owed = '{default: 0};
+  unspent = '{default: 0};
+  new_waiting = '{default: 0};
+  resend_waiting = 0;
+  passed = 0;
+  last_winner = -1;
+  foreach (cyc_log[i]) begin
+    cyc_ev_t e;
+    e = cyc_log[i];
+
+    // What could happen in this cycle, from what came before it
+    grant_ready = 1'b0;
+    head_claims = 1'b0;
+    head_acks = 1'b0;
+    for (int p = 0; p < NUM_RPOOLS; p++) begin
+      if (e.room[p] && owed[p] > 0 && unspent[p] < int'(GRANT_CAP)) grant_ready = 1'b1;
+      if (new_waiting[p] > 0 && resend_waiting == 0 && e.admit[p]) head_claims = 1'b1;
+      if (new_waiting[p] > 0 && !e.admit[p]) head_acks = 1'b1;
+    end
+    if (e.grant && unspent[e.grant_rpool] >= int'(GRANT_CAP)) st.cap_over++;
+
+    if (e.cyc >= from_cyc) begin
+      // A new claim and a grant both ready take turns
+      if (head_claims && grant_ready) begin
+        int winner;
+        winner = e.grant ? 1 : (e.trk && !e.trk_granted) ? 0 : -1;
+        st.contests++;
+        if (winner < 0) st.contest_lost++;
+        else if (winner == last_winner) st.contest_repeats++;
+        if (winner == 1) st.contest_grants++;
+        last_winner = winner;
+      end
+
+      // A RetryAck waits for at most RETRY_ACK_WAIT grants, and for exactly that many when a
+      // grant is ready beside it
+      if (e.retry) begin
+        st.acks++;
+        if (passed > int'(RETRY_ACK_WAIT)) st.acks_over++;
+        if (grant_ready) begin
+          st.acks_ready++;
+          if (passed != int'(RETRY_ACK_WAIT)) st.acks_short++;
+        end
+      end
+    end
+    if (e.retry) passed = 0;
+    else if (head_acks && e.grant) passed++;
+
+    // Counts after the cycle
+    if (e.arrive) begin
+      if (e.arrive_granted) resend_waiting++;
+      else new_waiting[e.arrive_rpool]++;
+    end
+    if (e.trk) begin
+      if (e.trk_granted) begin
+        resend_waiting--;
+        unspent[e.trk_rpool]--;
+      end else begin
+        new_waiting[e.trk_rpool]--;
+      end
+    end
+    if (e.cancel) begin
+      resend_waiting--;
+      unspent[e.cancel_rpool]--;
+    end
+    if (e.retry) begin
+      new_waiting[e.retry_rpool]--;
+      owed[e.retry_rpool]++;
+    end
+    if (e.grant) begin
+      owed[e.grant_rpool]--;
+      unspent[e.grant_rpool]++;
+    end
+  end
+  return st;
+endfunction
+
+//------------------------------------------------------------------------------------------------
+// I/O reads are retried at once, so with agents waiting for grants and new reads of the same pool
+// arriving one per cycle, a RetryAck and a CreditGrant keep wanting the retry path together. The
+// agents resend at once, ahead of their new requests, so grants are spent and keep flowing under
+// the cap. Grants go first, a waiting RetryAck is passed by at most RETRY_ACK_WAIT of them, and by
+// exactly that many when a grant could also go in its own cycle. In the end every request is
+// accepted once, each retried one with its grant.
 task automatic test_retry_turns();
-  int back_to_back;
-  int grant_run;
-  int runs[$];
-  int first;
-  int acks_in_stream;
+  int unsigned stream_start;
+  int guard;
+  int total;
+  turn_stats_t st;
 
   begin_test("retry_turns");
   set_out_defaults();
@@ -660,65 +768,67 @@ task automatic test_retry_turns();
   wait_req_credits();
 
   for (int i = 0; i < 16; i++) begin
-    req_tx_q.push_back(
-        mk_req(5'(i % 8), REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(1600 + i, SLICE), 1'b0));
+    req_tx_q.push_back(mk_req(
+                       5'(16 + i % 2), REQ_IO_READ, 8'h10 + 8'(i), line_addr_of(1600 + i, SLICE), 1'b0));
   end
   wait_retry_count(16);
-  first = retry_log.size();
+  check(count_retry(RTY_CREDIT_GRANT) == 0, "grant without room");
 
-  // Room for grants comes back while a stream of newcomers arrives, one per cycle, and no entry
-  // is free beyond those owed
+  // Room for grants comes back while a stream of new reads arrives, none of them admitted
+  auto_grant = 1'b1;
+  resend_first = 1'b1;
+  grant_delay_max = 0;
   admit = '0;
-  room  = 5'b00010;
+  room = 5'b10000;
+  stream_start = cyc;
   for (int i = 0; i < 40; i++) begin
-    req_tx_q.push_back(
-        mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
+    req_tx_q.push_back(mk_req(
+                       5'(16 + i % 2), REQ_IO_READ, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
   end
-  // Heads get one cycle in RETRY_ACK_WAIT + 1 while grants are owed, so the queue drains slowly
-  while (req_tx_q.size() != 0) wait_cycles(1);
-  wait_cycles((RETRY_ACK_WAIT + 2) * REQ_Q_DEPTH);
+  total = 16 + 40;
+  guard = 0;
+  while (trk_req_log.size() < total && guard < 4000) begin
+    wait_cycles(1);
+    guard++;
+  end
+  wait_cycles(10);
   room = '0;
 
-  back_to_back = 0;
-  acks_in_stream = 0;
-  grant_run = 0;
-  for (int i = first; i < retry_log.size(); i++) begin
-    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) grant_run++;
-    if (retry_log[i].msg.opcode == RTY_RETRY_ACK) begin
-      acks_in_stream++;
-      runs.push_back(grant_run);
-      grant_run = 0;
-    end
-    if (i > first && retry_log[i].msg.opcode == RTY_RETRY_ACK &&
-        retry_log[i-1].msg.opcode == RTY_RETRY_ACK) begin
-      back_to_back++;
-    end
+  st = turn_stats(stream_start);
+  check(st.acks == 40, $sformatf("%0d of 40 new reads retried", st.acks));
+  check(st.acks_over == 0, $sformatf("%0d RetryAcks passed by more than %0d grants", st.acks_over,
+                                     RETRY_ACK_WAIT));
+  check(st.acks_short == 0, $sformatf(
+        "%0d RetryAcks went beside a ready grant before %0d grants passed them", st.acks_short,
+        RETRY_ACK_WAIT));
+  check(st.acks_ready >= 8, $sformatf("only %0d RetryAcks met a ready grant", st.acks_ready));
+  check(st.cap_over == 0, $sformatf("%0d grants at the cap", st.cap_over));
+  check(trk_req_log.size() == total, $sformatf("%0d of %0d accepted", trk_req_log.size(), total));
+  foreach (trk_req_log[i]) begin
+    check(trk_req_log[i].req.msg.granted, $sformatf("request %0d admitted without admit", i));
   end
-
-  // A newcomer is admitted only beyond the grants owed, otherwise it is retried
-  check(acks_in_stream + trk_req_log.size() == 40, $sformatf(
-        "%0d newcomers retried and %0d admitted of 40", acks_in_stream, trk_req_log.size()));
-  check(acks_in_stream >= 30, $sformatf("only %0d newcomers met waiting agents", acks_in_stream));
-  check(back_to_back == 0, $sformatf(
-        "%0d RetryAcks followed another while grants were owed", back_to_back));
-  for (int k = 1; k < runs.size(); k++) begin
-    check(runs[k] <= RETRY_ACK_WAIT, $sformatf("%0d grants passed RetryAck %0d", runs[k], k));
-    if (k <= 8)
-      check(runs[k] == RETRY_ACK_WAIT, $sformatf(
-            "RetryAck %0d followed %0d grants with grants owed", k, runs[k]));
+  for (int a = 16; a < 18; a++) begin
+    check(grants_of[a][CLS_IO_READ] == retries_of[a][CLS_IO_READ], $sformatf(
+          "agent %0d: %0d retries, %0d grants", a, retries_of[a][CLS_IO_READ],
+          grants_of[a][CLS_IO_READ]));
   end
+  $display("[%0d] retry_turns: %0d RetryAcks, %0d beside a ready grant", cyc, st.acks,
+           st.acks_ready);
   end_test();
 endtask
 
 //------------------------------------------------------------------------------------------------
-// Sixteen agents wait for grants while newcomers that have room arrive back to back. A newcomer
-// taken on room and a grant both claim an entry, so they take turns, and every owed grant goes
-// out while the newcomers are still being admitted.
+// Agents wait for grants in three retry pools (coherent, I/O read and agent 16's I/O writes)
+// while Victims that have room arrive back to back. A Victim taken on room and a grant both claim
+// an entry, so when both are ready they take turns. The agents hold their resends, so each pool
+// stops at GRANT_CAP grants unspent, and all of those go out while the Victims are still being
+// admitted.
 task automatic test_admit_grant_turns();
-  int first_grant;
-  int first_req;
+  int admitted;
   int grants_in_stream;
+  int unsigned stream_start;
   int unsigned stream_end;
+  turn_stats_t st;
 
   begin_test("admit_grant_turns");
   set_out_defaults();
@@ -726,33 +836,55 @@ task automatic test_admit_grant_turns();
   room = '0;
   wait_req_credits();
 
-  for (int i = 0; i < 16; i++) begin
+  for (int i = 0; i < 8; i++) begin
     req_tx_q.push_back(
-        mk_req(5'(i % 8), REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(1800 + i, SLICE), 1'b0));
+        mk_req(5'(i), REQ_READ_UNIQUE, 8'h10 + 8'(i), line_addr_of(1800 + i, SLICE), 1'b0));
+    req_tx_q.push_back(
+        mk_req(5'(16 + i % 2), REQ_IO_READ, 8'h20 + 8'(i), line_addr_of(1810 + i, SLICE), 1'b0));
+    req_tx_q.push_back(
+        mk_req(5'd16, REQ_IO_WRITE, 8'h30 + 8'(i), line_addr_of(1820 + i, SLICE), 1'b0));
   end
-  wait_retry_count(16);
-  first_grant = grant_log.size();
-  first_req = trk_req_log.size();
+  wait_retry_count(24);
+  check(count_retry(RTY_RETRY_ACK) == 24 && trk_req_log.size() == 0, "waiting requests not retried");
 
-  room  = 5'b00010;
-  admit = 5'b00010;
+  room  = '1;
+  admit = pool_bit(RPOOL_VICTIM);
+  stream_start = cyc;
   for (int i = 0; i < 40; i++) begin
     req_tx_q.push_back(
-        mk_req(5'(8 + i % 8), REQ_READ_SHARED, 8'h40 + 8'(i), line_addr_of(1900 + i, SLICE), 1'b0));
+        mk_req(5'(8 + i % 8), REQ_VICTIM_DIRTY, 8'h40 + 8'(i), line_addr_of(1900 + i, SLICE), 1'b0));
   end
   while (req_tx_q.size() != 0) wait_cycles(1);
   wait_cycles(4 * REQ_Q_DEPTH);
   room  = '0;
-  admit = '0;
+  admit = '1;
 
-  check(trk_req_log.size() - first_req == 40, $sformatf(
-        "%0d of 40 newcomers admitted", trk_req_log.size() - first_req));
-  stream_end = trk_req_log[trk_req_log.size()-1].cyc;
+  admitted = 0;
+  stream_end = 0;
+  foreach (trk_req_log[i]) begin
+    if (!trk_req_log[i].req.msg.granted) begin
+      admitted++;
+      stream_end = trk_req_log[i].cyc;
+    end
+  end
+  check(admitted == 40, $sformatf("%0d of 40 Victims admitted", admitted));
+  check(count_retry(RTY_RETRY_ACK) == 24, "a Victim with room was retried");
+  check(grant_log.size() == 3 * GRANT_CAP, $sformatf(
+        "%0d grants from three pools with nothing spent", grant_log.size()));
   grants_in_stream = 0;
-  for (int i = first_grant; i < grant_log.size(); i++)
-  if (grant_log[i].cyc < stream_end) grants_in_stream++;
-  check(grants_in_stream >= 12, $sformatf(
-        "only %0d of 16 owed grants made while 40 newcomers were admitted", grants_in_stream));
+  foreach (grant_log[i]) if (grant_log[i].cyc < stream_end) grants_in_stream++;
+  check(grants_in_stream == grant_log.size(), $sformatf(
+        "only %0d of %0d grants made while 40 Victims were admitted", grants_in_stream,
+        grant_log.size()));
+
+  st = turn_stats(stream_start);
+  check(st.contests >= 2 * GRANT_CAP, $sformatf(
+        "only %0d cycles with a Victim and a grant both ready", st.contests));
+  check(st.contest_lost == 0, $sformatf("%0d such cycles made no claim", st.contest_lost));
+  check(st.contest_repeats == 0, $sformatf("%0d turns taken twice in a row", st.contest_repeats));
+  check(st.cap_over == 0, $sformatf("%0d grants at the cap", st.cap_over));
+  $display("[%0d] admit_grant_turns: %0d contested cycles, %0d won by grants", cyc, st.contests,
+           st.contest_grants);
   end_test();
 endtask
 
@@ -863,6 +995,398 @@ task automatic test_admit_beside_retried();
     end
   end
   foreach (m_owed[p]) check(m_owed[p] == 0, $sformatf("pool %0d still owes %0d", p, m_owed[p]));
+  use_pool = 1'b0;
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Hold before RetryAck, one request at a time
+
+// Waits at a falling edge until the next rising edge is that of cycle target
+task automatic wait_until_cycle(int unsigned target);
+  while (cyc < target) @(negedge clk);
+endtask
+
+task automatic wait_port_count(int target);
+  int guard;
+  guard = 0;
+  while (port_req_log.size() < target && guard < 200) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(port_req_log.size() >= target, $sformatf(
+        "REQ port: %0d of %0d requests", port_req_log.size(), target));
+endtask
+
+function automatic logic [NUM_RPOOLS-1:0] pool_bit(req_pool_e rpool);
+  return NUM_RPOOLS'(1) << rpool;
+endfunction
+
+// A request spends one cycle in its class queue before it is head, and its RetryAck one in the
+// retry queue, so an I/O head without an entry is answered on the port two cycles after it
+// arrived. A coherent or Victim head waits RETRY_HOLD cycles longer. One that finds an entry in
+// the last cycle of its hold, after RETRY_HOLD cycles as head, takes it without a RetryAck, and
+// one that finds it a cycle later has already been retried.
+task automatic test_retry_hold();
+  req_msg_t msgs[$];
+  int entry_after[$];
+  int unsigned arrive;
+  int unsigned expect_cyc;
+  req_pool_e rpool;
+
+  begin_test("retry_hold");
+  set_out_defaults();
+
+  msgs = '{
+      mk_req(5'd16, REQ_IO_READ, 8'h21, line_addr_of(2100, SLICE), 1'b0),
+      mk_req(5'd17, REQ_IO_WRITE, 8'h22, line_addr_of(2101, SLICE), 1'b0),
+      mk_req(5'd3, REQ_READ_SHARED, 8'h23, line_addr_of(2102, SLICE), 1'b0),
+      mk_req(5'd5, REQ_VICTIM_DIRTY, 8'h24, line_addr_of(2103, SLICE), 1'b0)
+  };
+  foreach (msgs[m]) begin
+    reset_dut(1'b1, 1'b1);
+    room = '0;
+    wait_req_credits();
+    req_tx_q.push_back(msgs[m]);
+    wait_retry_count(1);
+    wait_cycles(4);
+    check(port_req_log.size() == 1 && retry_log.size() == 1 && trk_req_log.size() == 0,
+          $sformatf("request %0d: port, retry path and tracker traffic", m));
+    if (port_req_log.size() == 1 && retry_log.size() == 1) begin
+      arrive = port_req_log[0].cyc;
+      expect_cyc = arrive + 2 + ((ref_class(msgs[m].opcode) == CLS_IO) ? 0 : RETRY_HOLD);
+      check(retry_log[0].msg.opcode == RTY_RETRY_ACK && retry_log[0].msg.tgt == msgs[m].src &&
+            retry_log[0].msg.txn == msgs[m].txn, $sformatf("request %0d RetryAck fields", m));
+      check(retry_log[0].cyc == expect_cyc, $sformatf(
+            "request %0d (%s) arrived in cycle %0d, RetryAck in %0d, expected %0d", m,
+            msgs[m].opcode.name(), arrive, retry_log[0].cyc, expect_cyc));
+    end
+  end
+
+  // Coherent and Victim heads that find an entry late in their hold
+  entry_after = '{RETRY_HOLD / 2, RETRY_HOLD, RETRY_HOLD + 1};
+  for (int m = 2; m < 4; m++) begin
+    foreach (entry_after[k]) begin
+      reset_dut(1'b1, 1'b1);
+      room = '0;
+      wait_req_credits();
+      rpool = ref_rpool(msgs[m].opcode, msgs[m].src);
+      req_tx_q.push_back(msgs[m]);
+      wait_port_count(1);
+      arrive = port_req_log[0].cyc;
+      wait_until_cycle(arrive + 1 + entry_after[k]);
+      room = pool_bit(rpool);
+      wait_cycles(8);
+      room = '0;
+      wait_cycles(2);
+      if (entry_after[k] <= RETRY_HOLD) begin
+        check(trk_req_log.size() == 1 && trk_req_log[0].cyc == arrive + 1 + entry_after[k] &&
+              !trk_req_log[0].req.msg.granted, $sformatf(
+              "%s with an entry after %0d cycles as head not accepted at once",
+              msgs[m].opcode.name(), entry_after[k]));
+        check(retry_log.size() == 0, $sformatf("%s retried though it found an entry after %0d cycles",
+                                               msgs[m].opcode.name(), entry_after[k]));
+      end else begin
+        check(trk_req_log.size() == 0, $sformatf("%s accepted after its RetryAck",
+                                                 msgs[m].opcode.name()));
+        check(retry_log.size() >= 1 && retry_log[0].msg.opcode == RTY_RETRY_ACK &&
+              retry_log[0].cyc == arrive + 2 + RETRY_HOLD, $sformatf(
+              "%s not retried at the end of its hold", msgs[m].opcode.name()));
+      end
+    end
+  end
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// While a coherent head waits out its hold, other heads go past it: a Victim with room is taken
+// at once, and I/O writes and reads of both agents without room are retried back to back, each
+// two cycles after it arrived. The coherent head is still retried at the end of its own hold.
+task automatic test_hold_others_pass();
+  req_msg_t coh;
+  req_msg_t others[$];
+  int unsigned arrive;
+  int index;
+  int port_index;
+
+  begin_test("hold_others_pass");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = pool_bit(RPOOL_VICTIM);
+  wait_req_credits();
+
+  coh = mk_req(5'd4, REQ_READ_UNIQUE, 8'h30, line_addr_of(2150, SLICE), 1'b0);
+  req_tx_q.push_back(coh);
+  wait_port_count(1);
+  wait_cycles(3);
+  others = '{
+      mk_req(5'd6, REQ_VICTIM_CLEAN, 8'h31, line_addr_of(2151, SLICE), 1'b0),
+      mk_req(5'd16, REQ_IO_WRITE, 8'h32, line_addr_of(2152, SLICE), 1'b0),
+      mk_req(5'd17, REQ_IO_READ, 8'h33, line_addr_of(2153, SLICE), 1'b0),
+      mk_req(5'd17, REQ_IO_WRITE_PARTIAL, 8'h34, line_addr_of(2154, SLICE), 1'b0),
+      mk_req(5'd16, REQ_IO_READ, 8'h35, line_addr_of(2155, SLICE), 1'b0),
+      mk_req(5'd16, REQ_IO_WRITE, 8'h36, line_addr_of(2156, SLICE), 1'b0)
+  };
+  foreach (others[i]) req_tx_q.push_back(others[i]);
+  wait_retry_count(others.size() - 1);
+  wait_cycles(4);
+  check(port_req_log.size() == 1 + others.size(), "requests at the port");
+  check(count_retry(RTY_RETRY_ACK) == others.size() - 1 && !was_retried(coh.src, coh.txn),
+        "RetryAcks before the coherent head's hold ended");
+
+  foreach (others[i]) begin
+    port_index = -1;
+    foreach (port_req_log[j]) if (port_req_log[j].msg == others[i]) port_index = j;
+    if (port_index < 0) continue;
+    arrive = port_req_log[port_index].cyc;
+    if (ref_class(others[i].opcode) == CLS_VICTIM) begin
+      index = find_trk_req(others[i].src, others[i].txn);
+      check(index >= 0 && trk_req_log[index].cyc == arrive + 1, "Victim held behind the coherent head");
+    end else begin
+      index = -1;
+      foreach (retry_log[j]) if (retry_log[j].msg.tgt == others[i].src &&
+                                  retry_log[j].msg.txn == others[i].txn) index = j;
+      check(index >= 0 && retry_log[index].cyc == arrive + 2, $sformatf(
+            "%s of agent %0d arrived in cycle %0d, RetryAck in %0d", others[i].opcode.name(),
+            others[i].src, arrive, (index >= 0) ? retry_log[index].cyc : -1));
+    end
+  end
+
+  wait_retry_count(others.size());
+  wait_cycles(2);
+  index = -1;
+  foreach (retry_log[j]) if (retry_log[j].msg.tgt == coh.src && retry_log[j].msg.txn == coh.txn)
+    index = j;
+  check(index >= 0 && retry_log[index].cyc == port_req_log[0].cyc + 2 + RETRY_HOLD, $sformatf(
+        "coherent head arrived in cycle %0d, RetryAck in %0d", port_req_log[0].cyc,
+        (index >= 0) ? retry_log[index].cyc : -1));
+  check(find_trk_req(coh.src, coh.txn) < 0, "coherent head accepted without room");
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// A Victim head and a coherent head wait for entries and get them in the same cycle. The class
+// arbiter's last turn went to a coherent request, so the Victim has the next turn, and the coherent
+// head goes first only while it has waited at least one cycle and the Victim fewer than
+// VICTIM_YIELD. Each case starts from reset and sends the Victim one cycle before the coherent
+// request, so the Victim has always waited one cycle longer.
+task automatic test_victim_yield();
+  int coh_waits[$];
+  req_msg_t victim;
+  req_msg_t coh;
+  int unsigned victim_arrive;
+  int unsigned coh_arrive;
+  int unsigned entry_cyc;
+  int victim_waited;
+  int coh_waited;
+  bit expect_coh_first;
+  int vi;
+  int ci;
+
+  begin_test("victim_yield");
+  set_out_defaults();
+  coh_waits = '{0, 1, VICTIM_YIELD - 2, VICTIM_YIELD - 1, VICTIM_YIELD + 2};
+  foreach (coh_waits[k]) begin
+    reset_dut(1'b1, 1'b1);
+    room = '0;
+    wait_req_credits();
+
+    // The class arbiter's last turn goes to a coherent request
+    room = pool_bit(RPOOL_COH);
+    req_tx_q.push_back(mk_req(5'd1, REQ_READ_SHARED, 8'h50, line_addr_of(2200, SLICE), 1'b0));
+    wait_trk_count(1);
+    room = '0;
+    wait_cycles(2);
+    clear_logs();
+
+    victim = mk_req(5'd2, REQ_VICTIM_DIRTY, 8'h51, line_addr_of(2201, SLICE), 1'b0);
+    coh = mk_req(5'd3, REQ_READ_UNIQUE, 8'h52, line_addr_of(2202, SLICE), 1'b0);
+    req_tx_q.push_back(victim);
+    req_tx_q.push_back(coh);
+    wait_port_count(2);
+    check(port_req_log[0].msg == victim && port_req_log[1].msg == coh, "arrival order");
+    victim_arrive = port_req_log[0].cyc;
+    coh_arrive = port_req_log[1].cyc;
+    entry_cyc = coh_arrive + 1 + coh_waits[k];
+    victim_waited = int'(entry_cyc - victim_arrive) - 1;
+    coh_waited = int'(entry_cyc - coh_arrive) - 1;
+    wait_until_cycle(entry_cyc);
+    room = pool_bit(RPOOL_COH) | pool_bit(RPOOL_VICTIM);
+    wait_cycles(6);
+    room = '0;
+
+    expect_coh_first = (coh_waited >= 1) && (victim_waited < int'(VICTIM_YIELD));
+    vi = find_trk_req(victim.src, victim.txn);
+    ci = find_trk_req(coh.src, coh.txn);
+    check(vi >= 0 && ci >= 0 && retry_log.size() == 0, $sformatf(
+          "Victim waited %0d, coherent %0d: both must be accepted", victim_waited, coh_waited));
+    if (vi >= 0 && ci >= 0) begin
+      check(expect_coh_first ? (trk_req_log[ci].cyc == entry_cyc &&
+                                trk_req_log[vi].cyc == entry_cyc + 1) :
+                               (trk_req_log[vi].cyc == entry_cyc &&
+                                trk_req_log[ci].cyc == entry_cyc + 1), $sformatf(
+            "Victim waited %0d, coherent %0d: Victim accepted in cycle %0d, coherent in %0d, entries from %0d, %s expected first",
+            victim_waited, coh_waited, trk_req_log[vi].cyc, trk_req_log[ci].cyc, entry_cyc,
+            expect_coh_first ? "coherent" : "Victim"));
+    end
+  end
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// Six coherent requests are retried and the pool gets room, while the agents hold their resends.
+// Exactly GRANT_CAP grants go out and then none, though four more are owed. A resend accepted and
+// a resend refused each let exactly one more grant go, after them. The I/O read pool is granted
+// while the coherent pool sits at its cap.
+task automatic test_grant_cap();
+  int coh_grants;
+  int io_grants;
+  int unsigned spent_cyc;
+  agent_id_t granted_agents[$];
+  req_msg_t msg;
+
+  begin_test("grant_cap");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  room = '0;
+  wait_req_credits();
+
+  for (int a = 0; a < 6; a++) begin
+    req_tx_q.push_back(
+        mk_req(5'(a), REQ_READ_UNIQUE, 8'h70 + 8'(a), line_addr_of(2300 + a, SLICE), 1'b0));
+  end
+  req_tx_q.push_back(mk_req(5'd16, REQ_IO_READ, 8'h7A, line_addr_of(2310, SLICE), 1'b0));
+  wait_retry_count(7);
+  check(count_retry(RTY_RETRY_ACK) == 7 && trk_req_log.size() == 0, "requests not all retried");
+
+  room = pool_bit(RPOOL_COH);
+  wait_cycles(60);
+  foreach (retry_log[i]) begin
+    if (retry_log[i].msg.opcode == RTY_CREDIT_GRANT) granted_agents.push_back(retry_log[i].msg.tgt);
+  end
+  check(granted_agents.size() == GRANT_CAP, $sformatf(
+        "%0d coherent grants with six owed and none spent", granted_agents.size()));
+  foreach (grant_log[i]) check(grant_log[i].rpool == RPOOL_COH, "grant pool");
+
+  // The I/O read pool is not held up by the coherent pool's cap
+  room = pool_bit(RPOOL_COH) | pool_bit(RPOOL_IO_READ);
+  wait_cycles(10);
+  coh_grants = 0;
+  io_grants = 0;
+  foreach (grant_log[i]) begin
+    if (grant_log[i].rpool == RPOOL_COH) coh_grants++;
+    if (grant_log[i].rpool == RPOOL_IO_READ) io_grants++;
+  end
+  check(coh_grants == GRANT_CAP && io_grants == 1, $sformatf(
+        "%0d coherent and %0d I/O read grants", coh_grants, io_grants));
+
+  // One resend accepted: one more grant, after it
+  if (granted_agents.size() > 1) begin
+    msg = retried_q[granted_agents[0]][CLS_COH].pop_front();
+    msg.granted = 1'b1;
+    req_tx_q.push_back(msg);
+    wait_trk_count(1);
+    spent_cyc = trk_req_log[0].cyc;
+    wait_cycles(20);
+    coh_grants = 0;
+    foreach (grant_log[i]) begin
+      if (grant_log[i].rpool == RPOOL_COH) begin
+        coh_grants++;
+        if (coh_grants > GRANT_CAP) check(grant_log[i].cyc > spent_cyc, "grant before the spend");
+      end
+    end
+    check(coh_grants == GRANT_CAP + 1, $sformatf("%0d coherent grants after one resend",
+                                                 coh_grants));
+
+    // One resend refused: its claim comes back and one more grant goes
+    msg = spoil(retried_q[granted_agents[1]][CLS_COH].pop_front());
+    msg.granted = 1'b1;
+    req_tx_q.push_back(msg);
+    wait_cycles(20);
+    check(cancel_log.size() == 1 && out_rsp_log.size() == 1, "refused resend");
+    coh_grants = 0;
+    foreach (grant_log[i]) begin
+      if (grant_log[i].rpool == RPOOL_COH) begin
+        coh_grants++;
+        if (coh_grants > GRANT_CAP + 1 && cancel_log.size() != 0)
+          check(grant_log[i].cyc > cancel_log[0].cyc, "grant before the cancel");
+      end
+    end
+    check(coh_grants == GRANT_CAP + 2, $sformatf("%0d coherent grants after a refused resend",
+                                                 coh_grants));
+  end
+  room = '0;
+  end_test();
+endtask
+
+//------------------------------------------------------------------------------------------------
+// The tracker's pool accounting drives room and admit. With the shared entries full, six
+// coherent requests are retried and four shared entries free one at a time, each taken by a
+// grant, which brings the pool to its cap of unspent grants with two still owed. A new request
+// then takes the next freed entry though grants are owed, because the pool can make none. After
+// one resend the pool is below its cap again, and the next freed entry goes to a grant while a
+// new request waits out its hold and is retried. The pool model checks room and admit every cycle.
+task automatic test_admit_at_cap();
+  int index;
+  int coh_grants;
+  req_msg_t msg;
+  req_msg_t first_new;
+  req_msg_t second_new;
+
+  begin_test("admit_at_cap");
+  set_out_defaults();
+  reset_dut(1'b1, 1'b1);
+  use_pool = 1'b1;
+  wait_req_credits();
+  fill_shared(3000);
+  clear_logs();
+
+  for (int a = 0; a < 6; a++) begin
+    req_tx_q.push_back(
+        mk_req(5'(a), REQ_READ_UNIQUE, 8'h80 + 8'(a), line_addr_of(3200 + a, SLICE), 1'b0));
+  end
+  wait_retry_count(6);
+  for (int i = 0; i < int'(GRANT_CAP); i++) begin
+    pool_release(POOL_SHARED);
+    wait_cycles(4);
+  end
+  check(count_retry(RTY_CREDIT_GRANT) == GRANT_CAP, $sformatf(
+        "%0d grants from %0d freed entries", count_retry(RTY_CREDIT_GRANT), GRANT_CAP));
+  check(int'(pool_grant_shr[RPOOL_COH]) == int'(GRANT_CAP) && m_owed[RPOOL_COH] == 6 - GRANT_CAP,
+        "claims and grants owed at the cap");
+
+  // At the cap a new request takes the freed entry
+  first_new = mk_req(5'd8, REQ_READ_SHARED, 8'hB0, line_addr_of(3300, SLICE), 1'b0);
+  req_tx_q.push_back(first_new);
+  wait_cycles(4);
+  check(trk_req_log.size() == 0, "new request accepted with no entry free");
+  pool_release(POOL_SHARED);
+  wait_trk_count(1);
+  check(trk_req_log.size() == 1 && trk_req_log[0].req.msg == first_new,
+        "new request not accepted beside owed grants at the cap");
+  check(!was_retried(first_new.src, first_new.txn), "new request retried at the cap");
+  check(count_retry(RTY_CREDIT_GRANT) == GRANT_CAP, "grant made at the cap");
+  check(admit_at_cap == 1, $sformatf("%0d admissions at the cap", admit_at_cap));
+
+  // One resend brings the pool below its cap, and the next freed entry goes to a grant
+  index = -1;
+  foreach (retry_log[i]) if (index < 0 && retry_log[i].msg.opcode == RTY_CREDIT_GRANT) index = i;
+  msg = retried_q[retry_log[index].msg.tgt][CLS_COH].pop_front();
+  msg.granted = 1'b1;
+  req_tx_q.push_back(msg);
+  wait_trk_count(2);
+  check(trk_req_log[1].req.msg.granted, "resend");
+  second_new = mk_req(5'd9, REQ_READ_SHARED, 8'hB1, line_addr_of(3301, SLICE), 1'b0);
+  req_tx_q.push_back(second_new);
+  wait_cycles(4);
+  pool_release(POOL_SHARED);
+  wait_cycles(6);
+  check(count_retry(RTY_CREDIT_GRANT) == GRANT_CAP + 1, $sformatf(
+        "%0d grants after a resend and a freed entry", count_retry(RTY_CREDIT_GRANT)));
+  check(find_trk_req(second_new.src, second_new.txn) < 0,
+        "new request took the entry that a grant could");
+  wait_retry_count(6 + GRANT_CAP + 2);
+  check(was_retried(second_new.src, second_new.txn), "second new request not retried");
   use_pool = 1'b0;
   end_test();
 endtask

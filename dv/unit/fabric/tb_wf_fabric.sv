@@ -380,6 +380,24 @@ module tb_wf_fabric;
     int unsigned cyc;
     req_pool_e   rpool;
   } cancel_ev_t;
+  // The request side at the REQ port and at the tracker, every cycle
+  typedef struct {
+    int unsigned cyc;
+    bit arrive;
+    bit arrive_granted;
+    req_pool_e arrive_rpool;
+    bit trk;
+    bit trk_granted;
+    req_pool_e trk_rpool;
+    bit retry;
+    req_pool_e retry_rpool;
+    bit grant;
+    req_pool_e grant_rpool;
+    bit cancel;
+    req_pool_e cancel_rpool;
+    logic [NUM_RPOOLS-1:0] room;
+    logic [NUM_RPOOLS-1:0] admit;
+  } cyc_ev_t;
 
   port_req_ev_t port_req_log  [       $];
   trk_req_ev_t  trk_req_log   [       $];
@@ -398,6 +416,7 @@ module tb_wf_fabric;
   dat_ev_t      out_dat_log   [       $];
   sent_ev_t     dat_sent_log  [       $];
   cancel_ev_t   cancel_log    [       $];
+  cyc_ev_t      cyc_log       [       $];
   int unsigned  res_cyc_log   [       $];
   int unsigned  req_crd_total [ NUM_CLS];
   int unsigned  rsp_crd_total;
@@ -435,6 +454,23 @@ module tb_wf_fabric;
       if (snp_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_ras_err, 0});
       if (snp_dat_ras_err.hit != '0) snp_err_log.push_back('{cyc, snp_dat_ras_err, 1});
       if (ing_trk_cancel_valid) cancel_log.push_back('{cyc, ing_trk_cancel_rpool});
+      cyc_log.push_back('{
+          cyc,
+          fab_home_req_valid,
+          fab_home_req.granted,
+          ref_rpool(fab_home_req.opcode, fab_home_req.src),
+          ing_trk_req_valid,
+          ing_trk_req.msg.granted,
+          ing_trk_req.rpool,
+          ing_trk_retry_valid,
+          ing_trk_retry_rpool,
+          ing_trk_grant_valid,
+          ing_trk_grant_rpool,
+          ing_trk_cancel_valid,
+          ing_trk_cancel_rpool,
+          trk_ing_room,
+          trk_ing_admit
+      });
       if (snp_trk_done_valid) done_log.push_back('{cyc, snp_trk_done});
       if (snp_evc_done_valid) evc_done_log.push_back('{cyc, snp_evc_done});
       if (dir_res_valid) res_cyc_log.push_back(cyc);
@@ -546,13 +582,15 @@ module tb_wf_fabric;
   endfunction
 
   // Agent model of the retry path: a RetryAck parks the request, a CreditGrant resends the
-  // agent's oldest parked request of that class with granted set
+  // agent's oldest parked request of that class with granted set, behind the requests waiting to
+  // be sent or, with resend_first, ahead of them
   typedef struct {
     int unsigned due;
     req_msg_t msg;
   } regrant_t;
 
   bit          auto_grant;
+  bit          resend_first;
   bit          spoil_grants;
   int unsigned grant_delay_max;
   req_msg_t    req_by_key      [bit  [12:0]];
@@ -596,7 +634,8 @@ module tb_wf_fabric;
   always @(negedge clk) begin
     for (int i = 0; i < regrant_q.size(); i++) begin
       if (regrant_q[i].due <= cyc) begin
-        req_tx_q.push_back(regrant_q[i].msg);
+        if (resend_first) req_tx_q.push_front(regrant_q[i].msg);
+        else req_tx_q.push_back(regrant_q[i].msg);
         regrant_q.delete(i);
         break;
       end
@@ -657,12 +696,21 @@ module tb_wf_fabric;
 
   // Pool model, from the admission rules: entries in use per pool, claims of unspent grants and
   // grants owed per retry pool. While the pool drives the ingress its room, admit and charges
-  // must match, and admissions beside owed grants are counted.
+  // must match, and admissions beside owed grants are counted, apart for a pool at its cap.
   int m_used[NUM_POOLS];
   int m_rsv[NUM_RPOOLS];
   int m_shr[NUM_RPOOLS];
   int m_owed[NUM_RPOOLS];
   int unsigned admit_beside_owed;
+  int unsigned admit_at_cap;
+
+  // Grants the pool can still make: those owed, up to the cap less the grants unspent
+  function automatic int m_can_grant(req_pool_e rpool);
+    int left;
+    left = int'(GRANT_CAP) - m_rsv[rpool] - m_shr[rpool];
+    if (left < 0) left = 0;
+    return (m_owed[rpool] < left) ? m_owed[rpool] : left;
+  endfunction
 
   function automatic pool_e m_own_pool(req_pool_e rpool);
     case (rpool)
@@ -698,6 +746,7 @@ module tb_wf_fabric;
         m_owed[p] = 0;
       end
       admit_beside_owed = 0;
+      admit_at_cap = 0;
     end else begin
       req_pool_e rp;
       pool_e charge;
@@ -708,9 +757,9 @@ module tb_wf_fabric;
           check(pool_room[p] == (m_own_free(rp) > 0 || m_shared_free() > 0), $sformatf(
                 "pool %0d room %0d, model %0d own and %0d shared free", p, pool_room[p],
                 m_own_free(rp), m_shared_free()));
-          check(pool_admit[p] == (m_own_free(rp) + m_shared_free() > m_owed[p]), $sformatf(
-                "pool %0d admit %0d, model %0d free and %0d owed", p, pool_admit[p],
-                m_own_free(rp) + m_shared_free(), m_owed[p]));
+          check(pool_admit[p] == (m_own_free(rp) + m_shared_free() > m_can_grant(rp)), $sformatf(
+                "pool %0d admit %0d, model %0d free, %0d owed, %0d unspent", p, pool_admit[p],
+                m_own_free(rp) + m_shared_free(), m_owed[p], m_rsv[p] + m_shr[p]));
         end
       end
 
@@ -723,7 +772,10 @@ module tb_wf_fabric;
         if (use_pool) begin
           check(pool_alloc_pool == charge, $sformatf(
                 "request of pool %0d charged to %0d, model %0d", rp, pool_alloc_pool, charge));
-          if (!ing_trk_req.msg.granted && m_owed[rp] > 0) admit_beside_owed++;
+          if (!ing_trk_req.msg.granted && m_owed[rp] > 0) begin
+            admit_beside_owed++;
+            if (m_rsv[rp] + m_shr[rp] == int'(GRANT_CAP)) admit_at_cap++;
+          end
         end
       end
       if (pool_rel_valid) m_used[pool_rel_pool]--;
@@ -882,6 +934,7 @@ module tb_wf_fabric;
     out_dat_log.delete();
     dat_sent_log.delete();
     cancel_log.delete();
+    cyc_log.delete();
     res_cyc_log.delete();
   endtask
 
@@ -927,6 +980,7 @@ module tb_wf_fabric;
     end
     clear_logs();
     auto_grant = 1'b0;
+    resend_first = 1'b0;
     spoil_grants = 1'b0;
     spoiled = 0;
     grant_delay_max = 0;
@@ -1005,6 +1059,11 @@ module tb_wf_fabric;
     test_retry_turns();
     test_admit_grant_turns();
     test_admit_beside_retried();
+    test_retry_hold();
+    test_hold_others_pass();
+    test_victim_yield();
+    test_grant_cap();
+    test_admit_at_cap();
     test_io_read_class();
     test_inbound_rsp();
     test_inbound_dat();

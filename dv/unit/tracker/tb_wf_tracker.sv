@@ -327,6 +327,8 @@ module tb_wf_tracker;
   int k_kill_answered_pct;
   int k_bad_ack_pct;
   int k_ack_delay;
+  int k_resend_min;
+  int k_resend_max;
   int k_prov_pct;
   int k_prov_confirm_pct;
   bit k_seq_lines;
@@ -407,6 +409,7 @@ module tb_wf_tracker;
   int n_bad_acks;
   int n_grants;
   int n_admit_beside;
+  int n_admit_at_cap;
   int n_hu;
   int n_prov;
   int n_confirm;
@@ -552,14 +555,22 @@ module tb_wf_tracker;
     return room;
   endfunction
 
-  // Admission: unclaimed entries the pool may use against the retried requests owed a grant
+  // Grants a pool can still make: those owed to its retried requests, up to the cap less its
+  // unspent grants
+  function automatic int model_can_grant(int rp);
+    int left = int'(GRANT_CAP) - m_gr[rp] - m_gs[rp];
+    if (left < 0) left = 0;
+    return (wait_q[rp].size() < left) ? wait_q[rp].size() : left;
+  endfunction
+
+  // Admission: unclaimed entries the pool may use against the grants it can still make
   function automatic logic [NUM_RPOOLS-1:0] model_admit();
     logic [NUM_RPOOLS-1:0] admit;
     int free;
     for (int p = 0; p < NUM_RPOOLS; p++) begin
       free = int'(POOL_SHARED_SIZE) - shared_claim();
       if (model_own_size(p) != 0) free += model_own_size(p) - m_used[model_own_pool(p)] - m_gr[p];
-      admit[p] = free > wait_q[p].size();
+      admit[p] = free > model_can_grant(p);
     end
     return admit;
   endfunction
@@ -933,6 +944,8 @@ module tb_wf_tracker;
   endtask
 
   // Ingress model: admission by the admit flags, retry into a per-pool wait queue, credit grants
+  // while a pool holds fewer than GRANT_CAP grants unspent, and granted requests back after
+  // k_resend_min to k_resend_max cycles
   task automatic drive_ingress();
     req_c r;
     ev_c  e;
@@ -940,19 +953,19 @@ module tb_wf_tracker;
     ing_trk_grant_valid = 1'b0;
     ing_trk_retry_valid = 1'b0;
 
-    // Grant to a waiting request of the next pool with room. A new request that may be admitted
-    // takes every other turn, as in the ingress.
+    // Grant to a waiting request of the next pool with room below its cap. A new request that may
+    // be admitted takes every other turn, as in the ingress.
     admit_turn = !admit_turn;
     for (int k = 0; k < NUM_RPOOLS; k++) begin
       int p = (grant_rr + k) % NUM_RPOOLS;
       if (admit_turn && new_q.size() != 0 && trk_ing_admit[new_q[0].rpool]) break;
-      if (wait_q[p].size() != 0 && trk_ing_room[p]) begin
+      if (wait_q[p].size() != 0 && trk_ing_room[p] && m_gr[p] + m_gs[p] < int'(GRANT_CAP)) begin
         ing_trk_grant_valid = 1'b1;
         ing_trk_grant_rpool = req_pool_e'(p);
         e = new;
         e.r = wait_q[p].pop_front();
         e.r.granted = 1'b1;
-        e.due = cyc + urand(1, 4);
+        e.due = cyc + urand(k_resend_min, k_resend_max);
         granted_q.push_back(e);
         grant_rr = p + 1;
         n_grants++;
@@ -986,7 +999,10 @@ module tb_wf_tracker;
       ing_trk_req.msg.granted = r.granted;
       ing_trk_req.cls = (r.rpool == RPOOL_VICTIM) ? CLS_VICTIM
           : (r.rpool == RPOOL_COH) ? CLS_COH : CLS_IO;
-      if (!r.granted && wait_q[r.rpool].size() != 0) n_admit_beside++;
+      if (!r.granted && wait_q[r.rpool].size() != 0) begin
+        n_admit_beside++;
+        if (m_gr[r.rpool] + m_gs[r.rpool] == int'(GRANT_CAP)) n_admit_at_cap++;
+      end
       ing_trk_req.rpool = r.rpool;
       r.acc_cyc = cyc;
       reqs.push_back(r);
@@ -2090,6 +2106,8 @@ module tb_wf_tracker;
     k_kill_answered_pct = 0;
     k_bad_ack_pct = 0;
     k_ack_delay = 8;
+    k_resend_min = 1;
+    k_resend_max = 4;
     k_prov_pct = 0;
     k_prov_confirm_pct = 50;
     k_seq_lines = 1'b0;
@@ -2234,6 +2252,7 @@ module tb_wf_tracker;
     n_bad_acks = 0;
     n_grants = 0;
     n_admit_beside = 0;
+    n_admit_at_cap = 0;
     n_hu = 0;
     n_prov = 0;
     n_confirm = 0;
@@ -2255,9 +2274,9 @@ module tb_wf_tracker;
       tests_passed++;
       $display("PASS %s", test_name);
       $display(
-          "  requests %0d, chained %0d, heads behind answered entries %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d (admissions beside them %0d), holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
+          "  requests %0d, chained %0d, heads behind answered entries %0d, same-cycle completions %0d, killed %0d (with a read %0d), drops %0d, post-commit reads %0d, writes %0d, pulls %0d, stray CompAcks %0d, grants %0d (admissions beside them %0d, at the cap %0d), holders unknown %0d, upgrades won %0d lost %0d, evictions %0d (longest run %0d)",
           reqs.size(), n_chained, n_answered_head, n_bypass, n_killed, n_killed_spec, n_drops,
-          n_plain_reads, n_writes, n_pulls, n_bad_acks, n_grants, n_admit_beside, n_hu, n_upgrades, n_upg_fail,
+          n_plain_reads, n_writes, n_pulls, n_bad_acks, n_grants, n_admit_beside, n_admit_at_cap, n_hu, n_upgrades, n_upg_fail,
           n_evc, n_evc_streak);
     end else begin
       tests_failed++;
@@ -2447,6 +2466,26 @@ module tb_wf_tracker;
           "retried requests waiting");
     k_hold = 1'b0;
     wait_idle(100000);
+    end_test();
+  endtask
+
+  // Slow memory keeps the slice full, and granted requests come back 20 to 80 cycles after their
+  // grants, so pools sit at GRANT_CAP grants unspent while retried requests still wait. New
+  // requests are then admitted on entries that no grant can take, and admit follows the pool
+  // model in every cycle.
+  task automatic t_grant_cap();
+    start_test("grant_cap");
+    k_lines = 400;
+    k_req_total = 2000;
+    k_req_pct = 100;
+    k_mem_lat_min = 60;
+    k_mem_lat_max = 160;
+    k_resend_min = 20;
+    k_resend_max = 80;
+    apply_reset(3);
+    wait_idle(400000);
+    check(n_grants > 0, "no grant made");
+    check(n_admit_at_cap > 0, "no new request admitted with its pool at the cap");
     end_test();
   endtask
 
@@ -2979,6 +3018,7 @@ module tb_wf_tracker;
     t_kill_answered();
     t_forward_heads();
     t_pools();
+    t_grant_cap();
     t_errors();
     t_egress_stream();
     t_io_done();
