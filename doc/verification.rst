@@ -684,8 +684,12 @@ Mutants
 
 Mutants show that the tests would notice a fault. ``dv/mutants/mutants.tsv`` holds the one-line
 faults, each drawn by ``dv/mutants/draw.sh`` (``shuf`` over the unit sources, and an operator
-from a fixed list), with its old text, its new text and the test that must catch it. The table
-was committed before any run, and rows are only added. ``dv/mutants/run.sh`` applies each mutant
+from a fixed list), with its old text, its new text and the test that must catch it. Two rows
+were picked by hand instead, with an operator from the same list, because the grant cap and the
+admission step were added to units that already had rows: M43 lets the ingress make one grant
+past ``GRANT_CAP``, and M44 takes the tracker pool's admission step for a pool that owes exactly
+what its cap leaves as if it owed less. The table was committed before any run, and rows are
+only added. ``dv/mutants/run.sh`` applies each mutant
 to a copy of the tree: one copy per unit holds every row of that unit behind its own switch
 (see Continuous integration), and the row's test runs with that switch on. A mutant is killed when the test fails on a check, an assertion
 or the watchdog. A build error or a time-out does not count as a kill. A mutant that no test can
