@@ -2067,6 +2067,214 @@ module tb_wf_tracker;
   end
   /* verilator lint_on BLKSEQ */
 
+  // A second tracker pool on its own, driven by a random ingress that keeps to the admission rules
+  // and held near full, so that admit changes on the steps a retry, a spent or cancelled grant and
+  // a release make together. Its reference keeps entries in use, claims and grants owed, and the
+  // pool's room, admit, charges and claims are compared with it in every cycle.
+  bit                    ps_active;
+  logic                  ps_alloc_valid;
+  req_pool_e             ps_alloc_rpool;
+  logic                  ps_alloc_granted;
+  pool_e                 ps_alloc_pool;
+  logic                  ps_grant_valid;
+  req_pool_e             ps_grant_rpool;
+  logic                  ps_cancel_valid;
+  req_pool_e             ps_cancel_rpool;
+  logic                  ps_retry_valid;
+  req_pool_e             ps_retry_rpool;
+  logic                  ps_rel_valid;
+  pool_e                 ps_rel_pool;
+  logic [NUM_RPOOLS-1:0] ps_room;
+  logic [NUM_RPOOLS-1:0] ps_admit;
+  logic [ TRK_CNT_W-1:0] ps_used     [ NUM_POOLS];
+  logic [ TRK_CNT_W-1:0] ps_grant_rsv[NUM_RPOOLS];
+  logic [ TRK_CNT_W-1:0] ps_grant_shr[NUM_RPOOLS];
+
+  wf_trk_pool u_pool_alone (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (ps_alloc_valid),
+      .alloc_rpool  (ps_alloc_rpool),
+      .alloc_granted(ps_alloc_granted),
+      .alloc_pool   (ps_alloc_pool),
+      .grant_valid  (ps_grant_valid),
+      .grant_rpool  (ps_grant_rpool),
+      .cancel_valid (ps_cancel_valid),
+      .cancel_rpool (ps_cancel_rpool),
+      .retry_valid  (ps_retry_valid),
+      .retry_rpool  (ps_retry_rpool),
+      .rel_valid    (ps_rel_valid),
+      .rel_pool     (ps_rel_pool),
+      .evc_rel_valid(1'b0),
+      .evc_rel_pool (POOL_EVICT),
+      .hold_want    (1'b0),
+      .hold_take    (),
+      .hold_pool    (),
+      .room         (ps_room),
+      .admit        (ps_admit),
+      .used         (ps_used),
+      .grant_rsv    (ps_grant_rsv),
+      .grant_shr    (ps_grant_shr)
+  );
+
+  int ps_m_used[NUM_POOLS];
+  int ps_m_own[NUM_RPOOLS];
+  int ps_m_shr[NUM_RPOOLS];
+  int ps_m_owed[NUM_RPOOLS];
+  int ps_rel_pct;
+  int ps_steps[4];
+
+  function automatic int ps_own_free(int rp);
+    if (model_own_size(rp) == 0) return 0;
+    return model_own_size(rp) - ps_m_used[model_own_pool(rp)] - ps_m_own[rp];
+  endfunction
+
+  function automatic int ps_usable(int rp);
+    int taken = ps_m_used[POOL_SHARED];
+    for (int p = 0; p < NUM_RPOOLS; p++) taken += ps_m_shr[p];
+    return ps_own_free(rp) + int'(POOL_SHARED_SIZE) - taken;
+  endfunction
+
+  function automatic int ps_can_grant(int rp);
+    int left = int'(GRANT_CAP) - ps_m_own[rp] - ps_m_shr[rp];
+    if (left < 0) left = 0;
+    return (ps_m_owed[rp] < left) ? ps_m_owed[rp] : left;
+  endfunction
+
+  // Ingress and release events for the next cycle, from the registered outputs and the reference
+  always @(negedge clk) begin
+    ps_alloc_valid = 1'b0;
+    ps_alloc_granted = 1'b0;
+    ps_grant_valid = 1'b0;
+    ps_cancel_valid = 1'b0;
+    ps_retry_valid = 1'b0;
+    ps_rel_valid = 1'b0;
+    if (ps_active && rst_n) begin
+      int rp;
+      int q;
+      rp = urand(0, NUM_RPOOLS - 1);
+      q = urand(0, NUM_RPOOLS - 1);
+
+      // One new claim at most: a new request on admit, or a grant on room below the cap
+      if (ps_admit[rp] && chance(60)) begin
+        ps_alloc_valid = 1'b1;
+        ps_alloc_rpool = req_pool_e'(rp);
+      end else if (ps_room[q] && ps_m_owed[q] > 0 && ps_m_own[q] + ps_m_shr[q] < int'(GRANT_CAP) &&
+                   chance(50)) begin
+        ps_grant_valid = 1'b1;
+        ps_grant_rpool = req_pool_e'(q);
+      end
+
+      // A granted request or a cancel on a claim, where no new request was taken
+      q = urand(0, NUM_RPOOLS - 1);
+      if (!ps_alloc_valid && ps_m_own[q] + ps_m_shr[q] > 0 && chance(30)) begin
+        if (chance(75)) begin
+          ps_alloc_valid = 1'b1;
+          ps_alloc_granted = 1'b1;
+          ps_alloc_rpool = req_pool_e'(q);
+        end else begin
+          ps_cancel_valid = 1'b1;
+          ps_cancel_rpool = req_pool_e'(q);
+        end
+      end
+
+      // A retry without admit, never beside a new request. Few grants are owed, so that a pool
+      // often owes about what its cap leaves.
+      q = urand(0, NUM_RPOOLS - 1);
+      if (!(ps_alloc_valid && !ps_alloc_granted) && !ps_admit[q] &&
+          ps_m_owed[q] < urand(1, int'(GRANT_CAP) + 2) && chance(40)) begin
+        ps_retry_valid = 1'b1;
+        ps_retry_rpool = req_pool_e'(q);
+      end
+
+      // A release of a request entry
+      if (chance(ps_rel_pct)) begin
+        pool_e pick;
+        pick = pool_e'(urand(0, 3));
+        if (ps_m_used[pick] > 0) begin
+          ps_rel_valid = 1'b1;
+          ps_rel_pool  = pick;
+        end
+      end
+    end
+  end
+
+  // Compare, then update the reference: release, allocation, cancel, retry, grant
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ps_m_used = '{default: 0};
+      ps_m_own  = '{default: 0};
+      ps_m_shr  = '{default: 0};
+      ps_m_owed = '{default: 0};
+    end else if (ps_active) begin
+      int rp;
+      pool_e charge;
+      for (int p = 0; p < NUM_RPOOLS; p++) begin
+        check(ps_room[p] == (ps_usable(p) > 0) && ps_admit[p] == (ps_usable(p) > ps_can_grant(p)),
+              $sformatf("pool %0d room %0d admit %0d, model %0d usable, %0d owed, %0d unspent", p,
+                        ps_room[p], ps_admit[p], ps_usable(p), ps_m_owed[p],
+                        ps_m_own[p] + ps_m_shr[p]));
+        check(int'(ps_grant_rsv[p]) == ps_m_own[p] && int'(ps_grant_shr[p]) == ps_m_shr[p],
+              $sformatf("pool %0d claims", p));
+      end
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        check(int'(ps_used[p]) == ps_m_used[p], $sformatf("pool %0d in use", p));
+      end
+
+      // Steps seen with a pool owing exactly what its cap leaves: a retry, a spend, both
+      if (ps_retry_valid || ps_alloc_granted || ps_cancel_valid) begin
+        for (int p = 0; p < NUM_RPOOLS; p++) begin
+          bit r;
+          bit sp;
+          r = ps_retry_valid && ps_retry_rpool == req_pool_e'(p);
+          sp = (ps_alloc_valid && ps_alloc_granted && ps_alloc_rpool == req_pool_e'(p)) ||
+              (ps_cancel_valid && ps_cancel_rpool == req_pool_e'(p));
+          if ((r || sp) && ps_m_owed[p] == int'(GRANT_CAP) - ps_m_own[p] - ps_m_shr[p]) begin
+            ps_steps[{r, sp}]++;
+          end
+        end
+      end
+
+      // The charge comes from the counts at the start of the cycle
+      charge = POOL_SHARED;
+      if (ps_alloc_valid) begin
+        rp = int'(ps_alloc_rpool);
+        if (ps_alloc_granted) begin
+          charge = (ps_m_own[rp] > 0) ? pool_e'(model_own_pool(rp)) : POOL_SHARED;
+        end else begin
+          charge = (ps_own_free(rp) > 0) ? pool_e'(model_own_pool(rp)) : POOL_SHARED;
+        end
+        check(ps_alloc_pool == charge, $sformatf("request of pool %0d charged to %0d, model %0d",
+                                                 rp, ps_alloc_pool, charge));
+      end
+      if (ps_rel_valid) ps_m_used[ps_rel_pool]--;
+      if (ps_alloc_valid) begin
+        rp = int'(ps_alloc_rpool);
+        if (ps_alloc_granted) begin
+          if (ps_m_own[rp] > 0) ps_m_own[rp]--;
+          else ps_m_shr[rp]--;
+        end
+        ps_m_used[charge]++;
+      end
+      if (ps_cancel_valid) begin
+        rp = int'(ps_cancel_rpool);
+        if (ps_m_own[rp] > 0) ps_m_own[rp]--;
+        else ps_m_shr[rp]--;
+      end
+      if (ps_retry_valid) ps_m_owed[ps_retry_rpool]++;
+      if (ps_grant_valid) begin
+        rp = int'(ps_grant_rpool);
+        if (model_own_size(rp) != 0 &&
+            ps_m_used[model_own_pool(rp)] + ps_m_own[rp] < model_own_size(rp)) begin
+          ps_m_own[rp]++;
+        end else begin
+          ps_m_shr[rp]++;
+        end
+        ps_m_owed[rp]--;
+      end
+    end
+  end
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -2486,6 +2694,28 @@ module tb_wf_tracker;
     wait_idle(400000);
     check(n_grants > 0, "no grant made");
     check(n_admit_at_cap > 0, "no new request admitted with its pool at the cap");
+    end_test();
+  endtask
+
+  // The pool on its own under a random ingress held near full, first with few releases so that
+  // pools sit at their cap, then with more. Every step of admit with a pool owing exactly what its
+  // cap leaves (a retry, a spent grant, both) must have been taken.
+  task automatic t_pool_step();
+    start_test("pool_step");
+    k_req_total = 0;
+    apply_reset(3);
+    ps_steps = '{default: 0};
+    ps_active = 1'b1;
+    ps_rel_pct = 20;
+    repeat (20000) step();
+    ps_rel_pct = 45;
+    repeat (20000) step();
+    ps_active = 1'b0;
+    check(ps_steps[2] > 0 && ps_steps[1] > 0 && ps_steps[3] > 0, $sformatf(
+          "steps at the cap: %0d retries, %0d spends, %0d both", ps_steps[2], ps_steps[1],
+          ps_steps[3]));
+    $display("  pool_step: at the cap %0d retries, %0d spends, %0d both", ps_steps[2], ps_steps[1],
+             ps_steps[3]);
     end_test();
   endtask
 
@@ -3006,6 +3236,7 @@ module tb_wf_tracker;
       seed = 1;
     end
     void'($urandom(seed));
+    ps_active = 1'b0;
     defaults();
     drive_idle();
     model_reset();
@@ -3019,6 +3250,7 @@ module tb_wf_tracker;
     t_forward_heads();
     t_pools();
     t_grant_cap();
+    t_pool_step();
     t_errors();
     t_egress_stream();
     t_io_done();
