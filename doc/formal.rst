@@ -30,7 +30,10 @@ property may end the induction undecided rather than failed, which ``make formal
 failure all the same. A counterexample trace then comes from a ``bmc`` task run by hand. Times are wall-clock times
 of the prove tasks in one ``make formal`` run on a shared machine under heavy load. The whole
 run with ``make -j2 formal``, cover tasks included, took 12 minutes and 15.5 minutes of
-processor time.
+processor time. The ``wf_trk_pool`` and ``wf_ing_req`` rows were timed again after the grant cap
+and the hold were added, with ``make formal-wf_ing_req formal-wf_trk_pool`` at a load average of
+about 8 on eight cores. Their cover tasks took 23 s and 48 s, and the whole run has not been
+timed since.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +100,7 @@ processor time.
        hold is charged to the pool the specification names, and no pool, reserve or claim count
        goes past its size, so a granted request always finds its entry.
      - smtbmc bitwuzla, k-induction depth 1
-     - 1.5 min
+     - 7 s
    * - ``wf_ing_req``
      - small configuration (``GRANT_CAP`` 2, ``RETRY_HOLD`` 32 as in the slice), one agent
        lane chosen by the solver
@@ -113,7 +116,7 @@ processor time.
        while a grant is ready only after ``RETRY_ACK_WAIT`` grants have passed it. The watched
        lane gets a grant only while it is owed one for a retry and spends only a grant it holds.
      - smtbmc bitwuzla, k-induction depth 1
-     - 16 s
+     - 4 s
    * - ``wf_dir_park``
      - small configuration (16 entries)
      - A replay leaves only for a woken lookup with no older lookup of its set still parked,

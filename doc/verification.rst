@@ -462,8 +462,9 @@ slice, among behavioural models of their neighbours.
      - Units
      - Expected values from
    * - ``tracker``
-     - ``wf_tracker`` and its pools and schedulers
-     - Models of the ingress, directory, snoop engine, memory interface and egress
+     - ``wf_tracker`` and its pools and schedulers, and a second ``wf_trk_pool`` on its own
+     - Models of the ingress, directory, snoop engine, memory interface and egress, and a
+       reference of the second pool's entries, claims and grants owed
    * - ``dir_pipe``
      - ``wf_dir_pipe``, ``wf_evict``
      - A behavioural directory, with the tracker's held entries, the snoop engine and the memory
