@@ -1,4 +1,4 @@
-# wf_ing_req admits, retries and grants by the pool's admit and room, holds Victim and coherent heads before RetryAck, caps unspent grants, resends and grants go first, and a lane's grants balance
+# wf_ing_req admission, RetryAck hold, grant cap and turns, and a lane's grants, small configuration
 [tasks]
 prove
 cover

@@ -1,4 +1,4 @@
-# wf_trk_pool gives room and admission by unclaimed entries and the grants each pool can make under its cap, 16 entries
+# wf_trk_pool room and admission by unclaimed entries and the grants a pool can make, 16 entries
 [tasks]
 prove
 cover

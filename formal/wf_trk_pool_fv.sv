@@ -306,7 +306,8 @@ module wf_trk_pool_fv
            (claims[alloc_rpool] == cnt_t'(GRANT_CAP)));
     c_retry_spend_at_cap :
     cover (retry_valid && alloc_valid && alloc_granted && (alloc_rpool == retry_rpool) &&
-           (owed_q[retry_rpool] != '0) && (owed_q[retry_rpool] + claims[retry_rpool] == cnt_t'(GRANT_CAP)));
+           (owed_q[retry_rpool] != '0) &&
+           (owed_q[retry_rpool] + claims[retry_rpool] == cnt_t'(GRANT_CAP)));
     c_grant_own :
     cover (grant_valid && (own_cap[grant_rpool] != '0) && (own_claim_n[grant_rpool] != own_claim_q[grant_rpool]));
     c_grant_shared :

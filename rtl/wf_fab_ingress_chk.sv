@@ -544,7 +544,9 @@ bind wf_fab_ingress wf_fab_ingress_chk u_chk (
     .granted_valid       (u_req.granted_valid),
     .queue_head_valid    (u_req.queue_head_valid),
     .queue_pop           (u_req.queue_pop),
-    .queue_head_req      ({u_req.queue_head[2].req, u_req.queue_head[1].req, u_req.queue_head[0].req}),
+    .queue_head_req      ({
+      u_req.queue_head[2].req, u_req.queue_head[1].req, u_req.queue_head[0].req
+    }),
     .queue_head_err      ({
       u_req.queue_head[2].err_slice || u_req.queue_head[2].err_proto,
       u_req.queue_head[1].err_slice || u_req.queue_head[1].err_proto,

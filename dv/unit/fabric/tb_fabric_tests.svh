@@ -768,8 +768,8 @@ task automatic test_retry_turns();
   wait_req_credits();
 
   for (int i = 0; i < 16; i++) begin
-    req_tx_q.push_back(mk_req(
-                       5'(16 + i % 2), REQ_IO_READ, 8'h10 + 8'(i), line_addr_of(1600 + i, SLICE), 1'b0));
+    req_tx_q.push_back(mk_req(5'(16 + i % 2), REQ_IO_READ, 8'h10 + 8'(i),
+                              line_addr_of(1600 + i, SLICE), 1'b0));
   end
   wait_retry_count(16);
   check(count_retry(RTY_CREDIT_GRANT) == 0, "grant without room");
@@ -782,8 +782,8 @@ task automatic test_retry_turns();
   room = 5'b10000;
   stream_start = cyc;
   for (int i = 0; i < 40; i++) begin
-    req_tx_q.push_back(mk_req(
-                       5'(16 + i % 2), REQ_IO_READ, 8'h40 + 8'(i), line_addr_of(1700 + i, SLICE), 1'b0));
+    req_tx_q.push_back(mk_req(5'(16 + i % 2), REQ_IO_READ, 8'h40 + 8'(i),
+                              line_addr_of(1700 + i, SLICE), 1'b0));
   end
   total = 16 + 40;
   guard = 0;
@@ -845,14 +845,15 @@ task automatic test_admit_grant_turns();
         mk_req(5'd16, REQ_IO_WRITE, 8'h30 + 8'(i), line_addr_of(1820 + i, SLICE), 1'b0));
   end
   wait_retry_count(24);
-  check(count_retry(RTY_RETRY_ACK) == 24 && trk_req_log.size() == 0, "waiting requests not retried");
+  check(count_retry(RTY_RETRY_ACK) == 24 && trk_req_log.size() == 0,
+        "waiting requests not retried");
 
   room  = '1;
   admit = pool_bit(RPOOL_VICTIM);
   stream_start = cyc;
   for (int i = 0; i < 40; i++) begin
-    req_tx_q.push_back(
-        mk_req(5'(8 + i % 8), REQ_VICTIM_DIRTY, 8'h40 + 8'(i), line_addr_of(1900 + i, SLICE), 1'b0));
+    req_tx_q.push_back(mk_req(5'(8 + i % 8), REQ_VICTIM_DIRTY, 8'h40 + 8'(i),
+                              line_addr_of(1900 + i, SLICE), 1'b0));
   end
   while (req_tx_q.size() != 0) wait_cycles(1);
   wait_cycles(4 * REQ_Q_DEPTH);
@@ -918,9 +919,9 @@ endtask
 //------------------------------------------------------------------------------------------------
 // Four retried requests wait for grants while the retry path is held, so no grant can go out, and
 // ten shared entries free. Newcomers of the same pool are admitted beside the waiting requests
-// until the unclaimed entries no longer exceed the grants owed, and the next one waits for the
-// retry path. Once it opens, grants flow, entries free one every eight cycles, and every request
-// is accepted exactly once. The pool model checks room and admit every cycle.
+// until the unclaimed entries no longer exceed the grants the pool can make (the four owed, which
+// GRANT_CAP allows), and the next one waits at its queue head. Once the retry path opens, grants
+// flow, entries free one every eight cycles, and every request is accepted exactly once. The pool model checks room and admit every cycle.
 task automatic test_admit_beside_retried();
   int total;
   int guard;
@@ -1084,8 +1085,9 @@ task automatic test_retry_hold();
               !trk_req_log[0].req.msg.granted, $sformatf(
               "%s with an entry after %0d cycles as head not accepted at once",
               msgs[m].opcode.name(), entry_after[k]));
-        check(retry_log.size() == 0, $sformatf("%s retried though it found an entry after %0d cycles",
-                                               msgs[m].opcode.name(), entry_after[k]));
+        check(retry_log.size() == 0, $sformatf(
+              "%s retried though it found an entry after %0d cycles", msgs[m].opcode.name(),
+              entry_after[k]));
       end else begin
         check(trk_req_log.size() == 0, $sformatf("%s accepted after its RetryAck",
                                                  msgs[m].opcode.name()));
@@ -1141,7 +1143,8 @@ task automatic test_hold_others_pass();
     arrive = port_req_log[port_index].cyc;
     if (ref_class(others[i].opcode) == CLS_VICTIM) begin
       index = find_trk_req(others[i].src, others[i].txn);
-      check(index >= 0 && trk_req_log[index].cyc == arrive + 1, "Victim held behind the coherent head");
+      check(index >= 0 && trk_req_log[index].cyc == arrive + 1,
+            "Victim held behind the coherent head");
     end else begin
       index = -1;
       foreach (retry_log[j]) if (retry_log[j].msg.tgt == others[i].src &&
@@ -1225,7 +1228,8 @@ task automatic test_victim_yield();
                                 trk_req_log[vi].cyc == entry_cyc + 1) :
                                (trk_req_log[vi].cyc == entry_cyc &&
                                 trk_req_log[ci].cyc == entry_cyc + 1), $sformatf(
-            "Victim waited %0d, coherent %0d: Victim accepted in cycle %0d, coherent in %0d, entries from %0d, %s expected first",
+            {"Victim waited %0d, coherent %0d: Victim accepted in cycle %0d, coherent in %0d, ",
+             "entries from %0d, %s expected first"},
             victim_waited, coh_waited, trk_req_log[vi].cyc, trk_req_log[ci].cyc, entry_cyc,
             expect_coh_first ? "coherent" : "Victim"));
     end
