@@ -217,6 +217,7 @@ module wf_ing_req
   logic               coh_waited;
   logic               victim_yields;
   logic [NUM_CLS-1:0] head_ready;
+  logic               coh_takes;
   logic               coh_first;
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_hold
@@ -254,7 +255,10 @@ module wf_ing_req
   // of its wait. Reads are few per agent and each waits for its data, while a Victim's entry
   // mostly waits for the memory write path, so reads get freed entries first, but a Victim that
   // has waited longer takes its turn again and keeps the write stream going.
-  assign coh_first = head_ready[CLS_COH] && coh_waited && victim_yields;
+  assign coh_takes = queue_head_valid[CLS_COH] && !queue_head[CLS_COH].err_slice &&
+      !queue_head[CLS_COH].err_proto &&
+      (queue_head[CLS_COH].req.msg.granted || trk_ing_admit[RPOOL_COH]);
+  assign coh_first = coh_takes && coh_waited && victim_yields;
 
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.

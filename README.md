@@ -523,7 +523,7 @@ size give the cells after synthesis at both sizes.
 | `wf_evict` | 9,478 | whole | 12,061 | 12,175 of 12,175 | 0 | +84.7 ps | +32.4 ps | +591.8 ps | +5.0 ps | 66 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_regs` | 21,632 in SF | whole | 25,334 | 26,476 of 26,476 | 0 | +860.6 ps | +47.6 ps | +1,328.4 ps | +2.0 ps | 329 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
-| `wf_atomic` | 22,413 | whole | | | | | | | | | on the present constraints through clock-tree synthesis and global routing, stopped in detailed routing at 6.9 GB to free memory for the other layouts (earlier runs ended the same way) | `make -f syn/pnr.mk pnr-one` |
+| `wf_atomic` | 22,413 | whole | 27,456 | 28,471 of 28,471 | 0 | +113.7 ps | +32.5 ps | +557.3 ps | +0.5 ps | 119 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
