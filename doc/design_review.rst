@@ -455,6 +455,24 @@ and the grant made from it serves only that agent's writes.
        ``RETRY_ACK_WAIT`` grants pass. The review of this change found the REQ credit rule silent
        on the granted queue and on two frees in one cycle, and the reserve rule silent on owed
        entries; the interface document now states all three.
-     - ``target_thrash_retry`` and ``target_thrash_retry__md`` (MD misses the 95% target, see
-       the known issues), ``target_thrash_rate``, ``fabric`` (``retry_turns``,
+     - ``target_thrash_retry`` and ``target_thrash_retry__md``, ``target_thrash_rate``,
+       ``fabric`` (``retry_turns``,
        ``admit_grant_turns``), ``make formal`` (``wf_ing_req``, ``wf_trk_pool``)
+   * - 36
+     - Under overload the agents may spend their REQ credits on new requests ahead of granted
+       resends. Grants then claim entries that sit idle for hundreds of cycles while admission
+       stays closed and every new request is retried (R 51.9% and W 42.4% in MD). With resends
+       first, every freed entry goes to a grant, so each request costs two REQ messages and two
+       retry-path messages, and the reads queue behind the Victims.
+     - S
+     - A VICTIM or COH head without an entry waits ``RETRY_HOLD`` cycles at its queue head before
+       its RETRY_ACK, and other heads go past it. A retry pool holds at most ``GRANT_CAP``
+       grants unspent, and admission keeps back only the grants a pool can still make, so a
+       pool at its cap no longer keeps new requests out. A COH head that has waited and can take
+       an entry goes ahead of a VICTIM head for the first ``VICTIM_YIELD`` cycles of the Victim's
+       wait. The caps are per pool, so a slow resend holds up only grants of its own pool.
+     - ``target_thrash_newfirst__md`` and ``target_thrash_resendfirst__md`` (fail on the tree
+       before), ``retry_hold``, ``retry_hold_victim`` and ``grant_cap`` (both variants),
+       ``target_dat_busy_wb`` (both variants), ``fabric`` (``retry_hold``,
+       ``hold_others_pass``, ``victim_yield``, ``grant_cap``, ``admit_at_cap``), ``tracker``
+       (``grant_cap``, ``pool_step``), ``make formal`` (``wf_ing_req``, ``wf_trk_pool``)
