@@ -50,10 +50,12 @@ Built and tested in the SF variant:
   invalidations with the acknowledgement count carried to the requester
 - Fabric ingress with three request classes and four retry classes (I/O reads apart from I/O
   writes), per-agent-and-class retry counts and round-robin credit grants with the granted
-  tracker entry reserved; a new request is admitted beside retried ones while its pool has more
-  unclaimed entries than grants owed, and an I/O agent's reserve serves its writes only; granted
-  resends are taken ahead of queued new requests, and grants go ahead of RETRY_ACKs on the
-  retry path;
+  tracker entry reserved. A Victim or coherent head without an entry waits 32 cycles before its
+  RETRY_ACK, and a waiting coherent head goes ahead of a Victim head for the Victim's first four
+  cycles. A retry pool holds at most four grants unspent, and a new request is admitted while its
+  pool has more unclaimed entries than the grants it can still make. An I/O agent's reserve
+  serves its writes only, granted resends are taken ahead of queued new requests, and grants go
+  ahead of RETRY_ACKs on the retry path;
   outbound credit counters on SNP, RSP and DAT; wrong-slice requests answered with an error and
   logged
 - Tracker of 128 entries with one allocation per cycle, line chains over unfinished entries,
