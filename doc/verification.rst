@@ -112,6 +112,9 @@ up the row of the decision table (*Coherence protocol*, section "Decision table"
 expects for the line's state at that moment, and fails the test when any field differs. From
 then on the model knows what the home owes the transaction (snoops, responses, data, an AXI read
 or write) and refuses any message that is not owed, sent twice or sent to the wrong agent.
+A VICTIM or COH request must not commit after a later request of its class to the same line,
+because requests in one class queue keep their REQ order. A granted resend is exempt both ways,
+because its order against other requests is only that of acceptance.
 
 Two checks of the monitor time the retry path against the admission rules (*Wainfleet-HN
 interface*, section "Retry and credit grants"), in every test. A RETRY_ACK of class VICTIM or COH
@@ -119,8 +122,7 @@ must not be offered on the retry path earlier than ``RETRY_HOLD`` cycles after i
 arrived at the REQ port. For each retry pool, the CREDIT_GRANTs offered minus the granted resends
 that reached the REQ port must never exceed ``GRANT_CAP``. The model's count of grants each agent
 holds gives the second figure, so a resend from an agent that holds no grant of its class
-spends none. Until
-``wf_pkg`` carries the two limits, ``wf_tb_pkg`` defines them (32 and 4).
+spends none. Both limits come from ``wf_pkg``.
 
 The reference model is checked on its own by ``tb_ref_model_selftest.sv``, which feeds it
 hand-written message sequences, some correct and some with one fault each, and expects the
@@ -182,8 +184,9 @@ from random values.
        ``credit_zero_dat``, ``retry_other_slice``, ``retry_granted_other_slice``,
        ``retry_grant_bad``, ``park_no_starve``, ``admit_beside``, ``io_write_reserve``,
        ``retry_window_io``, ``retry_hold``, ``retry_hold_victim``, ``grant_cap``
-     - Requests to one line are served in arrival order, a retried agent is granted in turn and
-       its reserved entry is not lost, and no channel sends without a credit. A new request is
+     - Requests of one class to one line are served in arrival order and a granted resend in
+       the order it is accepted. A retried agent is granted in turn and its reserved entry is
+       not lost, and no channel sends without a credit. A new request is
        admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
        owed, and an I/O agent's first write is accepted while its reads and later writes wait.
        The window counters count each retry class as its agents took it. A ReadShared or a
@@ -291,16 +294,19 @@ busy about 25% of the cycles, because each line serves one request at a time, an
 AXI read of a line while a write of it was outstanding.
 
 ``retry_grant_bad`` spends credit grants on requests that the home refuses or answers with
-RSP_ERR. In each of eight waves the caching agents' reads fill the shared tracker entries with
-400-cycle memory, so further reads and the I/O agents' reads beyond their reserve are retried.
-Every grant an agent then gets goes to a read of another slice, an atomic with operation 7 or
-a misaligned one, or a request of an opcode the agent may not send (sent with ``granted`` set in
-a class the agent holds no grant of), and the retried read is sent again without the grant. The
-test fails unless more grants are spent on other slices than the tracker has entries, every
-refused or malformed request gets RSP_ERR and every other one is served, ERR_SLICE and ERR_PROTO
-count what the reference model counts, STATUS.ACTIVE reads 0 after each wave, and a last burst
-of 128 reads and 16 I/O reads raises STATUS.ACTIVE to exactly 120 (the 104 shared entries and
-both I/O reserves) with no read retried twice.
+RSP_ERR. In each of twelve waves the caching agents' reads fill the shared tracker entries with
+400-cycle memory, so the I/O agents' reads are retried at once and further reads once they have
+waited ``RETRY_HOLD`` cycles at the head of the COH queue. Every grant an agent then gets goes to
+a read of another slice, an atomic with operation 7 or a misaligned one, or a request of an
+opcode the agent may not send (sent with ``granted`` set in a class the agent holds no grant of),
+and the retried read is sent again without the grant. Because the hold lets about one COH head
+be retried per ``RETRY_HOLD`` cycles while the entries are full, a wave brings about 13 grants
+spent on other slices, and twelve waves bring about 160. The test fails unless more grants are
+spent on other slices than the tracker has entries, every refused or malformed request gets
+RSP_ERR and every other one is served, ERR_SLICE and ERR_PROTO count what the reference model
+counts, and STATUS.ACTIVE reads 0 after each wave. A last burst of 128 reads must then raise
+STATUS.ACTIVE to exactly 104 (the shared entries) with no read retried twice, while 16 I/O writes
+sent beside it find room in their agents' reserves and are not retried.
 
 ``target_thrash_newfirst`` and ``target_thrash_resendfirst`` send the stream of
 ``target_thrash_retry``: every caching agent takes 128 lines Modified, in MD 4,352 ReadShared
@@ -311,11 +317,25 @@ the last W beat, and an agent queues a granted resend 0 to 6 cycles after its gr
 ``target_thrash_newfirst`` the fabric spends REQ credits oldest first (``fab_req_order=1``), REQ
 arrives in the cycle it is sent, the retry path takes 1 to 4 cycles and every other channel 1 or
 2. In ``target_thrash_resendfirst`` granted resends go first (``fab_req_order=2``) and every
-message takes 2 cycles. Both fail unless AXI R and W are each at least 81.5% busy in the window,
-the figure that ``target_thrash_rate__md`` reaches (``make targets``), every request completes
-and none is retried twice. They print the measures of ``target_thrash_rate``, the 95%
-comparison of the requirement, RETRY_ACK and CREDIT_GRANT per retry class, the REQ messages of
-the window, the tracker entries in use and the grants whose resend has not yet reached the home.
+message takes 2 cycles. Both are held to the requirement of ``target_thrash_rate``: the busier of
+AXI R and W must be at least 95% busy in the window. They also fail when a request is retried
+twice or never completes (every read's data is checked by its agent), when fewer than 100 of the
+108 tracker entries that caching agents may use hold requests on average, or when more than
+``2 * GRANT_CAP`` grants wait for their resend to reach the home on average, so the fabric's order
+must not leave claimed entries idle. They print R and W busy, the lines read and written, the
+metadata-only reads and writes, the directory passes, RETRY_ACK and CREDIT_GRANT per retry
+class, the REQ messages of the window, the tracker entries in use and the grants whose resend has
+not yet reached the home.
+
+``target_contention_retry`` runs the contention of ``target_contention`` (16 agents, each with
+12 ReadUniques of one line in turn) while the two I/O agents keep 104 I/O reads of fresh lines
+open until the last ReadUnique is issued. Memory answers them after 300 cycles through the 64
+read slots, so they free their entries in bursts, and the owner's answer to each FWD_UNIQUE
+takes 40 cycles more in the fabric, so the ReadUniques ahead in the chain free theirs more than
+``RETRY_HOLD`` cycles apart. About half the ReadUniques then wait out their hold at the head of
+the COH queue and are retried, and the test fails unless at least a quarter of them are. Every
+ReadUnique must complete within 16 services counted from the send that was accepted, with at
+most one retry. The I/O reads wait in the IO queue, where they hold up no ReadUnique.
 
 ``retry_hold`` holds every shared tracker entry with caching agents' reads whose COMP_ACKs the
 fabric keeps back. One COMP_ACK is let through 2 cycles after a ReadShared arrives, and the

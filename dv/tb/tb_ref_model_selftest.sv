@@ -565,6 +565,56 @@ module tb_ref_model_selftest;
     rsp_in(4, RSP_COMP_ACK, 3);
   endfunction
 
+  // Two ReadShareds of LINE_A that commit in the other order than they arrived. The later one
+  // may pass the earlier when either is agent 1's granted resend, and not when both are new.
+  function automatic void class_order(bit granted, bit resend_first = 0);
+    wf_ref_read rd;
+    wf_ref_read rd2;
+    agent_id_t first_agent;
+    agent_txn_t first_txn;
+    agent_id_t second_agent;
+    agent_txn_t second_txn;
+    start();
+    at(0);
+    if (granted) begin
+      req(1, REQ_READ_SHARED, LINE_A, 5);
+      at(1);
+      model.on_retry('{opcode: RTY_RETRY_ACK, tgt: 5'd1, txn: 8'd5, cls: CLS_COH});
+      at(2);
+      if (!resend_first) req(2, REQ_READ_SHARED, LINE_A, 6);
+      at(3);
+      model.on_retry('{opcode: RTY_CREDIT_GRANT, tgt: 5'd1, txn: 8'd0, cls: CLS_COH});
+      at(4);
+      req(1, REQ_READ_SHARED, LINE_A, 5, 1);
+      if (resend_first) req(2, REQ_READ_SHARED, LINE_A, 6);
+    end else begin
+      req(2, REQ_READ_SHARED, LINE_A, 6);
+      at(4);
+      req(1, REQ_READ_SHARED, LINE_A, 5);
+    end
+    first_agent = resend_first ? 2 : 1;
+    first_txn = resend_first ? 6 : 5;
+    second_agent = resend_first ? 1 : 2;
+    second_txn = resend_first ? 5 : 6;
+    at(6);
+    rd = ar(LINE_A);
+    at(8);
+    commit_miss(9, REQ_READ_SHARED, first_agent, first_txn, LINE_A);
+    serve_from_memory(rd, first_agent, first_txn, 9, 20);
+    at(43);
+    rd2 = ar(LINE_A);
+    at(45);
+    commit_fwd_shared(10, second_agent, second_txn, first_agent, 0);
+    at(46);
+    snp(first_agent, SNP_FWD_SHARED, LINE_A, 10, second_agent, second_txn, GS_S, 0);
+    at(50);
+    rsp_in(first_agent, RSP_SNP_RESP, 10);
+    at(52);
+    rsp_in(second_agent, RSP_COMP_ACK, 10);
+    at(60);
+    model.on_axi_r(rd2, DATA_MEM, '0);
+  endfunction
+
   // Wrong slice: the request is answered with an error and never committed
   function automatic void wrong_slice(bit committed);
     start();
@@ -1053,6 +1103,14 @@ module tb_ref_model_selftest;
     expect_errors("retry, grant and reissue with poison", 0);
     retry_then_grant(1);
     expect_errors("retry of a granted request", 2, "used a granted credit");
+
+    class_order(1);
+    expect_errors("granted resend committed ahead of an earlier request of its class", 0);
+    class_order(1, 1);
+    expect_errors("request committed ahead of an earlier granted resend of its class", 0);
+    class_order(0);
+    expect_errors("request committed ahead of an earlier request of its class", 1,
+                  "a later request of its class");
 
     wrong_slice(0);
     expect_errors("wrong slice", 0);

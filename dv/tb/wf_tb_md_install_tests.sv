@@ -38,8 +38,11 @@ module wf_tb_md_install_tests
   localparam int RETRY_SETS = 256;
   localparam int RETRY_FILLS = 4352;
   localparam int RETRY_FILL_TAG = 16;
-  // R and W each as busy as target_thrash_rate__md keeps them, whatever order the fabric takes
-  localparam real THRASH_ORDER_BUSY = 0.815;
+  // Whatever REQ order the fabric takes, requests must hold the tracker entries that caching
+  // agents may use, and grants not yet resent only a few of them
+  localparam int THRASH_AGENT_ENTRIES = POOL_SHARED_SIZE + RSV_VICTIM;
+  localparam int THRASH_ORDER_IN_USE = 100;
+  localparam int THRASH_ORDER_UNSENT = 2 * GRANT_CAP;
 
   `include "wf_tb_helpers.svh"
 
@@ -1406,8 +1409,10 @@ module wf_tb_md_install_tests
   // The stream of target_thrash_retry with the fabric spending REQ credits in another order:
   // oldest message first (target_thrash_newfirst), so new requests made before a grant take the
   // class credits ahead of its resend, or granted resends ahead of every new request
-  // (target_thrash_resendfirst). AXI R and W must each stay as busy as the plain stream keeps
-  // them, every request must complete and none may be retried twice.
+  // (target_thrash_resendfirst). The busier of AXI R and W must be 95% busy, as in
+  // target_thrash_rate, every request must complete and none may be retried twice. On average
+  // at least 100 of the 108 entries that caching agents may use must hold requests, and at most
+  // 2 * GRANT_CAP grants may wait for their resend to reach the home.
   task automatic t_thrash_order(string name, output string reason);
     line_addr_t victims[$];
     int owner_of[line_addr_t];
@@ -1439,6 +1444,8 @@ module wf_tb_md_install_tests
     real r_busy;
     real w_busy;
     real bound;
+    real active_mean;
+    real unsent_mean;
     reason = "";
     thrash_retry_setup(name, victims, owner_of);
 
@@ -1506,8 +1513,8 @@ module wf_tb_md_install_tests
         name, real'(tb_top.u_bw_counters.ar_fires) / real'(THRASH_WINDOW), r_busy,
         real'(tb_top.u_bw_counters.aw_fires) / real'(THRASH_WINDOW), w_busy,
         real'(tb_top.u_bw_counters.b_fires) / real'(THRASH_WINDOW), 100.0 * bound);
-    $display("MEASURE %s AXI R %0.1f%% and W %0.1f%% busy, each must reach %0.1f%%", name,
-             100.0 * r_busy, 100.0 * w_busy, 100.0 * THRASH_ORDER_BUSY);
+    $display("MEASURE %s AXI R %0.1f%% and W %0.1f%% busy, busier %0.1f%% (target 95%%)", name,
+             100.0 * r_busy, 100.0 * w_busy, 100.0 * bound);
 
     // and those of the retry path
     accepted = 0;
@@ -1528,11 +1535,13 @@ module wf_tb_md_install_tests
         tb_top.u_bw_counters.credit_grants[CLS_VICTIM],
         tb_top.u_bw_counters.credit_grants[CLS_COH], tb_top.u_bw_counters.credit_grants[CLS_IO],
         tb_top.u_bw_counters.credit_grants[CLS_IO_READ]);
-    $display("MEASURE %s tracker entries in use: mean %0.1f, max %0d", name,
-             real'(active_sum) / real'(THRASH_WINDOW), active_max);
-    $display("MEASURE %s grants whose resend has not reached the home: mean %0.2f, max %0d", name,
-             real'(tb_top.u_bw_counters.grants_unsent_sum) / real'(tb_top.u_bw_counters.cycles),
-             tb_top.u_bw_counters.grants_unsent_max);
+    active_mean = real'(active_sum) / real'(THRASH_WINDOW);
+    unsent_mean = real'(tb_top.u_bw_counters.grants_unsent_sum) / real'(tb_top.u_bw_counters.cycles);
+    $display("MEASURE %s tracker entries in use: mean %0.1f of %0d (at least %0d), max %0d", name,
+             active_mean, THRASH_AGENT_ENTRIES, THRASH_ORDER_IN_USE, active_max);
+    $display(
+        "MEASURE %s grants whose resend has not reached the home: mean %0.2f (at most %0d), max %0d",
+        name, unsent_mean, THRASH_ORDER_UNSENT, tb_top.u_bw_counters.grants_unsent_max);
     tb_top.u_bw_counters.report(name);
 
     // the stimulus must offer more than AXI carries
@@ -1577,16 +1586,21 @@ module wf_tb_md_install_tests
     tb_check(retried_twice == 0, $sformatf(
              "%s: %0d requests retried more than once", name, retried_twice));
 
-    tb_check(r_busy >= THRASH_ORDER_BUSY && w_busy >= THRASH_ORDER_BUSY, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy, each must reach %0.1f%%", name,
-             100.0 * r_busy, 100.0 * w_busy, 100.0 * THRASH_ORDER_BUSY));
-    if (r_busy < THRASH_ORDER_BUSY || w_busy < THRASH_ORDER_BUSY)
+    tb_check(active_mean >= real'(THRASH_ORDER_IN_USE), $sformatf(
+             "%s: %0.1f tracker entries in use on average, fewer than %0d of %0d", name,
+             active_mean, THRASH_ORDER_IN_USE, THRASH_AGENT_ENTRIES));
+    tb_check(unsent_mean <= real'(THRASH_ORDER_UNSENT), $sformatf(
+             "%s: %0.2f grants wait for their resend on average, more than %0d", name,
+             unsent_mean, THRASH_ORDER_UNSENT));
+    tb_check(bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * r_busy, 100.0 * w_busy));
+    if (bound < 0.95)
       reason = $sformatf(
-          "AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, each must reach %0.1f%%",
+          "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, %0.1f entries in use, target 95%%",
           100.0 * r_busy,
           100.0 * w_busy,
           tb_top.u_bw_counters.retry_acks[CLS_VICTIM] + tb_top.u_bw_counters.retry_acks[CLS_COH],
-          100.0 * THRASH_ORDER_BUSY
+          active_mean
       );
   endtask
 

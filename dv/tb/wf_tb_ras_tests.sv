@@ -1231,7 +1231,7 @@ module wf_tb_ras_tests
 
   // Grants spent on refused and malformed requests
 
-  localparam int BAD_WAVES = 8;
+  localparam int BAD_WAVES = 12;
   localparam int BAD_PER_AGENT = 8;
   localparam int IO_READS_PER_WAVE = 16;
 
@@ -1263,13 +1263,15 @@ module wf_tb_ras_tests
     active = int'(status[15:8]);
   endtask
 
-  // Each wave fills the shared entries with reads of the caching agents, so that later reads and
-  // the I/O agents' reads beyond their reserve are retried. Every grant the agents then get is
-  // spent on a request for another slice or a malformed atomic, or goes with a request of an
-  // opcode the agent may not send, and the retried read is sent again without it. A refused
-  // request's entry must come back at once, so over the waves far more grants are spent that
-  // way than the tracker has entries, and at the end the tracker is empty and a burst that takes
-  // every shared and I/O entry still runs.
+  // Each wave fills the shared entries with reads of the caching agents, so that the I/O agents'
+  // reads are retried at once and later reads after their hold at the head of the COH queue.
+  // Every grant the agents then get is spent on a request for another slice or a malformed
+  // atomic, or goes with a request of an opcode the agent may not send, and the retried read is
+  // sent again without it. A refused request's entry must come back at once, so over the waves
+  // far more grants are spent that way than the tracker has entries, and at the end the tracker
+  // is empty and a burst that takes every shared and I/O entry still runs. The hold lets about
+  // one COH head be retried per RETRY_HOLD cycles while the entries are full, so it takes twelve
+  // waves of 400-cycle memory to spend more grants on other slices than the tracker has entries.
   task automatic t_retry_grant_bad(output string reason);
     int first;
     int start;

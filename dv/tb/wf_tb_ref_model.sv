@@ -468,7 +468,7 @@ package wf_tb_ref_model;
     longint done_cycle;
     trk_id_t trk_id;
     dir_expect_t exp;
-    int passed_by;
+    wf_ref_txn passed_by;
     int depth_at_commit;
 
     // snoops and home-collected responses, per agent
@@ -510,7 +510,7 @@ package wf_tb_ref_model;
       id = txn_id;
       status = TS_ARRIVED;
       evict = 1'b0;
-      passed_by = -1;
+      passed_by = null;
       depth_at_commit = 0;
       dat_due = 1'b0;
       ack_due = 1'b0;
@@ -1054,10 +1054,13 @@ package wf_tb_ref_model;
             "commit names %s line %h for %s", r.opcode.name(), r.line_addr, t.name()));
       l = line_of(t.line);
 
-      // chain order inside the VICTIM and COH queues; I/O writes link in io_seq order, so the IO
-      // queue order is not kept per line
-      check(t.passed_by < 0, $sformatf(
-            "%s committed after a later request of its class on the same line", t.name()));
+      // chain order inside the VICTIM and COH queues. A granted resend is ordered against the
+      // others only by acceptance, so it may pass them or be passed. I/O writes link in io_seq
+      // order, so the IO queue order is not kept per line.
+      if (t.passed_by != null)
+        fail($sformatf("%s committed after %s, a later request of its class on the same line",
+                       t.name(), t.passed_by.name()));
+      else checks++;
       depth = 0;
       foreach (l.chain[i]) begin
         if (l.chain[i] != t && l.chain[i].status == TS_ARRIVED) depth++;
@@ -1065,7 +1068,9 @@ package wf_tb_ref_model;
       foreach (l.chain[i]) begin
         if (l.chain[i] == t) break;
         if (l.chain[i].status != TS_ARRIVED) continue;
-        if (l.chain[i].cls == t.cls && t.cls != CLS_IO) l.chain[i].passed_by = t.id;
+        if (l.chain[i].cls == t.cls && t.cls != CLS_IO && !t.req.granted &&
+            !l.chain[i].req.granted && l.chain[i].passed_by == null)
+          l.chain[i].passed_by = t;
       end
 
       // one transaction in progress per line

@@ -626,15 +626,39 @@ module wf_tb_tests
     int retried;
     int worst_from_first;
     int n;
+    int contended;
+    int scanned;
+    int fresh;
     first = req_log.size();
     worst_from_first = 0;
-    // other reads keep the tracker full, so the contended requests meet retries too
-    if (exhaust)
-      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
-        for (int i = 0; i < 8; i++)
-          push_req(a, REQ_READ_SHARED, make_line(500 + a * 8 + i, 5), tb_cycle);
+
+    // I/O reads of fresh lines fill the shared entries until the last ReadUnique has been issued
+    // (counting those issued before the test began). Memory answers them after 300 cycles
+    // through the 64 read slots, so they free their entries in bursts, and the owner's answer to
+    // each FWD_UNIQUE takes 40 cycles more in the fabric, so the ReadUniques ahead in the chain
+    // free theirs more than RETRY_HOLD cycles apart. A ReadUnique at the head of the COH queue is
+    // then often retried and later granted. The I/O reads wait in the IO queue, where they hold
+    // up no ReadUnique, and are retried at once.
+    if (exhaust) begin
+      contended = 0;
+      scanned = 0;
+      fresh = 0;
+      while (contended < knob_rnd_reqs * knob_rnd_agents) begin
+        for (; scanned < req_log.size(); scanned++)
+        if (req_log[scanned].opcode == REQ_READ_UNIQUE) contended++;
+        for (int a = IO_AGENT_BASE; a < IO_AGENT_BASE + NUM_IO_AGENTS; a++)
+        if (agent_outstanding[a] + agent_cmd_q[a].size() < POOL_SHARED_SIZE / NUM_IO_AGENTS) begin
+          u_ext.push_io(a, REQ_IO_READ, make_line(fresh % SF_SETS, 5 + fresh / SF_SETS));
+          fresh++;
+        end
+        @(posedge clk);
+      end
+    end
     wait_cycles(10);
     while (!tb_idle()) @(posedge clk);
+    if (exhaust)
+      $display("MEASURE target_contention %0d I/O reads beside, %0d RETRY_ACK and %0d CREDIT_GRANT",
+               fresh, tb_top.u_fabric.retry_ack_count, tb_top.u_fabric.credit_grant_count);
     worst_services = 0;
     worst_retries = 0;
     retried = 0;
@@ -658,7 +682,9 @@ module wf_tb_tests
         "MEASURE target_contention %0d requests, worst %0d services to complete (target 16), worst %0d retries (target 1), %0d retried, worst %0d services from the first send",
         n, worst_services, worst_retries, retried, worst_from_first);
     if (exhaust)
-      tb_check(retried > 0, "target_contention: no contended request met a full tracker");
+      tb_check(retried * 4 >= n, $sformatf(
+               "target_contention: only %0d of %0d contended requests met a full tracker", retried,
+               n));
     tb_check(n >= 100, "target_contention: too few requests");
     tb_check(worst_services <= 16 && worst_retries <= 1, "target_contention missed");
     if (worst_services > 16 || worst_retries > 1)
@@ -920,13 +946,14 @@ module wf_tb_tests
       "target_contention", "target_contention_retry": begin
         if (name == "target_contention_retry") begin
           knob_axi_fixed_lat = 300;
+          knob_fab_snp_resp_delay = 40;
           knob_watchdog = 5000;
         end
         knob_rnd_reqs = 12;
         knob_rnd_lines = 1;
         knob_rnd_ru_pct = 100;
         knob_rnd_store_pct = 0;
-        knob_rnd_max_out = (name == "target_contention_retry") ? 9 : 1;
+        knob_rnd_max_out = 1;
         knob_rnd_gap_max = 0;
         knob_fab_delay_max = 4;
       end
