@@ -511,12 +511,10 @@ tables that scale with the entries shrink; the directory RAMs, queues and other 
 keep their full size.
 
 Each laid-out row below comes from the target in its last column, with `NUM_CORES=2` and one
-unit per run, four runs at a time on a machine shared with test builds and a synthesis run, and
-its slacks are the worst at each corner after extraction. The rows of `wf_fab_egress`,
-`wf_io_order`, `wf_evict` and `wf_regs` were run on this tree's RTL with the constraints above.
-The `wf_data_buf` and `wf_atomic` rows come from runs with the earlier constraints (the 150 ps
-credit on every input and 125 ps on every output). The rows of the units taken at the small
-size give the cells after synthesis at both sizes.
+unit per run, two or three runs at a time on a machine shared with test builds and a synthesis
+run, and its slacks are the worst at each corner after extraction. Every laid-out row was run
+with the constraints above on this tree's RTL of that unit. The rows of the units taken at the
+small size give the cells after synthesis at both sizes.
 
 | Unit | Cells after synthesis | Taken | Standard cells after layout | Routed nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Run time | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -524,24 +522,27 @@ size give the cells after synthesis at both sizes.
 | `wf_io_order` | 6,739 (one `fakeregfile_128x64`) | whole | 8,901 | 9,049 of 9,049 | 0 | +99.7 ps | +54.7 ps | +530.0 ps | +1.6 ps | 182 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_evict` | 9,478 | whole | 12,061 | 12,175 of 12,175 | 0 | +84.7 ps | +32.4 ps | +591.8 ps | +5.0 ps | 66 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_regs` | 21,632 in SF | whole | 25,334 | 26,476 of 26,476 | 0 | +860.6 ps | +47.6 ps | +1,328.4 ps | +2.0 ps | 329 minutes | pass | `make -f syn/pnr.mk pnr-one` |
-| `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | | | | | | | | | earlier constraints: through clock-tree synthesis and global routing, detailed routing ended twice by the memory limit (10.2 and 12.3 GB peak beside other runs) | `make -f syn/pnr.mk pnr-one` |
+| `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | 23,608 | 25,349 of 25,349 | 0 | +372.2 ps | +55.4 ps | +690.6 ps | +2.1 ps | 108 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_atomic` | 22,413 | whole | 27,456 | 28,471 of 28,471 | 0 | +113.7 ps | +32.5 ps | +557.3 ps | +0.5 ps | 119 minutes | pass | `make -f syn/pnr.mk pnr-one` |
-| `wf_fab_ingress` | 40,676; 38,431 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_fab_ingress` | 40,682; 41,561 small | | | | | | | | | | above the limit at the small size | `make -f syn/pnr.mk pnr-one` |
 | `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
 | `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
 
 Clock-tree synthesis inserted 241 hold buffers in `wf_fab_egress`, 1,004 in `wf_io_order`,
-1,320 in `wf_evict` and 1,411 in `wf_regs`. In `wf_fab_egress` and
-`wf_evict` the endpoints are almost all outputs to other units (376 bits in `wf_evict`), whose
-flops launch about 120 ps after the edge at BC, so each bit needs a chain of hold buffers to
-reach 275 ps. `wf_data_buf` needs `CORE_UTILIZATION=25`, which `syn/config.mk`
-sets for it, because at 35% its 20 macros split the rows so finely that detailed placement found
-no site for four clock buffers. Its detailed router grows past 10 GB, and both runs on an
-earlier tree were ended by the kernel while other layouts and test builds ran beside them, so it
-needs a run with the machine to itself, and it has not been run on the present constraints.
-`wf_atomic` needs about 7 GB in detailed routing and was stopped there again. The units marked not run have not been through layout. A 32-entry tracker (with the
+1,320 in `wf_evict`, 1,411 in `wf_regs`, 2,489 in `wf_atomic` and 4,053 in `wf_data_buf`. In
+`wf_fab_egress` and `wf_evict` the endpoints are almost all outputs to other units (376 bits in
+`wf_evict`), whose flops launch about 120 ps after the edge at BC, so each bit needs a chain of
+hold buffers to reach 275 ps. The repair after routing took two passes in `wf_data_buf` (102
+buffers) and three in `wf_atomic` (1,340 and 159 buffers). `wf_data_buf` needs
+`CORE_UTILIZATION=25`, which `syn/config.mk` sets for it, because at 35% its 20 macros split the
+rows so finely that detailed placement found no site for four clock buffers. Its detailed router
+peaked at 13.4 GB, and `wf_atomic`'s at 9.2 GB. The first routing of `wf_data_buf` was ended by
+the kernel at 11.1 GB beside the `wf_atomic` run, and its row gives the run resumed from the
+global route alone. The request side of `wf_fab_ingress` grew with the hold and grant cap of its
+admission, and the unit now has 41,561 cells at the small size, above the limit. The units
+marked not run have not been through layout. A 32-entry tracker (with the
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
 
@@ -597,8 +598,8 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test named here may fail without failing
 `make test`.
 
-- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
-- `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on the plain thrashing stream and on the stream of 64 reads beside dirty Victims. A fabric that lets new requests take the class credits ahead of granted resends, which the fabric of this testbench does not do, brings the same stream on this RTL down to R 42.2% and W 29.2% with 37.1 tracker entries in use on average and 1,350 RETRY_ACK against 538 CREDIT_GRANT: a granted resend needs an ordinary credit of its class, which new requests about to be retried take first, so claimed entries sit idle while admission stays closed.
+- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 91.8% and W 81.0% busy against 95% (0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle, no RETRY_ACK, `make targets`). The tracker entries are the limit: requests hold 107.4 of the 108 entries that caching agents may use, Victims 66.0 of them for about 268 cycles each and reads 41.4 for about 127 (0.246 Victims and 0.325 reads accepted per cycle). A Victim waits for the 16-entry write queue, which holds 13.3 writes on average and refuses the tracker in 57% of cycles while 53.1 metadata writebacks are pending, so the write path holds the Victims' entries, and R would need about 0.35 lines read per cycle (a line read and a metadata-only read each) to reach 95%. SF carries the same stimulus at 100% R.
+- In MD under overload a waiting read goes ahead of a Victim for the Victim's first four cycles, so the thrashing streams with either order of credit use (`target_thrash_newfirst__md`, `target_thrash_resendfirst__md`) reach the 95% target on R (95.2% and 95.5%, with little margin) while W is 65.3% and 64.6% busy, 0.26 lines written per cycle against the 0.275 of the tree before the hold. Both streams are bound by the directory pipeline (0.98 passes per cycle, about 1.6 per request) and the read slots (63 of 64 busy), and with the classes taking turns instead W rose only to 69.8% while R fell to 89.8%.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - `.ci/run` takes longer than its limits: 37.0 minutes on eight cores on this tree with nothing else running, against 30, and 191 minutes of user time, which is 96 minutes on two cores against 90 (see CI time). The read-ordering proof's four tasks run one after another at the end of the eight-core run.
@@ -608,5 +609,5 @@ Every item is one line and its reason. A top-level test named here may fail with
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` lays out `wf_fab_egress`, `wf_io_order` and `wf_regs` to sign-off on the present constraints, but `wf_evict` misses hold at BC by 0.9 ps on `evc_dir_free[1]` after the three passes of the hold repair after routing, the atomics unit was stopped in detailed routing at about 7 GB to free memory, the data buffer (over 10 GB in detailed routing) has not been run on the present constraints, and the units taken at the small size have not been laid out (see Place and route).
+- `make pnr` lays out the six units that fit at the full size (`wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs`, `wf_data_buf` and `wf_atomic`) to sign-off on the present constraints, each in its own run, but the units taken at the small size have not been laid out, and `wf_fab_ingress` (41,561 cells) and `wf_dir_pipe` are above the 40,000-cell limit even there (see Place and route). `wf_data_buf` needs about 13.4 GB in detailed routing, so it cannot run beside the other layouts on a 24 GB machine.
 - `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
