@@ -75,12 +75,12 @@ or assertion failed and the watchdog did not fire.
 Each test module runs its own tests. A test is a task of the module, and the module has three
 entries that name it: ``configure`` sets the test's knobs before reset, ``owns`` tells whether
 the module runs the name (in ``wf_tb_tests_ext`` and ``wf_tb_ras_tests``, the ``owned`` bit that
-``configure`` sets) and ``run`` calls the task. ``tb_top`` resets the slice, waits for the first
-REQ credit and then raises ``tb_test_started`` with the name in ``tb_test_name``. Every test
-module waits for that in an initial block of its own, and the one that owns the name runs the
-test and hands its result to ``tb_test_end``. ``tb_top`` then waits for the slice to go idle,
-checks memory and prints the result. A name that no module owns, or that two modules own, fails
-the test.
+``configure`` sets) and ``run`` calls the task. ``tb_top`` resets the slice, waits for it to
+hand out its first COH credit and then raises ``tb_test_started`` with the name in
+``tb_test_name``. Every test module waits for that in an initial block of its own, and the one
+that owns the name runs the test and hands its result to ``tb_test_end``. ``tb_top`` then waits
+for the slice to go idle, checks memory and prints the result. A name that no module owns, or
+that two modules own, fails the test.
 
 We keep the tests apart in this way because Verilator turns each initial block into one C++
 coroutine with every task it calls inlined. With one block for all tests that coroutine was
@@ -186,9 +186,10 @@ from random values.
        ``retry_window_io``, ``retry_hold``, ``retry_hold_victim``, ``grant_cap``
      - Requests of one class to one line are served in arrival order and a granted resend in
        the order it is accepted. A retried agent is granted in turn and its reserved entry is
-       not lost, and no channel sends without a credit. A new request is
-       admitted beside retried ones exactly when its pool's unclaimed entries exceed the grants
-       owed, and an I/O agent's first write is accepted while its reads and later writes wait.
+       not lost, and no channel sends without a credit. A new request is admitted beside
+       retried ones exactly when its pool's unclaimed entries exceed the grants the pool can
+       still make (those owed, up to ``GRANT_CAP`` less the unspent ones), and an I/O agent's
+       first write is accepted while its reads and later writes wait.
        The window counters count each retry class as its agents took it. A ReadShared or a
        VICTIM_DIRTY that finds an entry within ``RETRY_HOLD`` cycles is not retried, and a pool
        at ``GRANT_CAP`` grants unspent makes no grant and admits new requests

@@ -12,7 +12,9 @@ module wf_tb_admit_tests
 
   localparam int IO_AGENT = IO_AGENT_BASE;
   localparam int WAITING = 3;
-  localparam int ROOM_BEYOND_OWED = 2;
+  localparam int FREED = WAITING + 2;
+  localparam int GRANTABLE = WAITING < int'(GRANT_CAP) ? WAITING : int'(GRANT_CAP);
+  localparam int ADMITTED = FREED - GRANTABLE;
   localparam int ADMIT_WAIT = 400;
   localparam int HELD_WRITE = 5;
   localparam int SLOW_READ_LATENCY = 3000;
@@ -133,10 +135,11 @@ module wf_tb_admit_tests
   endtask
 
   // Admission beside waiting requests. With the shared entries full, WAITING reads are retried
-  // and owed a grant. The retry path is then stalled and WAITING + ROOM_BEYOND_OWED entries are
-  // freed. A grant made now waits on the path, but it claims one entry and settles one owed
-  // request, so exactly ROOM_BEYOND_OWED new reads must be admitted, and the next one must wait
-  // for a RETRY_ACK.
+  // and owed a grant. The retry path is then stalled and FREED entries are freed. With nothing
+  // unspent the COH pool can make GRANTABLE grants, the owed ones up to GRANT_CAP. A grant made
+  // now waits on the path, but it claims one entry and is unspent, so it lowers the room and the
+  // grants still to make alike. Exactly ADMITTED new reads must be admitted (two at the full size
+  // and three at the small one), and the next one must wait for a RETRY_ACK.
   task automatic t_admit_beside(output string reason);
     int first;
     int waiting_recs[WAITING];
@@ -177,17 +180,17 @@ module wf_tb_admit_tests
     end
     wait_cycles(20);
 
-    // stall the retry path, then free room for what is owed and ROOM_BEYOND_OWED more
+    // stall the retry path, then free FREED entries
     knob_fab_retry_ready_pct = 0;
     wait_cycles(4);
-    tb_top.u_fabric.comp_ack_pass = WAITING + ROOM_BEYOND_OWED;
+    tb_top.u_fabric.comp_ack_pass = FREED;
     while (tb_top.u_fabric.comp_ack_pass > 0) @(posedge clk);
     wait_cycles(100);
     tb_check(grants_to(0) + grants_to(1) + grants_to(2) == 0,
              "admit_beside: a CREDIT_GRANT went out on the stalled retry path");
 
-    // new reads from agents that wait for nothing: the first ROOM_BEYOND_OWED are admitted
-    for (int n = 0; n <= ROOM_BEYOND_OWED; n++) begin
+    // new reads from agents that wait for nothing: the first ADMITTED are admitted
+    for (int n = 0; n <= ADMITTED; n++) begin
       int agent;
       agent = 8 + n;
       new_line = make_line(720 + n, 6);
@@ -200,33 +203,37 @@ module wf_tb_admit_tests
         return;
       end
       for (int c = 0; c < ADMIT_WAIT && !req_log[rec].done; c++) @(posedge clk);
-      if (n < ROOM_BEYOND_OWED) begin
+      if (n < ADMITTED) begin
         tb_check(req_log[rec].done && req_log[rec].retries == 0, $sformatf(
-                 "admit_beside: read %0d of agent %0d not admitted within %0d cycles with %0d free entries and %0d owed",
+                 "admit_beside: read %0d of agent %0d not admitted within %0d cycles with %0d free entries and %0d grants to make",
                  n,
                  agent,
                  ADMIT_WAIT,
-                 WAITING + ROOM_BEYOND_OWED - n,
-                 WAITING
+                 FREED - n,
+                 GRANTABLE
                  ));
         if (!req_log[rec].done && reason == "")
           reason = $sformatf(
-              "read %0d not admitted with %0d free entries and %0d owed",
+              "read %0d not admitted with %0d free entries and %0d grants to make",
               n,
-              WAITING + ROOM_BEYOND_OWED - n,
-              WAITING
+              FREED - n,
+              GRANTABLE
           );
       end else begin
-        // the room now covers only what is owed: this read waits at its queue head for the
-        // retry path and then gets a RETRY_ACK
+        // the room now covers only the grants the pool can make: this read waits at its queue
+        // head for the retry path and then gets a RETRY_ACK
         tb_check(!req_log[rec].done, $sformatf(
-                 "admit_beside: read of agent %0d admitted with %0d free entries and %0d owed",
+                 "admit_beside: read of agent %0d admitted with %0d free entries and %0d grants to make",
                  agent,
-                 WAITING,
-                 WAITING
+                 FREED - ADMITTED,
+                 GRANTABLE
                  ));
         if (req_log[rec].done && reason == "")
-          reason = $sformatf("read admitted with %0d free entries and %0d owed", WAITING, WAITING);
+          reason = $sformatf(
+              "read admitted with %0d free entries and %0d grants to make",
+              FREED - ADMITTED,
+              GRANTABLE
+          );
         knob_fab_retry_ready_pct = 100;
         for (int c = 0; c < ADMIT_WAIT && req_log[rec].retries == 0; c++) @(posedge clk);
         tb_check(req_log[rec].retries == 1, $sformatf(

@@ -73,6 +73,7 @@ module wf_tb_fabric
   beat_data_t repeat_data;
 
   int req_crd[NUM_CLS];
+  int req_crd_pulses[NUM_CLS];
   int rsp_crd;
   int dat_crd;
   int out_held[3];
@@ -414,6 +415,7 @@ module wf_tb_fabric
     path_last.delete();
     foreach (hold_to_beats[a]) hold_to_beats[a] = 0;
     for (int c = 0; c < NUM_CLS; c++) req_crd[c] = 0;
+    for (int c = 0; c < NUM_CLS; c++) req_crd_pulses[c] = 0;
     rsp_crd = 0;
     dat_crd = 0;
     rsp_crd_full_cycle = -1;
@@ -481,6 +483,7 @@ module wf_tb_fabric
       for (int c = 0; c < NUM_CLS; c++) begin
         if (home_fab_req_crd[c]) begin
           req_crd[c]++;
+          req_crd_pulses[c]++;
           if (req_crd_first_cycle < 0) req_crd_first_cycle = tb_cycle;
           tb_check(req_crd[c] <= REQ_Q_DEPTH, $sformatf(
                    "fabric: REQ class %0d credits %0d exceed queue depth", c, req_crd[c]));

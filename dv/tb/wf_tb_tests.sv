@@ -50,19 +50,18 @@ module wf_tb_tests
   `include "wf_tb_helpers.svh"
 
   // Helpers of these tests
+  // The slice is ready once it has handed out its first COH credit since reset. We count the
+  // pulses rather than look at the fabric's credits, because random agents queue requests from
+  // reset on and can spend every credit in the cycle it arrives.
   task automatic wait_ready(output string reason);
     int waited;
     waited = 0;
-    while (u_fabric_req_credits() == 0 && waited < 5000) begin
+    while (tb_top.u_fabric.req_crd_pulses[CLS_COH] == 0 && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
     if (waited >= 5000) reason = "no REQ credit within 5000 cycles of reset";
   endtask
-
-  function automatic int u_fabric_req_credits();
-    return tb_top.u_fabric.req_crd[CLS_COH];
-  endfunction
 
   // Make agents 0..n-1 share a line (first gets E, the others are forwarded or read memory)
   task automatic make_sharers(line_addr_t line_addr, int first, int count);
