@@ -429,8 +429,8 @@ and the grant made from it serves only that agent's writes.
        configuration keeps the I/O reserve at least the agent's window of outstanding writes
        (``IO_WRITE_WINDOW``), which ``wf_home`` checks when it is elaborated, so the small build
        narrows the window to two.
-     - ``admit_beside`` and ``admit_beside__md`` (admitted when the room exceeds what is owed,
-       retried when it only covers it), ``make formal`` (``wf_trk_pool`` and ``wf_ing_req``),
+     - ``admit_beside`` and ``admit_beside__md`` (admitted when the room exceeds the grants the
+       pool can make, retried when it only covers them), ``make formal`` (``wf_trk_pool`` and ``wf_ing_req``),
        ``io_write_reserve`` at the small configuration (``make test-small``)
    * - 34
      - Later I/O writes of two agents hit lines of one full set, commit and hold every way busy,
