@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Top-level tests of dv/tests/tests.list: one testbench build per variant, then the tests spread over the cores.
 # WF_CONFIG=small builds the slice from the small configuration's file lists in rtl/cfg/, in top_small/.
-# A failing test named in the README's known-issues list is reported but does not fail the run. A line
-# "@skip <variant> <reason>" in the list skips every test of that variant and prints the reason.
+# A failing test whose name opens an item of the README's known-issues list (in backquotes right after
+# "- ") is reported but does not fail the run. A line "@skip <variant> <reason>" in the list skips
+# every test of that variant and prints the reason.
 set -u
 build=$(realpath -m "${BUILD:-build}/top${WF_CONFIG:+_$WF_CONFIG}")
 jobs=${JOBS:-$(nproc)}
@@ -40,7 +41,7 @@ if [[ "${1:-}" == --variant ]]; then
 fi
 
 mkdir -p "$build"
-known=$(sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`[a-z0-9_]*`' | tr -d '`' | sort -u)
+known=$(sed -n '/^## Known issues/,/^## /s/^- `\([a-z0-9_]*\)`.*/\1/p' README.md | sort -u)
 
 # Selection
 declare -A skip_reason

@@ -591,8 +591,8 @@ its synthesis takes about three hours.
 
 ## Known issues
 
-Every item is one line and its reason. A top-level test named here may fail without failing
-`make test`.
+Every item is one line and its reason. A top-level test whose name opens an item may fail
+without failing `make test`.
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 81.5% and W 81.5% busy against 95% (0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle, `make targets`). Each line costs three beats on R and three on W, so 95% needs about 0.317 lines per cycle each way, and the tracker entries are the limit. Requests hold 96.7 of the 108 entries that caching agents may use on average (63.7 Victims and 33.0 reads) and grants claim 9.9 more (9.5 not yet resent and 0.4 resent and waiting at the home), so about one entry is left unclaimed. A Victim holds its entry for about 228 cycles because its memory write waits for the 16-entry write queue, which holds 14.0 writes on average and refuses the tracker in 46% of cycles, and a read holds its entry for about 125 (0.279 Victims and 0.263 reads accepted per cycle). The read slots would be the next limit: a read holds its slot for 108 cycles at 100-cycle memory (57.5 of 64 slots in use on average), so the 64 slots carry at most 0.59 reads per cycle, or R and W at about 89%, while 95% needs 0.63 (a line read and a metadata-only read per line). In the 2,000-cycle window 385 Victims and 377 reads got RETRY_ACK against 385 and 377 CREDIT_GRANT, and D0 took 0.87 passes per cycle. With every fabric message taking 1 to 5 or 2 to 7 cycles instead of 2 (`+fab_delay_min=0 +fab_delay_max=4`, `+fab_delay_min=1 +fab_delay_max=6`) the slice reaches R 81.7% and W 83.3%, and R 83.2% and W 83.0%. SF carries the same stimulus at 100% R and 98.2% W.
 - `target_thrash_retry__md`: the thrashing stream of `target_thrash_rate__md` with eight victim lines in each of 256 sets, retry-path messages reaching the agents after 1 to 4 cycles and granted resends sent 0 to 6 cycles after their grant, reaches AXI R 75.8% and W 66.8% against 95% (0.522 requests accepted per cycle, 883 RETRY_ACK and 868 CREDIT_GRANT in 2,000 cycles, 95.6 tracker entries in use on average and 10.8 grants not yet resent, `make targets`). On the tree before granted resends took their own queue and grants went ahead of RETRY_ACKs it reached R 81.5% and W 64.5% (0.544 accepted per cycle, 541 RETRY_ACK), so on this stream the retry-path change costs 5.7 points of R while it gains on the plain thrashing stream and on the stream of 64 reads beside dirty Victims. A fabric that lets new requests take the class credits ahead of granted resends, which the fabric of this testbench does not do, brings the same stream on this RTL down to R 42.2% and W 29.2% with 37.1 tracker entries in use on average and 1,350 RETRY_ACK against 538 CREDIT_GRANT: a granted resend needs an ordinary credit of its class, which new requests about to be retried take first, so claimed entries sit idle while admission stays closed.
