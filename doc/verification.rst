@@ -472,8 +472,8 @@ Running
      - Yosys reads each variant and fails on a latch, a combinational loop, or an undriven or
        multiply driven net
    * - ``make test``
-     - Every unit testbench and every top-level test. A top-level failure named in the
-       README's known issues is reported as ``KNOWN`` and does not fail the run
+     - Every unit testbench and every top-level test. A failing top-level test whose name opens
+       an item of the README's known issues is reported as ``KNOWN`` and does not fail the run
    * - ``make coverage``
      - Merges the coverage left by the last ``make test`` and checks it (below)
    * - ``make formal``
