@@ -28,8 +28,10 @@ all: lint elab test
 # compile job per core, and the MD build takes over those of SF once SF is built. Make hands out its
 # slots in the order of the goals and prerequisites, so the top-level tests come first. The mutants
 # build one testbench per unit and take their compile jobs and runs from the slots that the other
-# checks leave free. With -k a failing check does not stop the others, and the run still fails.
-CI_CHECKS ?= test mutants formal lint elab coverage
+# checks leave free. The read-ordering proof, whose cover tasks take longest of the formal jobs,
+# starts beside the top-level tests. With -k a failing check does not stop the others, and the run
+# still fails.
+CI_CHECKS ?= top-tests formal-wf_mem_order test mutants formal lint elab coverage
 
 ci:
 	$(MAKE) -k -j$(CI_SLOTS) -Orecurse --no-print-directory JOBS=2 TOP_JOBS=$(CI_SLOTS) $(CI_CHECKS)
@@ -121,14 +123,15 @@ model:
 	$(MAKE) -C model
 
 # Formal proofs, one SymbiYosys job per file in formal/. A job passes only if every task in it
-# reports PASS, so a failure, error, time-out or undecided result fails the target.
+# reports PASS, so a failure, error, time-out or undecided result fails the target. The tasks of a
+# job run side by side on the slots of make's job pool, or on every core when make runs alone.
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal: $(FORMAL_JOBS:%=formal-%)
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd formal && sby -f -j 1 --prefix $(abspath $(BUILD))/formal/$* $*.sby \
+	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
 	  > $(abspath $(BUILD))/formal/$*.log 2>&1 || { grep "DONE (\|error" $(abspath $(BUILD))/formal/$*.log; exit 1; }
 	@grep "DONE (" $(BUILD)/formal/$*.log
 	@! grep "DONE (" $(BUILD)/formal/$*.log | grep -v "DONE (PASS"

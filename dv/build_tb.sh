@@ -14,11 +14,12 @@ timed() {
   time "$@"
 }
 
-# Functions are split at 1,000 statements and files at 5,000. gcc's time grows faster than the size
+# Functions are split at 1,000 statements and files at 20,000. gcc's time grows faster than the size
 # of a function, and one clocked function of the MD slice otherwise held a file that took longer to
-# compile than all the others together.
+# compile than all the others together. Every file loads the precompiled header of the whole model
+# (about 100 MB), so the files are not split finer than that.
 rm -rf "$generated"
-timed verilate verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --output-split 5000 \
+timed verilate verilator --cc --exe --main --prefix Vtb -o tb -f dv/sim.vc --output-split 20000 \
   --output-split-cfuncs 1000 --Mdir "$generated" "$@"
 
 # Keep the old time stamp of every unchanged file, so make recompiles only what the change touched. A
@@ -32,14 +33,16 @@ rm -rf "$generated"
 # Each test module's initial block becomes one coroutine with all of its tests inlined, up to 14 MB
 # of C++ in one function. gcc takes about four times as long over such a function at -Os as at -O0,
 # and the tests spend their time in the design, not in these functions, so we build the coroutine
-# files without optimization and without the precompiled header, which carries the optimized flags.
-# OPT_FAST, when set, replaces -Os for the other files, for a build that is compiled once for a short
-# run.
+# files without optimization. They take the precompiled header of the slow files, which is built at
+# -O0 as well, because gcc refuses a header built at another level and parses the whole model again.
+# The other files are built at -O1 in place of Verilator's -Os, which takes a sixth less time and
+# runs as fast. OPT_FAST, when set, replaces -O1.
 : > "$obj/unoptimized.mk"
-[[ -n "${OPT_FAST:-}" ]] && echo "OPT_FAST := $OPT_FAST" >> "$obj/unoptimized.mk"
+echo "OPT_FAST := ${OPT_FAST:--O1}" >> "$obj/unoptimized.mk"
 for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
   name=$(basename "$file" .cpp)
-  printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST :=\n' "$name" "$name" >> "$obj/unoptimized.mk"
+  printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n%s.o: $(VK_PCH_H).slow.gch\n' \
+    "$name" "$name" "$name" >> "$obj/unoptimized.mk"
 done
 
 jobs=(-j "${JOBS:-2}")

@@ -60,14 +60,12 @@ new_copy() {
   cp -r "$tree/rtl" "$tree/dv" "$tree/sw" "$tree/syn" "$tree/Makefile" "$tree/README.md" "$1"/
 }
 
-# A unit testbench built from a copy, without coverage, which a kill does not need. A mutant run is
-# short, so we compile at -O1 and in larger files, which takes about half the time of the unit
-# build and runs as fast.
+# A unit testbench built from a copy, without coverage, which a kill does not need
 build_unit() {
   local copy=$1 unit=$2
   shift 2
-  (cd "$copy" && JOBS=0 OPT_FAST=-O1 timeout 1800 dv/build_tb.sh "$copy/obj" --output-split 20000 \
-    dv/coverage/tb.vlt "$@" -f "dv/unit/$unit/$unit.f" --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
+  (cd "$copy" && JOBS=0 timeout 1800 dv/build_tb.sh "$copy/obj" dv/coverage/tb.vlt "$@" \
+    -f "dv/unit/$unit/$unit.f" --top-module "tb_wf_$unit") > "$copy/build.log" 2>&1
 }
 
 # The unit's own pass line, as make run-unit asks for it
@@ -75,16 +73,19 @@ unit_passed() {
   grep -q "^$1: [0-9]* passed, 0 failed" "$2"
 }
 
-# The failed-check line of each unit testbench whose failure count is never cleared, so that the
-# first such line fails the run
+# The line that a unit testbench prints when it adds to a failure count that is never cleared, so
+# that the first such line fails the run: a failed check, or in fabric and tracker, whose check
+# counts start again with each test, a failed test
 declare -A first_failure=(
   [atomic]='^FAIL cycle [0-9]+: '
   [data_buf]='^FAIL @[0-9]+: '
   [dir_pipe]='^[0-9]+ FAIL '
+  [fabric]='^\[[0-9]+\] fail '
   [io_order]='^FAIL cycle [0-9]+: '
   [md]='^FAIL @[0-9]+: '
   [mem_if]='^FAIL @[0-9]+: '
   [secded]='^FAIL '
+  [tracker]='^FAIL [a-z0-9_]+ \([0-9]+ errors\)$'
 )
 
 # Runs a unit testbench in a copy. A run that prints one of those lines is stopped there, because its
