@@ -30,16 +30,18 @@ for file in "$generated"/*; do
 done
 rm -rf "$generated"
 
-# Each test module's initial block becomes one coroutine with all of its tests inlined, up to 14 MB
-# of C++ in one function. gcc takes about four times as long over such a function at -Os as at -O0,
-# and the tests spend their time in the design, not in these functions, so we build the coroutine
-# files without optimization. They take the precompiled header of the slow files, which is built at
-# -O0 as well, because gcc refuses a header built at another level and parses the whole model again.
-# The other files are built at -O1 in place of Verilator's -Os, which takes a sixth less time and
-# runs as fast. OPT_FAST, when set, replaces -O1.
+# Each test module of the top-level testbench runs its tests from one initial block, which becomes
+# one coroutine with all of its tests inlined, up to 48 MB of C++ in one file. gcc takes about four
+# times as long over such a function at -Os as at -O0, and the tests spend their time in the design,
+# so coroutine files over 2 MB are built without optimization. They take the precompiled header of
+# the slow files, which is also built at -O0, because gcc refuses a header built at another level.
+# A unit testbench's coroutine is split over files of at most about 1 MB, which stay at -O1: the
+# memory interface's checks run in a fifth of the time there for the same compile time. The other
+# files are built at -O1 in place of Verilator's -Os, which takes a sixth less time and runs as
+# fast. OPT_FAST, when set, replaces -O1.
 : > "$obj/unoptimized.mk"
 echo "OPT_FAST := ${OPT_FAST:--O1}" >> "$obj/unoptimized.mk"
-for file in $(grep -l '_eval_initial__TOP__Vtiming' "$obj"/*.cpp); do
+for file in $(find "$obj" -maxdepth 1 -name '*.cpp' -size +2M -exec grep -l '_eval_initial__TOP__Vtiming' {} +); do
   name=$(basename "$file" .cpp)
   printf '%s.o: OPT_FAST := -O0\n%s.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n%s.o: $(VK_PCH_H).slow.gch\n' \
     "$name" "$name" "$name" >> "$obj/unoptimized.mk"
