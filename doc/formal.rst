@@ -289,7 +289,8 @@ Running
 -------
 
 ``make formal`` runs one SymbiYosys job per ``.sby`` file, each in ``build/formal/``, and prints
-the result line of every task. ``make -j2 formal`` runs two jobs at a time. The
+the result line of every task. The tasks of a job run side by side on every core, and under
+``make -j2 formal`` all the jobs share two. The
 answer-counting proof and the memory interface job take most of the time, the first because it
 holds all 128 entries of the tracker and the second because its cover tasks search up to 22
 cycles. The memory interface job writes its traces by simulation (``vcd_sim``), because the

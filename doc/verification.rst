@@ -665,7 +665,9 @@ one is missing. Verilator 5, slang, Yosys, SymbiYosys and eqy must be newer than
 distribution's, so a missing one fails the run, as does a missing ``FLOW_HOME``. ``make ci`` runs
 lint, elab, test, coverage, formal and mutants side by side (``CI_CHECKS`` holds the list), and
 goes on with the others when one check fails. Coverage waits for the tests, whose data it merges.
-The mutants need nothing from the other checks and fill the slots that they leave free.
+The memory interface's read-ordering proof starts beside the top-level tests, because its cover
+tasks take longest of the formal jobs, and the tasks of every formal job run side by side on free
+slots. The mutants need nothing from the other checks and fill the slots that they leave free.
 
 CI must finish within 90 minutes on two cores and within 30 on eight, and ``make ci`` takes its
 width from ``nproc``, which follows ``taskset``.
@@ -724,14 +726,12 @@ a copy of its own as before, and so does a row whose test is a top-level test, s
 clean top-level build. The unit's test must pass on the copy with no mutant named, or none of
 that unit's kills counts, so a wrong rewrite cannot pass for a kill.
 
-The copies are built without coverage, which a kill does not need, at ``-O1`` and with files
-split at 20,000 statements. For the memory interface this takes 122 s of CPU against 218 s for
-its unit build, and a clean run of the copy took 25 s against 35 s for the instrumented unit
-build.
+The copies are built without coverage, which a kill does not need.
 
-A run is stopped at its first failed check in the unit testbenches whose failure count is never
-cleared (all but ``fabric``, ``tracker`` and ``regs``), because the test can no longer pass after
-it. Without that, a mutant that stalls the unit waits for the testbench's watchdog, at four times
+A run is stopped at the first line that adds to a failure count that is never cleared, because
+the test can no longer pass after it. That is the first failed check in most unit testbenches,
+and the first failed test in ``fabric`` and ``tracker``, whose check counts start again with each
+test. Without that, a mutant that stalls the unit waits for the testbench's watchdog, at four times
 the length of a clean run in the memory interface and 50 ms in the MD pipeline's testbench. The
 run's output is line-buffered (``stdbuf -oL``), so the line is seen as soon as it is printed. The
 kill is still the check's, and a build error or the wall-clock limit of 30 minutes is no kill.
@@ -755,78 +755,71 @@ timed side by side in separate build folders. We reason from the CPU time, becau
 is shared and its wall times say little. Two cores give CI 180 CPU-minutes (10,800 s) within its
 90 minutes, and eight cores give it 240 within 30.
 
-The figures marked "this tree" come from ``make ci-times`` with ``PARTS`` (the verilation from
-the build logs of ``dv/run_tests.sh``) on a clean clone with an empty ``HOME``, on the shared
-machine. CPU time grows with the load there. The same verilation of SF took 89 s at a load
-average of about 48 and 63 s at about 27, so these figures err on the high side. The others come
-from ``taskset -c 0,1 make ci-times JOBS=2`` on an earlier tree with 236 top-level tests
-(``make top-tests`` now runs 329, of which 149 are SF and 180 MD), on two cores that nothing else
-used, and have not been measured again.
+The figures below come from ``taskset -c 6,7 make ci-times JOBS=2`` on this tree, on two cores
+of the shared machine while layout runs used others. CPU time grows with the load there, so they
+err on the high side. The top-level suite has 329 tests, of which 149 are SF and 180 MD.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 20 28
+   :widths: 60 20 20
 
    * - Part (target)
      - CPU time
-     - Measured on
+     - Wall time
    * - Lint (``lint``)
-     - 74 s
-     - this tree
+     - 58 s
+     - 57 s
    * - Elaboration (``elab``)
-     - 62 s
-     - this tree
+     - 52 s
+     - 47 s
    * - Formal proofs (``formal``)
-     - 122 s
-     - this tree
+     - 804 s
+     - 706 s
    * - Mutants (``mutants-run``), 31 rows
-     - 898 s
-     - this tree
+     - 593 s
+     - 304 s
    * - of which the seven copies' builds
-     - 573 s
-     - this tree
+     - 515 s
+     -
    * - of which the seven clean runs and the 31 mutant runs
-     - 326 s
-     - this tree
+     - 79 s
+     -
    * - Mutant equivalence proof of M29 (``mutants-eqy``)
-     - 81 s
-     - this tree
+     - 93 s
+     - 57 s
    * - Reference model self-test, build and run (``ref-model-selftest``)
-     - 120 s
-     - earlier tree
+     - 46 s
+     - 25 s
    * - The ten unit testbenches, build and run (``unit-tests``)
-     - 1,946 s
-     - earlier tree
-   * - of which the memory interface's
-     - 253 s (218 s build, 35 s run)
-     - this tree
+     - 767 s
+     - 439 s
    * - Top-level builds and tests (``top-tests``)
-     - 2,791 s
-     - earlier tree
+     - 1,697 s
+     - 850 s
    * - of which verilating SF and MD
-     - 63 s and 64 s
-     - this tree (66 s and 64 s on the earlier tree)
+     - 80 s and 85 s
+     -
    * - of which compiling SF and MD
-     - 875 s and 895 s
-     - earlier tree
-   * - of which the tests (236 on the earlier tree)
-     - about 890 s
-     - earlier tree
+     - 371 s and 388 s
+     -
+   * - of which the tests
+     - about 1,310 s of wall time, two per core
+     -
    * - Coverage (``coverage``)
-     - 16 s
-     - earlier tree
+     - 14 s
+     - 14 s
 
 Before the switched copies, every row rebuilt its unit's testbench in full, with coverage and at
 ``-Os``, and ran the instrumented build. Scaled from the copies' builds by the memory
 interface's ratio (218 s against 122 s), the 31 rebuilds alone came to about 5,700 s of CPU. That
 is why the mutants ran from minute 14 to the end of the last timed run on eight cores.
 
-The whole of ``.ci/run`` was then timed on the tree of this document, on clean clones with an
+The whole of ``.ci/run`` was timed on an earlier tree, on clean clones with an
 empty ``HOME``, with ``taskset -c 0-7`` and ``taskset -c 6,7`` started together. It passed in
 947 s (15.8 minutes) on eight cores, which shared two cores with the other run for all of that
 time, and in 2,642 s (44.0 minutes) on two cores, against 30 and 90 minutes.
 
-Every top-level test runs at its full length in CI. The tests take about a seventh of the CPU
+Every top-level test runs at its full length in CI. The tests take about a fifth of the CPU
 time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
 run the same list.
 
@@ -836,13 +829,19 @@ minutes on two cores. The C++ that Verilator writes for it went from 138.7 MB to
 build also compiles Verilator's run-time library and two precompiled headers, about 45 s of CPU,
 which is why even the smallest unit testbench costs most of a minute.
 
-``dv/build_tb.sh`` has Verilator split functions at 1,000 statements and files at 5,000, because
-gcc's time grows faster than the size of a function. With Verilator's default of 20,000 for both,
-one clocked function of the MD slice (the park table and the memory read path, 18,600 lines with
-2,225 line counters) took 93 s of CPU at ``-Os``, where the largest such function after the split
-takes 32 s. The two variants are built by one make, so they share ``TOP_JOBS`` through its
-jobserver and MD takes over the jobs of SF once SF is built, and the tests of each variant start
-as soon as its own build is done. One build per variant serves the tests and coverage, and seeds
+``dv/build_tb.sh`` has Verilator split functions at 1,000 statements, because gcc's time grows
+faster than the size of a function. With Verilator's default of 20,000, one clocked function of
+the MD slice (the park table and the memory read path, 18,600 lines with 2,225 line counters) took
+93 s of CPU at ``-Os``, where the largest such function after the split takes 32 s. Files are
+split at 20,000 statements, because every file loads the precompiled header of the whole model
+(about 100 MB). The design's files are compiled at ``-O1`` in place of Verilator's ``-Os``. On
+this tree the SF build compiled in 641 s of CPU with files of 5,000 statements at ``-Os``, 488 s
+with files of 20,000, 533 s at ``-O1`` and 383 s with both, and ten of its tests, long and short,
+took 61 s of CPU on that build against 68 s on the first.
+
+The two variants are built by one make, so they share ``TOP_JOBS`` through its jobserver and MD
+takes over the jobs of SF once SF is built, and the tests of each variant start as soon as its
+own build is done. One build per variant serves the tests and coverage, and seeds
 the copy of a top-level mutant row.
 
 Two parts of the testbench did not shrink that way, and are now written so that they do:
@@ -857,7 +856,15 @@ Two parts of the testbench did not shrink that way, and are now written so that 
   its own tests from its own initial block (see "Testbench"), so the coroutines are one per module,
   the largest 13.8 MB (``wf_tb_tests_ext``), and compile in parallel.
 
-The coroutine files are still built at ``-O0``, which ``dv/build_tb.sh`` picks by the coroutine's
-name. For the 2.9 MB coroutine of ``wf_tb_ras_tests`` gcc takes 67 s of CPU at ``-Os`` and 18 s at
-``-O0``. The 13.8 MB one takes 56 s at ``-O0``, and all of them together about 170 s per variant.
-The tests spend their time in the design's clocked functions, which stay at ``-Os``.
+The coroutine files of the top-level testbench (those over 2 MB) are still built at ``-O0``,
+which ``dv/build_tb.sh`` picks by the coroutine's name and the file's size. For the 2.9 MB
+coroutine of ``wf_tb_ras_tests`` gcc takes 67 s of CPU at ``-Os`` and 18 s at ``-O0``. The 13.8 MB
+one takes 56 s at ``-O0``, and all of them together about 170 s per variant. The tests spend their
+time in the design's clocked functions, which stay optimized. These files take the precompiled
+header of the slow files, which is also built at ``-O0``, because gcc refuses a header built at
+another level and then parses the whole model again.
+
+A unit testbench's coroutine is split over many files of its root class, none over about 1 MB,
+and these files are built at ``-O1`` like the design. They were built at ``-O0`` without the
+header before: the memory interface's bench has 27 such files of 59, and its checks took 39 s of
+CPU at ``-O0`` and 8.4 s at ``-O1``, for the same compile time of about 100 s.
