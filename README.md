@@ -595,8 +595,8 @@ its synthesis takes about three hours.
 
 ## Known issues
 
-Every item is one line and its reason. A top-level test named here may fail without failing
-`make test`.
+Every item is one line and its reason. A top-level test whose name opens an item may fail
+without failing `make test`.
 
 - `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 91.8% and W 81.0% busy against 95% (0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle, no RETRY_ACK, `make targets`). The tracker entries are the limit: requests hold 107.4 of the 108 entries that caching agents may use, Victims 66.0 of them for about 268 cycles each and reads 41.4 for about 127 (0.246 Victims and 0.325 reads accepted per cycle). A Victim waits for the 16-entry write queue, which holds 13.3 writes on average and refuses the tracker in 57% of cycles while 53.1 metadata writebacks are pending, so the write path holds the Victims' entries, and R would need about 0.35 lines read per cycle (a line read and a metadata-only read each) to reach 95%. SF carries the same stimulus at 100% R.
 - In MD under overload a waiting read goes ahead of a Victim for the Victim's first four cycles, so the thrashing streams with either order of credit use (`target_thrash_newfirst__md`, `target_thrash_resendfirst__md`) reach the 95% target on R (95.2% and 95.5%, with little margin) while W is 65.3% and 64.6% busy, 0.26 lines written per cycle against the 0.275 of the tree before the hold. Both streams are bound by the directory pipeline (0.98 passes per cycle, about 1.6 per request) and the read slots (63 of 64 busy), and with the classes taking turns instead W rose only to 69.8% while R fell to 89.8%.
