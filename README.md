@@ -345,22 +345,20 @@ tests of the SF eviction engine, which MD does not have (*Verification*, section
 place.
 
 Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, run
-whole (every unit, the glue and the join) in about 90 minutes of wall time with three unit runs
-at a time (`SYNTH_JOBS=3 NUM_CORES=1`) beside four layouts. The run was made on a tree that
-differs from this one only in the request side of the fabric ingress (`wf_ing_req`, a change of
-the admission and grant flow that this tree does not have), so every other unit, the MD
-directory pipeline's write of I for unknown holders included, is this tree's. This tree's
-`wf_fab_ingress` was synthesized alone with 42,403 cells and +413.6 ps (see Place and route).
+whole (every unit, the glue and the join) on this tree's RTL with two unit runs at a time
+(`SYNTH_JOBS=2 NUM_CORES=1`) beside layouts and test runs.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 642,946 | 71,089 | 48 | +255.3 ps | 0 | +1,359.4 ps | -51.9 ps |
-| `wf_home`, MD | 674,220 | 77,384 | 44 | +242.7 ps | 0 | +1,305.9 ps | -51.9 ps |
+| `wf_home`, SF | 639,540 | 70,584 | 48 | +149.0 ps | 0 | +1,331.8 ps | -51.9 ps |
+| `wf_home`, MD | 671,184 | 76,879 | 44 | +155.0 ps | 0 | +1,305.9 ps | -51.9 ps |
 
-Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the
-ingress's request queue into the tracker's staged release pick (+242.7 ps in MD, +255.3 ps in
-SF), and one endpoint of MD and none of SF are within 250 ps. Hold is repaired after clock-tree
-synthesis; the -51.9 ps paths end at register-file macro pins with ideal clocks.
+Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the read
+pointer of the ingress's IO queue, through the pick of the class head that may go (the hold, the
+admission flags and the Victim's yield), into the tracker's staged release pick (+149.0 ps in SF,
++155.0 ps in MD), and 632 endpoints of SF and 222 of MD are within 250 ps. Hold is repaired
+after clock-tree synthesis; the -51.9 ps paths end at register-file macro pins with ideal
+clocks.
 
 The previous synthesis missed by 1,126 ps (SF) and 1,090 ps (MD) on 9,487 endpoints, all on one
 chain. The memory interface's R FIFO decided which data buffer bank R took in the cycle, the
@@ -379,32 +377,31 @@ cut it, and neither costs a beat:
 With both, `target_dat_busy_wb` passes in SF with 99.0% and 0.484 lines per cycle, and no
 buffer write is refused.
 
-The unit counts below come from the previous whole run, on an earlier tree.
+The unit counts below come from this run, beside those of the previous whole run on the tree
+before the hold and grant cap of the ingress.
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
 | --- | --- | --- | --- | --- | --- | --- |
-| `u_tracker` | 222,589 | 18,614 | 221,182 | 18,614 | 218,262 and 18,400 | 218,089 and 18,400 |
-| `u_mem_if` | 139,271 | 15,691 | 158,829 | 18,196 | 140,386 and 15,674 | 159,445 and 18,006 |
-| `u_dir_pipe` | 77,676 | 9,546 | 99,284 | 14,318 | 77,172 and 9,469 | 94,128 and 13,695 |
-| `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 73,803 and 9,444 | 73,448 and 9,444 |
-| `u_ingress` | 38,638 | 6,968 | 38,638 | 6,968 | 40,352 and 6,905 | 40,352 and 6,905 |
-| `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 24,787 and 3,974 | 24,669 and 3,974 |
-| `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 | 16,971 and 1,820 | 16,306 and 1,822 |
-| `u_data_buf` | 17,338 | 607 | 17,338 | 607 | 11,401 and 308 | 11,422 and 308 |
-| `u_evict` (SF) | 9,478 | 1,114 | | | 9,804 and 1,114 | |
-| `u_io_order` | 5,966 | 799 | 5,966 | 799 | 3,782 and 488 | 3,733 and 488 |
+| `u_tracker` | 223,080 | 18,614 | 222,212 | 18,614 | 222,589 and 18,614 | 221,182 and 18,614 |
+| `u_mem_if` | 140,874 | 15,740 | 160,044 | 18,374 | 139,271 and 15,691 | 158,829 and 18,196 |
+| `u_dir_pipe` | 77,676 | 9,546 | 99,715 | 14,319 | 77,676 and 9,546 | 99,284 and 14,318 |
+| `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 72,198 and 9,444 | 72,198 and 9,444 |
+| `u_ingress` | 41,233 | 7,171 | 41,233 | 7,171 | 38,638 and 6,968 | 38,638 and 6,968 |
+| `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 22,413 and 3,974 | 22,413 and 3,974 |
+| `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 | 21,632 and 2,208 | 22,426 and 2,214 |
+| `u_data_buf` | 17,338 | 607 | 17,338 | 607 | 17,338 and 607 | 17,338 and 607 |
+| `u_evict` (SF) | 9,478 | 1,114 | | | 9,478 and 1,114 | |
+| `u_io_order` | 6,738 | 815 | 6,738 | 815 | 5,966 and 799 | 5,966 and 799 |
 | `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,844 and 1,301 |
 
 The flop counts per unit leave out the register-file macros, which the totals count. The
-previous figures come from the single-run flow, which kept the units as modules in one Yosys
-run, on the tree before the configuration package, and from the memory interface that already
-had its reworked tables. `wf_regs` grew with four more error sources and `u_mem_if` with the
-second copy of the write queue's byte enables (one more `fakeregfile_64x64`).
+ingress grew with the hold counters, the grant caps and the pick of the head that may go. The
+previous counts come from an earlier whole run on an older tree.
 
-The unit runs of `make synth` overlap, so a variant takes about as long as its largest unit. Here
-the tracker took about 2.4 hours of wall time each (about 70 minutes of it in ABC) on a machine
-loaded about twice over by tests and layout runs, and the join and the timing of each variant
-about 10 minutes. The single-run flow took about four hours per variant.
+The unit runs of `make synth` overlap, so a variant takes about as long as its largest unit. In
+this run each tracker took about 32 minutes and the join and the timing of each variant about 18
+minutes, 50 minutes in all. Earlier whole runs on a more heavily loaded machine took about 90
+minutes.
 
 ### Small configuration
 
