@@ -195,17 +195,21 @@ mutant proofs, the OpenROAD flow for `make synth`, and, for `make model`, rumur 
 
 ### CI time
 
-`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. The last eight-core run
-(`HOME=$(mktemp -d) bash .ci/run` on a clean clone) was made on this tree with a hold ECO
-script of the layout flow that has since been taken out, which no CI step uses, with no other
-build, layout or synthesis running. It took 2,220 s (37.0 minutes) of wall time and 191 minutes
-of user time. It ran 329 top-level tests (326 passed, 3 known misses), passed every unit
-testbench, the reference model's self-test, coverage (lines 94.4%, branches 99.0%, 385 of 385 cover bins
-not excluded), all 31 mutants (eqy proves one more equivalent) and every formal task. The
-top-level tests ended after 27 minutes, and the four tasks of the memory interface's
-read-ordering proof, which `sby` runs one after another, ended last, 7 minutes later. The
-two-core time has not been measured on this tree, but the user time alone is 96 minutes on two
-cores, over the 90-minute limit.
+`.ci/run` has to finish within 30 minutes on eight cores and 90 on two. The testbenches are
+compiled at -O1 in files of 20,000 statements, with the test sequences' large coroutine files at
+-O0, the tasks of each formal job run side by side, the read-ordering proof starts beside the
+top-level tests, and the fabric and tracker mutant runs stop at their first failed test
+(*Verification*, section "Continuous integration").
+
+The last eight-core run (`HOME=$(mktemp -d) bash .ci/run` on a clean clone of this tree) took
+1,027 s (17.1 minutes) of wall time and 86 minutes of user and system time, while a layout and a
+synthesis run used about four of the eight cores. It ran 339 top-level tests (337 passed, 2
+known misses), passed every unit testbench, the reference model's self-test, coverage (lines
+94.5%, branches 99.0%, 385 of 385 cover bins not excluded), all 33 mutants (eqy proves one more
+equivalent) and all 24 formal tasks. On two cores (`taskset -c 6,7 bash .ci/run` on a clean
+export with an empty `HOME`, beside layout runs on the other cores) the tree before the last ten
+top-level tests and the two newest mutants took 2,287 s (38.1 minutes) and 74 minutes of CPU
+time.
 
 ## Repository
 
@@ -244,9 +248,11 @@ runs them and prints the measurements.
 | Forward on a directory-cache miss, owner known only from the metadata, 100-cycle memory | | 112 cycles (missed) | `target_fwd_latency_miss` |
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
-| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 99.0% and 0.484 lines per cycle | 98.8% and 0.491 lines per cycle | `target_dat_busy_wb` |
-| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.2%, 0.498 lines read and 0.489 written per cycle | R 81.5% and W 81.5%, 0.263 lines read and 0.275 written, 0.284 metadata-only reads and 0.272 metadata-only writes per cycle (missed) | `target_thrash_rate` |
-| The same stream in 256 sets, with retry-path messages after 1 to 4 cycles and granted resends 0 to 6 cycles after their grant | R 100.0% and W 99.7%, 1.000 requests accepted per cycle, no retry | R 75.8% and W 66.8%, 0.522 requests accepted per cycle, 883 RETRY_ACK (missed) | `target_thrash_retry` |
+| Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.7% and 0.481 lines per cycle | 96.9% and 0.485 lines per cycle | `target_dat_busy_wb` |
+| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.6%, 0.496 lines read and 0.493 written per cycle | R 91.8% and W 81.0%, 0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle (missed) | `target_thrash_rate` |
+| The same stream in 256 sets, with retry-path messages after 1 to 4 cycles and granted resends 0 to 6 cycles after their grant | R 100.0% and W 99.7%, 1.000 requests accepted per cycle, no retry | R 95.6% and W 64.8%, 0.610 requests accepted per cycle, no retry | `target_thrash_retry` |
+| The same stream with the agents spending their REQ credits on new requests ahead of granted resends, REQ delivered at once and other messages after 1 or 2 cycles | R 100.0% and W 99.6%, no retry | R 95.2% and W 65.3%, 0.608 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_newfirst` |
+| The same stream with granted resends first and every message after 2 cycles | R 100.0% and W 99.7%, no retry | R 95.5% and W 64.6%, 0.610 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_resendfirst` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 The three eviction streams (`target_evict_rate`, `target_evict_rate_dirty` and
@@ -298,21 +304,21 @@ the test list's seed 1.
 
 | Counter over the window | SF | MD |
 | --- | --- | --- |
-| REQ accepted, Victim and coherent class | 0.490 and 0.489 per cycle | 0.492 and 0.492 per cycle |
-| RETRY_ACK, Victim and coherent class | 15 and 20 | 10 and 15 |
-| CREDIT_GRANT, Victim and coherent class | 15 and 20 | 10 and 15 |
-| Tracker shared pool in use | mean 101.6 of 104, max 104 | mean 101.2 of 104, max 104 |
-| Tracker entries held by reads and by Victims | mean 65.3 and 40.1 | mean 63.1 and 42.0 |
-| Directory pipeline passes | 0.980 per cycle | 0.996 per cycle |
-| Inbound DAT beats | 0.967 per cycle | 0.990 per cycle |
+| REQ accepted, Victim and coherent class | 0.488 and 0.481 per cycle | 0.490 and 0.480 per cycle |
+| RETRY_ACK, Victim and coherent class | 0 and 0 | 0 and 0 |
+| CREDIT_GRANT, Victim and coherent class | 0 and 0 | 0 and 0 |
+| Tracker shared pool in use | mean 103.1 of 104, max 104 | mean 103.1 of 104, max 104 |
+| Tracker entries held by reads and by Victims | mean 63.0 and 44.0 | mean 60.9 and 46.1 |
+| Directory pipeline passes | 0.975 per cycle | 0.987 per cycle |
+| Inbound DAT beats | 0.973 per cycle | 0.986 per cycle |
 | Data buffer writes refused for a bank, R and inbound DAT | 0 and 0 cycles | 0 and 0 cycles |
-| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 16 and 15 cycles | 10 and 10 cycles |
+| Data buffer reads lost to a bank conflict or the staged write, outbound DAT and W | 23 and 22 cycles | 33 and 33 cycles |
 | Reads waiting behind a pending write or placeholder | 0 | 0 |
-| Write queue and pending writes | mean 5.2 (max 10) and mean 55.0 (max 61) | mean 7.5 (max 12) and mean 57.9 (max 63) |
+| Write queue and pending writes | mean 7.1 (max 14) and mean 56.6 (max 64) | mean 8.5 (max 13) and mean 58.3 (max 64) |
 | Writes held for the B of their line's issued write | mean 0.5, max 1 | mean 0.5, max 1 |
 | MD metadata writebacks pending | | mean 0.0, max 0 |
-| Tracker write requests waiting for the memory interface | 0 cycles | 0 cycles |
-| AR, R beats, AW, W beats and B | 0.491, 0.989, 0.483, 0.967 and 0.483 per cycle | 0.492, 0.984, 0.493, 0.982 and 0.488 per cycle |
+| Tracker write requests waiting for the memory interface | 95 cycles | 205 cycles |
+| AR, R beats, AW, W beats and B | 0.483, 0.975, 0.483, 0.963 and 0.481 per cycle | 0.479, 0.965, 0.488, 0.971 and 0.482 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
 Before the provisional install, MD reached 46.0% and 0.219 lines per cycle in this test. Every
@@ -320,8 +326,8 @@ read of a fresh line missed the directory cache and passed D0 twice, once at all
 when its metadata arrived, so the asked rate needed about 1.45 passes per cycle against the one
 that D0 takes. The pool's new requests were also retried whenever one of its requests waited for
 a grant, and retries outnumbered grants 1,242 to 680. Now a fresh-line read takes one pass and is
-confirmed by its metadata, the pipeline carries 0.996 passes per cycle, and 25 requests were
-retried in the window.
+confirmed by its metadata, the pipeline carries 0.987 passes per cycle, and no request is
+retried in the window, because a head without an entry waits for one.
 
 Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
 0.206 lines per cycle in this test, and only 0.144 of those were line writes, because the test
@@ -374,8 +380,8 @@ cut it, and neither costs a beat:
   sink's pick no longer drives the write mask, which fans out to every column of the register
   file. A read of the slot waits while its write is staged.
 
-With both, `target_dat_busy_wb` passes in SF with 99.0% and 0.484 lines per cycle, and no
-buffer write is refused.
+With both, `target_dat_busy_wb` passes in SF (97.7% and 0.481 lines per cycle on this tree),
+and no buffer write is refused.
 
 The unit counts below come from this run, beside those of the previous whole run on the tree
 before the hold and grant cap of the ingress.
@@ -406,11 +412,11 @@ minutes.
 ### Small configuration
 
 `make test-small` builds both variants at the small configuration (16 tracker entries) and runs
-the 58 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean. An
+the 76 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean. An
 earlier run failed `chain_order__2md` on three seeds, because that test could have the line's
 owner send READ_UNIQUE for its own dirty line, which the specification answers from memory as a
 protocol error. The test now leaves the owner out of such a round and fails on any logged error.
-On this tree all 58 pass.
+On this tree all 76 pass.
 
 `make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. Both variants
 meet 2.5 ns before placement, each with +357.9 ps at WC on a path from the data buffer's stage
@@ -543,8 +549,7 @@ marked not run have not been through layout. A 32-entry tracker (with the
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
 
-Before placement these units meet 2.5 ns on these constraints, `wf_io_order` and `wf_fab_ingress`
-with this tree's RTL
+Before placement these units meet 2.5 ns on these constraints, each with this tree's RTL
 (`make -f syn/synth.mk synth-one SYNTH_TOP=<unit> SYNTH_VARIANT=sf`):
 
 | Unit | Cells | Worst setup slack WC | Worst setup slack BC | Endpoints below zero WC |
@@ -553,9 +558,9 @@ with this tree's RTL
 | `wf_evict` | 9,478 | +478.0 ps | +731.3 ps | 0 |
 | `wf_regs` | 21,632 | +992.0 ps | +1,359.4 ps | 0 |
 | `wf_io_order` | 6,738 | +429.6 ps | +704.2 ps | 0 |
-| `wf_fab_ingress` | 42,403 | +413.6 ps | +690.6 ps | 0 |
+| `wf_fab_ingress` | 41,233 | +184.3 ps | +570.1 ps | 0 |
 
-`wf_tracker` alone (222,115 cells, the same command) misses by 490.7 ps at WC on 64 endpoints,
+`wf_tracker` alone (223,080 cells, the same command) misses by 423.1 ps at WC on 64 endpoints,
 all on the path from the input `atm_trk_room` through the allocation pick to the output
 `trk_atm_alloc`. A unit run gives that path only 1,000 ps, because its input and output each
 take 30% of the period, while in `wf_home` the path starts at the flop behind `atm_trk_room` in
@@ -599,7 +604,6 @@ without failing `make test`.
 - In MD under overload a waiting read goes ahead of a Victim for the Victim's first four cycles, so the thrashing streams with either order of credit use (`target_thrash_newfirst__md`, `target_thrash_resendfirst__md`) reach the 95% target on R (95.2% and 95.5%, with little margin) while W is 65.3% and 64.6% busy, 0.26 lines written per cycle against the 0.275 of the tree before the hold. Both streams are bound by the directory pipeline (0.98 passes per cycle, about 1.6 per request) and the read slots (63 of 64 busy), and with the classes taking turns instead W rose only to 69.8% while R fell to 89.8%.
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
-- `.ci/run` takes longer than its limits: 37.0 minutes on eight cores on this tree with nothing else running, against 30, and 191 minutes of user time, which is 96 minutes on two cores against 90 (see CI time). The read-ordering proof's four tasks run one after another at the end of the eight-core run.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
 - In MD a read whose speculative read the memory interface has not yet taken at its first pass (all read slots busy) does not install provisionally and takes two passes. A stream paced at the full R capacity took 435 passes for 256 lines; the window tests are paced so that their reads find slots.
 - Mutants `M18` and `M25` are waived in `dv/mutants/waivers.tsv` with their reasons (a read past a vector's end that both simulator and synthesis read as zero, and a reset loop bound whose eqy proof crashes on the slot memories), which uses up the allowance of two; eqy proves M29 equivalent.
