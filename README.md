@@ -418,33 +418,33 @@ owner send READ_UNIQUE for its own dirty line, which the specification answers f
 protocol error. The test now leaves the owner out of such a round and fails on any logged error.
 On this tree all 76 pass.
 
-`make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. Both variants
-meet 2.5 ns before placement, each with +357.9 ps at WC on a path from the data buffer's stage
-into its poison flops. At about 240,000 cells the small slice is four times the 60,000 cells that
-route whole here, so it is not laid out whole (see Place and route). The run took 19 minutes
-with three unit runs at a time beside other work.
+`make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. On this tree both
+variants meet 2.5 ns before placement, each with +277.9 ps at WC on a path from the data buffer's
+stage into its poison flops. At about 250,000 cells the small slice is four times the 60,000
+cells that route whole here, so it is not laid out whole (see Place and route). The run took 12
+minutes with three unit runs at a time beside other work.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF, small | 246,119 | 32,488 | 48 | +357.9 ps | 0 | +1,255.2 ps | -51.9 ps |
-| `wf_home`, MD, small | 242,195 | 32,616 | 44 | +357.9 ps | 0 | +1,275.8 ps | -51.9 ps |
+| `wf_home`, SF, small | 252,339 | 32,896 | 48 | +277.9 ps | 0 | +1,260.1 ps | -51.9 ps |
+| `wf_home`, MD, small | 249,419 | 33,195 | 44 | +277.9 ps | 0 | +1,266.9 ps | -51.9 ps |
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops |
 | --- | --- | --- | --- | --- |
-| `u_dir_pipe` | 43,602 | 4,866 | 39,753 | 4,940 |
-| `u_ingress` | 38,431 | 6,869 | 38,431 | 6,869 |
-| `u_mem_if` | 32,649 | 4,727 | 33,736 | 5,050 |
+| `u_dir_pipe` | 43,778 | 4,871 | 40,591 | 5,019 |
+| `u_ingress` | 41,561 | 7,130 | 41,561 | 7,130 |
+| `u_mem_if` | 32,714 | 4,773 | 34,441 | 5,192 |
 | `u_snoop` | 30,752 | 5,133 | 30,752 | 5,133 |
-| `u_tracker` | 30,472 | 2,577 | 30,546 | 2,577 |
+| `u_tracker` | 32,831 | 2,673 | 32,897 | 2,673 |
 | `u_atomic` | 24,430 | 3,908 | 24,430 | 3,908 |
-| `u_regs` | 19,654 | 2,153 | 20,762 | 2,158 |
-| `u_data_buf` | 14,797 | 364 | 14,797 | 364 |
+| `u_regs` | 20,833 | 2,208 | 21,651 | 2,214 |
+| `u_data_buf` | 14,425 | 365 | 14,425 | 365 |
 | `u_egress` | 6,779 | 1,277 | 6,779 | 1,277 |
 | `u_evict` (SF) | 2,331 | 270 | | |
-| `u_io_order` | 2,186 | 294 | 2,186 | 294 |
+| `u_io_order` | 1,869 | 238 | 1,869 | 238 |
 
 Only the tables that scale with the entries shrink. The SF directory pipeline keeps its
-directory RAMs, their checks and its write queue at the full size, so at 43,602 cells it stays
+directory RAMs, their checks and its write queue at the full size, so at 43,778 cells it stays
 above the 40,000 that `make pnr` lays out.
 
 ### Place and route
@@ -528,10 +528,10 @@ small size give the cells after synthesis at both sizes.
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | 23,608 | 25,349 of 25,349 | 0 | +372.2 ps | +55.4 ps | +690.6 ps | +2.1 ps | 108 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_atomic` | 22,413 | whole | 27,456 | 28,471 of 28,471 | 0 | +113.7 ps | +32.5 ps | +557.3 ps | +0.5 ps | 119 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_fab_ingress` | 40,682; 41,561 small | | | | | | | | | | above the limit at the small size | `make -f syn/pnr.mk pnr-one` |
-| `wf_tracker` | 219,887; 30,472 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_tracker` | 223,080; 32,831 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
-| `wf_mem_if` | 141,845; 32,649 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
-| `wf_dir_pipe` | 77,632; 43,602 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
+| `wf_mem_if` | 140,874; 32,714 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
+| `wf_dir_pipe` | 77,676; 43,778 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
 
 Clock-tree synthesis inserted 241 hold buffers in `wf_fab_egress`, 1,004 in `wf_io_order`,
 1,320 in `wf_evict`, 1,411 in `wf_regs`, 2,489 in `wf_atomic` and 4,053 in `wf_data_buf`. In
@@ -612,4 +612,4 @@ without failing `make test`.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
 - `make pnr` lays out the six units that fit at the full size (`wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs`, `wf_data_buf` and `wf_atomic`) to sign-off on the present constraints, each in its own run, but the units taken at the small size have not been laid out, and `wf_fab_ingress` (41,561 cells) and `wf_dir_pipe` are above the 40,000-cell limit even there (see Place and route). `wf_data_buf` needs about 13.4 GB in detailed routing, so it cannot run beside the other layouts on a 24 GB machine.
-- `wf_dir_pipe` (SF) has 43,602 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (246,119 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
+- `wf_dir_pipe` (SF) has 43,778 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (252,339 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
