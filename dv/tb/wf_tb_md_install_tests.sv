@@ -1071,6 +1071,180 @@ module wf_tb_md_install_tests
     end
   end
 
+  // Measures of one stream over its window
+  typedef struct {
+    int     first_rec;
+    int     next_victim;
+    int     reads_asked_min;
+    int     victims_in;
+    longint window_start;
+    longint window_end;
+    longint active_sum;
+    int     active_max;
+    longint passes;
+    longint line_reads;
+    longint meta_reads;
+    longint line_writes;
+    longint meta_writes;
+    real    r_busy;
+    real    w_busy;
+    real    bound;
+  } thrash_window_t;
+
+  // In MD, once the fills are sent, every victim line's entry must have been written back
+  task automatic thrash_written_back(string name, line_addr_t victims[$],
+                                     int owner_of[line_addr_t]);
+    int written_back;
+
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    written_back = 0;
+    foreach (victims[i])
+    if (meta_is(victims[i], DIR_E, agents(owner_of[victims[i]]))) written_back++;
+    $display("MEASURE %s %0d of %0d victim lines written back before the stream", name,
+             written_back, victims.size());
+    tb_check(written_back == victims.size(), $sformatf(
+             "%s: only %0d of %0d victim lines had their entries written back",
+             name,
+             written_back,
+             victims.size()
+             ));
+  endtask
+
+  // Victims one every two cycles beside each agent's reads of fresh lines, measured over
+  // THRASH_WINDOW cycles after THRASH_SETTLE. DIR_PASS is read over APB, which takes cycles and
+  // so moves the window, and only the tests that report it ask for it.
+  task automatic thrash_stream(line_addr_t victims[$], int owner_of[line_addr_t],
+                               bit count_passes, output thrash_window_t m);
+    longint passes0;
+    longint passes1;
+    longint line_reads0;
+    longint meta_reads0;
+    longint line_writes0;
+    longint meta_writes0;
+
+    m.first_rec = req_log.size();
+    thrash_victims = victims;
+    thrash_owner = owner_of;
+    thrash_next_victim = 0;
+    thrash_next_read = 0;
+    thrash_start = tb_cycle + THRASH_LEAD;
+    thrash_feeding = 1;
+
+    while (tb_cycle < thrash_start + THRASH_SETTLE) @(posedge clk);
+    if (count_passes) dir_passes(passes0);
+    m.window_start = tb_cycle;
+    line_reads0 = line_reads_total;
+    meta_reads0 = meta_reads_total;
+    line_writes0 = line_writes_total;
+    meta_writes0 = meta_writes_total;
+    m.reads_asked_min = 1000;
+    m.active_sum = 0;
+    m.active_max = 0;
+    tb_top.u_bw_counters.clear();
+    tb_top.u_bw_counters.counting = 1;
+    for (int c = 0; c < THRASH_WINDOW; c++) begin
+      int asked;
+      int active;
+      @(posedge clk);
+      asked = 0;
+      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
+      asked += agent_outstanding[a] - agent_victims_open[a];
+      if (asked < m.reads_asked_min) m.reads_asked_min = asked;
+      active = 0;
+      for (int i = 0; i < TRK_ENTRIES; i++) if (tb_top.u_dut.u_tracker.ent_valid[i]) active++;
+      m.active_sum += active;
+      if (active > m.active_max) m.active_max = active;
+    end
+    tb_top.u_bw_counters.counting = 0;
+    m.window_end = tb_cycle;
+    m.victims_in = int'(tb_top.u_bw_counters.req_accepted[CLS_VICTIM]);
+    m.line_reads = line_reads_total - line_reads0;
+    m.meta_reads = meta_reads_total - meta_reads0;
+    m.line_writes = line_writes_total - line_writes0;
+    m.meta_writes = meta_writes_total - meta_writes0;
+    m.passes = 0;
+    if (count_passes) begin
+      dir_passes(passes1);
+      m.passes = passes1 - passes0;
+    end
+    thrash_feeding = 0;
+    m.next_victim = thrash_next_victim;
+
+    m.r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
+    m.w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
+    m.bound = (m.r_busy > m.w_busy) ? m.r_busy : m.w_busy;
+  endtask
+
+  // Line, metadata and AXI rates of the window
+  function automatic void thrash_rate_report(string name, thrash_window_t m);
+    $display(
+        "MEASURE %s %0.3f lines read and %0.3f lines written per cycle, %0.3f directory passes (DIR_PASS) per cycle over %0d cycles",
+        name, real'(m.line_reads) / real'(THRASH_WINDOW),
+        real'(m.line_writes) / real'(THRASH_WINDOW),
+        real'(m.passes) / real'(m.window_end - m.window_start), THRASH_WINDOW);
+    $display(
+        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d Victims accepted",
+        name, real'(m.meta_reads) / real'(THRASH_WINDOW),
+        real'(m.meta_writes) / real'(THRASH_WINDOW), m.victims_in);
+    $display(
+        "MEASURE %s AXI occupancy: AR %0.3f, R %0.3f, AW %0.3f, W %0.3f, B %0.3f per cycle, busier of R and W %0.1f%% (target 95%%)",
+        name, real'(tb_top.u_bw_counters.ar_fires) / real'(THRASH_WINDOW), m.r_busy,
+        real'(tb_top.u_bw_counters.aw_fires) / real'(THRASH_WINDOW), m.w_busy,
+        real'(tb_top.u_bw_counters.b_fires) / real'(THRASH_WINDOW), 100.0 * m.bound);
+  endfunction
+
+  // The stimulus must offer more than AXI carries, or the figures say nothing about the slice
+  function automatic void thrash_offer_check(string name, thrash_window_t m);
+    tb_check(m.next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
+             "%s: only %0d Victims offered by the end of the window", name, m.next_victim));
+    tb_check(
+        m.reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
+        "%s: the agents asked for only %0d reads at one point of the window", name,
+        m.reads_asked_min));
+  endfunction
+
+  // Every request of the stream completes, and none is retried twice
+  task automatic thrash_retry_check(string name, thrash_window_t m);
+    int not_done;
+    int retried_twice;
+    int first_sent;
+    int first_sent_retried;
+
+    wait_idle();
+    tb_top.wait_axi_quiet();
+    not_done = 0;
+    retried_twice = 0;
+    first_sent = 0;
+    first_sent_retried = 0;
+    for (int i = m.first_rec; i < req_log.size(); i++) begin
+      if (!req_log[i].done) not_done++;
+      if (req_log[i].retries > 1) begin
+        if (retried_twice == 0)
+          tb_error($sformatf(
+                   "%s: agent %0d %s line %h retried %0d times",
+                   name,
+                   req_log[i].agent,
+                   req_log[i].opcode.name(),
+                   req_log[i].line_addr,
+                   req_log[i].retries
+                   ));
+        retried_twice++;
+      end
+      if (req_log[i].first_send_cycle > m.window_start &&
+          req_log[i].first_send_cycle <= m.window_end && req_log[i].done) begin
+        first_sent++;
+        if (req_log[i].retries != 0) first_sent_retried++;
+      end
+    end
+    $display("MEASURE %s %0d of %0d requests first sent in the window were retried", name,
+             first_sent_retried, first_sent);
+    tb_check(not_done == 0, $sformatf(
+             "%s: %0d requests of the stream never completed", name, not_done));
+    tb_check(retried_twice == 0, $sformatf(
+             "%s: %0d requests retried more than once", name, retried_twice));
+  endtask
+
   // Reads of fresh lines beside dirty Victims of lines whose directory-cache entries were
   // evicted long ago, at more than the slice can take. In MD each line also costs a metadata-only
   // write when an install evicts its entry and a metadata-only read when its Victim misses, so
@@ -1078,26 +1252,7 @@ module wf_tb_md_install_tests
   task automatic t_thrash_rate(string name, output string reason);
     line_addr_t victims[$];
     int owner_of[line_addr_t];
-    int written_back;
-    int next_victim;
-    int reads_asked_min;
-    int victims_in;
-    longint start;
-    longint window_start;
-    longint passes0;
-    longint passes1;
-    longint pass_cycles;
-    longint line_reads0;
-    longint meta_reads0;
-    longint line_writes0;
-    longint meta_writes0;
-    longint line_reads_win;
-    longint meta_reads_win;
-    longint line_writes_win;
-    longint meta_writes_win;
-    real r_busy;
-    real w_busy;
-    real bound;
+    thrash_window_t m;
     reason = "";
 
     // victim lines Modified, eight to a set
@@ -1121,124 +1276,47 @@ module wf_tb_md_install_tests
       for (int k = 0; k < MD_CACHE_WAYS; k++)
       push_req((s + k + 3) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_md_line(THRASH_SET0 + s, 16 + k
                ), tb_cycle);
-      wait_idle();
-      tb_top.wait_axi_quiet();
-      written_back = 0;
-      foreach (victims[i])
-      if (meta_is(victims[i], DIR_E, agents(owner_of[victims[i]]))) written_back++;
-      $display("MEASURE %s %0d of %0d victim lines written back before the stream", name,
-               written_back, victims.size());
-      tb_check(written_back == victims.size(), $sformatf(
-               "%s: only %0d of %0d victim lines had their entries written back",
-               name,
-               written_back,
-               victims.size()
-               ));
+      thrash_written_back(name, victims, owner_of);
     end
     tb_top.wait_axi_quiet();
 
-    // Victims one every two cycles, and each agent keeps its reads of fresh lines open
-    thrash_victims = victims;
-    thrash_owner = owner_of;
-    thrash_next_victim = 0;
-    thrash_next_read = 0;
-    thrash_start = tb_cycle + THRASH_LEAD;
-    thrash_feeding = 1;
-    start = thrash_start;
-
-    while (tb_cycle < start + THRASH_SETTLE) @(posedge clk);
-    dir_passes(passes0);
-    window_start = tb_cycle;
-    line_reads0 = line_reads_total;
-    meta_reads0 = meta_reads_total;
-    line_writes0 = line_writes_total;
-    meta_writes0 = meta_writes_total;
-    reads_asked_min = 1000;
-    tb_top.u_bw_counters.clear();
-    tb_top.u_bw_counters.counting = 1;
-    for (int c = 0; c < THRASH_WINDOW; c++) begin
-      int asked;
-      @(posedge clk);
-      asked = 0;
-      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
-      asked += agent_outstanding[a] - agent_victims_open[a];
-      if (asked < reads_asked_min) reads_asked_min = asked;
-    end
-    tb_top.u_bw_counters.counting = 0;
-    victims_in = int'(tb_top.u_bw_counters.req_accepted[CLS_VICTIM]);
-    line_reads_win = line_reads_total - line_reads0;
-    meta_reads_win = meta_reads_total - meta_reads0;
-    line_writes_win = line_writes_total - line_writes0;
-    meta_writes_win = meta_writes_total - meta_writes0;
-    pass_cycles = tb_cycle - window_start;
-    dir_passes(passes1);
-    thrash_feeding = 0;
-    next_victim = thrash_next_victim;
-
-    r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
-    w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
-    bound = (r_busy > w_busy) ? r_busy : w_busy;
-    $display(
-        "MEASURE %s %0.3f lines read and %0.3f lines written per cycle, %0.3f directory passes (DIR_PASS) per cycle over %0d cycles",
-        name, real'(line_reads_win) / real'(THRASH_WINDOW),
-        real'(line_writes_win) / real'(THRASH_WINDOW),
-        real'(passes1 - passes0) / real'(pass_cycles), THRASH_WINDOW);
-    $display(
-        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d Victims accepted",
-        name, real'(meta_reads_win) / real'(THRASH_WINDOW),
-        real'(meta_writes_win) / real'(THRASH_WINDOW), victims_in);
-    $display(
-        "MEASURE %s AXI occupancy: AR %0.3f, R %0.3f, AW %0.3f, W %0.3f, B %0.3f per cycle, busier of R and W %0.1f%% (target 95%%)",
-        name, real'(tb_top.u_bw_counters.ar_fires) / real'(THRASH_WINDOW), r_busy,
-        real'(tb_top.u_bw_counters.aw_fires) / real'(THRASH_WINDOW), w_busy,
-        real'(tb_top.u_bw_counters.b_fires) / real'(THRASH_WINDOW), 100.0 * bound);
+    thrash_stream(victims, owner_of, 1, m);
+    thrash_rate_report(name, m);
     tb_top.u_bw_counters.report(name);
 
-    // the stimulus must offer more than AXI carries, or the figures say nothing about the slice
-    tb_check(next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
-             "%s: only %0d Victims offered by the end of the window", name, next_victim));
-    tb_check(
-        reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
-        "%s: the agents asked for only %0d reads at one point of the window", name, reads_asked_min
-        ));
+    thrash_offer_check(name, m);
     if (tb_variant_md != 0) begin
-      tb_check(meta_reads_win * 10 >= longint'(victims_in) * 9, $sformatf(
+      tb_check(m.meta_reads * 10 >= longint'(m.victims_in) * 9, $sformatf(
                "%s: %0d metadata-only reads for %0d Victims, the Victims hit the cache",
                name,
-               meta_reads_win,
-               victims_in
+               m.meta_reads,
+               m.victims_in
                ));
-      tb_check(meta_writes_win * 10 >= line_reads_win * 9, $sformatf(
+      tb_check(m.meta_writes * 10 >= m.line_reads * 9, $sformatf(
                "%s: %0d metadata writebacks for %0d line reads, the installs found clean ways",
                name,
-               meta_writes_win,
-               line_reads_win
+               m.meta_writes,
+               m.line_reads
                ));
     end
-    tb_check(bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * r_busy, 100.0 * w_busy));
-    if (bound < 0.95)
+    tb_check(m.bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
+             100.0 * m.w_busy));
+    if (m.bound < 0.95)
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy, target 95%%",
-          100.0 * r_busy,
-          100.0 * w_busy
+          100.0 * m.r_busy,
+          100.0 * m.w_busy
       );
     // a missed target skips the end-of-test wait, and writebacks are still waiting for B
     wait_idle();
     tb_top.wait_axi_quiet();
   endtask
 
-  // The thrashing stream with the retry path's own timing: retry messages 1 to 4 cycles in the
-  // fabric and a granted request resent 0 to 6 cycles after its grant. Each agent holds 128 lines
-  // Modified, spread over every directory-cache set, and in MD 4,352 reads of other lines leave
-  // every set full of dirty entries first. The busier of R and W must be 95% busy, as in
-  // target_thrash_rate, every request must complete and none may be retried twice.
   // Set-up of the stream in RETRY_SETS sets: every victim line Modified, and in MD the fills that
   // push their entries out
   task automatic thrash_retry_setup(string name, output line_addr_t victims[$],
                                     output int owner_of[line_addr_t]);
-    int written_back;
-
     // victim lines Modified, eight to a set in RETRY_SETS sets
     for (int i = 0; i < RETRY_VICTIMS_PER_AGENT * NUM_CACHE_AGENTS; i++) begin
       line_addr_t l;
@@ -1257,85 +1335,27 @@ module wf_tb_md_install_tests
       for (int j = 0; j < RETRY_FILLS; j++)
       push_req((j + 3) % NUM_CACHE_AGENTS, REQ_READ_SHARED, make_md_line(
                j % RETRY_SETS, RETRY_FILL_TAG + j / RETRY_SETS), tb_cycle);
-      wait_idle();
-      tb_top.wait_axi_quiet();
-      written_back = 0;
-      foreach (victims[i])
-      if (meta_is(victims[i], DIR_E, agents(owner_of[victims[i]]))) written_back++;
-      $display("MEASURE %s %0d of %0d victim lines written back before the stream", name,
-               written_back, victims.size());
-      tb_check(written_back == victims.size(), $sformatf(
-               "%s: only %0d of %0d victim lines had their entries written back",
-               name,
-               written_back,
-               victims.size()
-               ));
+      thrash_written_back(name, victims, owner_of);
     end
     tb_top.wait_axi_quiet();
   endtask
 
+  // The thrashing stream with the retry path's own timing: retry messages 1 to 4 cycles in the
+  // fabric and a granted request resent 0 to 6 cycles after its grant. Each agent holds 128 lines
+  // Modified, spread over every directory-cache set, and in MD 4,352 reads of other lines leave
+  // every set full of dirty entries first. The busier of R and W must be 95% busy, as in
+  // target_thrash_rate, every request must complete and none may be retried twice.
   task automatic t_thrash_retry(string name, output string reason);
     line_addr_t victims[$];
     int owner_of[line_addr_t];
-    int first_rec;
-    int first_sent;
-    int first_sent_retried;
-    int not_done;
-    int retried_twice;
-    int next_victim;
-    int reads_asked_min;
-    longint start;
-    longint window_start;
-    longint window_end;
-    longint active_sum;
-    int active_max;
+    thrash_window_t m;
     longint accepted;
     longint retry_acks;
     longint credit_grants;
-    real r_busy;
-    real w_busy;
-    real bound;
     reason = "";
     thrash_retry_setup(name, victims, owner_of);
+    thrash_stream(victims, owner_of, 0, m);
 
-    // Victims one every two cycles beside each agent's five reads
-    first_rec = req_log.size();
-    thrash_victims = victims;
-    thrash_owner = owner_of;
-    thrash_next_victim = 0;
-    thrash_next_read = 0;
-    thrash_start = tb_cycle + THRASH_LEAD;
-    thrash_feeding = 1;
-    start = thrash_start;
-
-    while (tb_cycle < start + THRASH_SETTLE) @(posedge clk);
-    window_start = tb_cycle;
-    reads_asked_min = 1000;
-    active_sum = 0;
-    active_max = 0;
-    tb_top.u_bw_counters.clear();
-    tb_top.u_bw_counters.counting = 1;
-    for (int c = 0; c < THRASH_WINDOW; c++) begin
-      int asked;
-      int active;
-      @(posedge clk);
-      asked = 0;
-      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
-      asked += agent_outstanding[a] - agent_victims_open[a];
-      if (asked < reads_asked_min) reads_asked_min = asked;
-      active = 0;
-      for (int i = 0; i < TRK_ENTRIES; i++) if (tb_top.u_dut.u_tracker.ent_valid[i]) active++;
-      active_sum += active;
-      if (active > active_max) active_max = active;
-    end
-    tb_top.u_bw_counters.counting = 0;
-    window_end = tb_cycle;
-    thrash_feeding = 0;
-    next_victim = thrash_next_victim;
-
-    r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
-    w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
-    bound = (r_busy > w_busy) ? r_busy : w_busy;
     accepted = 0;
     retry_acks = 0;
     credit_grants = 0;
@@ -1346,62 +1366,23 @@ module wf_tb_md_install_tests
     end
     $display(
         "MEASURE %s AXI R %0.1f%% and W %0.1f%% busy over %0d cycles, busier %0.1f%% (target 95%%)",
-        name, 100.0 * r_busy, 100.0 * w_busy, THRASH_WINDOW, 100.0 * bound);
+        name, 100.0 * m.r_busy, 100.0 * m.w_busy, THRASH_WINDOW, 100.0 * m.bound);
     $display("MEASURE %s %0.3f requests accepted per cycle, %0d RETRY_ACK and %0d CREDIT_GRANT",
              name, real'(accepted) / real'(THRASH_WINDOW), retry_acks, credit_grants);
     $display("MEASURE %s tracker entries in use: mean %0.1f, max %0d", name,
-             real'(active_sum) / real'(THRASH_WINDOW), active_max);
+             real'(m.active_sum) / real'(THRASH_WINDOW), m.active_max);
     tb_top.u_bw_counters.report(name);
 
-    // the stimulus must offer more than AXI carries
-    tb_check(next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
-             "%s: only %0d Victims offered by the end of the window", name, next_victim));
-    tb_check(
-        reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
-        "%s: the agents asked for only %0d reads at one point of the window", name, reads_asked_min
-        ));
-
-    // every request of the stream completes, and none is retried twice
-    wait_idle();
-    tb_top.wait_axi_quiet();
-    not_done = 0;
-    retried_twice = 0;
-    first_sent = 0;
-    first_sent_retried = 0;
-    for (int i = first_rec; i < req_log.size(); i++) begin
-      if (!req_log[i].done) not_done++;
-      if (req_log[i].retries > 1) begin
-        if (retried_twice == 0)
-          tb_error($sformatf(
-                   "%s: agent %0d %s line %h retried %0d times",
-                   name,
-                   req_log[i].agent,
-                   req_log[i].opcode.name(),
-                   req_log[i].line_addr,
-                   req_log[i].retries
-                   ));
-        retried_twice++;
-      end
-      if (req_log[i].first_send_cycle > window_start && req_log[i].first_send_cycle <= window_end &&
-          req_log[i].done) begin
-        first_sent++;
-        if (req_log[i].retries != 0) first_sent_retried++;
-      end
-    end
-    $display("MEASURE %s %0d of %0d requests first sent in the window were retried", name,
-             first_sent_retried, first_sent);
-    tb_check(not_done == 0, $sformatf(
-             "%s: %0d requests of the stream never completed", name, not_done));
-    tb_check(retried_twice == 0, $sformatf(
-             "%s: %0d requests retried more than once", name, retried_twice));
-
-    tb_check(bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * r_busy, 100.0 * w_busy));
-    if (bound < 0.95)
+    thrash_offer_check(name, m);
+    thrash_retry_check(name, m);
+    tb_check(m.bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
+             100.0 * m.w_busy));
+    if (m.bound < 0.95)
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, target 95%%",
-          100.0 * r_busy,
-          100.0 * w_busy,
+          100.0 * m.r_busy,
+          100.0 * m.w_busy,
           retry_acks
       );
   endtask
@@ -1416,105 +1397,19 @@ module wf_tb_md_install_tests
   task automatic t_thrash_order(string name, output string reason);
     line_addr_t victims[$];
     int owner_of[line_addr_t];
-    int first_rec;
-    int first_sent;
-    int first_sent_retried;
-    int not_done;
-    int retried_twice;
-    int next_victim;
-    int reads_asked_min;
-    int victims_in;
-    longint start;
-    longint window_start;
-    longint window_end;
-    longint active_sum;
-    int active_max;
-    longint passes0;
-    longint passes1;
-    longint line_reads0;
-    longint meta_reads0;
-    longint line_writes0;
-    longint meta_writes0;
-    longint line_reads_win;
-    longint meta_reads_win;
-    longint line_writes_win;
-    longint meta_writes_win;
+    thrash_window_t m;
     longint accepted;
     longint offered;
-    real r_busy;
-    real w_busy;
-    real bound;
     real active_mean;
     real unsent_mean;
     reason = "";
     thrash_retry_setup(name, victims, owner_of);
-
-    // Victims one every two cycles beside each agent's five reads
-    first_rec = req_log.size();
-    thrash_victims = victims;
-    thrash_owner = owner_of;
-    thrash_next_victim = 0;
-    thrash_next_read = 0;
-    thrash_start = tb_cycle + THRASH_LEAD;
-    thrash_feeding = 1;
-    start = thrash_start;
-
-    while (tb_cycle < start + THRASH_SETTLE) @(posedge clk);
-    dir_passes(passes0);
-    window_start = tb_cycle;
-    line_reads0 = line_reads_total;
-    meta_reads0 = meta_reads_total;
-    line_writes0 = line_writes_total;
-    meta_writes0 = meta_writes_total;
-    reads_asked_min = 1000;
-    active_sum = 0;
-    active_max = 0;
-    tb_top.u_bw_counters.clear();
-    tb_top.u_bw_counters.counting = 1;
-    for (int c = 0; c < THRASH_WINDOW; c++) begin
-      int asked;
-      int active;
-      @(posedge clk);
-      asked = 0;
-      for (int a = 0; a < NUM_CACHE_AGENTS; a++)
-      asked += agent_outstanding[a] - agent_victims_open[a];
-      if (asked < reads_asked_min) reads_asked_min = asked;
-      active = 0;
-      for (int i = 0; i < TRK_ENTRIES; i++) if (tb_top.u_dut.u_tracker.ent_valid[i]) active++;
-      active_sum += active;
-      if (active > active_max) active_max = active;
-    end
-    tb_top.u_bw_counters.counting = 0;
-    window_end = tb_cycle;
-    victims_in = int'(tb_top.u_bw_counters.req_accepted[CLS_VICTIM]);
-    line_reads_win = line_reads_total - line_reads0;
-    meta_reads_win = meta_reads_total - meta_reads0;
-    line_writes_win = line_writes_total - line_writes0;
-    meta_writes_win = meta_writes_total - meta_writes0;
-    dir_passes(passes1);
-    thrash_feeding = 0;
-    next_victim = thrash_next_victim;
+    thrash_stream(victims, owner_of, 1, m);
 
     // the measures of target_thrash_rate
-    r_busy = real'(tb_top.u_bw_counters.r_beats) / real'(THRASH_WINDOW);
-    w_busy = real'(tb_top.u_bw_counters.w_beats) / real'(THRASH_WINDOW);
-    bound = (r_busy > w_busy) ? r_busy : w_busy;
-    $display(
-        "MEASURE %s %0.3f lines read and %0.3f lines written per cycle, %0.3f directory passes (DIR_PASS) per cycle over %0d cycles",
-        name, real'(line_reads_win) / real'(THRASH_WINDOW),
-        real'(line_writes_win) / real'(THRASH_WINDOW),
-        real'(passes1 - passes0) / real'(window_end - window_start), THRASH_WINDOW);
-    $display(
-        "MEASURE %s %0.3f metadata-only reads and %0.3f metadata-only writes per cycle, %0d Victims accepted",
-        name, real'(meta_reads_win) / real'(THRASH_WINDOW),
-        real'(meta_writes_win) / real'(THRASH_WINDOW), victims_in);
-    $display(
-        "MEASURE %s AXI occupancy: AR %0.3f, R %0.3f, AW %0.3f, W %0.3f, B %0.3f per cycle, busier of R and W %0.1f%% (target 95%%)",
-        name, real'(tb_top.u_bw_counters.ar_fires) / real'(THRASH_WINDOW), r_busy,
-        real'(tb_top.u_bw_counters.aw_fires) / real'(THRASH_WINDOW), w_busy,
-        real'(tb_top.u_bw_counters.b_fires) / real'(THRASH_WINDOW), 100.0 * bound);
+    thrash_rate_report(name, m);
     $display("MEASURE %s AXI R %0.1f%% and W %0.1f%% busy, busier %0.1f%% (target 95%%)", name,
-             100.0 * r_busy, 100.0 * w_busy, 100.0 * bound);
+             100.0 * m.r_busy, 100.0 * m.w_busy, 100.0 * m.bound);
 
     // and those of the retry path
     accepted = 0;
@@ -1535,70 +1430,31 @@ module wf_tb_md_install_tests
         tb_top.u_bw_counters.credit_grants[CLS_VICTIM],
         tb_top.u_bw_counters.credit_grants[CLS_COH], tb_top.u_bw_counters.credit_grants[CLS_IO],
         tb_top.u_bw_counters.credit_grants[CLS_IO_READ]);
-    active_mean = real'(active_sum) / real'(THRASH_WINDOW);
+    active_mean = real'(m.active_sum) / real'(THRASH_WINDOW);
     unsent_mean = real'(tb_top.u_bw_counters.grants_unsent_sum) / real'(tb_top.u_bw_counters.cycles);
     $display("MEASURE %s tracker entries in use: mean %0.1f of %0d (at least %0d), max %0d", name,
-             active_mean, THRASH_AGENT_ENTRIES, THRASH_ORDER_IN_USE, active_max);
+             active_mean, THRASH_AGENT_ENTRIES, THRASH_ORDER_IN_USE, m.active_max);
     $display(
         "MEASURE %s grants whose resend has not reached the home: mean %0.2f (at most %0d), max %0d",
         name, unsent_mean, THRASH_ORDER_UNSENT, tb_top.u_bw_counters.grants_unsent_max);
     tb_top.u_bw_counters.report(name);
 
-    // the stimulus must offer more than AXI carries
-    tb_check(next_victim >= (THRASH_SETTLE + THRASH_WINDOW) / 2, $sformatf(
-             "%s: only %0d Victims offered by the end of the window", name, next_victim));
-    tb_check(
-        reads_asked_min >= THRASH_READS_ASKED_MIN, $sformatf(
-        "%s: the agents asked for only %0d reads at one point of the window", name, reads_asked_min
-        ));
-
-    // every request of the stream completes, and none is retried twice
-    wait_idle();
-    tb_top.wait_axi_quiet();
-    not_done = 0;
-    retried_twice = 0;
-    first_sent = 0;
-    first_sent_retried = 0;
-    for (int i = first_rec; i < req_log.size(); i++) begin
-      if (!req_log[i].done) not_done++;
-      if (req_log[i].retries > 1) begin
-        if (retried_twice == 0)
-          tb_error($sformatf(
-                   "%s: agent %0d %s line %h retried %0d times",
-                   name,
-                   req_log[i].agent,
-                   req_log[i].opcode.name(),
-                   req_log[i].line_addr,
-                   req_log[i].retries
-                   ));
-        retried_twice++;
-      end
-      if (req_log[i].first_send_cycle > window_start && req_log[i].first_send_cycle <= window_end &&
-          req_log[i].done) begin
-        first_sent++;
-        if (req_log[i].retries != 0) first_sent_retried++;
-      end
-    end
-    $display("MEASURE %s %0d of %0d requests first sent in the window were retried", name,
-             first_sent_retried, first_sent);
-    tb_check(not_done == 0, $sformatf(
-             "%s: %0d requests of the stream never completed", name, not_done));
-    tb_check(retried_twice == 0, $sformatf(
-             "%s: %0d requests retried more than once", name, retried_twice));
-
+    thrash_offer_check(name, m);
+    thrash_retry_check(name, m);
     tb_check(active_mean >= real'(THRASH_ORDER_IN_USE), $sformatf(
              "%s: %0.1f tracker entries in use on average, fewer than %0d of %0d", name,
              active_mean, THRASH_ORDER_IN_USE, THRASH_AGENT_ENTRIES));
     tb_check(unsent_mean <= real'(THRASH_ORDER_UNSENT), $sformatf(
              "%s: %0.2f grants wait for their resend on average, more than %0d", name,
              unsent_mean, THRASH_ORDER_UNSENT));
-    tb_check(bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * r_busy, 100.0 * w_busy));
-    if (bound < 0.95)
+    tb_check(m.bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
+             100.0 * m.w_busy));
+    if (m.bound < 0.95)
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, %0.1f entries in use, target 95%%",
-          100.0 * r_busy,
-          100.0 * w_busy,
+          100.0 * m.r_busy,
+          100.0 * m.w_busy,
           tb_top.u_bw_counters.retry_acks[CLS_VICTIM] + tb_top.u_bw_counters.retry_acks[CLS_COH],
           active_mean
       );
@@ -1639,7 +1495,7 @@ module wf_tb_md_install_tests
         knob_axi_b_lat = 100;
         knob_rnd_reqs = 0;
         knob_watchdog = 20000;
-        if (name == "target_thrash_retry") begin
+        if (name inside {"target_thrash_retry", "target_thrash_newfirst"}) begin
           knob_fab_delay_max = 2;
           knob_fab_req_delay_min = 0;
           knob_fab_req_delay_max = 0;
@@ -1647,15 +1503,7 @@ module wf_tb_md_install_tests
           knob_fab_retry_delay_max = 4;
           knob_fab_resend_max = 6;
         end
-        if (name == "target_thrash_newfirst") begin
-          knob_fab_req_order = FAB_ORDER_OLDEST;
-          knob_fab_delay_max = 2;
-          knob_fab_req_delay_min = 0;
-          knob_fab_req_delay_max = 0;
-          knob_fab_retry_delay_min = 1;
-          knob_fab_retry_delay_max = 4;
-          knob_fab_resend_max = 6;
-        end
+        if (name == "target_thrash_newfirst") knob_fab_req_order = FAB_ORDER_OLDEST;
         if (name == "target_thrash_resendfirst") begin
           knob_fab_req_order = FAB_ORDER_RESENDS;
           knob_fab_delay_min = 2;
