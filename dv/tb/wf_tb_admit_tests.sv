@@ -615,6 +615,23 @@ module wf_tb_admit_tests
     foreach (tb_top.u_fabric.resend_hold[c]) tb_top.u_fabric.resend_hold[c] = 0;
   endfunction
 
+  // With every entry of the caching agents held (the count is checked on STATUS.ACTIVE), one
+  // request is sent and followed until hold_cycles past its arrival at the home. A request that
+  // never arrives gives up the test, and rec is then negative.
+  task automatic send_held(string what, int held_entries, string which, int agent, tb_cmd_e kind,
+                           line_addr_t line_addr, int hold_cycles, output int rec,
+                           output longint arrived, inout string reason);
+    expect_active(held_entries, what);
+    send_one(agent, kind, line_addr, rec);
+    if (rec < 0) begin
+      reason = {"the ", which, " request was not sent"};
+      release_holds();
+      return;
+    end
+    arrived = req_log[rec].first_send_cycle;
+    while (tb_cycle < arrived + hold_cycles) @(posedge clk);
+  endtask
+
   // A VICTIM or COH head that finds no entry waits RETRY_HOLD cycles for one. Every entry that
   // caching agents may use is held: the shared ones by reads whose COMP_ACKs the fabric keeps
   // back and, for the Victims, the reserve by dirty Victims whose WR_DATA it keeps back. The first
@@ -628,6 +645,7 @@ module wf_tb_admit_tests
     int agents[2];
     line_addr_t lines[2];
     tb_cmd_e kind;
+    int held_entries;
     int first;
     int idx;
     int plug;
@@ -637,6 +655,7 @@ module wf_tb_admit_tests
     bit ok;
     reason = "";
     kind = victim ? CMD_EVICT : CMD_REQ;
+    held_entries = int'(POOL_SHARED_SIZE) + (victim ? int'(RSV_VICTIM) : 0);
     for (int k = 0; k < 2; k++) begin
       agents[k] = victim ? int'(RSV_VICTIM) + k : k;
       lines[k] = make_line(victim ? 1600 + int'(RSV_VICTIM) + k : 1700 + k, 6);
@@ -677,18 +696,11 @@ module wf_tb_admit_tests
       release_holds();
       return;
     end
-    expect_active(int'(POOL_SHARED_SIZE) + (victim ? int'(RSV_VICTIM) : 0),
-                  {name, ", every entry of the caching agents held"});
 
     // an entry frees FREE_AFTER cycles after the first request arrives
-    send_one(agents[0], kind, lines[0], recs[0]);
-    if (recs[0] < 0) begin
-      reason = "the first request was not sent";
-      release_holds();
-      return;
-    end
-    arrived = req_log[recs[0]].first_send_cycle;
-    while (tb_cycle < arrived + FREE_AFTER) @(posedge clk);
+    send_held({name, ", every entry of the caching agents held"}, held_entries, "first", agents[0],
+              kind, lines[0], FREE_AFTER, recs[0], arrived, reason);
+    if (recs[0] < 0) return;
     free_entries(1, freed);
     $display("MEASURE %s COMP_ACK that frees an entry reached the home %0d cycles after the %s",
              name, freed - arrived, req_log[recs[0]].opcode.name());
@@ -714,18 +726,11 @@ module wf_tb_admit_tests
                "%s: the read that takes the first Victim's entry was not accepted at once", name));
       wait_cycles(20);
     end
-    expect_active(int'(POOL_SHARED_SIZE) + (victim ? int'(RSV_VICTIM) : 0),
-                  {name, ", after the first request"});
 
     // no entry frees for HOLD_LONG cycles after the second request arrives
-    send_one(agents[1], kind, lines[1], recs[1]);
-    if (recs[1] < 0) begin
-      reason = "the second request was not sent";
-      release_holds();
-      return;
-    end
-    arrived = req_log[recs[1]].first_send_cycle;
-    while (tb_cycle < arrived + HOLD_LONG) @(posedge clk);
+    send_held({name, ", after the first request"}, held_entries, "second", agents[1], kind,
+              lines[1], HOLD_LONG, recs[1], arrived, reason);
+    if (recs[1] < 0) return;
     retried_at = retry_ack_cycle(recs[1]);
     $display("MEASURE %s RETRY_ACK %0d cycles after the %s arrived (hold %0d)", name,
              (retried_at < 0) ? -1 : retried_at - arrived, req_log[recs[1]].opcode.name(),
