@@ -1204,6 +1204,14 @@ module wf_tb_md_install_tests
         m.reads_asked_min));
   endfunction
 
+  // The busier of AXI R and W against the 95% target
+  function automatic bit thrash_target_met(string name, thrash_window_t m);
+    tb_check(m.bound >= 0.95, $sformatf(
+             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
+             100.0 * m.w_busy));
+    return m.bound >= 0.95;
+  endfunction
+
   // Every request of the stream completes, and none is retried twice
   task automatic thrash_retry_check(string name, thrash_window_t m);
     int not_done;
@@ -1299,10 +1307,7 @@ module wf_tb_md_install_tests
                m.line_reads
                ));
     end
-    tb_check(m.bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
-             100.0 * m.w_busy));
-    if (m.bound < 0.95)
+    if (!thrash_target_met(name, m))
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy, target 95%%",
           100.0 * m.r_busy,
@@ -1375,10 +1380,7 @@ module wf_tb_md_install_tests
 
     thrash_offer_check(name, m);
     thrash_retry_check(name, m);
-    tb_check(m.bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
-             100.0 * m.w_busy));
-    if (m.bound < 0.95)
+    if (!thrash_target_met(name, m))
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, target 95%%",
           100.0 * m.r_busy,
@@ -1447,10 +1449,7 @@ module wf_tb_md_install_tests
     tb_check(unsent_mean <= real'(THRASH_ORDER_UNSENT), $sformatf(
              "%s: %0.2f grants wait for their resend on average, more than %0d", name,
              unsent_mean, THRASH_ORDER_UNSENT));
-    tb_check(m.bound >= 0.95, $sformatf(
-             "%s missed: AXI R %0.1f%%, W %0.1f%% busy", name, 100.0 * m.r_busy,
-             100.0 * m.w_busy));
-    if (m.bound < 0.95)
+    if (!thrash_target_met(name, m))
       reason = $sformatf(
           "target missed: AXI R %0.1f%% and W %0.1f%% busy with %0d RETRY_ACK, %0.1f entries in use, target 95%%",
           100.0 * m.r_busy,
