@@ -201,15 +201,14 @@ compiled at -O1 in files of 20,000 statements, with the test sequences' large co
 top-level tests, and the fabric and tracker mutant runs stop at their first failed test
 (*Verification*, section "Continuous integration").
 
-The last eight-core run (`HOME=$(mktemp -d) bash .ci/run` on a clean clone of this tree) took
-1,027 s (17.1 minutes) of wall time and 86 minutes of user and system time, while a layout and a
-synthesis run used about four of the eight cores. It ran 339 top-level tests (337 passed, 2
-known misses), passed every unit testbench, the reference model's self-test, coverage (lines
-94.5%, branches 99.0%, 385 of 385 cover bins not excluded), all 33 mutants (eqy proves one more
-equivalent) and all 24 formal tasks. On two cores (`taskset -c 6,7 bash .ci/run` on a clean
-export with an empty `HOME`, beside layout runs on the other cores) the tree before the last ten
-top-level tests and the two newest mutants took 2,287 s (38.1 minutes) and 74 minutes of CPU
-time.
+The last full run (`HOME=$(mktemp -d) taskset -c 2-7 bash .ci/run` on a clean clone of this
+tree, six cores while a two-core run used the other two) took 912 s (15.2 minutes) of wall time
+and 87 minutes of user and system time. It ran 339 top-level tests (337 passed, 2 known misses),
+passed every unit testbench, the reference model's self-test, coverage (lines 94.5%, branches
+99.0%, 385 of 385 cover bins not excluded), all 33 mutants (eqy proves one more equivalent) and
+all 24 formal tasks. The two-core run beside it (`taskset -c 0,1`, on the tree before the last
+fold of repeated test code, with the same results) took 2,606 s (43.4 minutes) and 86 minutes of
+user and system time.
 
 ## Repository
 
