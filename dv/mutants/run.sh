@@ -270,10 +270,10 @@ done
 sort <<< "$results" | sed '/^$/d'
 killed=$(grep -c '^KILLED' <<< "$results")
 other=$(grep -vc -e '^KILLED' -e '^$' <<< "$results")
-# Survivors named in the README's known-issues list or waived in waivers.tsv are reported but do not
-# fail the run
+# Survivors whose id opens an item of the README's known-issues list (in backquotes right after
+# "- ") or waived in waivers.tsv are reported but do not fail the run
 known=$({
-  sed -n '/^## Known issues/,/^## /p' README.md | grep -o '`M[0-9]*`' | tr -d '`'
+  sed -n '/^## Known issues/,/^## /s/^- `\(M[0-9]*\)`.*/\1/p' README.md
   grep -o '^M[0-9]*' dv/mutants/waivers.tsv
 })
 unknown=$(grep -v -e '^KILLED' -e '^$' <<< "$results" | awk '{print $2}' | grep -vxF -f <(echo "${known:-none}") | wc -l)
