@@ -206,7 +206,8 @@ tree, six cores while a two-core run used the other two) took 912 s (15.2 minute
 and 87 minutes of user and system time. It ran 339 top-level tests (337 passed, 2 known misses),
 passed every unit testbench, the reference model's self-test, coverage (lines 94.5%, branches
 99.0%, 385 of 385 cover bins not excluded), all 33 mutants (eqy proves one more equivalent) and
-all 24 formal tasks. The two-core run beside it (`taskset -c 0,1`, on the tree before the last
+all 24 formal tasks. The mutant runner's match of known issues was narrowed after that run, and
+`dv/mutants/run.sh` gave the same 33 kills since. The two-core run beside it (`taskset -c 0,1`, on the tree before the last
 fold of repeated test code, with the same results) took 2,606 s (43.4 minutes) and 86 minutes of
 user and system time.
 
