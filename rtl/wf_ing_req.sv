@@ -216,8 +216,8 @@ module wf_ing_req
   logic [NUM_CLS-1:0] hold_done;
   logic               coh_waited;
   logic               victim_yields;
+  logic [NUM_CLS-1:0] head_takes;
   logic [NUM_CLS-1:0] head_ready;
-  logic               coh_takes;
   logic               coh_first;
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_hold
@@ -245,20 +245,19 @@ module wf_ing_req
       end
     end
 
-    // Offered to the tracker when it can go, be retried or be refused
-    assign head_ready[cls] = queue_head_valid[cls] && (hold_done[cls] ||
-        queue_head[cls].err_slice || queue_head[cls].err_proto || queue_head[cls].req.msg.granted ||
-        trk_ing_admit[queue_head[cls].req.rpool]);
+    // Offered to the tracker when it can take an entry, be retried or be refused
+    assign head_takes[cls] = queue_head_valid[cls] && !queue_head[cls].err_slice &&
+        !queue_head[cls].err_proto &&
+        (queue_head[cls].req.msg.granted || trk_ing_admit[queue_head[cls].req.rpool]);
+    assign head_ready[cls] = head_takes[cls] || (queue_head_valid[cls] && (hold_done[cls] ||
+        queue_head[cls].err_slice || queue_head[cls].err_proto));
   end
 
   // A coherent head that has waited goes ahead of a Victim head in the first VICTIM_YIELD cycles
   // of its wait. Reads are few per agent and each waits for its data, while a Victim's entry
   // mostly waits for the memory write path, so reads get freed entries first, but a Victim that
   // has waited longer takes its turn again and keeps the write stream going.
-  assign coh_takes = queue_head_valid[CLS_COH] && !queue_head[CLS_COH].err_slice &&
-      !queue_head[CLS_COH].err_proto &&
-      (queue_head[CLS_COH].req.msg.granted || trk_ing_admit[RPOOL_COH]);
-  assign coh_first = coh_takes && coh_waited && victim_yields;
+  assign coh_first = head_takes[CLS_COH] && coh_waited && victim_yields;
 
   // Head selection
   // The head takes the tracker port and the error queue, and is the held resend if there is one.
