@@ -259,10 +259,11 @@ from random values.
      - The performance targets and the budget rows of the architecture, each measured and failed
        when missed (``make targets``). An eviction stream is measured on the inbound channel that
        bounds it (RSP for clean holders, DAT for Modified ones), and the thrashing stream on the
-       busier of AXI R and W. ``target_thrash_retry`` runs that stream with retry messages 1 to 4
-       cycles in the fabric and resends 0 to 6 cycles after their grants, and also fails when a
-       request is retried twice or never completes. ``target_thrash_newfirst`` and
-       ``target_thrash_resendfirst`` run it in the fabric's other two REQ orders (below)
+       busier of AXI R and W. ``target_thrash_retry`` runs that stream's reads and Victims in
+       another placement (below) with retry messages 1 to 4 cycles in the fabric and resends 0 to
+       6 cycles after their grants, and also fails when a request is retried twice or never
+       completes. ``target_thrash_newfirst`` and ``target_thrash_resendfirst`` run it in the
+       fabric's other two REQ orders (below)
    * - MD provisional install
      - ``md_prov_meta_shared``, ``md_prov_owner_dirty``, ``md_prov_meta_ue``,
        ``md_prov_read_error``, ``md_prov_stale``, ``md_prov_read_not_taken``,
@@ -309,24 +310,34 @@ counts, and STATUS.ACTIVE reads 0 after each wave. A last burst of 128 reads mus
 STATUS.ACTIVE to exactly 104 (the shared entries) with no read retried twice, while 16 I/O writes
 sent beside it find room in their agents' reserves and are not retried.
 
+In ``target_thrash_rate`` every caching agent takes 80 lines Modified, eight to a
+directory-cache set in the 160 sets 200 to 359, and in MD eight ReadShared requests of other
+lines in each of those sets leave every one of them full of dirty entries. For a 2,000-cycle
+window each agent then keeps five ReadShared requests of fresh lines in the same 160 sets open
+while a VICTIM_DIRTY goes out every second cycle. Every message takes 1 cycle in the fabric, and
+memory answers R and B 100 cycles after AR and the last W beat. In MD each read installs over a
+dirty entry and writes it back.
+
 ``target_thrash_newfirst`` and ``target_thrash_resendfirst`` send the stream of
-``target_thrash_retry``: every caching agent takes 128 lines Modified, in MD 4,352 ReadShared
-requests of other lines leave the directory cache full of dirty entries, and then for a
-2,000-cycle window each agent keeps five ReadShared requests of fresh lines in 160 sets open
-while a VICTIM_DIRTY goes out every second cycle. Memory answers R and B 100 cycles after AR and
-the last W beat, and an agent queues a granted resend 0 to 6 cycles after its grant. In
+``target_thrash_retry``: every caching agent takes 128 lines Modified, eight to a set in sets 0
+to 255 of the 512, in MD 4,352 ReadShared requests of other lines (17 a set) leave sets 0 to 255
+full of dirty entries and the other sets empty, and then for a 2,000-cycle window each agent
+keeps five ReadShared requests of fresh lines in sets 200 to 359 open while a VICTIM_DIRTY goes
+out every second cycle. 104 of those 160 sets start empty, so in MD most reads install into free
+ways and write no entry back. Memory answers R and B 100 cycles after AR and the last W beat,
+and an agent queues a granted resend 0 to 6 cycles after its grant. In
 ``target_thrash_newfirst`` the fabric spends REQ credits oldest first (``fab_req_order=1``), REQ
 arrives in the cycle it is sent, the retry path takes 1 to 4 cycles and every other channel 1 or
 2. In ``target_thrash_resendfirst`` granted resends go first (``fab_req_order=2``) and every
-message takes 2 cycles. Both are held to the requirement of ``target_thrash_rate``: the busier of
-AXI R and W must be at least 95% busy in the window. They also fail when a request is retried
+message takes 2 cycles. Both are held to the requirement of ``target_thrash_rate``: the busier
+of AXI R and W must be at least 95% busy in the window. They also fail when a request is retried
 twice or never completes (every read's data is checked by its agent), when fewer than 100 of the
-108 tracker entries that caching agents may use hold requests on average, or when more than
-``2 * GRANT_CAP`` grants wait for their resend to reach the home on average, so the fabric's order
+108 tracker entries that caching agents may use hold requests on average, or when more than ``2
+* GRANT_CAP`` grants wait for their resend to reach the home on average, so the fabric's order
 must not leave claimed entries idle. They print R and W busy, the lines read and written, the
 metadata-only reads and writes, the directory passes, RETRY_ACK and CREDIT_GRANT per retry
-class, the REQ messages of the window, the tracker entries in use and the grants whose resend has
-not yet reached the home.
+class, the REQ messages of the window, the tracker entries in use and the grants whose resend
+has not yet reached the home.
 
 ``target_contention_retry`` runs the contention of ``target_contention`` (16 agents, each with
 12 ReadUniques of one line in turn) while the two I/O agents keep 104 I/O reads of fresh lines
@@ -460,17 +471,12 @@ holders keep their copies. The MD tests of that replacement are ``md_writeback_h
 
 ``random_md_mixed`` adds atomics and I/O requests to the MD writeback traffic of three
 directory-cache sets, with random delays on every fabric channel and memory latencies from 2 to
-120 cycles. On the tree before the tracker kept the data of reads that meet a metadata
-writeback, 9 of the 18 seeds tried between 3 and 32 failed on a memory write whose line differed
-from the expected one in a single word. In each of the five traced (seeds 3, 4, 6, 17 and 18) an
-atomic on a shared line left it I, its own writeback made the tracker read the line a second
-time, and the reference model took that second read, which returned the line from before the
-atomic's sum, as the old line of the next atomic queued on the same line. The slice's write was
-right. Both sides have changed since: the tracker no longer reads the line again, and the model
-treats a read presented before a write of its line was owed as stale for later transactions (its
-self-test has that case). With the tracker change alone, seeds 3 to 8, 16 to 21 and 29 to 34
-pass, and with both changes seeds 1 to 13 pass. ``random_md_mixed__3md`` keeps seed 3 in the
-list.
+120 cycles. On seed 3 an atomic on a shared line leaves it I while its own metadata writeback
+is owed, and the next atomic queued on the line must take as its old line the sum that the first
+wrote, not a read of memory presented before that write. The tracker keeps the data of a read
+that meets a metadata writeback and does not read the line again, and the reference model treats
+a read presented before a write of its line was owed as stale for later transactions (its
+self-test has that case). ``random_md_mixed__3md`` keeps seed 3 in the list.
 
 The unit testbenches in ``dv/unit/`` each put one unit, or a few that are wired together in the
 slice, among behavioural models of their neighbours.
@@ -683,23 +689,13 @@ followed by ``make coverage``.
 
 The largest blocks not run are the pseudo-LRU's tree-bound function, which is evaluated only at
 elaboration, the default arm of the ingress grant decode and the RAM models' ``+wf_sram_zero`` start,
-which no test uses. An earlier run left 86 bins not hit, 45 in the commit cross and 34 pairing a
-message type with a directory state.
+which no test uses.
 
-Those 86 have been sorted. The protocol model proves 57 of them unreachable (the 27 hits in
-state I and the 30 message bins listed above), and the coverage tests hit 26: 18 misses in the
-commit cross that find S or E, 7 of ``x_load`` and ``x_row_depth`` (commits at the reserved
-tracker occupancy, and reads and Victims from the recorded owner with requests queued behind
-them), and SNP_RESP_DATA with one waiter to a transaction whose holders are unknown. The
-count of 18 assumes that the 45 commit holes held all 27 hits in state I, which the SF runs never
-sample. The three bins of ``rsp_upg_ack`` after a commit that found E are excluded: the home
+The three bins of ``rsp_upg_ack`` after a commit that found E are excluded as well: the home
 sends that UPG_ACK only to an Upgrade from the recorded owner, and the protocol model's run
 ``protocol_upgrade`` proves that no conforming agent sends one (invariant "no UpgAck answers an
 Upgrade from the recorded owner", 196,801 states), while the fault run ``fault_owner_upgrade``,
-in which an owner may send Upgrade from E, is caught by it. This was measured on the SF build alone, with the SF tests
-of ``dv/tests/tests.list`` and the new ones, merged as ``make coverage`` merges them: 385 of the
-388 bins that are not excluded are hit. ``make coverage`` over both variants and the unit
-testbenches has not been run since, and the figures in the table above are from before.
+in which an owner may send Upgrade from E, is caught by it.
 
 Mutants
 -------
@@ -881,11 +877,6 @@ high side. They were measured on the tree before the last ten top-level tests we
      - 14 s
      - 14 s
 
-Before the switched copies, every row rebuilt its unit's testbench in full, with coverage and at
-``-Os``, and ran the instrumented build. Scaled from the copies' builds by the memory
-interface's ratio (218 s against 122 s), the 31 rebuilds alone came to about 5,700 s of CPU. That
-is why the mutants ran from minute 14 to the end of the last timed run on eight cores.
-
 The whole of ``.ci/run`` was timed on an earlier tree, on clean clones with an
 empty ``HOME``, with ``taskset -c 0-7`` and ``taskset -c 6,7`` started together. It passed in
 947 s (15.8 minutes) on eight cores, which shared two cores with the other run for all of that
@@ -895,10 +886,7 @@ Every top-level test runs at its full length in CI. The tests take about a fifth
 time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
 run the same list.
 
-Most of the time goes into compiling testbenches. The top-level build of SF took 1,487 s of CPU
-(284 s of it verilating) before the changes below and 999 s (70 s) after, and 15.3 against 9.8
-minutes on two cores. The C++ that Verilator writes for it went from 138.7 MB to 105.9 MB. Each
-build also compiles Verilator's run-time library and two precompiled headers, about 45 s of CPU,
+Most of the time goes into compiling testbenches. Each build also compiles Verilator's run-time library and two precompiled headers, about 45 s of CPU,
 which is why even the smallest unit testbench costs most of a minute.
 
 ``dv/build_tb.sh`` has Verilator split functions at 1,000 statements, because gcc's time grows
@@ -916,19 +904,18 @@ takes over the jobs of SF once SF is built, and the tests of each variant start 
 own build is done. One build per variant serves the tests and coverage, and seeds
 the copy of a top-level mutant row.
 
-Two parts of the testbench did not shrink that way, and are now written so that they do:
+Two parts of the testbench are written for the size of the C++ that Verilator makes of them:
 
-- The caching agent was a module with its number as a parameter, so the sixteen agents were
-  sixteen modules, 26 to 32 MB of C++ in all. A port in place of the parameter is not enough,
-  because Verilator writes a copy of a module's code for each of its instances. The cache is
-  therefore the class ``wf_tb_cache_model``, whose 0.45 MB of C++ is written once, and
-  ``wf_tb_cache_agent`` holds one object of it.
-- The tests ran from one initial block, which Verilator turns into one coroutine with every test
-  task inlined, 33 MB of C++ in a single function that no option splits. Each test module now runs
-  its own tests from its own initial block (see "Testbench"), so the coroutines are one per module,
-  the largest 13.8 MB (``wf_tb_tests_ext``), and compile in parallel.
+- Verilator writes a copy of a module's code for each of its instances, so sixteen caching
+  agents as modules, with the agent's number as a parameter or a port, would be 26 to 32 MB of
+  C++. The cache is therefore the class ``wf_tb_cache_model``, whose 0.45 MB of C++ is written
+  once, and ``wf_tb_cache_agent`` holds one object of it.
+- Verilator turns an initial block into one coroutine with every task it calls inlined, and no
+  option splits that function; with every test in one block it would be 33 MB of C++. Each test
+  module runs its own tests from its own initial block (see "Testbench"), so the coroutines are
+  one per module, the largest 13.8 MB (``wf_tb_tests_ext``), and compile in parallel.
 
-The coroutine files of the top-level testbench (those over 2 MB) are still built at ``-O0``,
+The coroutine files of the top-level testbench (those over 2 MB) are built at ``-O0``,
 which ``dv/build_tb.sh`` picks by the coroutine's name and the file's size. For the 2.9 MB
 coroutine of ``wf_tb_ras_tests`` gcc takes 67 s of CPU at ``-Os`` and 18 s at ``-O0``. The 13.8 MB
 one takes 56 s at ``-O0``, and all of them together about 170 s per variant. The tests spend their
@@ -937,6 +924,6 @@ header of the slow files, which is also built at ``-O0``, because gcc refuses a 
 another level and then parses the whole model again.
 
 A unit testbench's coroutine is split over many files of its root class, none over about 1 MB,
-and these files are built at ``-O1`` like the design. They were built at ``-O0`` without the
-header before: the memory interface's bench has 27 such files of 59, and its checks took 39 s of
-CPU at ``-O0`` and 8.4 s at ``-O1``, for the same compile time of about 100 s.
+and these files are built at ``-O1`` like the design: the memory interface's bench has 27 such
+files of 59, and its checks take 8.4 s of CPU at ``-O1`` against 39 s at ``-O0``, for the same
+compile time of about 100 s.

@@ -1318,8 +1318,10 @@ module wf_tb_md_install_tests
     tb_top.wait_axi_quiet();
   endtask
 
-  // Set-up of the stream in RETRY_SETS sets: every victim line Modified, and in MD the fills that
-  // push their entries out
+  // Set-up of the stream in sets 0 to RETRY_SETS - 1 of the directory cache's 512: every victim
+  // line Modified, and in MD the fills that push their entries out and leave those sets full of
+  // dirty entries. The other sets hold no entries, so the stream's reads (sets THRASH_SET0 to
+  // THRASH_SET0 + THRASH_SETS - 1) find 104 of their 160 sets empty.
   task automatic thrash_retry_setup(string name, output line_addr_t victims[$],
                                     output int owner_of[line_addr_t]);
     // victim lines Modified, eight to a set in RETRY_SETS sets
@@ -1347,8 +1349,8 @@ module wf_tb_md_install_tests
 
   // The thrashing stream with the retry path's own timing: retry messages 1 to 4 cycles in the
   // fabric and a granted request resent 0 to 6 cycles after its grant. Each agent holds 128 lines
-  // Modified, spread over every directory-cache set, and in MD 4,352 reads of other lines leave
-  // every set full of dirty entries first. The busier of R and W must be 95% busy, as in
+  // Modified, eight to a set in sets 0 to 255, and in MD 4,352 reads of other lines leave those
+  // sets full of dirty entries first. The busier of R and W must be 95% busy, as in
   // target_thrash_rate, every request must complete and none may be retried twice.
   task automatic t_thrash_retry(string name, output string reason);
     line_addr_t victims[$];

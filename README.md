@@ -249,10 +249,10 @@ runs them and prints the measurements.
 | Outbound data channel at least 95% busy with the directory cache full of dirty entries | | 100% of 3,000 cycles, 1,500 installs and 1,500 writebacks | `target_dat_busy_dirty` |
 | Reads at an 8 KB stride (one directory bank without the bank fold), accepted and looked up one per cycle | 1.00 accepted, 1.00 looked up per cycle | 1.00 accepted, 1.00 looked up, 1.00 directory passes (the DIR_PASS event counter) and 1.00 AXI reads per cycle | `stride_8k` |
 | Outbound data channel at least 95% busy with 64 reads in flight while dirty Victims stream one every two cycles, and AXI W carrying at least 0.475 lines per cycle | 97.7% and 0.481 lines per cycle | 96.9% and 0.485 lines per cycle | `target_dat_busy_wb` |
-| Reads of fresh lines and dirty Victims with the directory cache thrashing (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.6%, 0.496 lines read and 0.493 written per cycle | R 91.8% and W 81.0%, 0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle (missed) | `target_thrash_rate` |
-| The same stream in 256 sets, with retry-path messages after 1 to 4 cycles and granted resends 0 to 6 cycles after their grant | R 100.0% and W 99.7%, 1.000 requests accepted per cycle, no retry | R 95.6% and W 64.8%, 0.610 requests accepted per cycle, no retry | `target_thrash_retry` |
-| The same stream with the agents spending their REQ credits on new requests ahead of granted resends, REQ delivered at once and other messages after 1 or 2 cycles | R 100.0% and W 99.6%, no retry | R 95.2% and W 65.3%, 0.608 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_newfirst` |
-| The same stream with granted resends first and every message after 2 cycles | R 100.0% and W 99.7%, no retry | R 95.5% and W 64.6%, 0.610 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_resendfirst` |
+| Reads of fresh lines and dirty Victims with the directory cache thrashing, victim lines and eight fills a set in the 160 read sets, every message after 1 cycle (MD: each line also costs a metadata-only read and write): the busier of AXI R and W at least 95% busy | R 100.0% and W 98.6%, 0.496 lines read and 0.493 written per cycle | R 91.8% and W 81.0%, 0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle (missed) | `target_thrash_rate` |
+| The same reads and Victims with victim lines and fills in sets 0 to 255 and reads in sets 200 to 359, of which 104 start empty, retry-path messages after 1 to 4 cycles and granted resends 0 to 6 cycles after their grant | R 100.0% and W 99.7%, 1.000 requests accepted per cycle, no retry | R 95.6% and W 64.8%, 0.610 requests accepted per cycle, no retry | `target_thrash_retry` |
+| The placement of `target_thrash_retry` with the agents spending their REQ credits on new requests ahead of granted resends, REQ delivered at once and other messages after 1 or 2 cycles | R 100.0% and W 99.6%, no retry | R 95.2% and W 65.3%, 0.608 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_newfirst` |
+| The placement of `target_thrash_retry` with granted resends first and every message after 2 cycles | R 100.0% and W 99.7%, no retry | R 95.5% and W 64.6%, 0.610 requests accepted per cycle, 107.4 tracker entries in use, no retry | `target_thrash_resendfirst` |
 | Requests that take no way accepted and looked up one per cycle while evictions run in their sets | 1.00 accepted and 1.00 looked up per cycle, all 540 hits looked up without delay | | `target_evict_unrelated` |
 
 The three eviction streams (`target_evict_rate`, `target_evict_rate_dirty` and
@@ -321,22 +321,9 @@ the test list's seed 1.
 | AR, R beats, AW, W beats and B | 0.483, 0.975, 0.483, 0.963 and 0.481 per cycle | 0.479, 0.965, 0.488, 0.971 and 0.482 per cycle |
 | Outbound DAT waiting for a credit | 0 cycles | 0 cycles |
 
-Before the provisional install, MD reached 46.0% and 0.219 lines per cycle in this test. Every
-read of a fresh line missed the directory cache and passed D0 twice, once at allocation and once
-when its metadata arrived, so the asked rate needed about 1.45 passes per cycle against the one
-that D0 takes. The pool's new requests were also retried whenever one of its requests waited for
-a grant, and retries outnumbered grants 1,242 to 680. Now a fresh-line read takes one pass and is
-confirmed by its metadata, the pipeline carries 0.987 passes per cycle, and no request is
-retried in the window, because a head without an entry waits for one.
-
-Before the MD slice stopped sending a dirty Victim's own metadata-only write, MD reached 29.0% and
-0.206 lines per cycle in this test, and only 0.144 of those were line writes, because the test
-counts W beats and 0.125 metadata-only writes per cycle took one beat each. That write of I went to
-AW at the Victim's commit, long before the pulled data, so each Victim's data write waited in the
-pending-write table for its B while it held a write-queue entry. The queue then sat at 12.7 of 16
-entries on average with 14.9 metadata writebacks pending, and tracker writes waited for the memory
-interface in 610 cycles of the window. With 16 entries each held about 100 cycles, writes were
-capped near 0.16 lines per cycle.
+In MD a fresh-line read takes one directory pass and is confirmed by its metadata, so the
+pipeline carries 0.987 passes per cycle, and no request is retried in the window, because a head
+without an entry waits for one.
 
 The MD tests (`__md` names) run on the MD build. The rows shared with SF measure the hit path,
 because their lines stay cached after the first miss. The `_miss` and `_dirty` rows measure
@@ -366,57 +353,33 @@ admission flags and the Victim's yield), into the tracker's staged release pick 
 after clock-tree synthesis; the -51.9 ps paths end at register-file macro pins with ideal
 clocks.
 
-The previous synthesis missed by 1,126 ps (SF) and 1,090 ps (MD) on 9,487 endpoints, all on one
-chain. The memory interface's R FIFO decided which data buffer bank R took in the cycle, the
-data buffer turned that into the free-bank flags, the inbound DAT sink picked a held beat by
-those flags, and the pick drove the buffer write, the I/O byte-enable register file's write mask
-and the done reports to the snoop engine, atomics unit and tracker, all in one cycle. Two changes
-cut it, and neither costs a beat:
+The unit counts below come from this run.
 
-- The data buffer holds every memory-side write (R data, merges and atomic results) for one
-  cycle in a stage and writes its bank in the next cycle, so the free-bank flags come from flops.
-  A read of the staged beat is refused for that cycle.
-- `wf_io_order` writes a beat's byte enables and their parity a cycle after the beat, so the
-  sink's pick no longer drives the write mask, which fans out to every column of the register
-  file. A read of the slot waits while its write is staged.
+| Unit (instance) | SF cells | SF flops | MD cells | MD flops |
+| --- | --- | --- | --- | --- |
+| `u_tracker` | 223,080 | 18,614 | 222,212 | 18,614 |
+| `u_mem_if` | 140,874 | 15,740 | 160,044 | 18,374 |
+| `u_dir_pipe` | 77,676 | 9,546 | 99,715 | 14,319 |
+| `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 |
+| `u_ingress` | 41,233 | 7,171 | 41,233 | 7,171 |
+| `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 |
+| `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 |
+| `u_data_buf` | 17,338 | 607 | 17,338 | 607 |
+| `u_evict` (SF) | 9,478 | 1,114 | | |
+| `u_io_order` | 6,738 | 815 | 6,738 | 815 |
+| `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 |
 
-With both, `target_dat_busy_wb` passes in SF (97.7% and 0.481 lines per cycle on this tree),
-and no buffer write is refused.
-
-The unit counts below come from this run, beside those of the previous whole run on the tree
-before the hold and grant cap of the ingress.
-
-| Unit (instance) | SF cells | SF flops | MD cells | MD flops | Previous SF cells and flops | Previous MD cells and flops |
-| --- | --- | --- | --- | --- | --- | --- |
-| `u_tracker` | 223,080 | 18,614 | 222,212 | 18,614 | 222,589 and 18,614 | 221,182 and 18,614 |
-| `u_mem_if` | 140,874 | 15,740 | 160,044 | 18,374 | 139,271 and 15,691 | 158,829 and 18,196 |
-| `u_dir_pipe` | 77,676 | 9,546 | 99,715 | 14,319 | 77,676 and 9,546 | 99,284 and 14,318 |
-| `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 | 72,198 and 9,444 | 72,198 and 9,444 |
-| `u_ingress` | 41,233 | 7,171 | 41,233 | 7,171 | 38,638 and 6,968 | 38,638 and 6,968 |
-| `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 | 22,413 and 3,974 | 22,413 and 3,974 |
-| `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 | 21,632 and 2,208 | 22,426 and 2,214 |
-| `u_data_buf` | 17,338 | 607 | 17,338 | 607 | 17,338 and 607 | 17,338 and 607 |
-| `u_evict` (SF) | 9,478 | 1,114 | | | 9,478 and 1,114 | |
-| `u_io_order` | 6,738 | 815 | 6,738 | 815 | 5,966 and 799 | 5,966 and 799 |
-| `u_egress` | 6,844 | 1,301 | 6,844 | 1,301 | 6,844 and 1,301 | 6,844 and 1,301 |
-
-The flop counts per unit leave out the register-file macros, which the totals count. The
-ingress grew with the hold counters, the grant caps and the pick of the head that may go. The
-previous counts come from an earlier whole run on an older tree.
+The flop counts per unit leave out the register-file macros, which the totals count.
 
 The unit runs of `make synth` overlap, so a variant takes about as long as its largest unit. In
 this run each tracker took about 32 minutes and the join and the timing of each variant about 18
-minutes, 50 minutes in all. Earlier whole runs on a more heavily loaded machine took about 90
-minutes.
+minutes, 50 minutes in all.
 
 ### Small configuration
 
 `make test-small` builds both variants at the small configuration (16 tracker entries) and runs
-the 76 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean. An
-earlier run failed `chain_order__2md` on three seeds, because that test could have the line's
-owner send READ_UNIQUE for its own dirty line, which the specification answers from memory as a
-protocol error. The test now leaves the owner out of such a round and fails on any logged error.
-On this tree all 76 pass.
+the 76 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean, and
+all 76 tests pass.
 
 `make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. On this tree both
 variants meet 2.5 ns before placement, each with +277.9 ps at WC on a path from the data buffer's
@@ -529,7 +492,7 @@ small size give the cells after synthesis at both sizes.
 | `wf_atomic` | 22,413 | whole | 27,456 | 28,471 of 28,471 | 0 | +113.7 ps | +32.5 ps | +557.3 ps | +0.5 ps | 119 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_fab_ingress` | 40,682; 41,561 small | | | | | | | | | | above the limit at the small size | `make -f syn/pnr.mk pnr-one` |
 | `wf_tracker` | 223,080; 32,831 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
-| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | stopped in detailed routing to free memory (earlier tree) | `make -f syn/pnr.mk pnr-one` |
+| `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_mem_if` | 140,874; 32,714 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_dir_pipe` | 77,676; 43,778 small | | | | | | | | | | above the limit at the small size | `make synth WF_CONFIG=small` |
 
@@ -543,9 +506,8 @@ buffers) and three in `wf_atomic` (1,340 and 159 buffers). `wf_data_buf` needs
 rows so finely that detailed placement found no site for four clock buffers. Its detailed router
 peaked at 13.4 GB, and `wf_atomic`'s at 9.2 GB. The first routing of `wf_data_buf` was ended by
 the kernel at 11.1 GB beside the `wf_atomic` run, and its row gives the run resumed from the
-global route alone. The request side of `wf_fab_ingress` grew with the hold and grant cap of its
-admission, and the unit now has 41,561 cells at the small size, above the limit. The units
-marked not run have not been through layout. A 32-entry tracker (with the
+global route alone. `wf_fab_ingress` has 41,561 cells at the small size, above the limit. The
+units marked not run have not been through layout. A 32-entry tracker (with the
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
 
@@ -566,18 +528,6 @@ all on the path from the input `atm_trk_room` through the allocation pick to the
 take 30% of the period, while in `wf_home` the path starts at the flop behind `atm_trk_room` in
 `wf_atomic` and ends at that unit's row flops, and the joined timing above meets 2.5 ns.
 
-The history of `wf_fab_egress` on earlier constraints, each from `make pnr PNR_UNITS=wf_fab_egress`:
-
-| Figure | No hold margin | 2 ps hold margin | 2 ps, repaired again after routing |
-| --- | --- | --- | --- |
-| Standard cells after layout | 7,617 | 7,658 | 7,948 |
-| Routed nets | 7,983 of 7,983 | 8,024 of 8,024 | 8,314 of 8,314 |
-| Router DRC violations | 0 | 0 | 0 |
-| Setup WNS and TNS, WC | +652.0 ps, 0 | +650.2 ps, 0 | +651.0 ps, 0 |
-| Hold WNS and TNS, WC | +24.2 ps, 0 | +24.5 ps, 0 | +24.5 ps, 0 |
-| Setup WNS and TNS, BC | +841.3 ps, 0 | +842.2 ps, 0 | +842.2 ps, 0 |
-| Hold WNS and TNS, BC | -0.6 ps, -0.6 ps | -0.6 ps, -0.7 ps | +2.0 ps, 0 |
-
 The same run also checks a synthesized netlist. `dv/gate/xreset.sh` simulates the synthesized
 `wf_fab_egress` in Icarus on the ASAP7 cell models, starting with every flop at X, payload inputs
 at X and `rst_n` low before the first clock edge. All nine valid and ready outputs must be known
@@ -589,9 +539,7 @@ and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the te
 
 All pass on the synthesized `wf_fab_egress` of this tree (`make -f syn/pnr.mk pnr-gate`): 66 of
 66 checks of the control outputs in Icarus, `fabric: 26 passed, 0 failed`, and the top-level test
-`random_small`. The top-level check had stopped building when the testbench's bandwidth counters
-read a counter inside `wf_fab_egress`, and they now count the outbound DAT credits at the ports. An earlier run with `rs_dir_e_dirty` added to
-`PNR_GATE_TESTS` passed it as well. With `rst_n` held high from the start the Icarus check fails as it
+`random_small`. With `rst_n` held high from the start the Icarus check fails as it
 should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
 its synthesis takes about three hours.
 
@@ -600,8 +548,8 @@ its synthesis takes about three hours.
 Every item is one line and its reason. A top-level test whose name opens an item may fail
 without failing `make test`.
 
-- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted), AXI R is 91.8% and W 81.0% busy against 95% (0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle, no RETRY_ACK, `make targets`). The tracker entries are the limit: requests hold 107.4 of the 108 entries that caching agents may use, Victims 66.0 of them for about 268 cycles each and reads 41.4 for about 127 (0.246 Victims and 0.325 reads accepted per cycle). A Victim waits for the 16-entry write queue, which holds 13.3 writes on average and refuses the tracker in 57% of cycles while 53.1 metadata writebacks are pending, so the write path holds the Victims' entries, and R would need about 0.35 lines read per cycle (a line read and a metadata-only read each) to reach 95%. SF carries the same stimulus at 100% R.
-- In MD under overload a waiting read goes ahead of a Victim for the Victim's first four cycles, so the thrashing streams with either order of credit use (`target_thrash_newfirst__md`, `target_thrash_resendfirst__md`) reach the 95% target on R (95.2% and 95.5%, with little margin) while W is 65.3% and 64.6% busy, 0.26 lines written per cycle against the 0.275 of the tree before the hold. Both streams are bound by the directory pipeline (0.98 passes per cycle, about 1.6 per request) and the read slots (63 of 64 busy), and with the classes taking turns instead W rose only to 69.8% while R fell to 89.8%.
+- `target_thrash_rate__md`: with the directory cache thrashing (dirty Victims every two cycles and fresh reads in 160 sets whose entries were all evicted, with the victim lines and eight fills a set in those 160 sets and every message after 1 cycle, so that every read installs over a dirty entry), AXI R is 91.8% and W 81.0% busy against 95% (0.331 lines read and 0.240 written, 0.252 metadata-only reads and 0.342 metadata-only writes per cycle, no RETRY_ACK, `make targets`). The tracker entries are the limit: requests hold 107.4 of the 108 entries that caching agents may use, Victims 66.0 of them for about 268 cycles each and reads 41.4 for about 127 (0.246 Victims and 0.325 reads accepted per cycle). A Victim waits for the 16-entry write queue, which holds 13.3 writes on average and refuses the tracker in 57% of cycles while 53.1 metadata writebacks are pending, so the write path holds the Victims' entries, and R would need about 0.35 lines read per cycle (a line read and a metadata-only read each) to reach 95%. SF carries the same stimulus at 100% R.
+- In MD the thrashing streams with their own retry timing and with either order of credit use (`target_thrash_retry__md`, `target_thrash_newfirst__md` and `target_thrash_resendfirst__md`) reach the 95% target on R (95.6%, 95.2% and 95.5%, with little margin, `make targets`) only because most of their reads install into free ways: their fills leave sets 0 to 255 full of dirty entries, and 104 of the 160 read sets (200 to 359) start empty, so the order streams send 0.13 metadata-only writes a cycle against 0.34 lines read. With every read set full of dirty entries, each read installs over a dirty entry and both orders of credit use stay below 95%, as `target_thrash_rate__md` does. That placement was run only as a one-off change of the tests' set range, and the suite has no test of it. W is 64.6% to 65.3% busy in these streams (0.26 lines written per cycle), which are bound by the directory pipeline (0.98 passes per cycle, about 1.6 per request) and the read slots (63 of 64 busy).
 - An I/O agent's ordered writes look up the directory one at a time, each after its predecessor has committed. In MD a write that misses the directory cache commits only after its metadata read, so the agent's next write waits about one memory latency (100 cycles in the tests) for its lookup. No I/O write rate is specified, and this cost has not been measured.
 - `target_fwd_latency_miss__md`: a forward on a directory-cache miss leaves 112 cycles after acceptance with 100-cycle memory, against the 6-cycle target, because the owner is known only from the line's metadata in memory; MD misses this requirement by design and meets it on directory-cache hits only.
 - The snoop engine's response records (27 bits by 128 entries) stay in flops, because a cycle can read three entries and write three.
