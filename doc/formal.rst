@@ -27,13 +27,11 @@ assertions that tie the module's state to the reference (for example, that the a
 the write queue is a total order over its occupied slots), and these are proved along with the
 rest. Their base case covers only the first cycles after reset, so a change that breaks a
 property may end the induction undecided rather than failed, which ``make formal`` counts as a
-failure all the same. A counterexample trace then comes from a ``bmc`` task run by hand. Times are wall-clock times
-of the prove tasks in one ``make formal`` run on a shared machine under heavy load. The whole
-run with ``make -j2 formal``, cover tasks included, took 12 minutes and 15.5 minutes of
-processor time. The ``wf_trk_pool`` and ``wf_ing_req`` rows were timed again after the grant cap
-and the hold were added, with ``make formal-wf_ing_req formal-wf_trk_pool`` at a load average of
-about 8 on eight cores. Their cover tasks took 23 s and 48 s, and the whole run has not been
-timed since.
+failure all the same. A counterexample trace then comes from a ``bmc`` task run by hand. Times
+are the wall-clock times of the prove tasks, as SymbiYosys reports them in whole seconds, in the
+formal part of one ``make ci-times JOBS=2`` run on two cores (``taskset -c 6,7``) while other runs
+used the other cores. That part, cover tasks included, took 10.2 minutes and 12.9 minutes of
+processor time, and its longest task was the MD cover task of the memory interface (6.4 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -50,19 +48,19 @@ timed since.
        follow the occupancy. The head is the oldest item still queued, so nothing is lost,
        duplicated or reordered.
      - abc pdr
-     - 4 s, 9 s
+     - under 1 s, 1 s
    * - ``wf_credit_cnt``
      - 3 bits
      - The count equals the credits given less those spent, and never wraps.
      - abc pdr
-     - 1 s
+     - under 1 s
    * - ``wf_rr_arb``
      - 4 and 5 requesters
      - The grant is one-hot and goes to a requester, whenever any requests. A requester that
        keeps requesting sees at most N-1 grants to others. The cover task shows that N-1 is
        reached, so the bound is tight.
      - abc pdr
-     - 3 s each
+     - under 1 s each
    * - ``wf_dir_decide``
      - full size
      - From every legal directory entry and request, the next entry is legal: I with no agent,
@@ -72,7 +70,7 @@ timed since.
        the recorded owner and never to the requester. Invalidations go only to other sharers,
        and the ack count is their number.
      - smtbmc yices
-     - 11 s
+     - 2 s
    * - ``wf_snp_track``
      - full size, one entry chosen by the solver
      - A done is reported exactly once per load, only after every target owed an answer has
@@ -81,14 +79,14 @@ timed since.
        disallowed answers do not count. A done that is due stays in the done queue until it
        leaves.
      - smtbmc yices, k-induction depth 3
-     - 7 min
+     - 39 s
    * - ``wf_dir_wq``
      - depth 4, one set chosen by the solver
      - Occupancy equals rows pushed less rows drained. The rows of a set drain in push order
        and never from the bank D0 reads. A lookup of the set hits exactly while a row of it is
        queued or pushed in that cycle, and returns the newest of those rows.
      - smtbmc yices, k-induction depth 2
-     - 21 s
+     - 1 s
    * - ``wf_trk_pool``
      - small configuration (16 entries: 2 for Victims, 2 per I/O agent, 2 for evictions,
        8 shared)
@@ -100,7 +98,7 @@ timed since.
        hold is charged to the pool the specification names, and no pool, reserve or claim count
        goes past its size, so a granted request always finds its entry.
      - smtbmc bitwuzla, k-induction depth 1
-     - 7 s
+     - 6 s
    * - ``wf_ing_req``
      - small configuration (``GRANT_CAP`` 2, ``RETRY_HOLD`` 32 as in the slice), one agent
        lane chosen by the solver
@@ -116,7 +114,7 @@ timed since.
        while a grant is ready only after ``RETRY_ACK_WAIT`` grants have passed it. The watched
        lane gets a grant only while it is owed one for a retry and spends only a grant it holds.
      - smtbmc bitwuzla, k-induction depth 1
-     - 4 s
+     - 2 s
    * - ``wf_dir_park``
      - small configuration (16 entries)
      - A replay leaves only for a woken lookup with no older lookup of its set still parked,
@@ -125,7 +123,7 @@ timed since.
        shown replay stays until it is taken and turns urgent exactly when it has waited its
        bound (2 cycles in the proof, ``DIR_REPLAY_WAIT`` in the slice).
      - smtbmc bitwuzla, k-induction depth 1
-     - 3 min
+     - 2.2 min
    * - ``wf_mem_if``
      - small configuration (12 pending-write entries in SF, 16 in MD, 8 read slots), both
        variants, one line and one read slot chosen by the solver
@@ -138,7 +136,7 @@ timed since.
        line, and a write of the line goes to exactly one entry, which has not been sent on AW.
        A placeholder and a new write always find a free entry.
      - smtbmc bitwuzla, k-induction depth 1
-     - 3.3 min (SF), 0.5 min (MD)
+     - 1.3 min (SF), 1.6 min (MD)
 
 The write-queue proof follows the low four bits of each row, which tells every queued row
 apart. The other bits of a row take the same path through the queue, and following all 642 of

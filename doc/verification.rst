@@ -667,8 +667,8 @@ double-bit error into the line's own entry (``case_cover_unknown_s`` and ``_e``)
 messages of such a transaction, like those of an eviction, are sampled as found in I. The bins not
 hit are listed in ``build/coverage/holes.txt``.
 
-The figures below come from one ``make test`` of both variants and every unit testbench,
-followed by ``make coverage``.
+The figures below come from the ``make ci-times`` run of "Where the time goes": every unit
+testbench and the top-level tests of both variants, followed by ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -678,18 +678,19 @@ followed by ``make coverage``.
      - Result
      - Goal
    * - RTL lines (Verilator line points)
-     - 95.8% (551 of 575)
+     - 94.5% (651 of 689)
      - 90%
    * - RTL branches
-     - 99.0% (952 of 962)
+     - 99.0% (1,115 of 1,126)
      - 90%
    * - Cover bins not excluded
-     - 99.0% (384 of 388)
+     - 100% (385 of 385)
      - every bin
 
-The largest blocks not run are the pseudo-LRU's tree-bound function, which is evaluated only at
-elaboration, the default arm of the ingress grant decode and the RAM models' ``+wf_sram_zero`` start,
-which no test uses.
+The largest blocks not run are the pseudo-LRU's tree-bound function and the pending-write
+table's mask of the entries in use, constant functions that are evaluated only at elaboration,
+and the arm of the ingress grant decode for the second I/O agent's write pool: no test has that
+agent's I/O write retried and then granted.
 
 The three bins of ``rsp_upg_ack`` after a commit that found E are excluded as well: the home
 sends that UPG_ACK only to an Upgrade from the recorded owner, and the protocol model's run
@@ -823,9 +824,10 @@ is shared and its wall times say little. Two cores give CI 180 CPU-minutes (10,8
 90 minutes, and eight cores give it 240 within 30.
 
 The figures below come from ``taskset -c 6,7 make ci-times JOBS=2`` on two cores of the shared
-machine while layout runs used others. CPU time grows with the load there, so they err on the
-high side. They were measured on the tree before the last ten top-level tests were added, with
-329 tests (149 SF and 180 MD); ``make top-tests`` now runs 339, of which 154 are SF and 185 MD.
+machine, with ``HOME`` empty, while synthesis and test runs used the other cores. CPU time grows
+with the load there, so they err on the high side. The run took 2,492 s of wall time and 4,264 s
+of CPU time, with 337 of 339 top-level tests passed and the two known misses, 33 mutants killed
+and every formal task passed.
 
 .. list-table::
    :header-rows: 1
@@ -835,47 +837,47 @@ high side. They were measured on the tree before the last ten top-level tests we
      - CPU time
      - Wall time
    * - Lint (``lint``)
-     - 58 s
-     - 57 s
-   * - Elaboration (``elab``)
-     - 52 s
+     - 46 s
      - 47 s
+   * - Elaboration (``elab``)
+     - 50 s
+     - 46 s
    * - Formal proofs (``formal``)
-     - 804 s
-     - 706 s
-   * - Mutants (``mutants-run``), 31 rows
-     - 593 s
-     - 304 s
+     - 774 s
+     - 613 s
+   * - Mutants (``mutants-run``), 33 rows
+     - 652 s
+     - 332 s
    * - of which the seven copies' builds
-     - 515 s
+     - 545 s
      -
-   * - of which the seven clean runs and the 31 mutant runs
-     - 79 s
+   * - of which the seven clean runs and the 33 mutant runs
+     - 107 s
      -
    * - Mutant equivalence proof of M29 (``mutants-eqy``)
-     - 93 s
-     - 57 s
+     - 62 s
+     - 39 s
    * - Reference model self-test, build and run (``ref-model-selftest``)
-     - 46 s
-     - 25 s
-   * - The ten unit testbenches, build and run (``unit-tests``)
-     - 767 s
-     - 439 s
-   * - Top-level builds and tests (``top-tests``)
-     - 1,697 s
-     - 850 s
+     - 44 s
+     - 23 s
+   * - The unit testbenches, build and run (``unit-tests``)
+     - 779 s
+     - 455 s
+   * - Top-level builds and tests (``top-tests``), 154 SF and 185 MD tests
+     - 1,844 s
+     - 924 s
    * - of which verilating SF and MD
-     - 80 s and 85 s
+     - 67 s and 74 s
      -
    * - of which compiling SF and MD
-     - 371 s and 388 s
+     - 394 s and 416 s
      -
-   * - of which the tests
-     - about 1,310 s of wall time, two per core
+   * - of which the tests, SF and MD
+     - 666 s and 820 s
      -
    * - Coverage (``coverage``)
-     - 14 s
-     - 14 s
+     - 12 s
+     - 13 s
 
 The whole of ``.ci/run`` was timed on an earlier tree, on clean clones with an
 empty ``HOME``, with ``taskset -c 0-7`` and ``taskset -c 6,7`` started together. It passed in

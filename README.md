@@ -339,17 +339,17 @@ place.
 
 Timing before placement comes from `make synth` (`syn/synth.mk`), with ABC's speed script, run
 whole (every unit, the glue and the join) on this tree's RTL with two unit runs at a time
-(`SYNTH_JOBS=2 NUM_CORES=1`) beside layouts and test runs.
+(`SYNTH_JOBS=2 NUM_CORES=1`) beside other synthesis and test runs.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF | 639,540 | 70,584 | 48 | +149.0 ps | 0 | +1,331.8 ps | -51.9 ps |
-| `wf_home`, MD | 671,184 | 76,879 | 44 | +155.0 ps | 0 | +1,305.9 ps | -51.9 ps |
+| `wf_home`, SF | 639,719 | 70,584 | 48 | +112.2 ps | 0 | +1,320.2 ps | -51.9 ps |
+| `wf_home`, MD | 671,363 | 76,879 | 44 | +128.2 ps | 0 | +1,305.9 ps | -51.9 ps |
 
 Both variants meet 2.5 ns at the slow corner before placement. The worst paths run from the read
-pointer of the ingress's IO queue, through the pick of the class head that may go (the hold, the
-admission flags and the Victim's yield), into the tracker's staged release pick (+149.0 ps in SF,
-+155.0 ps in MD), and 632 endpoints of SF and 222 of MD are within 250 ps. Hold is repaired
+pointer of the ingress's Victim queue, through the pick of the class head that may go (the hold,
+the admission flags and the Victim's yield), into the tracker's staged release pick (+112.2 ps in
+SF, +128.2 ps in MD), and 783 endpoints of SF and 373 of MD are within 250 ps. Hold is repaired
 after clock-tree synthesis; the -51.9 ps paths end at register-file macro pins with ideal
 clocks.
 
@@ -361,7 +361,7 @@ The unit counts below come from this run.
 | `u_mem_if` | 140,874 | 15,740 | 160,044 | 18,374 |
 | `u_dir_pipe` | 77,676 | 9,546 | 99,715 | 14,319 |
 | `u_snoop` | 72,198 | 9,444 | 72,198 | 9,444 |
-| `u_ingress` | 41,233 | 7,171 | 41,233 | 7,171 |
+| `u_ingress` | 41,412 | 7,171 | 41,412 | 7,171 |
 | `u_atomic` | 22,413 | 3,974 | 22,413 | 3,974 |
 | `u_regs` | 21,632 | 2,208 | 22,426 | 2,214 |
 | `u_data_buf` | 17,338 | 607 | 17,338 | 607 |
@@ -372,7 +372,7 @@ The unit counts below come from this run.
 The flop counts per unit leave out the register-file macros, which the totals count.
 
 The unit runs of `make synth` overlap, so a variant takes about as long as its largest unit. In
-this run each tracker took about 32 minutes and the join and the timing of each variant about 18
+this run each tracker took about 31 minutes and the join and the timing of each variant about 19
 minutes, 50 minutes in all.
 
 ### Small configuration
@@ -381,21 +381,21 @@ minutes, 50 minutes in all.
 the 76 tests of `dv/tests/small.list`. `make lint-small` and `make elab-small` are clean, and
 all 76 tests pass.
 
-`make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. On this tree both
-variants meet 2.5 ns before placement, each with +277.9 ps at WC on a path from the data buffer's
-stage into its poison flops. At about 250,000 cells the small slice is four times the 60,000
-cells that route whole here, so it is not laid out whole (see Place and route). The run took 12
-minutes with three unit runs at a time beside other work.
+`make synth WF_CONFIG=small` synthesizes the whole small slice with its macros. On this tree's RTL
+both variants meet 2.5 ns before placement, each with +363.6 ps at WC on a path from the data
+buffer's stage into its poison flops. At about 250,000 cells the small slice is four times the
+60,000 cells that route whole here, so it is not laid out whole (see Place and route). The run
+took about 8 minutes with two unit runs at a time (`SYNTH_JOBS=2 NUM_CORES=1`) beside other work.
 
 | Build | Cells | Flops | Macros | Worst setup slack WC | Endpoints below zero WC | Worst setup slack BC | Worst hold BC, ideal clocks |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `wf_home`, SF, small | 252,339 | 32,896 | 48 | +277.9 ps | 0 | +1,260.1 ps | -51.9 ps |
-| `wf_home`, MD, small | 249,419 | 33,195 | 44 | +277.9 ps | 0 | +1,266.9 ps | -51.9 ps |
+| `wf_home`, SF, small | 252,067 | 32,896 | 48 | +363.6 ps | 0 | +1,260.1 ps | -51.9 ps |
+| `wf_home`, MD, small | 249,147 | 33,195 | 44 | +363.6 ps | 0 | +1,266.9 ps | -51.9 ps |
 
 | Unit (instance) | SF cells | SF flops | MD cells | MD flops |
 | --- | --- | --- | --- | --- |
 | `u_dir_pipe` | 43,778 | 4,871 | 40,591 | 5,019 |
-| `u_ingress` | 41,561 | 7,130 | 41,561 | 7,130 |
+| `u_ingress` | 41,289 | 7,130 | 41,289 | 7,130 |
 | `u_mem_if` | 32,714 | 4,773 | 34,441 | 5,192 |
 | `u_snoop` | 30,752 | 5,133 | 30,752 | 5,133 |
 | `u_tracker` | 32,831 | 2,673 | 32,897 | 2,673 |
@@ -490,7 +490,7 @@ small size give the cells after synthesis at both sizes.
 | `wf_regs` | 21,632 in SF | whole | 25,334 | 26,476 of 26,476 | 0 | +860.6 ps | +47.6 ps | +1,328.4 ps | +2.0 ps | 329 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_data_buf` | 17,358 (20 `fakeregfile_64x64`) | whole | 23,608 | 25,349 of 25,349 | 0 | +372.2 ps | +55.4 ps | +690.6 ps | +2.1 ps | 108 minutes | pass | `make -f syn/pnr.mk pnr-one` |
 | `wf_atomic` | 22,413 | whole | 27,456 | 28,471 of 28,471 | 0 | +113.7 ps | +32.5 ps | +557.3 ps | +0.5 ps | 119 minutes | pass | `make -f syn/pnr.mk pnr-one` |
-| `wf_fab_ingress` | 40,682; 41,561 small | | | | | | | | | | above the limit at the small size | `make -f syn/pnr.mk pnr-one` |
+| `wf_fab_ingress` | 41,412; 41,289 small | | | | | | | | | | above the limit at the small size | `make -f syn/pnr.mk pnr-one` |
 | `wf_tracker` | 223,080; 32,831 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_snoop` | 72,198; 30,752 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
 | `wf_mem_if` | 140,874; 32,714 small | small | | | | | | | | | not run | `make synth WF_CONFIG=small` |
@@ -506,7 +506,7 @@ buffers) and three in `wf_atomic` (1,340 and 159 buffers). `wf_data_buf` needs
 rows so finely that detailed placement found no site for four clock buffers. Its detailed router
 peaked at 13.4 GB, and `wf_atomic`'s at 9.2 GB. The first routing of `wf_data_buf` was ended by
 the kernel at 11.1 GB beside the `wf_atomic` run, and its row gives the run resumed from the
-global route alone. `wf_fab_ingress` has 41,561 cells at the small size, above the limit. The
+global route alone. `wf_fab_ingress` has 41,289 cells at the small size, above the limit. The
 units marked not run have not been through layout. A 32-entry tracker (with the
 I/O reserves of the full size) gave 58,582 cells, still above the limit, so the small
 configuration has 16 entries.
@@ -520,7 +520,7 @@ Before placement these units meet 2.5 ns on these constraints, each with this tr
 | `wf_evict` | 9,478 | +478.0 ps | +731.3 ps | 0 |
 | `wf_regs` | 21,632 | +992.0 ps | +1,359.4 ps | 0 |
 | `wf_io_order` | 6,738 | +429.6 ps | +704.2 ps | 0 |
-| `wf_fab_ingress` | 41,233 | +184.3 ps | +570.1 ps | 0 |
+| `wf_fab_ingress` | 41,412 | +206.3 ps | +586.2 ps | 0 |
 
 `wf_tracker` alone (223,080 cells, the same command) misses by 423.1 ps at WC on 64 endpoints,
 all on the path from the input `atm_trk_room` through the allocation pick to the output
@@ -538,7 +538,7 @@ and `dv/gate/top_test.sh` does the same in the top-level SF testbench for the te
 `PNR_GATE_TESTS` (`random_small` by default).
 
 All pass on the synthesized `wf_fab_egress` of this tree (`make -f syn/pnr.mk pnr-gate`): 66 of
-66 checks of the control outputs in Icarus, `fabric: 26 passed, 0 failed`, and the top-level test
+66 checks of the control outputs in Icarus, `fabric: 33 passed, 0 failed`, and the top-level test
 `random_small`. With `rst_n` held high from the start the Icarus check fails as it
 should, with the outputs at X. No test has run on the flat netlist of the whole slice, because
 its synthesis takes about three hours.
@@ -558,5 +558,5 @@ without failing `make test`.
 - Mutant rows M01, M09, M14, M17, M21, M23, M24 and M39 left the table (M01 and M17 do not build, and the lines of M09, M14, M21, M23, M24 and M39 are gone), and M31, M32, M33, M38, M39, M40, M41 and M42 were drawn in their places. M40 is drawn over the shared stage modules `wf_dir_merge`, `wf_dir_match` and `wf_dir_row_write`, because `wf_dir_pipe_md`, where M39's line was, already has a row.
 - The directory-pipeline model has one bank and an abstract decision, so it does not cover the RTL's choice of the oldest queued row among free banks or its waking of one parked lookup of a set at a time.
 - The formal proofs leave the tracker's line chains to simulation (`doc/formal.rst`).
-- `make pnr` lays out the six units that fit at the full size (`wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs`, `wf_data_buf` and `wf_atomic`) to sign-off on the present constraints, each in its own run, but the units taken at the small size have not been laid out, and `wf_fab_ingress` (41,561 cells) and `wf_dir_pipe` are above the 40,000-cell limit even there (see Place and route). `wf_data_buf` needs about 13.4 GB in detailed routing, so it cannot run beside the other layouts on a 24 GB machine.
-- `wf_dir_pipe` (SF) has 43,778 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (252,339 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
+- `make pnr` lays out the six units that fit at the full size (`wf_fab_egress`, `wf_io_order`, `wf_evict`, `wf_regs`, `wf_data_buf` and `wf_atomic`) to sign-off on the present constraints, each in its own run, but the units taken at the small size have not been laid out, and `wf_fab_ingress` (41,289 cells) and `wf_dir_pipe` are above the 40,000-cell limit even there (see Place and route). `wf_data_buf` needs about 13.4 GB in detailed routing, so it cannot run beside the other layouts on a 24 GB machine.
+- `wf_dir_pipe` (SF) has 43,778 cells at the small configuration, above the 40,000 that `make pnr` lays out, because its directory RAMs, checks and write queue do not scale with the entries, so `make pnr` stops it after synthesis. The small slice (252,067 cells in SF) is not routed whole, as it is far above the 60,000 cells that route here, and the gate-level checks (reset from X in Icarus and the top-level smoke list) have run only on `wf_fab_egress`, not on the netlist of the small slice.
