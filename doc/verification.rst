@@ -332,8 +332,8 @@ arrives in the cycle it is sent, the retry path takes 1 to 4 cycles and every ot
 message takes 2 cycles. Both are held to the requirement of ``target_thrash_rate``: the busier
 of AXI R and W must be at least 95% busy in the window. They also fail when a request is retried
 twice or never completes (every read's data is checked by its agent), when fewer than 100 of the
-108 tracker entries that caching agents may use hold requests on average, or when more than ``2
-* GRANT_CAP`` grants wait for their resend to reach the home on average, so the fabric's order
+108 tracker entries that caching agents may use hold requests on average, or when more than
+``2 * GRANT_CAP`` grants wait for their resend to reach the home on average, so the fabric's order
 must not leave claimed entries idle. They print R and W busy, the lines read and written, the
 metadata-only reads and writes, the directory passes, RETRY_ACK and CREDIT_GRANT per retry
 class, the REQ messages of the window, the tracker entries in use and the grants whose resend
@@ -879,17 +879,18 @@ and every formal task passed.
      - 12 s
      - 13 s
 
-The whole of ``.ci/run`` was timed on an earlier tree, on clean clones with an
-empty ``HOME``, with ``taskset -c 0-7`` and ``taskset -c 6,7`` started together. It passed in
-947 s (15.8 minutes) on eight cores, which shared two cores with the other run for all of that
-time, and in 2,642 s (44.0 minutes) on two cores, against 30 and 90 minutes.
+The whole of ``.ci/run`` was timed on clean clones of this tree, before its run records were
+written into the documents, with an empty ``HOME``, with
+``taskset -c 2-7`` and ``taskset -c 0,1`` started together. It passed in 796 s (13.3 minutes) on
+six cores and in 2,250 s (37.5 minutes) on two, against 30 minutes on eight cores and 90 on two.
 
-Every top-level test runs at its full length in CI. The tests take about a fifth of the CPU
-time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
+Every top-level test runs at its full length in CI. The top-level tests take about a third of
+the CPU time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
 run the same list.
 
-Most of the time goes into compiling testbenches. Each build also compiles Verilator's run-time library and two precompiled headers, about 45 s of CPU,
-which is why even the smallest unit testbench costs most of a minute.
+About half of the CPU time goes into compiling testbenches. Each build also compiles Verilator's
+run-time library and two precompiled headers, about 45 s of CPU, which is why even the smallest
+unit testbench costs most of a minute.
 
 ``dv/build_tb.sh`` has Verilator split functions at 1,000 statements, because gcc's time grows
 faster than the size of a function. With Verilator's default of 20,000, one clocked function of

@@ -201,15 +201,13 @@ compiled at -O1 in files of 20,000 statements, with the test sequences' large co
 top-level tests, and the fabric and tracker mutant runs stop at their first failed test
 (*Verification*, section "Continuous integration").
 
-The last full run (`HOME=$(mktemp -d) taskset -c 2-7 bash .ci/run` on a clean clone of this
-tree, six cores while a two-core run used the other two) took 912 s (15.2 minutes) of wall time
-and 87 minutes of user and system time. It ran 339 top-level tests (337 passed, 2 known misses),
-passed every unit testbench, the reference model's self-test, coverage (lines 94.5%, branches
-99.0%, 385 of 385 cover bins not excluded), all 33 mutants (eqy proves one more equivalent) and
-all 24 formal tasks. The mutant runner's match of known issues was narrowed after that run, and
-`dv/mutants/run.sh` gave the same 33 kills since. The two-core run beside it (`taskset -c 0,1`, on the tree before the last
-fold of repeated test code, with the same results) took 2,606 s (43.4 minutes) and 86 minutes of
-user and system time.
+The last full runs (`HOME=$(mktemp -d) taskset -c 2-7 bash .ci/run` and, started beside it,
+the same with `taskset -c 0,1`, each on a clean clone of this tree before these run records were
+written into the README and the documents) took 796 s (13.3 minutes) of wall time and 76 minutes
+of user and system time on six cores, and 2,250 s (37.5 minutes) and 74 minutes on two. Each ran
+339 top-level tests (337 passed, 2 known misses), passed every unit testbench, the reference
+model's self-test, coverage (lines 94.5%, branches 99.0%, 385 of 385 cover bins not excluded), all
+33 mutants (eqy proves one more equivalent) and all 24 formal tasks.
 
 ## Repository
 
