@@ -880,9 +880,9 @@ and every formal task passed.
      - 13 s
 
 The whole of ``.ci/run`` was timed on clean clones of this tree, before its run records were
-written into the documents, with an empty ``HOME``, with
-``taskset -c 2-7`` and ``taskset -c 0,1`` started together. It passed in 796 s (13.3 minutes) on
-six cores and in 2,250 s (37.5 minutes) on two, against 30 minutes on eight cores and 90 on two.
+written into the documents, with an empty ``HOME``, with ``taskset -c 2-7`` and
+``taskset -c 0,1`` started together. It passed in 796 s (13.3 minutes) on six cores and in
+2,250 s (37.5 minutes) on two, against 30 minutes on eight cores and 90 on two.
 
 Every top-level test runs at its full length in CI. The top-level tests take about a third of
 the CPU time, so moving the slowest seeds out of CI would gain little, and ``make test`` and ``make ci``
